@@ -1,0 +1,373 @@
+// Shared constants, field positions and bus layouts of the vector unit.
+`ifndef BV_DEFS_VH
+`define BV_DEFS_VH
+
+// GEOMETRY
+`define BV_VLEN 1024
+`define BV_XLEN 64
+`define BV_LANES 4
+`define BV_LANE_W 64
+`define BV_LANE_BYTES 8
+`define BV_GROUP_W 256
+`define BV_GROUP_BYTES 32
+`define BV_GROUPS 4
+`define BV_GROUP_IDX_W 2
+`define BV_LANE_IDX_W 2
+`define BV_BANKS 4
+`define BV_AREGS 32
+`define BV_AREG_W 5
+`define BV_PREGS 64
+`define BV_PREG_W 6
+`define BV_ROB_DEPTH 32
+`define BV_ROB_W 5
+`define BV_IQ_DEPTH 8
+`define BV_IQ_W 3
+`define BV_VL_W 11
+`define BV_MAXREG 8
+`define BV_RELEASE_CAP 24
+
+// MEMORY
+`define BV_VA_W 39
+`define BV_VPN_W 27
+`define BV_PAGE_BITS 12
+`define BV_MEGA_BITS 21
+`define BV_LINE_BYTES 64
+`define BV_LINE_BITS 6
+`define BV_BEAT_BITS 5
+`define BV_AXI_DATA_W 256
+`define BV_AXI_STRB_W 32
+`define BV_AXI_RID_W 6
+`define BV_AXI_WID_W 4
+`define BV_READ_IDS 64
+`define BV_WRITE_IDS 16
+`define BV_WALKS 4
+`define BV_WALK_ID_W 2
+`define BV_TLB_ENTRIES 32
+
+// PTE permission bits, in PTE order
+`define BV_PERM_W 6
+`define BV_PERM_R 0
+`define BV_PERM_W_BIT 1
+`define BV_PERM_X 2
+`define BV_PERM_U 3
+`define BV_PERM_A 4
+`define BV_PERM_D 5
+
+// walker fault codes
+`define BV_PTW_OK 2'd0
+`define BV_PTW_PAGE 2'd1
+`define BV_PTW_ACCESS 2'd2
+
+// privilege
+`define BV_PRIV_U 2'd0
+`define BV_PRIV_S 2'd1
+`define BV_PRIV_M 2'd3
+
+// TLB lookup answer
+`define BV_TLB_HIT 2'd0
+`define BV_TLB_MISS 2'd1
+`define BV_TLB_FAULT 2'd2
+
+// TRAP CAUSES
+`define BV_CAUSE_W 5
+`define BV_CAUSE_ILLEGAL 5'd2
+`define BV_CAUSE_LD_MISALIGN 5'd4
+`define BV_CAUSE_LD_ACCESS 5'd5
+`define BV_CAUSE_ST_MISALIGN 5'd6
+`define BV_CAUSE_ST_ACCESS 5'd7
+`define BV_CAUSE_LD_PAGE 5'd13
+`define BV_CAUSE_ST_PAGE 5'd15
+
+// INSTRUCTION FIELDS
+`define BV_OPCODE 6:0
+`define BV_VD 11:7
+`define BV_FUNCT3 14:12
+`define BV_VS1 19:15
+`define BV_RS1 19:15
+`define BV_VS2 24:20
+`define BV_RS2 24:20
+`define BV_VM 25
+`define BV_FUNCT6 31:26
+`define BV_MOP 27:26
+`define BV_MEW 28
+`define BV_NF 31:29
+`define BV_LUMOP 24:20
+`define BV_ZIMM11 30:20
+`define BV_ZIMM10 29:20
+
+// major opcodes
+`define BV_OP_V 7'b1010111
+`define BV_OP_LOAD_FP 7'b0000111
+`define BV_OP_STORE_FP 7'b0100111
+
+// OP-V funct3
+`define BV_OPIVV 3'b000
+`define BV_OPFVV 3'b001
+`define BV_OPMVV 3'b010
+`define BV_OPIVI 3'b011
+`define BV_OPIVX 3'b100
+`define BV_OPFVF 3'b101
+`define BV_OPMVX 3'b110
+`define BV_OPCFG 3'b111
+
+// memory mop
+`define BV_MOP_UNIT 2'b00
+`define BV_MOP_IDX_UNORD 2'b01
+`define BV_MOP_STRIDED 2'b10
+`define BV_MOP_IDX_ORD 2'b11
+
+// unit-stride lumop and sumop
+`define BV_LUMOP_PLAIN 5'b00000
+`define BV_LUMOP_WHOLE 5'b01000
+`define BV_LUMOP_MASK 5'b01011
+`define BV_LUMOP_FF 5'b10000
+
+// memory width field to EEW code
+`define BV_WIDTH_E8 3'b000
+`define BV_WIDTH_E16 3'b101
+`define BV_WIDTH_E32 3'b110
+`define BV_WIDTH_E64 3'b111
+
+// VTYPE
+`define BV_VSEW 5:3
+`define BV_VLMUL 2:0
+`define BV_VTA 6
+`define BV_VMA 7
+`define BV_VILL 63
+`define BV_SEW_8 3'd0
+`define BV_SEW_16 3'd1
+`define BV_SEW_32 3'd2
+`define BV_SEW_64 3'd3
+`define BV_LMUL_1 3'd0
+`define BV_LMUL_2 3'd1
+`define BV_LMUL_4 3'd2
+`define BV_LMUL_8 3'd3
+`define BV_LMUL_F8 3'd5
+`define BV_LMUL_F4 3'd6
+`define BV_LMUL_F2 3'd7
+
+// OPI funct6 (integer and fixed point)
+`define BV_F6_VADD 6'b000000
+`define BV_F6_VANDN 6'b000001
+`define BV_F6_VSUB 6'b000010
+`define BV_F6_VRSUB 6'b000011
+`define BV_F6_VMINU 6'b000100
+`define BV_F6_VMIN 6'b000101
+`define BV_F6_VMAXU 6'b000110
+`define BV_F6_VMAX 6'b000111
+`define BV_F6_VAND 6'b001001
+`define BV_F6_VOR 6'b001010
+`define BV_F6_VXOR 6'b001011
+`define BV_F6_VRGATHER 6'b001100
+`define BV_F6_VSLIDEUP 6'b001110
+`define BV_F6_VRGATHEREI16 6'b001110
+`define BV_F6_VSLIDEDOWN 6'b001111
+`define BV_F6_VADC 6'b010000
+`define BV_F6_VMADC 6'b010001
+`define BV_F6_VSBC 6'b010010
+`define BV_F6_VMSBC 6'b010011
+`define BV_F6_VMERGE 6'b010111
+`define BV_F6_VMSEQ 6'b011000
+`define BV_F6_VMSNE 6'b011001
+`define BV_F6_VMSLTU 6'b011010
+`define BV_F6_VMSLT 6'b011011
+`define BV_F6_VMSLEU 6'b011100
+`define BV_F6_VMSLE 6'b011101
+`define BV_F6_VMSGTU 6'b011110
+`define BV_F6_VMSGT 6'b011111
+`define BV_F6_VSADDU 6'b100000
+`define BV_F6_VSADD 6'b100001
+`define BV_F6_VSSUBU 6'b100010
+`define BV_F6_VSSUB 6'b100011
+`define BV_F6_VSLL 6'b100101
+`define BV_F6_VSMUL 6'b100111
+`define BV_F6_VMVR 6'b100111
+`define BV_F6_VSRL 6'b101000
+`define BV_F6_VSRA 6'b101001
+`define BV_F6_VSSRL 6'b101010
+`define BV_F6_VSSRA 6'b101011
+`define BV_F6_VNSRL 6'b101100
+`define BV_F6_VNSRA 6'b101101
+`define BV_F6_VNCLIPU 6'b101110
+`define BV_F6_VNCLIP 6'b101111
+`define BV_F6_VWREDSUMU 6'b110000
+`define BV_F6_VWREDSUM 6'b110001
+
+// OPM funct6 (mask, multiply, divide, permute)
+`define BV_F6_VREDSUM 6'b000000
+`define BV_F6_VREDAND 6'b000001
+`define BV_F6_VREDOR 6'b000010
+`define BV_F6_VREDXOR 6'b000011
+`define BV_F6_VREDMINU 6'b000100
+`define BV_F6_VREDMIN 6'b000101
+`define BV_F6_VREDMAXU 6'b000110
+`define BV_F6_VREDMAX 6'b000111
+`define BV_F6_VAADDU 6'b001000
+`define BV_F6_VAADD 6'b001001
+`define BV_F6_VASUBU 6'b001010
+`define BV_F6_VASUB 6'b001011
+`define BV_F6_VSLIDE1UP 6'b001110
+`define BV_F6_VSLIDE1DOWN 6'b001111
+`define BV_F6_VWXUNARY0 6'b010000
+`define BV_F6_VXUNARY0 6'b010010
+`define BV_F6_VMUNARY0 6'b010100
+`define BV_F6_VCOMPRESS 6'b010111
+`define BV_F6_VMANDN 6'b011000
+`define BV_F6_VMAND 6'b011001
+`define BV_F6_VMOR 6'b011010
+`define BV_F6_VMXOR 6'b011011
+`define BV_F6_VMORN 6'b011100
+`define BV_F6_VMNAND 6'b011101
+`define BV_F6_VMNOR 6'b011110
+`define BV_F6_VMXNOR 6'b011111
+`define BV_F6_VDIVU 6'b100000
+`define BV_F6_VDIV 6'b100001
+`define BV_F6_VREMU 6'b100010
+`define BV_F6_VREM 6'b100011
+`define BV_F6_VMULHU 6'b100100
+`define BV_F6_VMUL 6'b100101
+`define BV_F6_VMULHSU 6'b100110
+`define BV_F6_VMULH 6'b100111
+`define BV_F6_VMADD 6'b101001
+`define BV_F6_VNMSUB 6'b101011
+`define BV_F6_VMACC 6'b101101
+`define BV_F6_VNMSAC 6'b101111
+`define BV_F6_VWADDU 6'b110000
+`define BV_F6_VWADD 6'b110001
+`define BV_F6_VWSUBU 6'b110010
+`define BV_F6_VWSUB 6'b110011
+`define BV_F6_VWADDU_W 6'b110100
+`define BV_F6_VWADD_W 6'b110101
+`define BV_F6_VWSUBU_W 6'b110110
+`define BV_F6_VWSUB_W 6'b110111
+`define BV_F6_VWMULU 6'b111000
+`define BV_F6_VWMULSU 6'b111010
+`define BV_F6_VWMUL 6'b111011
+`define BV_F6_VWMACCU 6'b111100
+`define BV_F6_VWMACC 6'b111101
+`define BV_F6_VWMACCUS 6'b111110
+`define BV_F6_VWMACCSU 6'b111111
+
+// vs1 selectors of the unary groups
+`define BV_VWXUNARY0_VMV_X_S 5'b00000
+`define BV_VWXUNARY0_VCPOP 5'b10000
+`define BV_VWXUNARY0_VFIRST 5'b10001
+`define BV_VRXUNARY0_VMV_S_X 5'b00000
+`define BV_VXUNARY0_VZEXT_VF8 5'b00010
+`define BV_VXUNARY0_VSEXT_VF8 5'b00011
+`define BV_VXUNARY0_VZEXT_VF4 5'b00100
+`define BV_VXUNARY0_VSEXT_VF4 5'b00101
+`define BV_VXUNARY0_VZEXT_VF2 5'b00110
+`define BV_VXUNARY0_VSEXT_VF2 5'b00111
+`define BV_VMUNARY0_VMSBF 5'b00001
+`define BV_VMUNARY0_VMSOF 5'b00010
+`define BV_VMUNARY0_VMSIF 5'b00011
+`define BV_VMUNARY0_VIOTA 5'b10000
+`define BV_VMUNARY0_VID 5'b10001
+
+// FUNCTIONAL-UNIT CLASSES
+`define BV_CLS_W 3
+`define BV_CLS_LD 3'd0
+`define BV_CLS_ST 3'd1
+`define BV_CLS_INT 3'd2
+`define BV_CLS_MUL 3'd3
+`define BV_CLS_FP 3'd4
+`define BV_CLS_PERM 3'd5
+`define BV_LANE_CLASSES 3
+`define BV_LCLS_INT 0
+`define BV_LCLS_MUL 1
+`define BV_LCLS_FP 2
+
+// OPERAND SHAPES
+`define BV_SHAPE_W 3
+`define BV_SHAPE_ELEM 3'd0
+`define BV_SHAPE_WIDEN 3'd1
+`define BV_SHAPE_WIDEN_W 3'd2
+`define BV_SHAPE_NARROW 3'd3
+`define BV_SHAPE_MASKGEN 3'd4
+`define BV_SHAPE_WHOLE 3'd5
+`define BV_SHAPE_MEM 3'd6
+`define BV_SHAPE_EXT 3'd7
+
+// LANE-0 TIMING
+`define BV_LAT_ALU 1
+`define BV_LAT_MUL 3
+`define BV_LAT_FMA 5
+`define BV_XLANE_D 3
+`define BV_WAKE_LEAD 2
+
+// MICRO-OP BUS (dispatch to scheduler and queues)
+`define BV_PLIST_W 48
+`define BV_UOP_INSN_LSB 0
+`define BV_UOP_INSN 31:0
+`define BV_UOP_ROB 36:32
+`define BV_UOP_CLS 39:37
+`define BV_UOP_SHAPE 42:40
+`define BV_UOP_SEW 45:43
+`define BV_UOP_EEW 48:46
+`define BV_UOP_LMUL 51:49
+`define BV_UOP_VL 62:52
+`define BV_UOP_VSTART 73:63
+`define BV_UOP_IDX 76:74
+`define BV_UOP_NREG 80:77
+`define BV_UOP_NIDX 84:81
+`define BV_UOP_NF 87:85
+`define BV_UOP_SCALAR 151:88
+`define BV_UOP_RS2 215:152
+`define BV_UOP_FRM 218:216
+`define BV_UOP_VXRM 220:219
+`define BV_UOP_PRIV 222:221
+`define BV_UOP_SUM 223
+`define BV_UOP_MXR 224
+`define BV_UOP_PD 272:225
+`define BV_UOP_POLD 320:273
+`define BV_UOP_P1 368:321
+`define BV_UOP_P2 416:369
+`define BV_UOP_P3 464:417
+`define BV_UOP_PM 470:465
+`define BV_UOP_ZOLD 478:471
+`define BV_UOP_Z1 486:479
+`define BV_UOP_Z2 494:487
+`define BV_UOP_Z3 502:495
+`define BV_UOP_ZM 503
+`define BV_UOP_W 504
+
+// GROUP-OP BUS (scheduler to lane sequencer, one per lane class)
+`define BV_GOP_INSN 31:0
+`define BV_GOP_ROB 36:32
+`define BV_GOP_SHAPE 39:37
+`define BV_GOP_SEW 42:40
+`define BV_GOP_LMUL 45:43
+`define BV_GOP_VL 56:46
+`define BV_GOP_VSTART 67:57
+`define BV_GOP_IDX 70:68
+`define BV_GOP_STEP 75:71
+`define BV_GOP_FIRST 76
+`define BV_GOP_LAST 77
+`define BV_GOP_SCALAR 141:78
+`define BV_GOP_FRM 144:142
+`define BV_GOP_VXRM 146:145
+`define BV_GOP_PD 152:147
+`define BV_GOP_GD 154:153
+`define BV_GOP_POLD 160:155
+`define BV_GOP_ZOLD 161
+`define BV_GOP_P1 167:162
+`define BV_GOP_G1 169:168
+`define BV_GOP_Z1 170
+`define BV_GOP_P2 176:171
+`define BV_GOP_G2 178:177
+`define BV_GOP_Z2 179
+`define BV_GOP_PM 185:180
+`define BV_GOP_ZM 186
+`define BV_GOP_RD1 187
+`define BV_GOP_RD2 188
+`define BV_GOP_RDOLD 189
+`define BV_GOP_RDM 190
+`define BV_GOP_WR 191
+`define BV_GOP_W 192
+
+// LANE BUSES (sequencer to lanes and back; layout owned by the sequencer)
+`define BV_LCMD_W 1024
+`define BV_LRET_W 256
+
+`endif

@@ -1,0 +1,18 @@
++incdir+${BV_ROOT}/rtl
+${BV_ROOT}/rtl/bv_ram_1r1w.v
+${BV_ROOT}/rtl/bv_fifo.v
+${BV_ROOT}/rtl/bv_skid.v
+${BV_ROOT}/rtl/bv_arb_oldest.v
+${BV_ROOT}/rtl/bv_dispatch.v
+${BV_ROOT}/rtl/bv_sched.v
+${BV_ROOT}/rtl/bv_lane_seq.v
+${BV_ROOT}/rtl/bv_alu.v
+${BV_ROOT}/rtl/bv_muldiv.v
+${BV_ROOT}/rtl/bv_fpu.v
+${BV_ROOT}/rtl/bv_lane.v
+${BV_ROOT}/rtl/bv_perm.v
+${BV_ROOT}/rtl/bv_load.v
+${BV_ROOT}/rtl/bv_store.v
+${BV_ROOT}/rtl/bv_tlb.v
+${BV_ROOT}/rtl/bv_axi.v
+${BV_ROOT}/rtl/bv_vpu.v
