@@ -89,7 +89,7 @@ module bv_ram_1r1w #(
     end
   end
 
-  // Read during write of the same word returns the old contents, as the macro does.
+  // Read during write of the same word returns the old contents; no user relies on a bypass.
   always @(posedge clk) begin
     if (s_rd_en) begin
       rd_data_reg <= mem_reg[s_rd_addr];

@@ -1,0 +1,252 @@
+Microarchitecture
+=================
+
+Brugge-VPU renames every vector instruction onto 64 physical registers, queues
+it by functional-unit class and issues it out of order, one 256-bit element
+group at a time. Lanes 0 to 3 see an issued group one cycle apart. All timing
+below is in lane-0 time unless a lane is named.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Contents
+   * - Dispatch and rename
+     - ``bv_dispatch``
+     - decode and legality, vsetvl family, speculative and committed vtype
+       and vl, LMUL splitting, 32-entry ROB, rename table, committed map,
+       free list, written flags, status, result and done reports, kill
+       recovery
+   * - Scheduler
+     - ``bv_sched``
+     - six 8-entry issue queues, the 64 x 4 group scoreboard, oldest-ready
+       selection, group stepping of started micro-ops
+   * - Lane sequencer
+     - ``bv_lane_seq``
+     - bank read and write slots, skew chain, lane-cross stage, mask-result
+       packer, central register read and write ports, wakeups
+   * - Lane (x4)
+     - ``bv_lane``
+     - four 64 x 64 register-file banks, operand collector, ``bv_alu``,
+       ``bv_muldiv``, ``bv_fpu``, masked writeback
+   * - Permute and mask
+     - ``bv_perm``
+     - scalar moves, mask logic, vcpop, vfirst, vmsbf/sif/sof, reductions
+   * - Load unit
+     - ``bv_load``
+     - address generation, translation requests, reads, byte steering,
+       old-destination merges, load-store checks
+   * - Store unit
+     - ``bv_store``
+     - address generation, translation and status, release after
+       retirement, write data, B accounting
+   * - Translation
+     - ``bv_tlb``
+     - 32-entry TLB, four walk slots, permission checks, flush
+   * - Memory port
+     - ``bv_axi``
+     - AXI4 master, 64 read IDs, read buffer, 16 write IDs, overlap hold
+
+Data layout
+-----------
+
+A vector register is 1024 bits held as four 256-bit groups. Group g holds
+register bytes 32g to 32g+31, and lane l holds bytes 8l to 8l+7 of every
+group, so the register's byte image equals its memory image at every SEW.
+Each lane keeps 64 registers x 4 groups x 64 bits in four banks. Group g of
+physical register p sits in bank (p + g) mod 4 at word address p.
+
+Unit interfaces
+---------------
+
+Every unit boundary is a valid/ready or valid-only bus of named ports. The
+field layouts are in ``rtl/bv_defs.vh`` (``BV_UOP_*`` and ``BV_GOP_*``).
+
+Broadcasts from dispatch
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``kill``, ``kill_mask[31:0]``
+     - One-cycle pulse. Every queue entry, group-op, request and response
+       whose ROB index has its bit set in ``kill_mask`` is dropped in that
+       cycle. Retired entries never have their bit set.
+   * - ``retire_valid``, ``retire_rob``
+     - The core retired this ROB entry (one a cycle at most).
+   * - ``rob_head``
+     - Index of the oldest unreleased ROB entry. The age of an entry is
+       ``(rob - rob_head) mod 32``; smaller is older.
+
+Micro-ops
+~~~~~~~~~
+
+Dispatch sends one micro-op a cycle to the scheduler (``uop``, valid/ready).
+It carries the raw instruction, the ROB index, the class, the operand shape,
+SEW, EEW, LMUL, vl, vstart, the micro-op index k, the scalar operand (rs1,
+frs1 or the sign- or zero-extended immediate), rs2, frm, vxrm, privilege,
+SUM and MXR, and five lists of up to eight physical registers with their
+never-written tags:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - PD / POLD
+     - P1
+     - P2
+     - P3
+   * - ``ELEM`` (one per destination register k)
+     - register k of vd
+     - register k of vs1
+     - register k of vs2
+     - unused
+   * - ``WIDEN`` (vwadd.vv and kin, destination register k)
+     - register k of vd
+     - register k/2 of vs1
+     - register k/2 of vs2
+     - unused
+   * - ``WIDEN_W`` (vwadd.wv and kin)
+     - register k of vd
+     - register k/2 of vs1
+     - register k of vs2
+     - unused
+   * - ``NARROW`` (destination register k)
+     - register k of vd
+     - register k of vs1
+     - registers 2k and 2k+1 of vs2
+     - unused
+   * - ``EXT`` (vzext, vsext, destination register k, factor f)
+     - register k of vd
+     - unused
+     - register k/f of vs2
+     - unused
+   * - ``MASKGEN`` (compares, vmadc, vmsbc; one micro-op)
+     - the mask register
+     - every register of vs1
+     - every register of vs2
+     - unused
+   * - ``WHOLE`` (permute class; one micro-op)
+     - every register of vd
+     - every register of vs1
+     - every register of vs2
+     - unused
+   * - ``MEM`` (loads and stores; one entry)
+     - data registers (loads)
+     - unused
+     - index registers
+     - data registers (stores)
+
+``NREG`` counts the registers in the destination or data list and ``NIDX``
+those in the index list. PM is v0, and its tag ZM. A tag bit set means the
+register has never been written since reset and reads as zero. Dispatch also
+pulses ``sbclr`` with each newly allocated physical register, which clears its
+four ready bits before any micro-op that reads it reaches the scheduler.
+
+Group stepping and readiness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The integer, multiply-divide and FP queues step each micro-op through its
+groups. An entry keeps its next step number, and every cycle each queue sends
+to the sequencer the oldest entry whose next step has every source group
+ready, so a micro-op waiting for one group never blocks another. The steps of
+each shape are:
+
+* ``ELEM``, ``WIDEN``, ``WIDEN_W``, ``EXT``: steps 0 to 3, step g writes
+  destination group g. Step g reads vs1, vs2 and the old destination at the
+  group that feeds destination group g (for ``WIDEN``, group 2(k mod 2) + g/2
+  of the narrower source), and the v0 word holding the mask bits of its
+  elements. Fractional LMUL still takes four steps, so every group of the
+  fresh destination is written.
+* ``NARROW``: steps 0 to 7, step s reads group s mod 4 of vs2 register s/4 of
+  the pair and writes destination group s/2 on odd steps.
+* ``MASKGEN``: steps 0 to 4n-1 for n source registers, step s reads group
+  s mod 4 of source register s/4. The packer writes destination groups as
+  they complete and copies the old value into every group no step touches.
+  Only the oldest ``MASKGEN`` entry of a queue may start, so two packers'
+  worth of state is never needed in one class.
+
+A group-op carries, for this step, the registers and groups to read (``P1``,
+``G1``, ``P2``, ``G2``, ``POLD`` at ``GD``, ``PM``), the destination and its
+group, read enables, ``FIRST``, ``LAST`` and the step number. The sequencer
+accepts group-ops per class with valid/ready.
+
+The load, store and permute queues send whole entries. A load or store entry
+is eligible only when it is the oldest entry in its queue and every group of
+its index, v0 and old-destination registers is ready. A permute entry is
+eligible when every group of its sources is ready. The scheduler exports the
+ROB index of the oldest store still in its queue (``stq_valid``,
+``stq_rob``), which the load unit treats as a store of unknown hull.
+
+Scoreboard and wakeups
+~~~~~~~~~~~~~~~~~~~~~~
+
+The scoreboard has one ready bit per physical register and group. The
+sequencer announces every group write on ``wake`` (one port per bank, so four
+a cycle at most) two cycles before the write (``BV_WAKE_LEAD``). A consumer
+selected in the cycle after the announcement is issued by the sequencer one
+cycle later, reads the bank in the cycle after the write and starts its
+functional unit two cycles after the write.
+
+Central register ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+The load, store and permute units read whole groups through the sequencer
+(``rd``: preg, group, zero tag, valid/ready). The data returns in request
+order on a valid-only response a fixed number of cycles later, and the
+requester must take it. The load and permute units write through the
+sequencer (``wr``: preg, group, 256 data bits, 32 byte strobes, ``final``,
+valid/ready). The ready is the grant of a write slot. A write with ``final``
+set is the last write of that group, and the sequencer then announces it to
+the scoreboard. Each group of a fresh register is announced exactly once.
+
+Completion events
+~~~~~~~~~~~~~~~~~
+
+Each micro-op reports reads-done once (``rdone``) when its last source read
+has happened in every lane, and done once (``done``, with fflags and vxsat of
+its active elements) when its last write has happened in every lane. The
+sequencer has one pair of event ports per lane class, and the load, store and
+permute units one pair each. Dispatch counts the micro-ops of each
+instruction. The load and store units send one status report per instruction
+(trap or trap-free, cause, tval, vstart and, for fault-only-first, the new vl)
+once every request has been translated or the first fault is known. A store
+is done when its last write has its B response.
+
+Translation requests
+~~~~~~~~~~~~~~~~~~~~
+
+The load and store units each have a lookup port on the TLB (VPN, privilege,
+SUM, MXR, valid/ready). The answer comes one cycle after acceptance:
+``HIT`` with PPN and page size, ``FAULT`` with the access-fault flag (page
+fault otherwise), or ``MISS``. A miss has started a walk or joined one for the
+same page. The requester retries after the next ``walk_done`` pulse. A walk
+that ends in a fault is answered ``FAULT`` to the next lookup of that page
+from the same port, after which it is forgotten. Walks are never dropped.
+
+Memory port requests
+~~~~~~~~~~~~~~~~~~~~
+
+The load unit sends reads of one 32-byte beat or of a whole 64-byte line
+(``rd``: address, ``two``, ROB index, valid/ready) and takes the returned
+beats in request order (valid/ready). Beats of killed requests are dropped by
+the memory port. The store unit sends single-beat writes (address, 32 data
+bytes, strobes, tag, valid/ready) and gets one ``wr_done`` pulse with the tag
+for each B response. The memory port holds a write while an earlier write to
+the same line waits for its B response.
+
+Load-store ordering
+~~~~~~~~~~~~~~~~~~~
+
+Before a read of line L for load r leaves, the load unit asks the store unit
+(``ldchk_line``, ``ldchk_rob``), which answers ``ldchk_block`` in the same
+cycle when an older store has an unknown hull or a hull that contains L. Before
+a write of line L for store s leaves, the store unit asks the load unit
+(``stchk``), which answers ``stchk_block`` when an older load with reads
+unanswered has a hull that contains L.

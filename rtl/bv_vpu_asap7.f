@@ -1,0 +1,2 @@
++define+BV_ASAP7
+-f ${BV_ROOT}/rtl/bv_vpu.f
