@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Deliberate one-line RTL faults: draw them into the table, or run them against their tests."""
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
+
+# Fault operators, tried in this order on a drawn line; the first that applies is used.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![&|~])&(?![&=])", "|"),
+    (r"(?<![&|~])\|(?![|=])", "&"),
+    (r"(?<=[\w)\]] )\+(?= [\w(])", "-"),
+    (r"(?<=[\w)\]] )-(?= [\w(])", "+"),
+    (r"(?<=[\w)\]] )<(?= [\w(])", ">="),
+    (r"(?<=[\w)\]] )>(?= [\w(])", "<="),
+    (r"~(?=[\w(])", ""),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+]
+CONTROL = re.compile(r"valid|ready|state|count|head|tail|busy|kill|free|pending|grant|req|done|full|empty|retire|stall|hold")
+
+
+def candidates(path):
+    """Lines that an operator applies to, outside comments and declarations."""
+    rows = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            code = text.split("//")[0]
+            if not code.strip() or re.match(r"\s*(input|output|module|parameter|localparam|`|wire\s*\[|reg\s*\[)", code):
+                continue
+            for pattern, replacement in OPERATORS:
+                if re.search(pattern, code):
+                    rows.append((number, text.rstrip("\n"), pattern, replacement))
+                    break
+    return rows
+
+
+def draw(unit, files, count, test, seed):
+    """Draw COUNT lines of UNIT with shuf, half in control logic, and append them to the table."""
+    pool = {"control": [], "data": []}
+    for path in files:
+        for number, text, pattern, replacement in candidates(os.path.join(ROOT, path)):
+            kind = "control" if CONTROL.search(text) else "data"
+            pool[kind].append((path, number, text, pattern, replacement))
+    existing = open(TABLE).read().splitlines()[1:] if os.path.exists(TABLE) else []
+    taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing}
+    next_id = len(existing) + 1
+    added = []
+    for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
+        lines = "\n".join(str(i) for i in range(len(pool[kind])))
+        order = subprocess.run(
+            ["shuf"] if seed is None else ["shuf", f"--random-source={seed}"],
+            input=lines, capture_output=True, text=True, check=True).stdout.split()
+        for index in order:
+            path, number, text, pattern, replacement = pool[kind][int(index)]
+            if (path, str(number)) in taken:
+                continue
+            new = re.sub(pattern, replacement, text, count=1)
+            added.append(f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t{text.strip()}\t{new.strip()}\t{test}")
+            taken.add((path, str(number)))
+            next_id += 1
+            share -= 1
+            if share == 0:
+                break
+    with open(TABLE, "a") as handle:
+        if not existing:
+            handle.write(HEADER)
+        for row in added:
+            handle.write(row + "\n")
+    print("\n".join(added))
+
+
+def run(selected):
+    """Apply each fault to a copy of rtl/ and run its test; the test must fail."""
+    rows = [line.split("\t") for line in open(TABLE).read().splitlines()[1:] if line]
+    units = set(selected)
+    results = []
+    for ident, unit, kind, path, number, old, new, test in rows:
+        if units and unit not in units:
+            continue
+        work = os.path.join(ROOT, "build", "mutants", ident)
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+        os.symlink(os.path.join(ROOT, "dv"), os.path.join(work, "dv"))
+        target = os.path.join(work, path)
+        lines = open(target).read().split("\n")
+        if lines[int(number) - 1].strip() != old:
+            results.append((ident, unit, "line gone"))
+            continue
+        lines[int(number) - 1] = lines[int(number) - 1].replace(old, new)
+        open(target, "w").write("\n".join(lines))
+        env = dict(os.environ, BV_ROOT=work, TESTS=test)
+        log = os.path.join(work, "run.log")
+        with open(log, "w") as handle:
+            code = subprocess.run(["bash", os.path.join(ROOT, "dv", "run_tests.sh")], env=env,
+                                  stdout=handle, stderr=subprocess.STDOUT).returncode
+        sim_log = os.path.join(work, "build", "test", test, "sim.log")
+        text = open(sim_log).read() if os.path.exists(sim_log) else ""
+        if not text or (re.search(r":\d+: error:", text) and "ERROR:" not in text):
+            verdict = "build error (no kill)"
+        elif "exit 124" in open(log).read():
+            verdict = "wall-clock time-out (no kill)"
+        elif code != 0:
+            verdict = "killed"
+        else:
+            verdict = "SURVIVED"
+        results.append((ident, unit, verdict))
+        print(f"{ident} {unit:12s} {verdict}", flush=True)
+    survived = [r for r in results if r[2] != "killed"]
+    print(f"mutants: {len(results) - len(survived)} killed, {len(survived)} not killed")
+    return 1 if survived else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) >= 2 and sys.argv[1] == "draw":
+        draw(sys.argv[2], sys.argv[5:], int(sys.argv[3]), sys.argv[4], os.environ.get("MUTANT_SEED_FILE"))
+    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
+        sys.exit(run(sys.argv[2:]))
+    else:
+        print("usage: mutants.py draw UNIT COUNT TEST FILES... | run [UNIT...]")
+        sys.exit(2)
