@@ -49,8 +49,9 @@ Clock and reset
      - synchronous reset, active high
 
 Reset resets the whole unit, so it is the reset of its only clock domain.
-Every control state is reset, the register file contents are not. While
-``rst`` is high and in the first cycle after it falls:
+Every control state is reset, the register file contents are not. Reset takes
+effect at the first rising edge at which ``rst`` is sampled high. From that
+edge on, while ``rst`` stays high and in the first cycle after it falls:
 
 * ``s_insn_ready`` and ``s_flush_ready`` are low, so no instruction or flush
   is accepted.
@@ -409,7 +410,10 @@ TLB when it carries no fault.
 The TLB keeps only successful translations with their permission bits and
 checks every hit against the privilege, SUM and MXR of the access. A store
 that hits an entry with D clear, or any access that hits an entry with A
-clear, walks again.
+clear, walks again. Stores are translated before they retire, so a walk for a
+store that is later killed can have set A and D in the page table. Svadu
+allows a speculative update of A but requires D to be set exactly, so the
+speculative D update is listed among the known issues.
 
 Flush port
 ----------
@@ -449,8 +453,8 @@ The master uses the usual AXI4 signal set with 256-bit data, 6-bit read IDs,
    * - Field
      - Value
    * - ``arlen``
-     - 0 (one 32-byte beat) or 1 (a whole 64-byte line, address aligned to
-       64 bytes)
+     - 0 (one 32-byte beat, address aligned to 32 bytes) or 1 (a whole
+       64-byte line, address aligned to 64 bytes)
    * - ``arsize``, ``awsize``
      - 5 (32 bytes)
    * - ``arburst``, ``awburst``
@@ -475,7 +479,13 @@ Rules:
 * Every channel honours backpressure. RRESP and BRESP are not checked, and
   the L2 must answer every request with data or a response. Access faults are
   reported by the walker only.
-* Beats of reads whose instruction was killed are accepted and dropped.
+* Beats of reads whose instruction was killed are accepted and dropped. The
+  read ID stays busy until the last beat of the burst has arrived.
+* Store writes leave in program order. A store keeps its line range, and
+  blocks younger loads of those lines, from the moment it leaves the store
+  queue until the B response of its last write.
+* A store write waits while an older load of the same line has a beat that
+  has not yet been taken from the read buffer.
 
 Memory ordering
 ---------------
