@@ -3,6 +3,10 @@ ${BV_ROOT}/rtl/bv_ram_1r1w.v
 ${BV_ROOT}/rtl/bv_fifo.v
 ${BV_ROOT}/rtl/bv_skid.v
 ${BV_ROOT}/rtl/bv_arb_oldest.v
+${BV_ROOT}/rtl/bv_decode.v
+${BV_ROOT}/rtl/bv_vcfg.v
+${BV_ROOT}/rtl/bv_rename.v
+${BV_ROOT}/rtl/bv_rob.v
 ${BV_ROOT}/rtl/bv_dispatch.v
 ${BV_ROOT}/rtl/bv_sched.v
 ${BV_ROOT}/rtl/bv_lane_seq.v

@@ -1,0 +1,9 @@
++incdir+${BV_ROOT}/rtl
+${BV_ROOT}/rtl/bv_decode.v
+${BV_ROOT}/rtl/bv_vcfg.v
+${BV_ROOT}/rtl/bv_rename.v
+${BV_ROOT}/rtl/bv_rob.v
+${BV_ROOT}/rtl/bv_dispatch.v
+${BV_ROOT}/dv/dispatch/bv_preg_chk.sv
+${BV_ROOT}/dv/dispatch/bv_dispatch_chk.sv
+${BV_ROOT}/dv/dispatch/tb_dispatch.sv

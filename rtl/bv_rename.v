@@ -1,0 +1,196 @@
+// Rename table, committed map, free list and release of old physical registers.
+`include "bv_defs.vh"
+
+module bv_rename (
+    input  wire                            clk,
+    input  wire                            rst,
+    // allocation, one per cycle
+    input  wire                            s_alloc_valid,
+    input  wire [          `BV_AREG_W-1:0] s_alloc_areg,
+    input  wire [           `BV_ROB_W-1:0] s_alloc_rob,
+    output wire                            m_cand_valid,
+    output wire [          `BV_PREG_W-1:0] m_cand,
+    // retirement of one ROB entry
+    input  wire                            s_retire_valid,
+    input  wire [          `BV_AREG_W-1:0] s_retire_vd,
+    input  wire [                     7:0] s_retire_mask,
+    input  wire [         `BV_PLIST_W-1:0] s_retire_new,
+    input  wire [         `BV_PLIST_W-1:0] s_retire_old,
+    // ROB state used by release
+    input  wire [       `BV_ROB_DEPTH-1:0] s_rob_done,
+    input  wire [       `BV_ROB_DEPTH-1:0] s_rob_rdone_prefix,
+    // kill recovery
+    input  wire                            s_kill,
+    output wire                            m_recovering,
+    // lookups
+    output wire [`BV_AREGS*`BV_PREG_W-1:0] m_map,
+    output wire [           `BV_PREGS-1:0] m_written,
+    output wire [                     6:0] m_awaiting_count
+);
+
+  // STATE
+  reg [`BV_PREG_W-1:0] map_reg[0:`BV_AREGS-1];
+  reg [`BV_PREG_W-1:0] commit_reg[0:`BV_AREGS-1];
+  reg [`BV_PREGS-1:0] free_reg;
+  reg cand_valid_reg;
+  reg [`BV_PREG_W-1:0] cand_reg;
+  reg [`BV_PREGS-1:0] written_reg;
+  reg [`BV_PREGS-1:0] pending_reg;  // allocated, writer not yet done
+  reg [`BV_ROB_W-1:0] owner_reg[0:`BV_PREGS-1];  // ROB entry that writes it
+  reg [`BV_PREGS-1:0] awaiting_reg;
+  reg [`BV_ROB_W-1:0] replacer_reg[0:`BV_PREGS-1];  // ROB entry that replaced it
+  reg recover_reg;
+
+  integer i;
+  integer j;
+
+  // ALLOCATION
+  wire alloc = s_alloc_valid & cand_valid_reg;
+  wire [`BV_PREGS-1:0] alloc_hit = alloc ? ({{(`BV_PREGS - 1) {1'b0}}, 1'b1} << cand_reg) :
+                                           {`BV_PREGS{1'b0}};
+
+  // RETIREMENT
+  reg [`BV_PREGS-1:0] retire_old_hit;
+  always @(*) begin
+    retire_old_hit = {`BV_PREGS{1'b0}};
+    for (j = 0; j < 8; j = j + 1) begin
+      if (s_retire_valid && s_retire_mask[j]) begin
+        retire_old_hit[s_retire_old[j*`BV_PREG_W+:`BV_PREG_W]] = 1'b1;
+      end
+    end
+  end
+
+  // RELEASE
+  // An old register is released once its replacer has retired, the replacer and every older
+  // entry are reads-done, the replacer is done and the register's own writer is done.
+  reg [`BV_PREGS-1:0] release_ok;
+  always @(*) begin
+    for (i = 0; i < `BV_PREGS; i = i + 1) begin
+      release_ok[i] = awaiting_reg[i] & s_rob_rdone_prefix[replacer_reg[i]] &
+                      s_rob_done[replacer_reg[i]] & ~pending_reg[i];
+    end
+  end
+
+  // FREE LIST
+  reg [`BV_PREGS-1:0] committed;
+  always @(*) begin
+    committed = {`BV_PREGS{1'b0}};
+    for (i = 0; i < `BV_AREGS; i = i + 1) begin
+      committed[commit_reg[i]] = 1'b1;
+    end
+  end
+
+  wire [`BV_PREGS-1:0] awaiting_next = (awaiting_reg & ~release_ok) | retire_old_hit;
+
+  reg pick_valid;
+  reg [`BV_PREG_W-1:0] pick;
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick = {`BV_PREG_W{1'b0}};
+    for (i = `BV_PREGS - 1; i >= 0; i = i - 1) begin
+      if (free_reg[i]) begin
+        pick_valid = 1'b1;
+        pick = i[`BV_PREG_W-1:0];
+      end
+    end
+  end
+
+  wire refill = ~recover_reg & ~s_kill & pick_valid & (~cand_valid_reg | alloc);
+  wire [`BV_PREGS-1:0] pick_hit = refill ? ({{(`BV_PREGS - 1) {1'b0}}, 1'b1} << pick) :
+                                           {`BV_PREGS{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_reg <= {{(`BV_PREGS - `BV_AREGS) {1'b1}}, {`BV_AREGS{1'b0}}};
+      cand_valid_reg <= 1'b0;
+      cand_reg <= {`BV_PREG_W{1'b0}};
+      recover_reg <= 1'b0;
+    end else begin
+      recover_reg <= s_kill;
+      if (recover_reg) begin
+        // rebuild as the complement of committed and awaiting
+        free_reg <= ~(committed | awaiting_next);
+        cand_valid_reg <= 1'b0;
+      end else begin
+        free_reg <= (free_reg & ~pick_hit) | release_ok;
+        if (s_kill) begin
+          cand_valid_reg <= 1'b0;
+        end else if (refill) begin
+          cand_valid_reg <= 1'b1;
+          cand_reg <= pick;
+        end else if (alloc) begin
+          cand_valid_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // MAPS
+  always @(posedge clk) begin
+    if (rst) begin
+      for (i = 0; i < `BV_AREGS; i = i + 1) begin
+        map_reg[i] <= i[`BV_PREG_W-1:0];
+        commit_reg[i] <= i[`BV_PREG_W-1:0];
+      end
+    end else begin
+      if (recover_reg) begin
+        for (i = 0; i < `BV_AREGS; i = i + 1) begin
+          map_reg[i] <= commit_reg[i];
+        end
+      end else if (alloc) begin
+        map_reg[s_alloc_areg] <= cand_reg;
+      end
+      for (j = 0; j < 8; j = j + 1) begin
+        if (s_retire_valid && s_retire_mask[j]) begin
+          commit_reg[s_retire_vd+j[`BV_AREG_W-1:0]] <= s_retire_new[j*`BV_PREG_W+:`BV_PREG_W];
+        end
+      end
+    end
+  end
+
+  // REGISTER STATE
+  always @(posedge clk) begin
+    if (rst) begin
+      written_reg  <= {`BV_PREGS{1'b0}};
+      pending_reg  <= {`BV_PREGS{1'b0}};
+      awaiting_reg <= {`BV_PREGS{1'b0}};
+    end else begin
+      written_reg <= written_reg | alloc_hit;
+      for (i = 0; i < `BV_PREGS; i = i + 1) begin
+        pending_reg[i] <= alloc_hit[i] | (pending_reg[i] & ~s_rob_done[owner_reg[i]]);
+      end
+      awaiting_reg <= awaiting_next;
+    end
+  end
+
+  // Owner and replacer indices are read only while the matching flag is set.
+  always @(posedge clk) begin
+    if (alloc) begin
+      owner_reg[cand_reg] <= s_alloc_rob;
+      replacer_reg[map_reg[s_alloc_areg]] <= s_alloc_rob;
+    end
+  end
+
+  // OUTPUTS
+  genvar g;
+  generate
+    for (g = 0; g < `BV_AREGS; g = g + 1) begin : g_map
+      assign m_map[g*`BV_PREG_W+:`BV_PREG_W] = map_reg[g];
+    end
+  endgenerate
+
+  reg [6:0] awaiting_count;
+  always @(*) begin
+    awaiting_count = 7'd0;
+    for (i = 0; i < `BV_PREGS; i = i + 1) begin
+      awaiting_count = awaiting_count + {6'd0, awaiting_reg[i]};
+    end
+  end
+
+  assign m_cand_valid = cand_valid_reg & ~recover_reg;
+  assign m_cand = cand_reg;
+  assign m_written = written_reg;
+  assign m_recovering = recover_reg;
+  assign m_awaiting_count = awaiting_count;
+
+endmodule
