@@ -4,6 +4,12 @@ SYNTH ?= gatesyn
 PNR   ?= laypnr
 EQUIV ?= eqcheck
 
+# Simulation: one test run, a random start state for one module, and the mark of a build error.
+SIM_RUN          = $(SIM) -f @LIST@ --top @TOP@ --timescale 1ns/1ps --seed @SEED@
+SIM_RANDOM_START = --two-state=random:@SEED@ --two-state-module @MODULE@
+SIM_BUILD_ERROR  = :[0-9]+: error:
+export SIM_RUN SIM_RANDOM_START SIM_BUILD_ERROR
+
 # Structural check: no latch, combinational loop, undriven or multiply driven net.
 ELAB_CHECK ?= $(SYNTH) lint --rules chip --no-latches --top bv_vpu
 ELAB_MACROS = --ours syn/asap7_macros.v --empty-blackboxes
