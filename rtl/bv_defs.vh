@@ -367,7 +367,88 @@
 `define BV_GOP_W 192
 
 // LANE BUSES (sequencer to lanes and back; layout owned by the sequencer)
-`define BV_LCMD_W 1024
-`define BV_LRET_W 256
+// Cross-lane operands are read this many cycles ahead of lane-local ones.
+`define BV_XLANE_AHEAD (`BV_XLANE_D + 1)
+`define BV_SEQ_HORIZON 26
+
+// bank read field, one per bank
+`define BV_LRD_W 7
+`define BV_LRD_EN 0
+`define BV_LRD_ADDR 6:1
+
+// bank write field, one per bank
+`define BV_LWR_W 16
+`define BV_LWR_EN 0
+`define BV_LWR_ADDR 6:1
+`define BV_LWR_SRC 10:7
+`define BV_LWR_OLD_EN 11
+`define BV_LWR_OLD_BANK 13:12
+`define BV_LWR_AGE 15:14
+
+// write sources
+`define BV_WSRC_FU 4'd0
+`define BV_WSRC_XWR 4'd3
+`define BV_WSRC_LD 4'd6
+`define BV_WSRC_PM 4'd7
+`define BV_WSRC_COPY 4'd8
+
+// functional-unit start field, one per lane class
+`define BV_LFU_W 164
+`define BV_LFU_VALID 0
+`define BV_LFU_INSN 32:1
+`define BV_LFU_SEW 35:33
+`define BV_LFU_RM 38:36
+`define BV_LFU_SCALAR 102:39
+`define BV_LFU_BASE 113:103
+`define BV_LFU_EWL 115:114
+`define BV_LFU_BODY 147:116
+`define BV_LFU_MASKED 148
+`define BV_LFU_V1 153:149
+`define BV_LFU_V2 158:154
+`define BV_LFU_OLD 163:159
+
+// operand source select (low three bits, bank above)
+`define BV_OPD_NONE 3'd0
+`define BV_OPD_DIRECT 3'd1
+`define BV_OPD_HOLD1 3'd2
+`define BV_OPD_HOLD2 3'd3
+`define BV_OPD_CROSS 3'd4
+`define BV_OPD_HOLD3 3'd5
+
+// lane-specific operands of one class at its start
+`define BV_LXOP_W 72
+`define BV_LXOP_MASK 7:0
+`define BV_LXOP_X1 39:8
+`define BV_LXOP_X2 71:40
+
+// lane-specific central write word
+`define BV_LCW_W 72
+`define BV_LCW_DATA 63:0
+`define BV_LCW_STRB 71:64
+
+// lane-specific routed write word, one per lane class
+`define BV_LXW_W 129
+`define BV_LXW_DATA 63:0
+`define BV_LXW_NEW 127:64
+`define BV_LXW_EN 128
+
+// command layout
+`define BV_LCMD_RD_LSB 0
+`define BV_LCMD_WR_LSB (`BV_LCMD_RD_LSB + 4 * `BV_LRD_W)
+`define BV_LCMD_FU_LSB (`BV_LCMD_WR_LSB + 4 * `BV_LWR_W)
+`define BV_LCMD_COMMON_W (`BV_LCMD_FU_LSB + `BV_LANE_CLASSES * `BV_LFU_W)
+`define BV_LCMD_XOP_LSB `BV_LCMD_COMMON_W
+`define BV_LCMD_LDW_LSB (`BV_LCMD_XOP_LSB + `BV_LANE_CLASSES * `BV_LXOP_W)
+`define BV_LCMD_PMW_LSB (`BV_LCMD_LDW_LSB + `BV_LCW_W)
+`define BV_LCMD_XWR_LSB (`BV_LCMD_PMW_LSB + `BV_LCW_W)
+`define BV_LCMD_SPEC_W (`BV_LANE_CLASSES * `BV_LXOP_W + 2 * `BV_LCW_W + `BV_LANE_CLASSES * `BV_LXW_W)
+`define BV_LCMD_W 1331
+
+// lane return, per class: narrow result, mask bits, active elements, vxsat
+`define BV_LRET_CLS_W 49
+`define BV_LRET_BANK_LSB 0
+`define BV_LRET_CLS_LSB 256
+`define BV_LRET_FFLAGS_LSB (`BV_LRET_CLS_LSB + `BV_LANE_CLASSES * `BV_LRET_CLS_W)
+`define BV_LRET_W 408
 
 `endif

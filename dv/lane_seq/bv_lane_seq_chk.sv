@@ -1,0 +1,84 @@
+// Bound checks on the sequencer's slot reservations, central ports and idle output.
+module bv_lane_seq_chk #(
+    parameter NC = `BV_SEQ_HORIZON
+) (
+    input logic            clk,
+    input logic            rst,
+    input logic [NC*4-1:0] cal_rd_en,
+    input logic [NC*4-1:0] cal_wr_en,
+    input logic [NC*4-1:0] add_rd_en,
+    input logic [NC*4-1:0] add_wr_en,
+    input logic [NC*4-1:0] rd_set0,
+    input logic [NC*4-1:0] rd_set1,
+    input logic [NC*4-1:0] rd_set2,
+    input logic [NC*4-1:0] wr_set0,
+    input logic [NC*4-1:0] wr_set1,
+    input logic [NC*4-1:0] wr_set2,
+    input logic [     2:0] rd_valid,
+    input logic [     2:0] rd_ready,
+    input logic [     2:0] rd_resp_valid,
+    input logic [     1:0] wr_ready,
+    input logic [     2:0] gop_ready,
+    input logic [     3:0] wake_valid,
+    input logic [     2:0] rdone_valid,
+    input logic [     2:0] done_valid,
+    input logic            idle
+);
+
+  localparam RD_LATENCY = 6;
+
+  // SLOT RESERVATIONS
+  a_rd_slot_free :
+  assert property (@(posedge clk) disable iff (rst) (add_rd_en & cal_rd_en) == '0);
+  a_wr_slot_free :
+  assert property (@(posedge clk) disable iff (rst) (add_wr_en & cal_wr_en) == '0);
+  a_rd_slot_once :
+  assert property (@(posedge clk) disable iff (rst)
+      ((rd_set0 & rd_set1) | (rd_set0 & rd_set2) | (rd_set1 & rd_set2)) == '0);
+  a_wr_slot_once :
+  assert property (@(posedge clk) disable iff (rst)
+      ((wr_set0 & wr_set1) | (wr_set0 & wr_set2) | (wr_set1 & wr_set2)) == '0);
+
+  // CENTRAL READS
+  for (genvar p = 0; p < 3; p++) begin : g_port
+    a_rd_answer :
+    assert property (@(posedge clk) disable iff (rst)
+        rd_valid[p] && rd_ready[p] |-> ##RD_LATENCY rd_resp_valid[p]);
+    a_rd_asked :
+    assert property (@(posedge clk) disable iff (rst) rd_resp_valid[p] |-> $past(
+        rd_valid[p] && rd_ready[p], RD_LATENCY
+    ));
+  end
+
+  // RESET AND IDLE
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) rst |-> gop_ready == '0 && rd_ready == '0 && wr_ready == '0);
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+      idle |-> wake_valid == '0 && rdone_valid == '0 && done_valid == '0);
+
+endmodule
+
+bind bv_lane_seq bv_lane_seq_chk u_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .cal_rd_en    (cal_rd_en),
+    .cal_wr_en    (cal_wr_en),
+    .add_rd_en    (add_rd_en),
+    .add_wr_en    (add_wr_en),
+    .rd_set0      (p_rd_set[0]),
+    .rd_set1      (p_rd_set[1]),
+    .rd_set2      (p_rd_set[2]),
+    .wr_set0      (p_wr_set[0]),
+    .wr_set1      (p_wr_set[1]),
+    .wr_set2      (p_wr_set[2]),
+    .rd_valid     ({s_pm_rd_valid, s_st_rd_valid, s_ld_rd_valid}),
+    .rd_ready     ({s_pm_rd_ready, s_st_rd_ready, s_ld_rd_ready}),
+    .rd_resp_valid({m_pm_rd_valid, m_st_rd_valid, m_ld_rd_valid}),
+    .wr_ready     ({s_pm_wr_ready, s_ld_wr_ready}),
+    .gop_ready    (s_gop_ready),
+    .wake_valid   (m_wake_valid),
+    .rdone_valid  (m_rdone_valid),
+    .done_valid   (m_done_valid),
+    .idle         (m_idle)
+);

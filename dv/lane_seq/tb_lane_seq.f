@@ -1,0 +1,11 @@
++incdir+${BV_ROOT}/rtl
+${BV_ROOT}/rtl/bv_ram_1r1w.v
+${BV_ROOT}/rtl/bv_alu.v
+${BV_ROOT}/rtl/bv_muldiv.v
+${BV_ROOT}/rtl/bv_fpu.v
+${BV_ROOT}/rtl/bv_lane.v
+${BV_ROOT}/rtl/bv_seq_place.v
+${BV_ROOT}/rtl/bv_seq_xlane.v
+${BV_ROOT}/rtl/bv_lane_seq.v
+${BV_ROOT}/dv/lane_seq/bv_lane_seq_chk.sv
+${BV_ROOT}/dv/lane_seq/tb_lane_seq.sv
