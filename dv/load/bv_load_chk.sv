@@ -1,0 +1,51 @@
+// Port protocol checks for the load unit.
+module bv_load_chk (
+    input wire         clk,
+    input wire         rst,
+    input wire         kill_now,
+    input wire         s_uop_ready,
+    input wire         m_tlb_valid,
+    input wire         m_rd_valid,
+    input wire         s_ldchk_block,
+    input wire         m_rf_rd_valid,
+    input wire         m_rf_wr_valid,
+    input wire         m_rf_wr_ready,
+    input wire [  5:0] m_rf_wr_preg,
+    input wire [  1:0] m_rf_wr_group,
+    input wire [255:0] m_rf_wr_data,
+    input wire [ 31:0] m_rf_wr_strb,
+    input wire         m_rf_wr_final,
+    input wire         m_status_valid,
+    input wire         m_rdone_valid,
+    input wire         m_done_valid
+);
+
+  // ORDERING
+  a_read_unblocked :
+  assert property (@(posedge clk) disable iff (rst) m_rd_valid |-> !s_ldchk_block);
+
+  // GROUP WRITES
+  a_write_whole :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rf_wr_valid |-> m_rf_wr_final && (&m_rf_wr_strb));
+  a_write_hold :
+  assert property (@(posedge clk) disable iff (rst || kill_now)
+      m_rf_wr_valid && !m_rf_wr_ready |=> m_rf_wr_valid && $stable(
+      m_rf_wr_preg
+  ) && $stable(
+      m_rf_wr_group
+  ) && $stable(
+      m_rf_wr_data
+  ));
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      rst |-> !s_uop_ready && !m_tlb_valid && !m_rd_valid && !m_rf_rd_valid && !m_rf_wr_valid &&
+      !m_status_valid && !m_rdone_valid && !m_done_valid);
+  a_release_closed :
+  assert property (@(posedge clk) !rst && $past(rst) |-> !s_uop_ready);
+
+endmodule
+
+bind bv_load bv_load_chk u_bv_load_chk (.*);
