@@ -1,48 +1,181 @@
-// Stub of bv_sched: final ports, placeholder body.
+// Issue queues, group scoreboard and oldest-ready selection of the vector unit.
 `include "bv_defs.vh"
 
 module bv_sched (
-  input wire clk,
-  input wire rst,
-  input wire s_uop_valid,
-  output wire s_uop_ready,
-  input wire [`BV_UOP_W-1:0] s_uop,
-  input wire s_sbclr_valid,
-  input wire [5:0] s_sbclr_preg,
-  input wire [3:0] s_wake_valid,
-  input wire [23:0] s_wake_preg,
-  input wire [7:0] s_wake_group,
-  input wire s_kill,
-  input wire [31:0] s_kill_mask,
-  input wire [4:0] s_rob_head,
-  output wire [`BV_LANE_CLASSES-1:0] m_gop_valid,
-  input wire [`BV_LANE_CLASSES-1:0] m_gop_ready,
-  output wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] m_gop,
-  output wire m_ld_valid,
-  input wire m_ld_ready,
-  output wire [`BV_UOP_W-1:0] m_ld_uop,
-  output wire m_st_valid,
-  input wire m_st_ready,
-  output wire [`BV_UOP_W-1:0] m_st_uop,
-  output wire m_pm_valid,
-  input wire m_pm_ready,
-  output wire [`BV_UOP_W-1:0] m_pm_uop,
-  output wire m_stq_valid,
-  output wire [4:0] m_stq_rob,
-  output wire m_idle
+    input wire clk,
+    input wire rst,
+    input wire s_uop_valid,
+    output wire s_uop_ready,
+    input wire [`BV_UOP_W-1:0] s_uop,
+    input wire s_sbclr_valid,
+    input wire [5:0] s_sbclr_preg,
+    input wire [3:0] s_wake_valid,
+    input wire [23:0] s_wake_preg,
+    input wire [7:0] s_wake_group,
+    input wire s_kill,
+    input wire [31:0] s_kill_mask,
+    input wire [4:0] s_rob_head,
+    output wire [`BV_LANE_CLASSES-1:0] m_gop_valid,
+    input wire [`BV_LANE_CLASSES-1:0] m_gop_ready,
+    output wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] m_gop,
+    output wire m_ld_valid,
+    input wire m_ld_ready,
+    output wire [`BV_UOP_W-1:0] m_ld_uop,
+    output wire m_st_valid,
+    input wire m_st_ready,
+    output wire [`BV_UOP_W-1:0] m_st_uop,
+    output wire m_pm_valid,
+    input wire m_pm_ready,
+    output wire [`BV_UOP_W-1:0] m_pm_uop,
+    output wire m_stq_valid,
+    output wire [4:0] m_stq_rob,
+    output wire m_idle
 );
 
-  assign s_uop_ready = 0;
-  assign m_gop_valid = 0;
-  assign m_gop = 0;
-  assign m_ld_valid = 0;
-  assign m_ld_uop = 0;
-  assign m_st_valid = 0;
-  assign m_st_uop = 0;
-  assign m_pm_valid = 0;
-  assign m_pm_uop = 0;
-  assign m_stq_valid = 0;
-  assign m_stq_rob = 0;
-  assign m_idle = 1'b1;
+  // SCOREBOARD
+  // Bit 4p+g is group g of physical register p. A clear and a wake of the same register in one
+  // cycle cannot both be live, because a register is freed only after its last wake; the clear wins.
+  reg [255:0] board_reg;
+  reg [255:0] board_next;
+  integer w;
+  always @(*) begin
+    board_next = board_reg;
+    for (w = 0; w < 4; w = w + 1) begin
+      if (s_wake_valid[w]) begin
+        board_next[{s_wake_preg[6*w+:6], s_wake_group[2*w+:2]}] = 1'b1;
+      end
+    end
+    if (s_sbclr_valid) begin
+      board_next[{s_sbclr_preg, 2'd0}+:4] = 4'b0000;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      board_reg <= {256{1'b1}};
+    end else begin
+      board_reg <= board_next;
+    end
+  end
+
+  // CLASS ROUTING
+  wire [2:0] cls = s_uop[`BV_UOP_CLS];
+  wire [5:0] in_ready;
+  wire [5:0] empty;
+  wire [5:0] in_valid;
+  genvar q;
+  generate
+    for (q = 0; q < 6; q = q + 1) begin : g_route
+      assign in_valid[q] = s_uop_valid & (cls == q);
+    end
+  endgenerate
+
+  // Classes 6 and 7 are never produced by dispatch and are accepted and dropped.
+  wire [7:0] class_ready = {2'b11, in_ready};
+  assign s_uop_ready = class_ready[cls];
+
+  // STEPPING QUEUES
+  wire [`BV_UOP_W-1:0] unused_uop[0:2];
+  wire [2:0] unused_oldest;
+  wire [`BV_ROB_W-1:0] unused_rob[0:2];
+  localparam [8:0] LANE_QUEUE = {`BV_CLS_FP, `BV_CLS_MUL, `BV_CLS_INT};
+  genvar c;
+  generate
+    for (c = 0; c < `BV_LANE_CLASSES; c = c + 1) begin : g_lane_queue
+      bv_sched_queue #(
+          .KIND(0)
+      ) u_queue (
+          .clk           (clk),
+          .rst           (rst),
+          .s_valid       (in_valid[LANE_QUEUE[3*c+:3]]),
+          .s_ready       (in_ready[LANE_QUEUE[3*c+:3]]),
+          .s_uop         (s_uop),
+          .s_kill        (s_kill),
+          .s_kill_mask   (s_kill_mask),
+          .s_rob_head    (s_rob_head),
+          .s_board       (board_reg),
+          .m_valid       (m_gop_valid[c]),
+          .m_ready       (m_gop_ready[c]),
+          .m_uop         (unused_uop[c]),
+          .m_gop         (m_gop[c*`BV_GOP_W+:`BV_GOP_W]),
+          .m_oldest_valid(unused_oldest[c]),
+          .m_oldest_rob  (unused_rob[c]),
+          .m_empty       (empty[LANE_QUEUE[3*c+:3]])
+      );
+    end
+  endgenerate
+
+  // LOAD QUEUE
+  wire [`BV_GOP_W-1:0] unused_gop[0:2];
+  wire unused_ld_oldest;
+  wire [`BV_ROB_W-1:0] unused_ld_rob;
+  bv_sched_queue #(
+      .KIND(1)
+  ) u_load_queue (
+      .clk           (clk),
+      .rst           (rst),
+      .s_valid       (in_valid[`BV_CLS_LD]),
+      .s_ready       (in_ready[`BV_CLS_LD]),
+      .s_uop         (s_uop),
+      .s_kill        (s_kill),
+      .s_kill_mask   (s_kill_mask),
+      .s_rob_head    (s_rob_head),
+      .s_board       (board_reg),
+      .m_valid       (m_ld_valid),
+      .m_ready       (m_ld_ready),
+      .m_uop         (m_ld_uop),
+      .m_gop         (unused_gop[0]),
+      .m_oldest_valid(unused_ld_oldest),
+      .m_oldest_rob  (unused_ld_rob),
+      .m_empty       (empty[`BV_CLS_LD])
+  );
+
+  // STORE QUEUE
+  bv_sched_queue #(
+      .KIND(2)
+  ) u_store_queue (
+      .clk           (clk),
+      .rst           (rst),
+      .s_valid       (in_valid[`BV_CLS_ST]),
+      .s_ready       (in_ready[`BV_CLS_ST]),
+      .s_uop         (s_uop),
+      .s_kill        (s_kill),
+      .s_kill_mask   (s_kill_mask),
+      .s_rob_head    (s_rob_head),
+      .s_board       (board_reg),
+      .m_valid       (m_st_valid),
+      .m_ready       (m_st_ready),
+      .m_uop         (m_st_uop),
+      .m_gop         (unused_gop[1]),
+      .m_oldest_valid(m_stq_valid),
+      .m_oldest_rob  (m_stq_rob),
+      .m_empty       (empty[`BV_CLS_ST])
+  );
+
+  // PERMUTE QUEUE
+  wire unused_pm_oldest;
+  wire [`BV_ROB_W-1:0] unused_pm_rob;
+  bv_sched_queue #(
+      .KIND(3)
+  ) u_perm_queue (
+      .clk           (clk),
+      .rst           (rst),
+      .s_valid       (in_valid[`BV_CLS_PERM]),
+      .s_ready       (in_ready[`BV_CLS_PERM]),
+      .s_uop         (s_uop),
+      .s_kill        (s_kill),
+      .s_kill_mask   (s_kill_mask),
+      .s_rob_head    (s_rob_head),
+      .s_board       (board_reg),
+      .m_valid       (m_pm_valid),
+      .m_ready       (m_pm_ready),
+      .m_uop         (m_pm_uop),
+      .m_gop         (unused_gop[2]),
+      .m_oldest_valid(unused_pm_oldest),
+      .m_oldest_rob  (unused_pm_rob),
+      .m_empty       (empty[`BV_CLS_PERM])
+  );
+
+  assign m_idle = &empty;
 
 endmodule

@@ -1,0 +1,5 @@
++incdir+${BV_ROOT}/rtl
+${BV_ROOT}/rtl/bv_sched_queue.v
+${BV_ROOT}/rtl/bv_sched.v
+${BV_ROOT}/dv/sched/bv_sched_chk.sv
+${BV_ROOT}/dv/sched/tb_sched.sv
