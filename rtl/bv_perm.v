@@ -1,63 +1,828 @@
-// Stub of bv_perm: final ports, placeholder body.
+// Permute and mask unit: scalar moves, mask operations and integer reductions.
 `include "bv_defs.vh"
 
 module bv_perm (
-  input wire clk,
-  input wire rst,
-  input wire s_uop_valid,
-  output wire s_uop_ready,
-  input wire [`BV_UOP_W-1:0] s_uop,
-  input wire s_kill,
-  input wire [31:0] s_kill_mask,
-  output wire m_rd_valid,
-  input wire m_rd_ready,
-  output wire [5:0] m_rd_preg,
-  output wire [1:0] m_rd_group,
-  output wire m_rd_zero,
-  input wire s_rd_valid,
-  input wire [255:0] s_rd_data,
-  output wire m_wr_valid,
-  input wire m_wr_ready,
-  output wire [5:0] m_wr_preg,
-  output wire [1:0] m_wr_group,
-  output wire [255:0] m_wr_data,
-  output wire [31:0] m_wr_strb,
-  output wire m_wr_final,
-  output wire m_result_valid,
-  input wire m_result_ready,
-  output wire [4:0] m_result_rob,
-  output wire m_result_fp,
-  output wire [63:0] m_result_data,
-  output wire m_rdone_valid,
-  output wire [4:0] m_rdone_rob,
-  output wire m_done_valid,
-  output wire [4:0] m_done_rob,
-  output wire [4:0] m_done_fflags,
-  output wire m_done_vxsat,
-  output wire m_idle
+    input wire clk,
+    input wire rst,
+    input wire s_uop_valid,
+    output wire s_uop_ready,
+    input wire [`BV_UOP_W-1:0] s_uop,
+    input wire s_kill,
+    input wire [31:0] s_kill_mask,
+    output wire m_rd_valid,
+    input wire m_rd_ready,
+    output wire [5:0] m_rd_preg,
+    output wire [1:0] m_rd_group,
+    output wire m_rd_zero,
+    input wire s_rd_valid,
+    input wire [255:0] s_rd_data,
+    output wire m_wr_valid,
+    input wire m_wr_ready,
+    output wire [5:0] m_wr_preg,
+    output wire [1:0] m_wr_group,
+    output wire [255:0] m_wr_data,
+    output wire [31:0] m_wr_strb,
+    output wire m_wr_final,
+    output wire m_result_valid,
+    input wire m_result_ready,
+    output wire [4:0] m_result_rob,
+    output wire m_result_fp,
+    output wire [63:0] m_result_data,
+    output wire m_rdone_valid,
+    output wire [4:0] m_rdone_rob,
+    output wire m_done_valid,
+    output wire [4:0] m_done_rob,
+    output wire [4:0] m_done_fflags,
+    output wire m_done_vxsat,
+    output wire m_idle
 );
 
-  assign s_uop_ready = 0;
-  assign m_rd_valid = 0;
-  assign m_rd_preg = 0;
-  assign m_rd_group = 0;
-  assign m_rd_zero = 0;
-  assign m_wr_valid = 0;
-  assign m_wr_preg = 0;
-  assign m_wr_group = 0;
-  assign m_wr_data = 0;
-  assign m_wr_strb = 0;
-  assign m_wr_final = 0;
-  assign m_result_valid = 0;
-  assign m_result_rob = 0;
-  assign m_result_fp = 0;
-  assign m_result_data = 0;
-  assign m_rdone_valid = 0;
-  assign m_rdone_rob = 0;
-  assign m_done_valid = 0;
-  assign m_done_rob = 0;
-  assign m_done_fflags = 0;
-  assign m_done_vxsat = 0;
-  assign m_idle = 1'b1;
+  // OPERATIONS
+  localparam [2:0] OP_MOVE_OUT = 3'd0;  // vmv.x.s, vfmv.f.s
+  localparam [2:0] OP_MOVE_IN = 3'd1;  // vmv.s.x, vfmv.s.f
+  localparam [2:0] OP_COUNT = 3'd2;  // vcpop.m
+  localparam [2:0] OP_FIRST = 3'd3;  // vfirst.m
+  localparam [2:0] OP_SET = 3'd4;  // vmsbf, vmsif, vmsof
+  localparam [2:0] OP_LOGIC = 3'd5;  // vmand to vmxnor
+  localparam [2:0] OP_REDUCE = 3'd6;
+
+  // read kinds
+  localparam [1:0] KIND_MASK = 2'd0;
+  localparam [1:0] KIND_SRC1 = 2'd1;
+  localparam [1:0] KIND_SRC2 = 2'd2;
+  localparam [1:0] KIND_OLD = 2'd3;
+
+  // read phases
+  localparam [1:0] PHASE_SRC1 = 2'd0;
+  localparam [1:0] PHASE_BODY = 2'd1;
+  localparam [1:0] PHASE_OLD = 2'd2;
+  localparam [1:0] PHASE_DONE = 2'd3;
+
+  // reduction functions
+  localparam [2:0] RED_SUM = 3'd0;
+  localparam [2:0] RED_AND = 3'd1;
+  localparam [2:0] RED_OR = 3'd2;
+  localparam [2:0] RED_XOR = 3'd3;
+  localparam [2:0] RED_MINU = 3'd4;
+  localparam [2:0] RED_MIN = 3'd5;
+  localparam [2:0] RED_MAXU = 3'd6;
+  localparam [2:0] RED_MAX = 3'd7;
+
+  function [5:0] list_entry;
+    input [`BV_PLIST_W-1:0] list;
+    input [2:0] index;
+    begin
+      list_entry = list[6*index+:6];
+    end
+  endfunction
+
+  function tag_entry;
+    input [7:0] tags;
+    input [2:0] index;
+    begin
+      tag_entry = tags[index];
+    end
+  endfunction
+
+  // DECODE OF THE INCOMING MICRO-OP
+  wire [2:0] in_funct3 = s_uop[`BV_FUNCT3];
+  wire [5:0] in_funct6 = s_uop[`BV_FUNCT6];
+  wire [4:0] in_vs1 = s_uop[`BV_VS1];
+  wire in_opm = (in_funct3 == `BV_OPMVV);
+  wire in_unary = (in_funct6 == `BV_F6_VWXUNARY0);
+  reg [2:0] in_op;
+  always @(*) begin
+    if (in_unary & ((in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF))) begin
+      in_op = OP_MOVE_IN;
+    end else if (in_unary & in_opm & (in_vs1 == `BV_VWXUNARY0_VCPOP)) begin
+      in_op = OP_COUNT;
+    end else if (in_unary & in_opm & (in_vs1 == `BV_VWXUNARY0_VFIRST)) begin
+      in_op = OP_FIRST;
+    end else if (in_unary) begin
+      in_op = OP_MOVE_OUT;
+    end else if (in_opm & (in_funct6 == `BV_F6_VMUNARY0)) begin
+      in_op = OP_SET;
+    end else if (in_opm & (in_funct6[5:3] == 3'b011)) begin
+      in_op = OP_LOGIC;
+    end else begin
+      in_op = OP_REDUCE;
+    end
+  end
+  wire in_widen = (in_funct3 == `BV_OPIVV);
+  wire [2:0] in_red = in_widen ? RED_SUM : in_funct6[2:0];
+
+  // MICRO-OP STATE
+  reg busy_reg;
+  reg killed_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`BV_UOP_W-1:0] uop_reg;  // memory and rename fields unused here
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2:0] op_reg;
+  reg [2:0] red_reg;
+  reg widen_reg;
+  reg [2:0] groups_reg;  // mask groups read by vcpop and vfirst
+
+  wire [2:0] sew = uop_reg[`BV_UOP_SEW];
+  wire [2:0] lmul = uop_reg[`BV_UOP_LMUL];
+  wire [10:0] vl = uop_reg[`BV_UOP_VL];
+  wire [10:0] vstart = uop_reg[`BV_UOP_VSTART];
+  wire masked = ~uop_reg[`BV_VM];
+  wire [4:0] rob = uop_reg[`BV_UOP_ROB];
+  wire [2:0] funct3 = uop_reg[`BV_FUNCT3];
+  wire [2:0] funct6_low = uop_reg[28:26];  // funct6 bits 2:0
+  wire [1:0] set_kind = uop_reg[16:15];  // vs1 bits 1:0 of vmsbf, vmsof, vmsif
+  wire has_dest = (uop_reg[`BV_UOP_NREG] != 4'd0);
+  wire cur_killed = s_kill & s_kill_mask[rob];
+
+  wire [4:0] last_src2 = (lmul == `BV_LMUL_2) ? 5'd7 : (lmul == `BV_LMUL_4) ? 5'd15 :
+                         (lmul == `BV_LMUL_8) ? 5'd31 : 5'd3;
+
+  // READ SEQUENCE
+  reg [1:0] phase_reg;
+  reg [4:0] index_reg;  // body group, or vs2 group for reductions
+  reg [1:0] sub_reg;  // read kind within a body group
+  reg [1:0] mask_group_reg;
+  reg mask_loaded_reg;
+
+  wire [1:0] red_mask_group = index_reg[4:3] >> sew;
+  wire red_need_mask = masked & (~mask_loaded_reg | (red_mask_group != mask_group_reg));
+
+  // Kinds used in a body group of each operation.
+  reg [3:0] body_kinds;
+  always @(*) begin
+    case (op_reg)
+      OP_MOVE_OUT: body_kinds = 4'b0100;
+      OP_COUNT, OP_FIRST: body_kinds = {2'b01, 1'b0, masked};
+      OP_SET: body_kinds = {2'b11, 1'b0, masked};
+      OP_LOGIC: body_kinds = 4'b1110;
+      OP_REDUCE: body_kinds = {2'b01, 1'b0, red_need_mask};
+      default: body_kinds = 4'b0000;
+    endcase
+  end
+
+  reg [1:0] kind;
+  always @(*) begin
+    if (phase_reg == PHASE_SRC1) begin
+      kind = KIND_SRC1;
+    end else if (phase_reg == PHASE_OLD) begin
+      kind = KIND_OLD;
+    end else if ((sub_reg == KIND_MASK) & ~body_kinds[0]) begin
+      kind = body_kinds[1] ? KIND_SRC1 : body_kinds[2] ? KIND_SRC2 : KIND_OLD;
+    end else if ((sub_reg == KIND_SRC1) & ~body_kinds[1]) begin
+      kind = body_kinds[2] ? KIND_SRC2 : KIND_OLD;
+    end else begin
+      kind = sub_reg;
+    end
+  end
+
+  wire [1:0] body_group = index_reg[1:0];
+  wire [2:0] src2_slot = (op_reg == OP_REDUCE) ? index_reg[4:2] : 3'd0;
+  wire [5:0] p1 = list_entry(uop_reg[`BV_UOP_P1], 3'd0);
+  wire [5:0] p2 = list_entry(uop_reg[`BV_UOP_P2], src2_slot);
+  wire [5:0] pold = list_entry(uop_reg[`BV_UOP_POLD], 3'd0);
+
+  reg  [5:0] rd_preg;
+  reg  [1:0] rd_group;
+  reg        rd_zero;
+  always @(*) begin
+    case (kind)
+      KIND_MASK: begin
+        rd_preg  = uop_reg[`BV_UOP_PM];
+        rd_group = (op_reg == OP_REDUCE) ? red_mask_group : body_group;
+        rd_zero  = uop_reg[`BV_UOP_ZM];
+      end
+      KIND_SRC1: begin
+        rd_preg  = p1;
+        rd_group = (phase_reg == PHASE_SRC1) ? 2'd0 : body_group;
+        rd_zero  = tag_entry(uop_reg[`BV_UOP_Z1], 3'd0);
+      end
+      KIND_SRC2: begin
+        rd_preg  = p2;
+        rd_group = body_group;
+        rd_zero  = tag_entry(uop_reg[`BV_UOP_Z2], src2_slot);
+      end
+      default: begin
+        rd_preg  = pold;
+        rd_group = body_group;
+        rd_zero  = tag_entry(uop_reg[`BV_UOP_ZOLD], 3'd0);
+      end
+    endcase
+  end
+
+  // BUFFERS
+  wire         tag_valid;
+  wire         tag_ready;
+  wire [  1:0] tag_kind;
+  wire         new_valid;
+  wire         new_ready;
+  wire [511:0] new_data;
+  wire         old_valid;
+  wire         old_ready;
+  wire [255:0] old_data;
+  wire         write_valid;
+  wire         write_ready;
+  wire [257:0] write_entry;
+  wire         old_direct;
+  wire [  3:0] tag_count;
+  wire [  3:0] old_count;
+  wire [  3:0] new_count;
+  wire [  3:0] write_count;
+  reg  [  3:0] old_flight_reg;
+
+  // Reads stop while the groups already owed to the write port could overflow the buffers.
+  wire [  4:0] owed = {1'b0, old_flight_reg} + {1'b0, old_count} + {1'b0, write_count};
+  wire         room = (owed < 5'd6) & (new_count < 4'd6) & new_ready & old_ready;
+  wire         tag_room = (tag_count != 4'd8) & tag_ready;
+  wire         reading = busy_reg & ~killed_reg & (phase_reg != PHASE_DONE);
+  wire         rd_fire = m_rd_valid & m_rd_ready;
+  assign m_rd_valid = reading & room & tag_room & ~cur_killed;
+
+  // next read position
+  reg [1:0] phase_next;
+  reg [4:0] index_next;
+  reg [1:0] sub_next;
+  wire [4:0] body_last = (op_reg == OP_REDUCE) ? last_src2 :
+                         (op_reg == OP_MOVE_OUT) ? 5'd0 :
+                         ((op_reg == OP_COUNT) | (op_reg == OP_FIRST)) ? {2'b00, groups_reg} - 5'd1 : 5'd3;
+  wire body_end_kind = (kind == KIND_OLD) | ((kind == KIND_SRC2) & ~body_kinds[3]);
+  always @(*) begin
+    phase_next = phase_reg;
+    index_next = index_reg;
+    sub_next   = sub_reg;
+    case (phase_reg)
+      PHASE_SRC1: begin
+        phase_next = PHASE_BODY;
+      end
+      PHASE_BODY: begin
+        if (kind == KIND_MASK) begin
+          sub_next = KIND_SRC1;
+        end else if (kind == KIND_SRC1) begin
+          sub_next = KIND_SRC2;
+        end else if (body_end_kind) begin
+          sub_next = KIND_MASK;
+          if (index_reg == body_last) begin
+            index_next = 5'd0;
+            phase_next = ((op_reg == OP_REDUCE) & has_dest) ? PHASE_OLD : PHASE_DONE;
+          end else begin
+            index_next = index_reg + 5'd1;
+          end
+        end else begin
+          sub_next = KIND_OLD;
+        end
+      end
+      PHASE_OLD: begin
+        if (index_reg == 5'd3) begin
+          phase_next = PHASE_DONE;
+        end
+        index_next = index_reg + 5'd1;
+      end
+      default: begin
+        phase_next = PHASE_DONE;
+      end
+    endcase
+  end
+
+  // First phase of a new micro-op.
+  wire [10:0] in_vl = s_uop[`BV_UOP_VL];
+  wire [2:0] in_groups = (in_vl == 11'd0) ? 3'd0 : {1'b0, in_vl[9:8]} + {2'b00, |in_vl[7:0]} +
+                         {in_vl[10], 2'b00};
+  wire in_has_dest = (s_uop[`BV_UOP_NREG] != 4'd0);
+  reg [1:0] in_phase;
+  always @(*) begin
+    case (in_op)
+      OP_REDUCE: in_phase = PHASE_SRC1;
+      OP_MOVE_IN: in_phase = in_has_dest ? PHASE_OLD : PHASE_DONE;
+      OP_COUNT, OP_FIRST: in_phase = (in_groups == 3'd0) ? PHASE_DONE : PHASE_BODY;
+      default: in_phase = PHASE_BODY;
+    endcase
+  end
+
+  // RESPONSE TAGS
+  wire tag_pop = s_rd_valid;
+  bv_fifo #(
+      .WIDTH  (2),
+      .DEPTH  (8),
+      .DEPTH_W(3)
+  ) u_tags (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rd_fire),
+      .s_ready(tag_ready),
+      .s_data (kind),
+      .m_valid(tag_valid),
+      .m_ready(tag_pop),
+      .m_data (tag_kind),
+      .m_count(tag_count)
+  );
+
+  wire resp_mask = s_rd_valid & (tag_kind == KIND_MASK);
+  wire resp_src1 = s_rd_valid & (tag_kind == KIND_SRC1);
+  wire resp_src2 = s_rd_valid & (tag_kind == KIND_SRC2);
+  wire resp_old = s_rd_valid & (tag_kind == KIND_OLD);
+
+  // SOURCE LATCHES
+  reg [255:0] mask_reg;
+  reg [255:0] src1_reg;
+  reg [4:0] resp_index_reg;  // body group of the next vs2 response
+  always @(posedge clk) begin
+    if (resp_mask) mask_reg <= s_rd_data;
+    if (resp_src1) src1_reg <= s_rd_data;
+  end
+
+  // BODY BITS OF A MASK GROUP
+  reg [255:0] body_bits;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < 256; b = b + 1) begin
+      body_bits[b] = ({1'b0, resp_index_reg[1:0], b[7:0]} >= vstart) &
+                     ({1'b0, resp_index_reg[1:0], b[7:0]} < vl);
+    end
+  end
+  wire [255:0] active_bits = body_bits & (masked ? mask_reg : {256{1'b1}});
+  wire [255:0] set_bits = s_rd_data & active_bits;
+
+  // MASK COUNT AND FIRST
+  reg  [  8:0] group_count;
+  always @(*) begin
+    group_count = 9'd0;
+    for (b = 0; b < 256; b = b + 1) begin
+      group_count = group_count + {8'd0, set_bits[b]};
+    end
+  end
+  wire [255:0] lowest = set_bits & (~set_bits + 256'd1);
+  reg  [  7:0] lowest_index;
+  always @(*) begin
+    lowest_index = 8'd0;
+    for (b = 0; b < 256; b = b + 1) begin
+      lowest_index = lowest_index | ({8{lowest[b]}} & b[7:0]);
+    end
+  end
+
+  reg          found_reg;
+  reg  [ 10:0] count_reg;
+  reg  [ 10:0] first_reg;
+
+  // SET BEFORE, INCLUDING AND ONLY FIRST
+  wire [255:0] below = lowest - 256'd1;
+  reg  [255:0] set_result;
+  always @(*) begin
+    if (found_reg) begin
+      set_result = 256'd0;
+    end else if (set_kind == 2'b01) begin
+      set_result = below;
+    end else if (set_kind == 2'b11) begin
+      set_result = below | lowest;
+    end else begin
+      set_result = lowest;
+    end
+  end
+
+  // MASK LOGIC
+  reg [255:0] logic_result;
+  always @(*) begin
+    case (funct6_low)
+      3'd0: logic_result = s_rd_data & ~src1_reg;
+      3'd1: logic_result = s_rd_data & src1_reg;
+      3'd2: logic_result = s_rd_data | src1_reg;
+      3'd3: logic_result = s_rd_data ^ src1_reg;
+      3'd4: logic_result = s_rd_data | ~src1_reg;
+      3'd5: logic_result = ~(s_rd_data & src1_reg);
+      3'd6: logic_result = ~(s_rd_data | src1_reg);
+      default: logic_result = ~(s_rd_data ^ src1_reg);
+    endcase
+  end
+
+  // Mask results wait here for the matching old group.
+  wire         combine;
+  wire         push_new = resp_src2 & ((op_reg == OP_SET) | (op_reg == OP_LOGIC));
+  wire [255:0] new_bits = (op_reg == OP_SET) ? set_result : logic_result;
+  wire [255:0] new_enable = (op_reg == OP_SET) ? active_bits : body_bits;
+  bv_fifo #(
+      .WIDTH  (512),
+      .DEPTH  (8),
+      .DEPTH_W(3)
+  ) u_new (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(push_new),
+      .s_ready(new_ready),
+      .s_data ({new_enable, new_bits}),
+      .m_valid(new_valid),
+      .m_ready(combine & ((op_reg == OP_SET) | (op_reg == OP_LOGIC)) | (killed_reg & new_valid)),
+      .m_data (new_data),
+      .m_count(new_count)
+  );
+
+  // REDUCTION
+  // Inactive elements take the identity of the function, and sums wrap at the tree width because
+  // only the low SEW or 2*SEW bits of the result are kept.
+  wire       red_signed = (red_reg == RED_MIN) | (red_reg == RED_MAX) |
+                          (widen_reg & (funct6_low == 3'd1)) | (red_reg == RED_SUM) & ~widen_reg;
+  function [63:0] combine_pair;
+    input [2:0] red;
+    input [63:0] left;
+    input [63:0] right;
+    begin
+      case (red)
+        RED_AND:  combine_pair = left & right;
+        RED_OR:   combine_pair = left | right;
+        RED_XOR:  combine_pair = left ^ right;
+        RED_MINU: combine_pair = (left < right) ? left : right;
+        RED_MIN:  combine_pair = ($signed(left) < $signed(right)) ? left : right;
+        RED_MAXU: combine_pair = (left > right) ? left : right;
+        RED_MAX:  combine_pair = ($signed(left) > $signed(right)) ? left : right;
+        default:  combine_pair = left + right;
+      endcase
+    end
+  endfunction
+
+  // Identity of the reduction function, sign-extended to 64 bits so narrower trees take its
+  // top bit and the bits below their own top.
+  reg [63:0] identity;
+  always @(*) begin
+    case (red_reg)
+      RED_AND, RED_MINU: identity = {64{1'b1}};
+      RED_MIN: identity = {1'b0, {63{1'b1}}};
+      RED_MAX: identity = {1'b1, 63'd0};
+      default: identity = 64'd0;
+    endcase
+  end
+
+  function [63:0] extend;
+    input [63:0] value;
+    input [2:0] width;
+    input sign;
+    begin
+      case (width)
+        3'd0: extend = {{56{sign & value[7]}}, value[7:0]};
+        3'd1: extend = {{48{sign & value[15]}}, value[15:0]};
+        3'd2: extend = {{32{sign & value[31]}}, value[31:0]};
+        default: extend = value;
+      endcase
+    end
+  endfunction
+
+  // ELEMENT ENABLES OF THIS VS2 GROUP
+  // The body enables and mask offset of the next vs2 group are prepared a cycle ahead, to keep
+  // the vl and vstart compares off the tree path.
+  wire [4:0] next_index = s_uop_ready ? 5'd0 : resp_index_reg + 5'd1;
+  wire [2:0] next_sew = s_uop_ready ? s_uop[`BV_UOP_SEW] : sew;
+  wire [10:0] next_vstart = s_uop_ready ? s_uop[`BV_UOP_VSTART] : vstart;
+  wire [10:0] next_vl = s_uop_ready ? s_uop[`BV_UOP_VL] : vl;
+  wire [9:0] next_base = {next_index, 5'd0} >> next_sew;
+  reg [31:0] next_body_on;
+  reg [10:0] element_index;
+  integer e;
+  always @(*) begin
+    for (e = 0; e < 32; e = e + 1) begin
+      element_index   = {1'b0, next_base} + e[10:0];
+      next_body_on[e] = (element_index >= next_vstart) & (element_index < next_vl);
+    end
+  end
+
+  reg [ 7:0] mask_offset_reg;
+  reg [31:0] body_on_reg;
+  always @(posedge clk) begin
+    if (s_uop_ready | resp_src2) begin
+      mask_offset_reg <= next_base[7:0];
+      body_on_reg <= next_body_on;
+    end
+  end
+
+  reg [31:0] element_on;
+  always @(*) begin
+    for (e = 0; e < 32; e = e + 1) begin
+      element_on[e] = body_on_reg[e] & (~masked | mask_reg[mask_offset_reg+e[7:0]]);
+    end
+  end
+
+  // ONE TREE PER SEW
+  // Each tree is only as wide as its widest result, which keeps the SEW=8 and SEW=16 trees short.
+  reg [511:0] leaves8;
+  reg [511:0] leaves16;
+  reg [511:0] leaves32;
+  reg [255:0] leaves64;
+  always @(*) begin
+    for (e = 0; e < 32; e = e + 1) begin
+      leaves8[16*e+:16] = element_on[e] ?
+          {{8{red_signed & s_rd_data[8*e+7]}}, s_rd_data[8*e+:8]} : {identity[63], identity[14:0]};
+    end
+    for (e = 0; e < 16; e = e + 1) begin
+      leaves16[32*e+:32] = element_on[e] ?
+          {{16{red_signed & s_rd_data[16*e+15]}}, s_rd_data[16*e+:16]} : {identity[63], identity[30:0]};
+    end
+    for (e = 0; e < 8; e = e + 1) begin
+      leaves32[64*e+:64] = element_on[e] ?
+          {{32{red_signed & s_rd_data[32*e+31]}}, s_rd_data[32*e+:32]} : identity;
+    end
+    for (e = 0; e < 4; e = e + 1) begin
+      leaves64[64*e+:64] = element_on[e] ? s_rd_data[64*e+:64] : identity;
+    end
+  end
+
+  wire [15:0] tree8;
+  wire [31:0] tree16;
+  wire [63:0] tree32;
+  wire [63:0] tree64;
+  bv_perm_fold #(
+      .WIDTH (16),
+      .LEAVES(32)
+  ) u_fold8 (
+      .s_function(red_reg),
+      .s_leaves  (leaves8),
+      .m_value   (tree8)
+  );
+  bv_perm_fold #(
+      .WIDTH (32),
+      .LEAVES(16)
+  ) u_fold16 (
+      .s_function(red_reg),
+      .s_leaves  (leaves16),
+      .m_value   (tree16)
+  );
+  bv_perm_fold #(
+      .WIDTH (64),
+      .LEAVES(8)
+  ) u_fold32 (
+      .s_function(red_reg),
+      .s_leaves  (leaves32),
+      .m_value   (tree32)
+  );
+  bv_perm_fold #(
+      .WIDTH (64),
+      .LEAVES(4)
+  ) u_fold64 (
+      .s_function(red_reg),
+      .s_leaves  (leaves64),
+      .m_value   (tree64)
+  );
+
+  reg [63:0] group_value;
+  always @(*) begin
+    case (sew)
+      `BV_SEW_8: group_value = extend({48'd0, tree8}, 3'd1, red_signed);
+      `BV_SEW_16: group_value = extend({32'd0, tree16}, 3'd2, red_signed);
+      `BV_SEW_32: group_value = tree32;
+      default: group_value = tree64;
+    endcase
+  end
+
+  wire [ 2:0] dest_width = widen_reg ? sew + 3'd1 : sew;
+  reg  [63:0] accumulator_reg;
+  wire [63:0] initial_value = extend(s_rd_data[63:0], dest_width, red_signed);
+  // The tree result is registered before it meets the accumulator, to split the path in two.
+  reg  [63:0] group_value_reg;
+  reg         group_valid_reg;
+  reg         group_last_reg;
+  wire [63:0] folded = combine_pair(red_reg, accumulator_reg, group_value_reg);
+  reg         folded_reg;  // every vs2 group has been folded
+
+  // OLD GROUPS
+  bv_fifo #(
+      .WIDTH  (256),
+      .DEPTH  (8),
+      .DEPTH_W(3)
+  ) u_old (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(resp_old & ~old_direct),
+      .s_ready(old_ready),
+      .s_data (s_rd_data),
+      .m_valid(old_valid),
+      .m_ready((combine & old_valid) | (killed_reg & old_valid)),
+      .m_data (old_data),
+      .m_count(old_count)
+  );
+
+  // MERGE WITH THE OLD DESTINATION
+  reg [1:0] write_group_reg;
+  wire [63:0] scalar = uop_reg[`BV_UOP_SCALAR];
+  wire fp_move = (funct3 == `BV_OPFVF);
+  reg [63:0] move_value;
+  always @(*) begin
+    move_value = scalar;
+    if (fp_move & (sew == `BV_SEW_32) & ~&scalar[63:32]) move_value = 64'h7fc00000;
+    if (fp_move & (sew == `BV_SEW_16) & ~&scalar[63:16]) move_value = 64'h7e00;
+  end
+  wire [2:0] element0_width = (op_reg == OP_MOVE_IN) ? sew : dest_width;
+  // The last fold goes straight into the merge, so element 0 can leave in the cycle it is known.
+  wire final_fold = group_valid_reg & group_last_reg;
+  wire [63:0] reduced = folded_reg ? accumulator_reg : folded;
+  wire [63:0] element0_value = (op_reg == OP_MOVE_IN) ? move_value : reduced;
+  wire [63:0] element0_enable = (element0_width == 3'd0) ? 64'hff :
+                                (element0_width == 3'd1) ? 64'hffff :
+                                (element0_width == 3'd2) ? 64'hffffffff : {64{1'b1}};
+  wire element0_write = (write_group_reg == 2'd0) & (vstart < vl);
+
+  wire [255:0] old_group = old_valid ? old_data : s_rd_data;
+  reg combine_ready;
+  reg [255:0] merged;
+  always @(*) begin
+    case (op_reg)
+      OP_SET, OP_LOGIC: combine_ready = new_valid;
+      OP_REDUCE: combine_ready = folded_reg | final_fold | (write_group_reg != 2'd0);
+      default: combine_ready = 1'b1;
+    endcase
+    merged = old_group;
+    if ((op_reg == OP_SET) | (op_reg == OP_LOGIC)) begin
+      merged = (new_data[255:0] & new_data[511:256]) | (old_group & ~new_data[511:256]);
+    end else if (element0_write) begin
+      merged[63:0] = (element0_value & element0_enable) | (old_group[63:0] & ~element0_enable);
+    end
+  end
+  // An old group that arrives with nothing queued ahead of it bypasses its buffer, and a merged
+  // group bypasses the write buffer when that is empty, to keep vredsum inside its latency target.
+  assign combine = (old_valid | resp_old) & combine_ready & ~killed_reg & write_ready;
+  assign old_direct = combine & ~old_valid;
+  wire write_direct = combine & ~write_valid & m_wr_ready;
+
+  // WRITE PORT
+  bv_fifo #(
+      .WIDTH  (258),
+      .DEPTH  (8),
+      .DEPTH_W(3)
+  ) u_write (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(combine & ~write_direct),
+      .s_ready(write_ready),
+      .s_data ({write_group_reg, merged}),
+      .m_valid(write_valid),
+      .m_ready(m_wr_ready | killed_reg),
+      .m_data (write_entry),
+      .m_count(write_count)
+  );
+  assign m_wr_valid = (write_valid | combine) & ~killed_reg & ~cur_killed;
+  assign m_wr_preg  = list_entry(uop_reg[`BV_UOP_PD], 3'd0);
+  assign m_wr_group = write_valid ? write_entry[257:256] : write_group_reg;
+  assign m_wr_data  = write_valid ? write_entry[255:0] : merged;
+  assign m_wr_strb  = {32{1'b1}};
+  assign m_wr_final = 1'b1;
+  wire wr_fire = m_wr_valid & m_wr_ready;
+
+  // SCALAR RESULT
+  reg result_valid_reg;
+  reg result_sent_reg;
+  reg [63:0] result_reg;
+  wire [63:0] out_element = extend(s_rd_data[63:0], sew, 1'b1);
+  wire [63:0] box_element = extend(s_rd_data[63:0], sew, 1'b0);
+  wire need_result = (op_reg == OP_MOVE_OUT) | (op_reg == OP_COUNT) | (op_reg == OP_FIRST);
+
+  // COMPLETION
+  reg [2:0] writes_reg;
+  reg rdone_sent_reg;
+  wire reads_done = (phase_reg == PHASE_DONE) & ~tag_valid & ~s_rd_valid;
+  wire writes_needed = (op_reg != OP_MOVE_OUT) & (op_reg != OP_COUNT) & (op_reg != OP_FIRST) &
+                       has_dest;
+  wire writes_done = ~writes_needed | (writes_reg == 3'd4);
+  wire result_done = ~need_result | result_sent_reg;
+  wire rdone_now = busy_reg & ~killed_reg & reads_done & ~rdone_sent_reg & ~cur_killed;
+  wire done_now = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_now) & writes_done &
+                  result_done & ~cur_killed;
+  wire drained = ~tag_valid & ~s_rd_valid & ~old_valid & ~new_valid & ~write_valid;
+
+  wire accept = s_uop_valid & s_uop_ready;
+  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+
+  // CONTROL REGISTERS
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg <= 1'b0;
+      killed_reg <= 1'b0;
+      phase_reg <= PHASE_DONE;
+      index_reg <= 5'd0;
+      sub_reg <= KIND_MASK;
+      mask_loaded_reg <= 1'b0;
+      mask_group_reg <= 2'd0;
+      old_flight_reg <= 4'd0;
+      resp_index_reg <= 5'd0;
+      write_group_reg <= 2'd0;
+      writes_reg <= 3'd0;
+      found_reg <= 1'b0;
+      count_reg <= 11'd0;
+      first_reg <= 11'd0;
+      folded_reg <= 1'b0;
+      group_valid_reg <= 1'b0;
+      group_last_reg <= 1'b0;
+      result_valid_reg <= 1'b0;
+      result_sent_reg <= 1'b0;
+      rdone_sent_reg <= 1'b0;
+    end else begin
+      // read side
+      if (accept_live) begin
+        busy_reg <= 1'b1;
+        killed_reg <= 1'b0;
+        phase_reg <= in_phase;
+        index_reg <= 5'd0;
+        sub_reg <= KIND_MASK;
+        mask_loaded_reg <= 1'b0;
+      end else if (rd_fire) begin
+        phase_reg <= phase_next;
+        index_reg <= index_next;
+        sub_reg   <= sub_next;
+        if (kind == KIND_MASK) begin
+          mask_loaded_reg <= 1'b1;
+          mask_group_reg  <= rd_group;
+        end
+      end
+      old_flight_reg <= old_flight_reg + {3'd0, rd_fire & (kind == KIND_OLD)} - {3'd0, resp_old};
+
+      // response side
+      if (accept_live) begin
+        resp_index_reg <= 5'd0;
+        found_reg <= 1'b0;
+        count_reg <= 11'd0;
+        first_reg <= {11{1'b1}};
+        folded_reg <= (in_op == OP_REDUCE) & (s_uop[`BV_UOP_VL] == 11'd0);
+        group_valid_reg <= 1'b0;
+        write_group_reg <= 2'd0;
+        writes_reg <= 3'd0;
+        result_valid_reg <= 1'b0;
+        result_sent_reg <= 1'b0;
+        rdone_sent_reg <= 1'b0;
+      end else begin
+        if (resp_src2) begin
+          resp_index_reg <= resp_index_reg + 5'd1;
+          found_reg <= found_reg | (|set_bits);
+          count_reg <= count_reg + {2'd0, group_count};
+          if (~found_reg & (|set_bits)) begin
+            first_reg <= {1'b0, resp_index_reg[1:0], lowest_index};
+          end
+        end
+        group_valid_reg <= resp_src2 & (op_reg == OP_REDUCE);
+        group_last_reg  <= resp_index_reg == last_src2;
+        if (group_valid_reg & group_last_reg) begin
+          folded_reg <= 1'b1;
+        end
+        if (combine) write_group_reg <= write_group_reg + 2'd1;
+        if (wr_fire) writes_reg <= writes_reg + 3'd1;
+      end
+
+      // scalar result
+      if (busy_reg & ~killed_reg & need_result & ~result_valid_reg & ~result_sent_reg &
+          (phase_reg == PHASE_DONE) & ((op_reg == OP_MOVE_OUT) ? resp_src2 : reads_done)) begin
+        result_valid_reg <= 1'b1;
+      end
+      if (m_result_valid & m_result_ready) begin
+        result_valid_reg <= 1'b0;
+        result_sent_reg  <= 1'b1;
+      end
+      if (rdone_now) rdone_sent_reg <= 1'b1;
+      if (done_now) begin
+        busy_reg <= 1'b0;
+      end
+
+      // kill: the micro-op is dropped and the buffers drain
+      if (busy_reg & cur_killed) begin
+        killed_reg <= 1'b1;
+        result_valid_reg <= 1'b0;
+      end
+      if (killed_reg & drained & (old_flight_reg == 4'd0)) begin
+        busy_reg   <= 1'b0;
+        killed_reg <= 1'b0;
+      end
+    end
+  end
+
+  // DATAPATH REGISTERS
+  always @(posedge clk) begin
+    if (accept) begin
+      uop_reg <= s_uop;
+      op_reg <= in_op;
+      red_reg <= in_red;
+      widen_reg <= in_widen;
+      groups_reg <= in_groups;
+    end
+    if (resp_src1 & (op_reg == OP_REDUCE)) begin
+      accumulator_reg <= initial_value;
+    end else if (group_valid_reg) begin
+      accumulator_reg <= folded;
+    end
+    group_value_reg <= group_value;
+    if (busy_reg & (op_reg == OP_MOVE_OUT) & resp_src2) begin
+      result_reg <= (funct3 == `BV_OPFVV) ? (box_element | ({64{1'b1}} << (7'd8 << sew))) :
+                    out_element;
+    end else if ((op_reg == OP_COUNT) & reads_done & ~result_valid_reg) begin
+      result_reg <= {53'd0, count_reg};
+    end else if ((op_reg == OP_FIRST) & reads_done & ~result_valid_reg) begin
+      result_reg <= found_reg ? {53'd0, first_reg} : {64{1'b1}};
+    end
+  end
+
+  assign s_uop_ready = ~busy_reg;
+  assign m_rd_preg = rd_preg;
+  assign m_rd_group = rd_group;
+  assign m_rd_zero = rd_zero;
+  assign m_result_valid = result_valid_reg & ~cur_killed;
+  assign m_result_rob = rob;
+  assign m_result_fp = (funct3 == `BV_OPFVV);
+  assign m_result_data = result_reg;
+  assign m_rdone_valid = rdone_now;
+  assign m_rdone_rob = rob;
+  assign m_done_valid = done_now;
+  assign m_done_rob = rob;
+  assign m_done_fflags = 5'd0;
+  assign m_done_vxsat = 1'b0;
+  assign m_idle = ~busy_reg;
 
 endmodule

@@ -1,0 +1,40 @@
+`include "bv_defs.vh"
+
+module bv_perm_chk (
+    input wire        clk,
+    input wire        rst,
+    input wire        s_uop_ready,
+    input wire        m_rd_valid,
+    input wire        m_wr_valid,
+    input wire [31:0] m_wr_strb,
+    input wire        m_wr_final,
+    input wire        m_result_valid,
+    input wire        m_result_ready,
+    input wire [63:0] m_result_data,
+    input wire        m_rdone_valid,
+    input wire        m_done_valid,
+    input wire        m_idle
+);
+
+  // WHOLE-GROUP WRITES
+  a_full_group :
+  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> m_wr_final && (&m_wr_strb));
+
+  // NOTHING MOVES WHILE IDLE
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (rst) m_idle |->
+      !m_rd_valid && !m_wr_valid && !m_result_valid && !m_done_valid && !m_rdone_valid);
+  a_idle_ready :
+  assert property (@(posedge clk) disable iff (rst) m_idle == s_uop_ready);
+  a_reset_idle :
+  assert property (@(posedge clk) rst |=> m_idle);
+
+  // SCALAR RESULT HELD UNTIL TAKEN
+  a_result_stable :
+  assert property (@(posedge clk) disable iff (rst) m_result_valid && !m_result_ready |=> $stable(
+      m_result_data
+  ));
+
+endmodule
+
+bind bv_perm bv_perm_chk u_bv_perm_chk (.*);

@@ -1,0 +1,699 @@
+`include "bv_defs.vh"
+
+module tb_perm;
+
+  reg clk = 1'b0;
+  reg rst = 1'b1;
+  always #1 clk = ~clk;
+
+  integer errors = 0;
+  integer seed;
+  integer cycle = 0;
+  integer count;
+  integer rd_latency;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  reg                  s_uop_valid;
+  wire                 s_uop_ready;
+  reg  [`BV_UOP_W-1:0] s_uop;
+  reg                  s_kill;
+  reg  [         31:0] s_kill_mask;
+  wire                 m_rd_valid;
+  reg                  m_rd_ready;
+  wire [          5:0] m_rd_preg;
+  wire [          1:0] m_rd_group;
+  wire                 m_rd_zero;
+  reg                  s_rd_valid;
+  reg  [        255:0] s_rd_data;
+  wire                 m_wr_valid;
+  reg                  m_wr_ready;
+  wire [          5:0] m_wr_preg;
+  wire [          1:0] m_wr_group;
+  wire [        255:0] m_wr_data;
+  wire [         31:0] m_wr_strb;
+  wire                 m_wr_final;
+  wire                 m_result_valid;
+  reg                  m_result_ready;
+  wire [          4:0] m_result_rob;
+  wire                 m_result_fp;
+  wire [         63:0] m_result_data;
+  wire                 m_rdone_valid;
+  wire [          4:0] m_rdone_rob;
+  wire                 m_done_valid;
+  wire [          4:0] m_done_rob;
+  wire [          4:0] m_done_fflags;
+  wire                 m_done_vxsat;
+  wire                 m_idle;
+
+  bv_perm u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .s_uop_valid   (s_uop_valid),
+      .s_uop_ready   (s_uop_ready),
+      .s_uop         (s_uop),
+      .s_kill        (s_kill),
+      .s_kill_mask   (s_kill_mask),
+      .m_rd_valid    (m_rd_valid),
+      .m_rd_ready    (m_rd_ready),
+      .m_rd_preg     (m_rd_preg),
+      .m_rd_group    (m_rd_group),
+      .m_rd_zero     (m_rd_zero),
+      .s_rd_valid    (s_rd_valid),
+      .s_rd_data     (s_rd_data),
+      .m_wr_valid    (m_wr_valid),
+      .m_wr_ready    (m_wr_ready),
+      .m_wr_preg     (m_wr_preg),
+      .m_wr_group    (m_wr_group),
+      .m_wr_data     (m_wr_data),
+      .m_wr_strb     (m_wr_strb),
+      .m_wr_final    (m_wr_final),
+      .m_result_valid(m_result_valid),
+      .m_result_ready(m_result_ready),
+      .m_result_rob  (m_result_rob),
+      .m_result_fp   (m_result_fp),
+      .m_result_data (m_result_data),
+      .m_rdone_valid (m_rdone_valid),
+      .m_rdone_rob   (m_rdone_rob),
+      .m_done_valid  (m_done_valid),
+      .m_done_rob    (m_done_rob),
+      .m_done_fflags (m_done_fflags),
+      .m_done_vxsat  (m_done_vxsat),
+      .m_idle        (m_idle)
+  );
+
+  // REGISTER FILE MODEL
+  logic [1023:0] regs[64];
+  logic [255:0] pipe_data[$];
+  int pipe_due[$];
+  int ready_bias;
+
+  always @(posedge clk) begin
+    s_rd_valid <= 1'b0;
+    if (!rst) begin
+      if (m_rd_valid && m_rd_ready) begin
+        pipe_data.push_back(m_rd_zero ? 256'd0 : regs[m_rd_preg][256*m_rd_group+:256]);
+        pipe_due.push_back(cycle + rd_latency);
+      end
+      if (pipe_due.size() != 0 && pipe_due[0] == cycle + 1) begin
+        s_rd_valid <= 1'b1;
+        s_rd_data  <= pipe_data.pop_front();
+        void'(pipe_due.pop_front());
+      end
+    end else begin
+      pipe_data.delete();
+      pipe_due.delete();
+    end
+  end
+
+  always @(negedge clk) begin
+    m_rd_ready = ($urandom % 100) < ready_bias;
+    m_wr_ready = ($urandom % 100) < ready_bias;
+    m_result_ready = ($urandom % 100) < ready_bias;
+  end
+
+  // EXPECTED RESULTS
+  typedef enum {
+    MV_X_S,
+    FMV_F_S,
+    MV_S_X,
+    FMV_S_F,
+    CPOP,
+    FIRST,
+    MSBF,
+    MSIF,
+    MSOF,
+    MLOGIC,
+    RED,
+    WRED
+  } op_t;
+
+  logic [`BV_UOP_W-1:0] uop;
+  op_t op;
+  int sew;
+  int lmul;
+  int vl;
+  int vstart;
+  bit vm;
+  int func;  // low bits of funct6
+  int rob = 0;
+  int pd;
+  int pold;
+  int p1;
+  int p2[8];
+  int pm;
+  bit z1;
+  bit z2;
+  bit zold;
+  bit zm;
+  logic [63:0] scalar;
+
+  bit has_dest;
+  bit has_result;
+  logic [1023:0] expect_vd;
+  logic [63:0] expect_result;
+  bit expect_fp;
+
+  // observed
+  logic [1023:0] seen_vd;
+  int writes_seen[4];
+  int results_seen;
+  int rdone_seen;
+  int done_seen;
+  int start_cycle;
+  int result_cycle;
+  int group0_cycle;
+  bit killed;
+  int kill_cycle;
+
+  function automatic logic [1023:0] read_reg(int p, bit zero);
+    return zero ? 1024'd0 : regs[p];
+  endfunction
+
+  function automatic logic [63:0] element(logic [8191:0] group, int idx, int sewb);
+    logic [63:0] v = 0;
+    for (int b = 0; b < sewb; b++) v[b] = group[idx*sewb+b];
+    return v;
+  endfunction
+
+  function automatic logic [63:0] sext(logic [63:0] v, int bits);
+    logic [63:0] r = v;
+    for (int b = bits; b < 64; b++) r[b] = v[bits-1];
+    return r;
+  endfunction
+
+  function automatic logic [63:0] zext(logic [63:0] v, int bits);
+    logic [63:0] r = v;
+    for (int b = bits; b < 64; b++) r[b] = 1'b0;
+    return r;
+  endfunction
+
+  function automatic int regs_of(int l);
+    return (l == 1) ? 2 : (l == 2) ? 4 : (l == 3) ? 8 : 1;
+  endfunction
+
+  function automatic int vlmax(int s, int l);
+    int elems = 1024 / (8 << s);
+    if (l <= 3) return elems * regs_of(l);
+    return elems >> (8 - l);
+  endfunction
+
+  task automatic compute_expected;
+    logic [1023:0] v0 = read_reg(pm, zm);
+    logic [1023:0] vs1 = read_reg(p1, z1);
+    logic [1023:0] old = read_reg(pold, zold);
+    logic [1023:0] src;
+    logic [8191:0] group;
+    int sewb = 8 << sew;
+    int dbits;
+    bit found;
+    logic [63:0] acc;
+    logic [63:0] x;
+    src = read_reg(p2[0], z2);
+    for (int r = 0; r < 8; r++) group[1024*r+:1024] = read_reg(p2[r], z2);
+    expect_vd = old;
+    expect_result = 0;
+    expect_fp = 0;
+    case (op)
+      MV_X_S:  expect_result = sext(element(group, 0, sewb), sewb);
+      FMV_F_S: begin
+        expect_result = element(group, 0, sewb);
+        for (int b = sewb; b < 64; b++) expect_result[b] = 1'b1;
+        expect_fp = 1;
+      end
+      MV_S_X, FMV_S_F: begin
+        x = scalar;
+        if (op == FMV_S_F && sewb == 32 && scalar[63:32] != 32'hffffffff) x = 64'h7fc00000;
+        if (op == FMV_S_F && sewb == 16 && scalar[63:16] != 48'hffffffffffff) x = 64'h7e00;
+        if (vstart < vl) for (int b = 0; b < sewb; b++) expect_vd[b] = x[b];
+      end
+      CPOP: begin
+        for (int i = 0; i < vl; i++) if (src[i] && (vm || v0[i])) expect_result++;
+      end
+      FIRST: begin
+        expect_result = '1;
+        for (int i = vl - 1; i >= 0; i--) if (src[i] && (vm || v0[i])) expect_result = i;
+      end
+      MSBF, MSIF, MSOF: begin
+        found = 0;
+        for (int i = 0; i < vl; i++) begin
+          if (vm || v0[i]) begin
+            case (op)
+              MSBF: expect_vd[i] = !found && !src[i];
+              MSIF: expect_vd[i] = !found;
+              default: expect_vd[i] = !found && src[i];
+            endcase
+            if (src[i]) found = 1;
+          end
+        end
+      end
+      MLOGIC: begin
+        for (int i = vstart; i < vl; i++) begin
+          case (func)
+            0: expect_vd[i] = src[i] & !vs1[i];
+            1: expect_vd[i] = src[i] & vs1[i];
+            2: expect_vd[i] = src[i] | vs1[i];
+            3: expect_vd[i] = src[i] ^ vs1[i];
+            4: expect_vd[i] = src[i] | !vs1[i];
+            5: expect_vd[i] = !(src[i] & vs1[i]);
+            6: expect_vd[i] = !(src[i] | vs1[i]);
+            default: expect_vd[i] = !(src[i] ^ vs1[i]);
+          endcase
+        end
+      end
+      RED, WRED: begin
+        dbits = (op == WRED) ? 2 * sewb : sewb;
+        acc   = element({7168'd0, vs1}, 0, dbits);
+        for (int i = 0; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          x = element(group, i, sewb);
+          if (op == WRED) begin
+            x   = (func == 1) ? sext(x, sewb) : zext(x, sewb);
+            acc = acc + x;
+          end else begin
+            case (func)
+              0: acc = acc + x;
+              1: acc = acc & x;
+              2: acc = acc | x;
+              3: acc = acc ^ x;
+              4: acc = (zext(x, sewb) < zext(acc, sewb)) ? x : acc;
+              5: acc = ($signed(sext(x, sewb)) < $signed(sext(acc, sewb))) ? x : acc;
+              6: acc = (zext(x, sewb) > zext(acc, sewb)) ? x : acc;
+              default: acc = ($signed(sext(x, sewb)) > $signed(sext(acc, sewb))) ? x : acc;
+            endcase
+          end
+        end
+        if (vl > 0) for (int b = 0; b < dbits; b++) expect_vd[b] = acc[b];
+      end
+      default: ;
+    endcase
+  endtask
+
+  // RANDOM MICRO-OP
+  function automatic int pick_vl(int max);
+    case ($urandom % 6)
+      0: return 0;
+      1: return 1;
+      2: return max;
+      3: return (max > 1) ? max - 1 : max;
+      default: return $urandom % (max + 1);
+    endcase
+  endfunction
+
+  task automatic make_uop(int force_op, int force_sew, int force_lmul);
+    int used[64];
+    int max;
+    bit [2:0] f3;
+    bit [5:0] f6;
+    bit [4:0] vs1f;
+    int nreg;
+    int n2;
+    op = (force_op >= 0) ? op_t'(force_op) : op_t'($urandom % 12);
+    sew = (force_sew >= 0) ? force_sew : $urandom % 4;
+    lmul = (force_lmul >= 0) ? force_lmul : (($urandom % 4 == 0) ? 5 + $urandom % 3 : $urandom % 4);
+    if ((op == FMV_F_S || op == FMV_S_F) && sew == 0) sew = 1 + $urandom % 3;
+    if (op == WRED && sew == 3) sew = 2;
+    if (lmul >= 5 && vlmax(sew, lmul) == 0) lmul = 0;
+    vm = (op == MV_X_S || op == FMV_F_S || op == MV_S_X || op == FMV_S_F || op == MLOGIC) ? 1 :
+        $urandom % 2;
+    max = vlmax(sew, lmul);
+    vl = pick_vl(max);
+    case (op)
+      MV_S_X, FMV_S_F, MLOGIC, MV_X_S, FMV_F_S: begin
+        case ($urandom % 5)
+          0: vstart = 0;
+          1: vstart = vl;
+          2: vstart = (vl > 0) ? vl - 1 : 0;
+          3: vstart = vl + $urandom % 8;
+          default: vstart = (vl > 0) ? $urandom % vl : 0;
+        endcase
+        if (vstart > 1023) vstart = 1023;
+      end
+      default: vstart = 0;
+    endcase
+    func = $urandom % 8;
+    nreg = 1;
+    case (op)
+      MV_X_S: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VWXUNARY0;
+        vs1f = `BV_VWXUNARY0_VMV_X_S;
+        nreg = 0;
+      end
+      FMV_F_S: begin
+        f3   = `BV_OPFVV;
+        f6   = `BV_F6_VWXUNARY0;
+        vs1f = 0;
+        nreg = 0;
+      end
+      MV_S_X: begin
+        f3   = `BV_OPMVX;
+        f6   = `BV_F6_VWXUNARY0;
+        vs1f = 0;
+      end
+      FMV_S_F: begin
+        f3   = `BV_OPFVF;
+        f6   = `BV_F6_VWXUNARY0;
+        vs1f = 0;
+      end
+      CPOP: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VWXUNARY0;
+        vs1f = `BV_VWXUNARY0_VCPOP;
+        nreg = 0;
+      end
+      FIRST: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VWXUNARY0;
+        vs1f = `BV_VWXUNARY0_VFIRST;
+        nreg = 0;
+      end
+      MSBF: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VMUNARY0;
+        vs1f = `BV_VMUNARY0_VMSBF;
+      end
+      MSIF: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VMUNARY0;
+        vs1f = `BV_VMUNARY0_VMSIF;
+      end
+      MSOF: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VMUNARY0;
+        vs1f = `BV_VMUNARY0_VMSOF;
+      end
+      MLOGIC: begin
+        f3   = `BV_OPMVV;
+        f6   = {3'b011, func[2:0]};
+        vs1f = $urandom;
+      end
+      RED: begin
+        f3   = `BV_OPMVV;
+        f6   = {3'b000, func[2:0]};
+        vs1f = $urandom;
+      end
+      default: begin
+        func = $urandom % 2;
+        f3   = `BV_OPIVV;
+        f6   = func ? `BV_F6_VWREDSUM : `BV_F6_VWREDSUMU;
+        vs1f = $urandom;
+      end
+    endcase
+
+    // distinct registers
+    foreach (used[i]) used[i] = 0;
+    pd   = pick_free(used);
+    pold = pick_free(used);
+    p1   = pick_free(used);
+    pm   = pick_free(used);
+    foreach (p2[i]) p2[i] = pick_free(used);
+    z1   = ($urandom % 8 == 0);
+    z2   = ($urandom % 8 == 0);
+    zold = ($urandom % 8 == 0);
+    zm   = ($urandom % 8 == 0);
+    for (int p = 0; p < 64; p++)
+      regs[p] = {32{$urandom}} ^ {$urandom, $urandom, $urandom, $urandom,
+                                                                $urandom, $urandom, $urandom, $urandom,
+                                                                $urandom, $urandom, $urandom, $urandom,
+                                                                $urandom, $urandom, $urandom, $urandom,
+                                                                $urandom, $urandom, $urandom, $urandom,
+                                                                $urandom, $urandom, $urandom, $urandom,
+                                                                $urandom, $urandom, $urandom, $urandom,
+                                                                $urandom, $urandom, $urandom, $urandom};
+    scalar = {$urandom, $urandom};
+    if ((op == FMV_S_F) && ($urandom % 2)) begin
+      if (sew == 2) scalar[63:32] = '1;
+      if (sew == 1) scalar[63:16] = '1;
+    end
+
+    uop = '0;
+    uop[6:0] = `BV_OP_V;
+    uop[11:7] = $urandom;
+    uop[`BV_FUNCT3] = f3;
+    uop[`BV_VS1] = vs1f;
+    uop[`BV_VS2] = $urandom;
+    uop[`BV_VM] = vm;
+    uop[`BV_FUNCT6] = f6;
+    uop[`BV_UOP_ROB] = rob;
+    uop[`BV_UOP_CLS] = `BV_CLS_PERM;
+    uop[`BV_UOP_SHAPE] = `BV_SHAPE_WHOLE;
+    uop[`BV_UOP_SEW] = sew;
+    uop[`BV_UOP_EEW] = sew;
+    uop[`BV_UOP_LMUL] = lmul;
+    uop[`BV_UOP_VL] = vl;
+    uop[`BV_UOP_VSTART] = vstart;
+    uop[`BV_UOP_NREG] = nreg;
+    uop[`BV_UOP_SCALAR] = scalar;
+    uop[`BV_UOP_RS2] = {$urandom, $urandom};
+    uop[`BV_UOP_PD] = {$urandom, $urandom} & ~48'h3f | pd;
+    uop[`BV_UOP_POLD] = {$urandom, $urandom} & ~48'h3f | pold;
+    uop[`BV_UOP_P1] = {$urandom, $urandom} & ~48'h3f | p1;
+    for (int j = 0; j < 8; j++) uop[`BV_UOP_P2] = uop[`BV_UOP_P2] | (48'(p2[j]) << (6 * j));
+    uop[`BV_UOP_P3] = {$urandom, $urandom};
+    uop[`BV_UOP_PM] = pm;
+    uop[`BV_UOP_ZOLD] = {7'h7f & $urandom, zold};
+    uop[`BV_UOP_Z1] = {7'h7f & $urandom, z1};
+    uop[`BV_UOP_Z2] = {8{z2}};
+    uop[`BV_UOP_ZM] = zm;
+    has_dest = (nreg != 0);
+    has_result = (op == MV_X_S || op == FMV_F_S || op == CPOP || op == FIRST);
+    compute_expected();
+  endtask
+
+  function automatic int pick_free(ref int used[64]);
+    int p;
+    do p = $urandom % 64; while (used[p]);
+    used[p] = 1;
+    return p;
+  endfunction
+
+  // PORT MONITORS
+  bit active = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (m_wr_valid && m_wr_ready) begin
+        if (!active || killed) begin
+          fail($sformatf("write of preg %0d with no live micro-op", m_wr_preg));
+        end else if (!has_dest || m_wr_preg != pd) begin
+          fail($sformatf("write to preg %0d, destination %0d", m_wr_preg, pd));
+        end else begin
+          if (writes_seen[m_wr_group] != 0) fail($sformatf("group %0d written twice", m_wr_group));
+          writes_seen[m_wr_group]++;
+          if (!m_wr_final || m_wr_strb !== '1) fail("partial or non-final group write");
+          seen_vd[256*m_wr_group+:256] = m_wr_data;
+          if (m_wr_group == 0) group0_cycle = cycle - start_cycle;
+        end
+      end
+      if (m_result_valid && m_result_ready) begin
+        if (!active || killed || !has_result) fail("unexpected scalar result");
+        else begin
+          results_seen++;
+          result_cycle = cycle - start_cycle;
+          if (m_result_rob != rob) fail("result ROB index");
+          if (m_result_data !== expect_result || m_result_fp !== expect_fp)
+            fail($sformatf(
+                 "%s sew %0d vl %0d: result %h fp %b, expected %h fp %b",
+                 op.name(),
+                 sew,
+                 vl,
+                 m_result_data,
+                 m_result_fp,
+                 expect_result,
+                 expect_fp
+                 ));
+        end
+      end
+      if (m_rdone_valid) begin
+        if (!active || killed || m_rdone_rob != rob) fail("stray rdone");
+        rdone_seen++;
+      end
+      if (m_done_valid) begin
+        if (!active || killed || m_done_rob != rob) fail("stray done");
+        if (rdone_seen == 0) fail("done before rdone");
+        if (m_done_fflags != 0 || m_done_vxsat != 0) fail("flags on an integer operation");
+        done_seen++;
+      end
+    end
+  end
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  // ONE MICRO-OP
+  int latency_worst[4];  // vcpop.m, vmv.x.s, vredsum, masked vredsum
+  int kills = 0;
+  int resets = 0;
+
+  task automatic run_uop(bit allow_kill, int measure);
+    int kill_at;
+    int wait_cycles;
+    seen_vd = 'x;
+    foreach (writes_seen[i]) writes_seen[i] = 0;
+    results_seen = 0;
+    rdone_seen = 0;
+    done_seen = 0;
+    killed = 0;
+    group0_cycle = -1;
+    result_cycle = -1;
+    kill_at = (allow_kill && ($urandom % 12 == 0)) ? $urandom % 16 : -1;
+
+    @(negedge clk);
+    while (!s_uop_ready) @(negedge clk);
+    s_uop_valid = 1;
+    s_uop = uop;
+    if (kill_at == 0) begin
+      s_kill = 1;
+      s_kill_mask = (32'h1 << rob) | $urandom;
+      killed = 1;
+    end
+    @(posedge clk);
+    active = 1;
+    start_cycle = cycle;
+    @(negedge clk);
+    s_uop_valid = 0;
+    s_uop = {$urandom, $urandom};
+    s_kill = 0;
+    s_kill_mask = 0;
+
+    wait_cycles = 0;
+    while (!killed && done_seen == 0 && wait_cycles < 2000) begin
+      if (kill_at > 0 && wait_cycles == kill_at && ($urandom % 4 == 0)) begin
+        // reset in mid-operation, with the register-file model reset alongside
+        rst = 1;
+        @(posedge clk);
+        killed = 1;
+        @(negedge clk);
+        @(negedge clk);
+        rst = 0;
+        resets++;
+      end else if (kill_at > 0 && wait_cycles == kill_at) begin
+        s_kill = 1;
+        s_kill_mask = (32'h1 << rob) | ($urandom & ~(32'h1 << rob));
+        @(posedge clk);
+        killed = 1;
+        @(negedge clk);
+        s_kill = 0;
+        s_kill_mask = 0;
+      end else if (allow_kill && ($urandom % 40 == 0)) begin
+        // a kill of other instructions only, which this micro-op must ride through
+        s_kill = 1;
+        s_kill_mask = $urandom & ~(32'h1 << rob);
+        @(negedge clk);
+        s_kill = 0;
+        s_kill_mask = 0;
+      end else begin
+        @(negedge clk);
+      end
+      wait_cycles++;
+    end
+
+    if (killed) begin
+      kills++;
+      // the unit must come back idle without writing anything for the killed micro-op
+      wait_cycles = 0;
+      while (!m_idle && wait_cycles < 200) begin
+        @(negedge clk);
+        wait_cycles++;
+      end
+      repeat (rd_latency + 2) @(negedge clk);
+      if (!m_idle) fail("not idle after a kill or reset");
+      if (done_seen != 0) fail("done reported for a killed micro-op");
+    end else begin
+      if (done_seen == 0)
+        fail($sformatf("%s sew %0d lmul %0d vl %0d: no done", op.name(), sew, lmul, vl));
+      repeat (2) @(negedge clk);
+      if (done_seen != 1 || rdone_seen != 1)
+        fail($sformatf("%s: done %0d rdone %0d", op.name(), done_seen, rdone_seen));
+      if (has_result && results_seen != 1)
+        fail($sformatf("%s: %0d results", op.name(), results_seen));
+      if (has_dest) begin
+        for (int g = 0; g < 4; g++) begin
+          if (writes_seen[g] != 1)
+            fail($sformatf("%s: group %0d written %0d times", op.name(), g, writes_seen[g]));
+        end
+        if (seen_vd !== expect_vd)
+          fail($sformatf(
+               "%s sew %0d lmul %0d vl %0d vstart %0d vm %0d func %0d: vd differs\n seen     %h\n expected %h",
+               op.name(),
+               sew,
+               lmul,
+               vl,
+               vstart,
+               vm,
+               func,
+               seen_vd,
+               expect_vd
+               ));
+      end else begin
+        foreach (writes_seen[g])
+        if (writes_seen[g] != 0) fail("write from an operation with no destination");
+      end
+      if (measure >= 0) begin
+        int lat = (measure == 2) ? group0_cycle : result_cycle;
+        int slot = (measure == 2 && !vm) ? 3 : measure;
+        if (lat > latency_worst[slot]) latency_worst[slot] = lat;
+      end
+    end
+    active = 0;
+    rob = (rob + 1) % 32;
+    count++;
+  endtask
+
+  // RUN
+  int uops;
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("uops=%d", uops)) uops = 3000;
+    if (!$value$plusargs("rd_latency=%d", rd_latency)) rd_latency = 3;
+    void'($urandom(seed));
+    count = 0;
+    s_uop_valid = 0;
+    s_uop = 0;
+    s_kill = 0;
+    s_kill_mask = 0;
+    s_rd_valid = 0;
+    s_rd_data = 0;
+    ready_bias = 100;
+    latency_worst = '{-1, -1, -1, -1};
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst = 0;
+
+    // scalar-result latency with free ports, LMUL=1, every SEW and both mask settings
+    for (int i = 0; i < 64; i++) begin
+      make_uop(CPOP, i % 4, 0);
+      run_uop(0, 0);
+      make_uop(MV_X_S, i % 4, 0);
+      run_uop(0, 1);
+      make_uop(RED, i % 4, 0);
+      if (vl == 0) begin
+        make_uop(RED, i % 4, 0);
+      end
+      if (vl != 0) run_uop(0, 2);
+    end
+    $display(
+        "MEASURE perm latency (read latency %0d): vcpop.m %0d, vmv.x.s %0d, vredsum %0d, masked vredsum %0d cycles",
+        rd_latency, latency_worst[0], latency_worst[1], latency_worst[2], latency_worst[3]);
+    if (latency_worst[0] > 12 || latency_worst[1] > 12 || latency_worst[2] > 12 ||
+        latency_worst[3] > 12)
+      fail("scalar-result latency above 12 cycles");
+
+    // random operations with backpressure and kills
+    for (int i = 0; i < uops; i++) begin
+      if (i % 500 == 0) ready_bias = 30 + $urandom % 71;
+      make_uop(-1, -1, -1);
+      run_uop(1, -1);
+    end
+
+    if (errors == 0)
+      $display("PASS tb_perm seed=%0d uops=%0d kills=%0d resets=%0d", seed, count, kills, resets);
+    else $error("FAIL tb_perm seed=%0d errors=%0d uops=%0d", seed, errors, count);
+    $finish;
+  end
+
+endmodule
