@@ -1,0 +1,506 @@
+// Random traffic test of the memory port against the L2 model.
+module tb_axi;
+
+  import bv_mem_pkg::*;
+
+  localparam int PA_W = 48;
+  localparam longint unsigned BASE = 64'h8000_0000;
+  localparam longint unsigned READ_BASE = BASE;
+  localparam int READ_LINES = 32;
+  localparam int WRITE_LINES = 4;
+  localparam int PHASE_CYCLES = 4000;
+  localparam int DRAIN_LIMIT = 5000;
+
+  reg clk = 1'b0;
+  reg rst = 1'b1;
+  always #1 clk = ~clk;
+
+  integer                     errors = 0;
+  integer                     seed = 1;
+  longint unsigned            cycle = 0;
+
+  // LOAD AND STORE SIDE
+  reg                         kill;
+  reg              [    31:0] kill_mask;
+  reg                         rd_valid;
+  wire                        rd_ready;
+  reg              [PA_W-1:0] rd_addr;
+  reg                         rd_two;
+  reg              [     4:0] rd_rob;
+  wire                        rd_resp_valid;
+  reg                         rd_resp_ready;
+  wire             [   255:0] rd_resp_data;
+  reg                         wr_valid;
+  wire                        wr_ready;
+  reg              [PA_W-1:0] wr_addr;
+  reg              [   255:0] wr_data;
+  reg              [    31:0] wr_strb;
+  reg              [     4:0] wr_tag;
+  wire                        wr_done_valid;
+  wire             [     4:0] wr_done_tag;
+  wire                        idle;
+
+  // AXI
+  wire                        m_axi_arvalid;
+  wire                        m_axi_arready;
+  wire             [     5:0] m_axi_arid;
+  wire             [PA_W-1:0] m_axi_araddr;
+  wire             [     7:0] m_axi_arlen;
+  wire             [     2:0] m_axi_arsize;
+  wire             [     1:0] m_axi_arburst;
+  wire                        m_axi_arlock;
+  wire             [     3:0] m_axi_arcache;
+  wire             [     2:0] m_axi_arprot;
+  wire             [     3:0] m_axi_arqos;
+  wire                        m_axi_rvalid;
+  wire                        m_axi_rready;
+  wire             [     5:0] m_axi_rid;
+  wire             [   255:0] m_axi_rdata;
+  wire             [     1:0] m_axi_rresp;
+  wire                        m_axi_rlast;
+  wire                        m_axi_awvalid;
+  wire                        m_axi_awready;
+  wire             [     3:0] m_axi_awid;
+  wire             [PA_W-1:0] m_axi_awaddr;
+  wire             [     7:0] m_axi_awlen;
+  wire             [     2:0] m_axi_awsize;
+  wire             [     1:0] m_axi_awburst;
+  wire                        m_axi_awlock;
+  wire             [     3:0] m_axi_awcache;
+  wire             [     2:0] m_axi_awprot;
+  wire             [     3:0] m_axi_awqos;
+  wire                        m_axi_wvalid;
+  wire                        m_axi_wready;
+  wire             [   255:0] m_axi_wdata;
+  wire             [    31:0] m_axi_wstrb;
+  wire                        m_axi_wlast;
+  wire                        m_axi_bvalid;
+  wire                        m_axi_bready;
+  wire             [     3:0] m_axi_bid;
+  wire             [     1:0] m_axi_bresp;
+
+  bv_axi #(
+      .PA_W(PA_W)
+  ) dut (
+      .clk            (clk),
+      .rst            (rst),
+      .s_kill         (kill),
+      .s_kill_mask    (kill_mask),
+      .s_rd_valid     (rd_valid),
+      .s_rd_ready     (rd_ready),
+      .s_rd_addr      (rd_addr),
+      .s_rd_two       (rd_two),
+      .s_rd_rob       (rd_rob),
+      .m_rd_valid     (rd_resp_valid),
+      .m_rd_ready     (rd_resp_ready),
+      .m_rd_data      (rd_resp_data),
+      .s_wr_valid     (wr_valid),
+      .s_wr_ready     (wr_ready),
+      .s_wr_addr      (wr_addr),
+      .s_wr_data      (wr_data),
+      .s_wr_strb      (wr_strb),
+      .s_wr_tag       (wr_tag),
+      .m_wr_done_valid(wr_done_valid),
+      .m_wr_done_tag  (wr_done_tag),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arqos    (m_axi_arqos),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awqos    (m_axi_awqos),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_idle         (idle)
+  );
+
+  bv_l2_model #(
+      .PA_W(PA_W)
+  ) l2 (
+      .clk          (clk),
+      .rst          (rst),
+      .s_axi_arvalid(m_axi_arvalid),
+      .s_axi_arready(m_axi_arready),
+      .s_axi_arid   (m_axi_arid),
+      .s_axi_araddr (m_axi_araddr),
+      .s_axi_arlen  (m_axi_arlen),
+      .s_axi_arsize (m_axi_arsize),
+      .s_axi_arburst(m_axi_arburst),
+      .s_axi_arlock (m_axi_arlock),
+      .s_axi_arcache(m_axi_arcache),
+      .s_axi_arprot (m_axi_arprot),
+      .s_axi_arqos  (m_axi_arqos),
+      .s_axi_rvalid (m_axi_rvalid),
+      .s_axi_rready (m_axi_rready),
+      .s_axi_rid    (m_axi_rid),
+      .s_axi_rdata  (m_axi_rdata),
+      .s_axi_rresp  (m_axi_rresp),
+      .s_axi_rlast  (m_axi_rlast),
+      .s_axi_awvalid(m_axi_awvalid),
+      .s_axi_awready(m_axi_awready),
+      .s_axi_awid   (m_axi_awid),
+      .s_axi_awaddr (m_axi_awaddr),
+      .s_axi_awlen  (m_axi_awlen),
+      .s_axi_awsize (m_axi_awsize),
+      .s_axi_awburst(m_axi_awburst),
+      .s_axi_awlock (m_axi_awlock),
+      .s_axi_awcache(m_axi_awcache),
+      .s_axi_awprot (m_axi_awprot),
+      .s_axi_awqos  (m_axi_awqos),
+      .s_axi_wvalid (m_axi_wvalid),
+      .s_axi_wready (m_axi_wready),
+      .s_axi_wdata  (m_axi_wdata),
+      .s_axi_wstrb  (m_axi_wstrb),
+      .s_axi_wlast  (m_axi_wlast),
+      .s_axi_bvalid (m_axi_bvalid),
+      .s_axi_bready (m_axi_bready),
+      .s_axi_bid    (m_axi_bid),
+      .s_axi_bresp  (m_axi_bresp)
+  );
+
+  bv_axi_chk #(.PA_W(PA_W)) chk (.*);
+
+  // REFERENCE
+  typedef struct {
+    bit [4:0]        rob;
+    longint unsigned addr;
+    bit              two;
+    int              beat;
+  } read_t;
+
+  read_t       reads              [ $];
+  bit    [7:0] ref_image          [longint unsigned];
+  int          tag_pending        [32];
+  int          writes_pending = 0;
+
+  int          phase = 0;
+  bit          traffic = 1'b0;
+  reg          rst_last = 1'b1;
+
+  bit          verbose = 1'b0;
+  bit          no_kill = 1'b0;
+  int          stat_reads = 0;
+  int          stat_beats = 0;
+  int          stat_killed = 0;
+  int          stat_writes = 0;
+  int          stat_done = 0;
+  int          stat_held = 0;
+  int          stat_late_beats = 0;
+  int          stat_beat_at_kill = 0;
+  int          stat_reuse = 0;
+  int          stat_head_killed = 0;
+
+  // AXI-side view of each read ID, for the kill corner counts
+  typedef struct {
+    bit [4:0] rob;
+    bit       killed;
+  } tracked_t;
+  tracked_t ar_waiting[$];
+  tracked_t id_state[64];
+  bit       id_was_killed[64];
+
+  function automatic bit [7:0] pattern(longint unsigned addr);
+    return 8'(addr * 7 + (addr >> 8) * 13 + 8'h5a);
+  endfunction
+
+  function automatic bit [255:0] pattern_beat(longint unsigned addr);
+    bit [255:0] data;
+    for (int i = 0; i < 32; i++) data[8*i+:8] = pattern(addr + i);
+    return data;
+  endfunction
+
+  function automatic longint unsigned write_base(int which);
+    return BASE + 64'h10000 * (which + 1);
+  endfunction
+
+  function automatic bit line_pending(longint unsigned line);
+    for (int i = 0; i < 16; i++)
+    if (dut.wr_busy_reg[i] && dut.wr_line_reg[i] == line[PA_W-7:0]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic fail(string text);
+    $error("cycle %0d: %s", cycle, text);
+    errors++;
+  endtask
+
+  // CHECKS AND REFERENCE UPDATE
+  always @(posedge clk) begin
+    cycle++;
+    rst_last <= rst;
+    if ((rst || rst_last) && (rd_ready || wr_ready))
+      fail("request accepted during or right after reset");
+
+    if (!rst && idle && (reads.size() != 0 || writes_pending != 0))
+      fail("idle with requests in flight");
+
+    if (rst) begin
+      reads.delete();
+      ar_waiting.delete();
+      for (int t = 0; t < 32; t++) tag_pending[t] = 0;
+      writes_pending = 0;
+    end else begin
+      if (verbose) begin
+        if (rd_valid && rd_ready)
+          $display("%0d: request rob %0d addr %h two %0d", cycle, rd_rob, rd_addr, rd_two);
+        if (rd_resp_valid && rd_resp_ready) $display("%0d: beat %h", cycle, rd_resp_data[31:0]);
+        if (kill) $display("%0d: kill %h", cycle, kill_mask);
+      end
+
+      // beat handed to the load unit
+      if (rd_resp_valid && rd_resp_ready) begin
+        if (reads.size() == 0) begin
+          fail("beat with no request waiting");
+        end else begin
+          longint unsigned addr;
+          addr = reads[0].addr + 32 * reads[0].beat;
+          if (kill && kill_mask[reads[0].rob])
+            fail($sformatf("beat of rob %0d handed out in its kill cycle", reads[0].rob));
+          if (rd_resp_data !== pattern_beat(addr))
+            fail($sformatf(
+                 "read %h beat %0d: data %h expected %h",
+                 reads[0].addr,
+                 reads[0].beat,
+                 rd_resp_data,
+                 pattern_beat(
+                     addr
+                 )
+                 ));
+          reads[0].beat++;
+          stat_beats++;
+          if (reads[0].beat == (reads[0].two ? 2 : 1)) void'(reads.pop_front());
+        end
+      end
+
+      // request accepted
+      if (rd_valid && rd_ready) begin
+        read_t read;
+        read.rob  = rd_rob;
+        read.two  = rd_two;
+        read.addr = rd_two ? {rd_addr[PA_W-1:6], 6'd0} : {rd_addr[PA_W-1:5], 5'd0};
+        read.beat = 0;
+        reads.push_back(read);
+        stat_reads++;
+      end
+
+      // corner counts on the AXI side
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (id_state[m_axi_rid].killed) stat_late_beats++;
+        else if (kill && kill_mask[id_state[m_axi_rid].rob]) stat_beat_at_kill++;
+      end
+      if (m_axi_arvalid && m_axi_arready && ar_waiting.size() > 0) begin
+        if (id_was_killed[m_axi_arid]) stat_reuse++;
+        id_state[m_axi_arid] = ar_waiting.pop_front();
+        id_was_killed[m_axi_arid] = id_state[m_axi_arid].killed;
+      end
+      if (rd_valid && rd_ready) begin
+        automatic tracked_t t;
+        t.rob = rd_rob;
+        t.killed = 1'b0;
+        ar_waiting.push_back(t);
+      end
+      if (kill) begin
+        if (reads.size() > 0 && kill_mask[reads[0].rob]) stat_head_killed++;
+        foreach (ar_waiting[i]) if (kill_mask[ar_waiting[i].rob]) ar_waiting[i].killed = 1'b1;
+        for (int id = 0; id < 64; id++)
+          if (kill_mask[id_state[id].rob]) begin
+            id_state[id].killed = 1'b1;
+            id_was_killed[id] = 1'b1;
+          end
+      end
+
+      // kill drops every request with its bit set, delivered beats aside
+      if (kill) begin
+        automatic read_t kept[$];
+        foreach (reads[i]) begin
+          if (kill_mask[reads[i].rob]) stat_killed++;
+          else kept.push_back(reads[i]);
+        end
+        reads = kept;
+      end
+
+      // write accepted
+      if (wr_valid && !wr_ready && line_pending(wr_addr >> 6)) stat_held++;
+      if (wr_valid && wr_ready) begin
+        longint unsigned addr;
+        addr = {wr_addr[PA_W-1:5], 5'd0};
+        if (line_pending(wr_addr >> 6))
+          fail($sformatf("write to %h accepted while its line waits for B", addr));
+        for (int i = 0; i < 32; i++) if (wr_strb[i]) ref_image[addr+i] = wr_data[8*i+:8];
+        tag_pending[wr_tag]++;
+        writes_pending++;
+        stat_writes++;
+      end
+
+      // B accounting
+      if (wr_done_valid) begin
+        if (tag_pending[wr_done_tag] == 0)
+          fail($sformatf("done for tag %0d with no write", wr_done_tag));
+        else begin
+          tag_pending[wr_done_tag]--;
+          writes_pending--;
+          stat_done++;
+        end
+      end
+    end
+  end
+
+  // DRIVERS
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_valid      <= 1'b0;
+      wr_valid      <= 1'b0;
+      kill          <= 1'b0;
+      rd_resp_ready <= 1'b0;
+    end else begin
+      kill          <= traffic && !no_kill && chance(1);
+      kill_mask     <= $urandom();
+      rd_resp_ready <= chance(70);
+
+      if (!rd_valid || rd_ready) begin
+        rd_valid <= traffic && chance(60);
+        rd_two   <= chance(50);
+        rd_rob   <= $urandom_range(31);
+        rd_addr  <= READ_BASE + 32 * $urandom_range(2 * READ_LINES - 1) + $urandom_range(31);
+      end
+
+      if (!wr_valid || wr_ready) begin
+        wr_valid <= traffic && chance(40);
+        wr_addr <= write_base(
+            phase
+        ) + 32 * $urandom_range(
+            2 * WRITE_LINES - 1
+        ) + $urandom_range(
+            31
+        );
+        wr_data <= {
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom()
+        };
+        wr_strb <= $urandom() | 32'h1;
+        wr_tag <= $urandom_range(31);
+      end
+    end
+  end
+
+  // SEQUENCE
+  task automatic drain();
+    int waited = 0;
+    traffic = 1'b0;
+    while ((reads.size() != 0 || writes_pending != 0 || !idle || rd_valid || wr_valid) && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= DRAIN_LIMIT)
+      fail($sformatf(
+           "no drain: %0d reads, %0d writes left, idle %0b", reads.size(), writes_pending, idle));
+  endtask
+
+  task automatic check_image(int which);
+    int bad = 0;
+    for (
+        longint unsigned a = write_base(which); a < write_base(which) + 64 * WRITE_LINES; a++
+    ) begin
+      bit [7:0] expect_byte;
+      expect_byte = ref_image.exists(a) ? ref_image[a] : 8'h00;
+      if (mem_read_byte(a) !== expect_byte) bad++;
+    end
+    if (bad != 0) fail($sformatf("phase %0d: %0d bytes differ from the write order", which, bad));
+  endtask
+
+  task automatic clear_region(int which);
+    for (longint unsigned a = write_base(which); a < write_base(which) + 64 * WRITE_LINES; a++)
+      ref_image.delete(a);
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    verbose = $test$plusargs("verbose");
+    no_kill = $test$plusargs("no_kill");
+    void'($urandom(seed));
+    for (longint unsigned a = READ_BASE; a < READ_BASE + 64 * READ_LINES; a++)
+    mem_write_byte(a, pattern(a));
+
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+
+    // plain traffic
+    traffic = 1'b1;
+    repeat (PHASE_CYCLES) @(posedge clk);
+    drain();
+    check_image(0);
+
+    // reset in mid-traffic, with requests offered in the first cycle after it
+    phase   = 1;
+    traffic = 1'b1;
+    repeat (PHASE_CYCLES / 2 + $urandom_range(PHASE_CYCLES / 4)) @(posedge clk);
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    phase = 2;
+    clear_region(2);
+    rst <= 1'b0;
+    @(posedge clk);
+    traffic = 1'b1;
+    repeat (PHASE_CYCLES) @(posedge clk);
+    drain();
+    check_image(2);
+
+    $display("reads %0d, beats %0d, killed %0d, writes %0d, done %0d, held by line %0d cycles",
+             stat_reads, stat_beats, stat_killed, stat_writes, stat_done, stat_held);
+    $display("beats of killed reads %0d (%0d in the kill cycle), IDs reused after a kill %0d, head killed %0d",
+             stat_late_beats, stat_beat_at_kill, stat_reuse, stat_head_killed);
+    l2.report();
+    if (errors == 0 && stat_beats > 1000 && stat_killed > 10 && stat_held > 10)
+      $display("PASS tb_axi seed %0d", seed);
+    else begin
+      $display("FAIL tb_axi seed %0d: %0d errors", seed, errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL tb_axi: timeout");
+    $fatal(1);
+  end
+
+endmodule
