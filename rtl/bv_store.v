@@ -1,93 +1,716 @@
-// Stub of bv_store: final ports, placeholder body.
+// Unit-stride, whole-register and mask store unit.
 `include "bv_defs.vh"
 
 module bv_store #(
     parameter PA_W = 48
 ) (
-  input wire clk,
-  input wire rst,
-  input wire s_uop_valid,
-  output wire s_uop_ready,
-  input wire [`BV_UOP_W-1:0] s_uop,
-  input wire s_kill,
-  input wire [31:0] s_kill_mask,
-  input wire [4:0] s_rob_head,
-  input wire s_retire_valid,
-  input wire [4:0] s_retire_rob,
-  output wire m_tlb_valid,
-  input wire m_tlb_ready,
-  output wire [26:0] m_tlb_vpn,
-  output wire [1:0] m_tlb_priv,
-  output wire m_tlb_sum,
-  output wire m_tlb_mxr,
-  input wire s_tlb_valid,
-  input wire [1:0] s_tlb_result,
-  input wire s_tlb_access,
-  input wire [PA_W-12-1:0] s_tlb_ppn,
-  input wire s_tlb_mega,
-  input wire s_tlb_walk_done,
-  output wire m_rf_rd_valid,
-  input wire m_rf_rd_ready,
-  output wire [5:0] m_rf_rd_preg,
-  output wire [1:0] m_rf_rd_group,
-  output wire m_rf_rd_zero,
-  input wire s_rf_rd_valid,
-  input wire [255:0] s_rf_rd_data,
-  output wire m_wr_valid,
-  input wire m_wr_ready,
-  output wire [PA_W-1:0] m_wr_addr,
-  output wire [255:0] m_wr_data,
-  output wire [31:0] m_wr_strb,
-  output wire [4:0] m_wr_tag,
-  input wire s_wr_done_valid,
-  input wire [4:0] s_wr_done_tag,
-  output wire m_status_valid,
-  output wire [4:0] m_status_rob,
-  output wire m_status_trap,
-  output wire [4:0] m_status_cause,
-  output wire [63:0] m_status_tval,
-  output wire [10:0] m_status_vstart,
-  output wire m_rdone_valid,
-  output wire [4:0] m_rdone_rob,
-  output wire m_done_valid,
-  output wire [4:0] m_done_rob,
-  input wire [PA_W-6-1:0] s_ldchk_line,
-  input wire [4:0] s_ldchk_rob,
-  output wire m_ldchk_block,
-  output wire [PA_W-6-1:0] m_stchk_line,
-  output wire [4:0] m_stchk_rob,
-  input wire s_stchk_block,
-  output wire m_idle
+    input wire clk,
+    input wire rst,
+    input wire s_uop_valid,
+    output wire s_uop_ready,
+    input wire [`BV_UOP_W-1:0] s_uop,
+    input wire s_kill,
+    input wire [31:0] s_kill_mask,
+    input wire [4:0] s_rob_head,
+    input wire s_retire_valid,
+    input wire [4:0] s_retire_rob,
+    output wire m_tlb_valid,
+    input wire m_tlb_ready,
+    output wire [26:0] m_tlb_vpn,
+    output wire [1:0] m_tlb_priv,
+    output wire m_tlb_sum,
+    output wire m_tlb_mxr,
+    input wire s_tlb_valid,
+    input wire [1:0] s_tlb_result,
+    input wire s_tlb_access,
+    input wire [PA_W-12-1:0] s_tlb_ppn,
+    input wire s_tlb_mega,
+    input wire s_tlb_walk_done,
+    output wire m_rf_rd_valid,
+    input wire m_rf_rd_ready,
+    output wire [5:0] m_rf_rd_preg,
+    output wire [1:0] m_rf_rd_group,
+    output wire m_rf_rd_zero,
+    input wire s_rf_rd_valid,
+    input wire [255:0] s_rf_rd_data,
+    output wire m_wr_valid,
+    input wire m_wr_ready,
+    output wire [PA_W-1:0] m_wr_addr,
+    output wire [255:0] m_wr_data,
+    output wire [31:0] m_wr_strb,
+    output wire [4:0] m_wr_tag,
+    input wire s_wr_done_valid,
+    input wire [4:0] s_wr_done_tag,
+    output wire m_status_valid,
+    output wire [4:0] m_status_rob,
+    output wire m_status_trap,
+    output wire [4:0] m_status_cause,
+    output wire [63:0] m_status_tval,
+    output wire [10:0] m_status_vstart,
+    output wire m_rdone_valid,
+    output wire [4:0] m_rdone_rob,
+    output wire m_done_valid,
+    output wire [4:0] m_done_rob,
+    input wire [PA_W-6-1:0] s_ldchk_line,
+    input wire [4:0] s_ldchk_rob,
+    output wire m_ldchk_block,
+    output wire [PA_W-6-1:0] m_stchk_line,
+    output wire [4:0] m_stchk_rob,
+    input wire s_stchk_block,
+    output wire m_idle
 );
 
-  assign s_uop_ready = 0;
-  assign m_tlb_valid = 0;
-  assign m_tlb_vpn = 0;
-  assign m_tlb_priv = 0;
-  assign m_tlb_sum = 0;
-  assign m_tlb_mxr = 0;
-  assign m_rf_rd_valid = 0;
-  assign m_rf_rd_preg = 0;
-  assign m_rf_rd_group = 0;
-  assign m_rf_rd_zero = 0;
-  assign m_wr_valid = 0;
-  assign m_wr_addr = 0;
-  assign m_wr_data = 0;
-  assign m_wr_strb = 0;
-  assign m_wr_tag = 0;
-  assign m_status_valid = 0;
-  assign m_status_rob = 0;
-  assign m_status_trap = 0;
-  assign m_status_cause = 0;
-  assign m_status_tval = 0;
-  assign m_status_vstart = 0;
-  assign m_rdone_valid = 0;
-  assign m_rdone_rob = 0;
-  assign m_done_valid = 0;
-  assign m_done_rob = 0;
-  assign m_ldchk_block = 0;
-  assign m_stchk_line = 0;
-  assign m_stchk_rob = 0;
-  assign m_idle = 1'b1;
+  localparam PPN_W = PA_W - 12;
+  localparam REQS = 17;  // lines touched by 1024 bytes at any offset
+  localparam DRAINS = 4;
+  localparam BEAT_W = PA_W - 5;
+  localparam FIFO_W = BEAT_W + 256 + 32;
+  localparam FIFO_DEPTH = 8;
+
+  localparam ST_IDLE = 3'd0;
+  localparam ST_MASK = 3'd1;
+  localparam ST_XLATE = 3'd2;
+  localparam ST_SCAN = 3'd3;
+  localparam ST_RETIRE = 3'd4;
+  localparam ST_DATA = 3'd5;
+  localparam ST_TAIL = 3'd6;
+  localparam ST_LEAVE = 3'd7;
+
+  integer i;
+
+  // ENTRY DECODE
+  wire [2:0] uop_width = s_uop[`BV_UOP_INSN_LSB+12+:3];
+  wire [4:0] uop_sumop = s_uop[`BV_UOP_INSN_LSB+20+:5];
+  wire uop_whole = (uop_sumop == `BV_LUMOP_WHOLE);
+  wire uop_maskst = (uop_sumop == `BV_LUMOP_MASK);
+  wire uop_masked = ~uop_whole & ~uop_maskst & ~s_uop[`BV_UOP_INSN_LSB+`BV_VM];
+  wire [3:0] uop_nreg = (s_uop[`BV_UOP_NREG] == 4'd0) ? 4'd1 : s_uop[`BV_UOP_NREG];
+  wire [10:0] uop_vl = s_uop[`BV_UOP_VL];
+  wire [10:0] uop_vstart = s_uop[`BV_UOP_VSTART];
+  wire [63:0] uop_base = s_uop[`BV_UOP_SCALAR];
+  reg [1:0] uop_eew_log;
+  reg [11:0] uop_end;
+  reg [11:0] uop_start;
+  reg uop_misaligned;
+  wire [11:0] uop_total = {1'b0, uop_nreg, 7'd0};
+  wire [11:0] uop_first_pos = {6'd0, uop_base[5:0]} + (uop_start << uop_eew_log);
+
+  always @(*) begin
+    case (uop_width)
+      `BV_WIDTH_E16: uop_eew_log = 2'd1;
+      `BV_WIDTH_E32: uop_eew_log = 2'd2;
+      `BV_WIDTH_E64: uop_eew_log = 2'd3;
+      default: uop_eew_log = 2'd0;
+    endcase
+    if (uop_whole | uop_maskst) begin
+      uop_eew_log = 2'd0;
+    end
+    if (uop_whole) begin
+      uop_end = uop_total;
+    end else if (uop_maskst) begin
+      uop_end = ({1'b0, uop_vl} + 12'd7) >> 3;
+    end else begin
+      uop_end = {1'b0, uop_vl};
+    end
+    if (uop_end > (uop_total >> uop_eew_log)) begin
+      uop_end = uop_total >> uop_eew_log;
+    end
+    uop_start = {1'b0, uop_vstart};
+    if (uop_start > uop_end) begin
+      uop_start = uop_end;
+    end
+    case (uop_eew_log)
+      2'd1: uop_misaligned = uop_base[0];
+      2'd2: uop_misaligned = |uop_base[1:0];
+      2'd3: uop_misaligned = |uop_base[2:0];
+      default: uop_misaligned = 1'b0;
+    endcase
+  end
+
+  // FRONT ENTRY
+  reg [2:0] state_reg;
+  reg [4:0] rob_reg;
+  reg [38:0] base_reg;
+  reg [24:0] base_high_reg;  // above Sv39, for tval only
+  reg [1:0] eew_log_reg;
+  reg [11:0] start_reg;  // first body element
+  reg [11:0] end_reg;  // one past the last element that may be written
+  reg masked_reg;
+  reg misaligned_reg;
+  reg [1:0] priv_reg;
+  reg sum_reg;
+  reg mxr_reg;
+  reg [47:0] data_pregs_reg;
+  reg [7:0] data_zero_reg;
+  reg [5:0] mask_preg_reg;
+  reg [1023:0] mask_reg;
+  reg retired_reg;
+  reg hull_known_reg;
+
+  wire front_busy = (state_reg != ST_IDLE);
+  wire front_kill = front_busy & ~retired_reg & s_kill & s_kill_mask[rob_reg];
+  wire retire_now = s_retire_valid & (s_retire_rob == rob_reg) & front_busy;
+
+  // byte span of the body and the lines it touches
+  wire [11:0] start_byte = start_reg << eew_log_reg;
+  wire [11:0] end_byte = end_reg << eew_log_reg;
+  wire body_empty = (end_reg <= start_reg);
+  wire [11:0] first_pos = {6'd0, base_reg[5:0]} + start_byte;
+  wire [11:0] last_pos = {6'd0, base_reg[5:0]} + end_byte - 12'd1;
+  wire [4:0] first_req = first_pos[10:6];
+  wire [4:0] last_req = last_pos[10:6];
+
+  // READ PORT COUNT
+  reg [3:0] inflight_reg;
+  wire rf_fire = m_rf_rd_valid & m_rf_rd_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inflight_reg <= 4'd0;
+    end else begin
+      inflight_reg <= inflight_reg + {3'd0, rf_fire} - {3'd0, s_rf_rd_valid};
+    end
+  end
+
+  wire uop_fire = s_uop_valid & s_uop_ready;
+  wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & (inflight_reg == 4'd0);
+
+  // MASK READS
+  reg [2:0] mask_issue_reg;
+  reg [2:0] mask_got_reg;
+  wire mask_read = (state_reg == ST_MASK) & ~mask_issue_reg[2];
+
+  // TRANSLATION
+  reg [4:0] req_ptr_reg;
+  reg answer_reg;
+  reg [4:0] answer_req_reg;
+  reg squash_reg;
+  reg walk_wait_reg;
+  reg walk_prev_reg;
+  reg [PPN_W-1:0] ppn_reg[0:REQS-1];
+
+  wire [32:0] req_line = base_reg[38:6] + {28'd0, req_ptr_reg};
+  wire lookup = (state_reg == ST_XLATE) & (req_ptr_reg <= last_req) & ~walk_wait_reg &
+      ~misaligned_reg & ~body_empty;
+  wire lookup_fire = lookup & m_tlb_ready & ~front_kill;
+  wire answer = s_tlb_valid & answer_reg & ~squash_reg & (state_reg == ST_XLATE);
+  wire answer_hit = answer & (s_tlb_result == `BV_TLB_HIT);
+  wire answer_miss = answer & (s_tlb_result == `BV_TLB_MISS);
+  wire answer_fault = answer & (s_tlb_result == `BV_TLB_FAULT);
+  wire walk_seen = walk_prev_reg | s_tlb_walk_done;
+
+  assign m_tlb_valid = lookup;
+  assign m_tlb_vpn   = req_line[32:6];
+  assign m_tlb_priv  = priv_reg;
+  assign m_tlb_sum   = sum_reg;
+  assign m_tlb_mxr   = mxr_reg;
+
+  // FAULT SCAN
+  // A fault counts only at an active element of the faulting line, so the
+  // mask is scanned 64 elements a cycle from the first element of that line.
+  reg [11:0] scan_from_reg;
+  reg [4:0] scan_chunk_reg;
+  reg [4:0] scan_req_reg;
+  reg [4:0] scan_cause_reg;
+  reg scan_misaligned_reg;  // misaligned base or empty body, no line to match
+
+  wire [63:0] scan_bits = mask_reg[{scan_chunk_reg[3:0], 6'd0}+:64];
+  reg [63:0] scan_live;
+  reg scan_found;
+  reg [5:0] scan_index;
+
+  always @(*) begin
+    for (i = 0; i < 64; i = i + 1) begin
+      scan_live[i] = ({2'b0, scan_chunk_reg[3:0], i[5:0]} >= scan_from_reg) &
+          ({2'b0, scan_chunk_reg[3:0], i[5:0]} < end_reg) &
+          (scan_bits[i] | ~masked_reg) & ~scan_chunk_reg[4];
+    end
+    scan_found = 1'b0;
+    scan_index = 6'd0;
+    for (i = 63; i >= 0; i = i - 1) begin
+      if (scan_live[i]) begin
+        scan_found = 1'b1;
+        scan_index = i[5:0];
+      end
+    end
+  end
+
+  wire [11:0] scan_element = {2'd0, scan_chunk_reg[3:0], scan_index};
+  wire [11:0] scan_pos = {6'd0, base_reg[5:0]} + (scan_element << eew_log_reg);
+  wire scan_in_line = scan_misaligned_reg | (scan_pos[10:6] == scan_req_reg);
+  wire scan_end = scan_found | scan_chunk_reg[4] |
+      ({1'b0, scan_chunk_reg[3:0], 6'd63} >= end_reg[10:0] - 11'd1);
+
+  // first element of request line r
+  wire [11:0] answer_line_pos = {1'b0, answer_req_reg, 6'd0} - {6'd0, base_reg[5:0]};
+  wire [11:0] answer_line_el = (answer_req_reg == 5'd0) ? 12'd0 : (answer_line_pos >> eew_log_reg);
+  wire [11:0] answer_from = (answer_line_el > start_reg) ? answer_line_el : start_reg;
+
+  // STATUS
+  reg status_valid_reg;
+  reg status_trap_reg;
+  reg [4:0] status_cause_reg;
+  reg [10:0] status_vstart_reg;
+
+  assign m_status_valid = status_valid_reg;
+  assign m_status_rob = rob_reg;
+  assign m_status_trap = status_trap_reg;
+  assign m_status_cause = status_cause_reg;
+  assign m_status_tval   = status_trap_reg ?
+      ({base_high_reg, base_reg} + ({53'd0, status_vstart_reg} << eew_log_reg)) : 64'd0;
+  assign m_status_vstart = status_vstart_reg;
+
+  // DATA READS
+  reg [5:0] group_issue_reg;
+  reg [5:0] group_resp_reg;
+  wire [4:0] group_first = start_byte[9:5];
+  wire [4:0] group_last = end_byte[9:5] - {4'd0, ~|end_byte[4:0]};
+  wire [2:0] issue_reg_index = group_issue_reg[4:2];
+  wire fifo_ready;
+  wire fifo_valid;
+  wire [3:0] fifo_count;
+  wire [3:0] credit = fifo_count + inflight_reg + 4'd2;
+
+  wire data_read = (state_reg == ST_DATA) & (group_issue_reg <= {1'b0, group_last}) &
+      (credit <= FIFO_DEPTH);
+
+  assign m_rf_rd_valid = mask_read | data_read;
+  assign m_rf_rd_preg  = mask_read ? mask_preg_reg : data_pregs_reg[issue_reg_index*6+:6];
+  assign m_rf_rd_group = mask_read ? mask_issue_reg[1:0] : group_issue_reg[1:0];
+  assign m_rf_rd_zero  = mask_read ? 1'b0 : data_zero_reg[issue_reg_index];
+
+  // BEAT FORMING
+  // Memory beat j takes the top of group j-1 and the bottom of group j,
+  // rotated by the base offset within the beat.
+  reg [255:0] prev_data_reg;
+  reg [31:0] prev_en_reg;
+  wire data_resp = s_rf_rd_valid & (state_reg == ST_DATA);
+  wire tail_beat = (state_reg == ST_TAIL);
+  wire [255:0] cur_data = tail_beat ? 256'd0 : s_rf_rd_data;
+  wire [5:0] beat_index = group_resp_reg;
+  reg [31:0] cur_en;
+
+  always @(*) begin
+    for (i = 0; i < 32; i = i + 1) begin
+      cur_en[i] = ~tail_beat &
+          ({group_resp_reg[4:0], i[4:0]} >= start_byte[9:0]) &
+          ({1'b0, group_resp_reg[4:0], i[4:0]} < end_byte[10:0]) &
+          (~masked_reg | mask_reg[{group_resp_reg[4:0], i[4:0]}>>eew_log_reg]);
+    end
+  end
+
+  wire [4:0] offset = base_reg[4:0];
+  wire [511:0] pair_data = {cur_data, prev_data_reg};
+  wire [63:0] pair_en = {cur_en, prev_en_reg};
+  wire [255:0] beat_data = pair_data[{6'd32-{1'b0, offset}, 3'd0}+:256];
+  wire [31:0] beat_en = pair_en[6'd32-{1'b0, offset}+:32];
+
+  wire [33:0] beat_va = base_reg[38:5] + {28'd0, beat_index};
+  wire [4:0] beat_req = beat_va[5:1] - base_reg[10:6];
+  reg [PPN_W-1:0] beat_ppn;
+
+  always @(*) begin
+    beat_ppn = {PPN_W{1'b0}};
+    for (i = 0; i < REQS; i = i + 1) begin
+      if (beat_req == i[4:0]) begin
+        beat_ppn = ppn_reg[i];
+      end
+    end
+  end
+
+  wire beat_push = (data_resp | tail_beat) & (|beat_en);
+
+  // WRITE QUEUE
+  wire [FIFO_W-1:0] fifo_out;
+  wire write_fire = m_wr_valid & m_wr_ready;
+
+  bv_fifo #(
+      .WIDTH  (FIFO_W),
+      .DEPTH  (FIFO_DEPTH),
+      .DEPTH_W(3)
+  ) u_writes (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(beat_push),
+      .s_ready(fifo_ready),
+      .s_data ({beat_ppn, beat_va[6:0], beat_data, beat_en}),
+      .m_valid(fifo_valid),
+      .m_ready(write_fire),
+      .m_data (fifo_out),
+      .m_count(fifo_count)
+  );
+
+  wire [BEAT_W-1:0] head_beat = fifo_out[FIFO_W-1-:BEAT_W];
+  assign m_stchk_line = head_beat[BEAT_W-1:1];
+  assign m_stchk_rob = rob_reg;
+  assign m_wr_valid = fifo_valid & ~s_stchk_block;
+  assign m_wr_addr = {head_beat, 5'd0};
+  assign m_wr_data = fifo_out[32+:256];
+  assign m_wr_strb = fifo_out[31:0];
+  assign m_wr_tag = rob_reg;
+
+  // WRITE COUNTS
+  reg [5:0] sent_reg;
+  reg [5:0] acked_reg;
+  wire front_ack = s_wr_done_valid & (s_wr_done_tag == rob_reg) & front_busy;
+
+  // HULL
+  // The hull is the span of lines the store may write, in up to two pages.
+  wire [32:0] hull_first_line = base_reg[38:6] + {28'd0, first_req};
+  wire [32:0] hull_last_line = base_reg[38:6] + {28'd0, last_req};
+  reg [PPN_W-1:0] hull_first_ppn;
+  reg [PPN_W-1:0] hull_last_ppn;
+
+  always @(*) begin
+    hull_first_ppn = {PPN_W{1'b0}};
+    hull_last_ppn  = {PPN_W{1'b0}};
+    for (i = 0; i < REQS; i = i + 1) begin
+      if (first_req == i[4:0]) begin
+        hull_first_ppn = ppn_reg[i];
+      end
+      if (last_req == i[4:0]) begin
+        hull_last_ppn = ppn_reg[i];
+      end
+    end
+  end
+
+  wire hull_split = (hull_first_line[32:6] != hull_last_line[32:6]);
+  wire hull_empty = body_empty;
+  wire [5:0] hull_a_low = hull_first_line[5:0];
+  wire [5:0] hull_a_high = hull_split ? 6'd63 : hull_last_line[5:0];
+  wire [5:0] hull_b_high = hull_last_line[5:0];
+
+  // DRAIN TABLE
+  reg [DRAINS-1:0] drain_valid_reg;
+  reg [4:0] drain_rob_reg[0:DRAINS-1];
+  reg [5:0] drain_sent_reg[0:DRAINS-1];
+  reg [5:0] drain_acked_reg[0:DRAINS-1];
+  reg [DRAINS-1:0] drain_empty_reg;
+  reg [DRAINS-1:0] drain_split_reg;
+  reg [PPN_W-1:0] drain_ppn_a_reg[0:DRAINS-1];
+  reg [PPN_W-1:0] drain_ppn_b_reg[0:DRAINS-1];
+  reg [5:0] drain_a_low_reg[0:DRAINS-1];
+  reg [5:0] drain_a_high_reg[0:DRAINS-1];
+  reg [5:0] drain_b_high_reg[0:DRAINS-1];
+
+  reg [1:0] drain_free;
+  reg drain_free_any;
+  reg [1:0] drain_finish;
+  reg drain_finish_any;
+
+  always @(*) begin
+    drain_free = 2'd0;
+    drain_free_any = 1'b0;
+    drain_finish = 2'd0;
+    drain_finish_any = 1'b0;
+    for (i = DRAINS - 1; i >= 0; i = i - 1) begin
+      if (!drain_valid_reg[i]) begin
+        drain_free = i[1:0];
+        drain_free_any = 1'b1;
+      end
+      if (drain_valid_reg[i] && drain_sent_reg[i] == drain_acked_reg[i]) begin
+        drain_finish = i[1:0];
+        drain_finish_any = 1'b1;
+      end
+    end
+  end
+
+  wire leave = (state_reg == ST_LEAVE) & drain_free_any & ~fifo_valid;
+
+  // LOAD CHECK
+  wire [4:0] load_age = s_ldchk_rob - s_rob_head;
+  wire [PA_W-13:0] check_ppn = s_ldchk_line[PA_W-7:6];
+  wire [5:0] check_index = s_ldchk_line[5:0];
+
+  wire front_older = front_busy & ((rob_reg - s_rob_head) < load_age);
+  wire front_hit = ~hull_empty &
+      (((check_ppn == hull_first_ppn) & (check_index >= hull_a_low) & (check_index <= hull_a_high)) |
+       (hull_split & (check_ppn == hull_last_ppn) & (check_index <= hull_b_high)));
+  reg drain_block;
+
+  always @(*) begin
+    drain_block = 1'b0;
+    for (i = 0; i < DRAINS; i = i + 1) begin
+      if (drain_valid_reg[i] && !drain_empty_reg[i] &&
+          ((drain_rob_reg[i] - s_rob_head) < load_age) &&
+          (((check_ppn == drain_ppn_a_reg[i]) && (check_index >= drain_a_low_reg[i]) &&
+            (check_index <= drain_a_high_reg[i])) ||
+           (drain_split_reg[i] && (check_ppn == drain_ppn_b_reg[i]) &&
+            (check_index <= drain_b_high_reg[i])))) begin
+        drain_block = 1'b1;
+      end
+    end
+  end
+
+  assign m_ldchk_block = (front_older & (~hull_known_reg | front_hit)) | drain_block;
+
+  // FRONT CONTROL
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= ST_IDLE;
+      retired_reg <= 1'b0;
+      hull_known_reg <= 1'b0;
+      answer_reg <= 1'b0;
+      squash_reg <= 1'b0;
+      walk_wait_reg <= 1'b0;
+      walk_prev_reg <= 1'b0;
+      status_valid_reg <= 1'b0;
+      mask_issue_reg <= 3'd0;
+      mask_got_reg <= 3'd0;
+      sent_reg <= 6'd0;
+      acked_reg <= 6'd0;
+    end else begin
+      walk_prev_reg <= s_tlb_walk_done;
+      status_valid_reg <= 1'b0;
+      answer_reg <= lookup_fire;
+      squash_reg <= lookup_fire & (answer_miss | answer_fault);
+      if (retire_now) begin
+        retired_reg <= 1'b1;
+      end
+      if (write_fire) begin
+        sent_reg <= sent_reg + 6'd1;
+      end
+      if (front_ack) begin
+        acked_reg <= acked_reg + 6'd1;
+      end
+
+      case (state_reg)
+        ST_IDLE: begin
+          if (uop_take) begin
+            retired_reg <= 1'b0;
+            hull_known_reg <= 1'b0;
+            walk_wait_reg <= 1'b0;
+            sent_reg <= 6'd0;
+            acked_reg <= 6'd0;
+            mask_issue_reg <= 3'd0;
+            mask_got_reg <= 3'd0;
+            req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
+            state_reg <= (uop_masked & ~s_uop[`BV_UOP_ZM]) ? ST_MASK : ST_XLATE;
+          end
+        end
+
+        ST_MASK: begin
+          if (rf_fire) begin
+            mask_issue_reg <= mask_issue_reg + 3'd1;
+          end
+          if (s_rf_rd_valid) begin
+            mask_got_reg <= mask_got_reg + 3'd1;
+            if (mask_got_reg == 3'd3) begin
+              state_reg <= ST_XLATE;
+            end
+          end
+        end
+
+        ST_XLATE: begin
+          if (misaligned_reg | body_empty) begin
+            // A misaligned or empty store is not translated. The scan finds
+            // its first active element.
+            scan_misaligned_reg <= 1'b1;
+            scan_from_reg <= start_reg;
+            scan_chunk_reg <= {1'b0, start_reg[9:6]} | {body_empty, 4'd0};
+            scan_cause_reg <= `BV_CAUSE_ST_MISALIGN;
+            state_reg <= ST_SCAN;
+          end else begin
+            if (lookup_fire) begin
+              req_ptr_reg <= req_ptr_reg + 5'd1;
+              answer_req_reg <= req_ptr_reg;
+            end
+            if (walk_wait_reg && s_tlb_walk_done) begin
+              walk_wait_reg <= 1'b0;
+            end
+            if (answer_miss) begin
+              req_ptr_reg   <= answer_req_reg;
+              walk_wait_reg <= ~walk_seen;
+            end
+            if (answer_fault) begin
+              scan_misaligned_reg <= 1'b0;
+              scan_from_reg <= answer_from;
+              scan_chunk_reg <= {1'b0, answer_from[9:6]} | {(answer_from >= end_reg), 4'd0};
+              scan_req_reg <= answer_req_reg;
+              scan_cause_reg <= s_tlb_access ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE;
+              state_reg <= ST_SCAN;
+            end
+            if (answer_hit && answer_req_reg == last_req) begin
+              status_valid_reg <= 1'b1;
+              status_trap_reg <= 1'b0;
+              status_cause_reg <= 5'd0;
+              status_vstart_reg <= 11'd0;
+              hull_known_reg <= 1'b1;
+              state_reg <= ST_RETIRE;
+            end
+          end
+        end
+
+        ST_SCAN: begin
+          if (scan_end) begin
+            if (scan_found && scan_in_line) begin
+              status_trap_reg   <= 1'b1;
+              status_cause_reg  <= scan_cause_reg;
+              status_vstart_reg <= scan_element[10:0];
+            end else begin
+              status_trap_reg   <= 1'b0;
+              status_cause_reg  <= 5'd0;
+              status_vstart_reg <= 11'd0;
+            end
+            if (scan_found && !scan_in_line) begin
+              // The faulting line holds no active element, so translation goes on.
+              req_ptr_reg <= scan_req_reg + 5'd1;
+              state_reg   <= ST_XLATE;
+            end else begin
+              status_valid_reg <= 1'b1;
+              hull_known_reg <= 1'b1;
+              state_reg <= ST_RETIRE;
+            end
+          end else begin
+            scan_chunk_reg <= scan_chunk_reg + 5'd1;
+          end
+        end
+
+        ST_RETIRE: begin
+          if (retired_reg) begin
+            group_issue_reg <= {1'b0, group_first};
+            group_resp_reg <= {1'b0, group_first};
+            prev_en_reg <= 32'd0;
+            state_reg <= body_empty ? ST_LEAVE : ST_DATA;
+          end
+        end
+
+        ST_DATA: begin
+          if (rf_fire) begin
+            group_issue_reg <= group_issue_reg + 6'd1;
+          end
+          if (data_resp) begin
+            group_resp_reg <= group_resp_reg + 6'd1;
+            prev_data_reg <= s_rf_rd_data;
+            prev_en_reg <= cur_en;
+            if (group_resp_reg[4:0] == group_last) begin
+              state_reg <= (offset != 5'd0) ? ST_TAIL : ST_LEAVE;
+            end
+          end
+        end
+
+        ST_TAIL: begin
+          state_reg <= ST_LEAVE;
+        end
+
+        ST_LEAVE: begin
+          if (leave) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          state_reg <= ST_IDLE;
+        end
+      endcase
+
+      if (front_kill) begin
+        state_reg <= ST_IDLE;
+        answer_reg <= 1'b0;
+        squash_reg <= 1'b0;
+        status_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // ENTRY FIELDS AND TABLES
+  always @(posedge clk) begin
+    if (uop_take && state_reg == ST_IDLE) begin
+      rob_reg <= s_uop[`BV_UOP_ROB];
+      base_reg <= uop_base[38:0];
+      base_high_reg <= uop_base[63:39];
+      eew_log_reg <= uop_eew_log;
+      start_reg <= uop_start;
+      end_reg <= uop_end;
+      masked_reg <= uop_masked;
+      misaligned_reg <= uop_misaligned;
+      priv_reg <= s_uop[`BV_UOP_PRIV];
+      sum_reg <= s_uop[`BV_UOP_SUM];
+      mxr_reg <= s_uop[`BV_UOP_MXR];
+      data_pregs_reg <= s_uop[`BV_UOP_P3];
+      data_zero_reg <= s_uop[`BV_UOP_Z3];
+      mask_preg_reg <= s_uop[`BV_UOP_PM];
+      mask_reg <= {1024{~uop_masked}};
+    end
+    if (state_reg == ST_MASK && s_rf_rd_valid) begin
+      mask_reg[{mask_got_reg[1:0], 8'd0}+:256] <= s_rf_rd_data;
+    end
+    // After a fault nothing at or above the faulting line is written, and a
+    // misaligned store writes nothing at all.
+    if (state_reg == ST_SCAN && scan_end && !(scan_found && !scan_in_line)) begin
+      end_reg <= scan_misaligned_reg ? start_reg : scan_from_reg;
+    end
+    if (answer_hit) begin
+      ppn_reg[answer_req_reg] <= s_tlb_ppn;
+    end
+    if (answer_fault) begin
+      ppn_reg[answer_req_reg] <= {PPN_W{1'b0}};
+    end
+  end
+
+  // DRAIN CONTROL
+  wire reads_done = (data_resp & (group_resp_reg[4:0] == group_last)) |
+      ((state_reg == ST_RETIRE) & retired_reg & body_empty);
+
+  wire [1:0] done_slot = drain_finish;
+  reg done_valid_reg;
+  reg [4:0] done_rob_reg;
+  reg rdone_valid_reg;
+  reg [4:0] rdone_rob_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_valid_reg <= {DRAINS{1'b0}};
+      done_valid_reg  <= 1'b0;
+      rdone_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg  <= drain_finish_any;
+      rdone_valid_reg <= reads_done;
+      for (i = 0; i < DRAINS; i = i + 1) begin
+        if (drain_valid_reg[i] && s_wr_done_valid && s_wr_done_tag == drain_rob_reg[i]) begin
+          drain_acked_reg[i] <= drain_acked_reg[i] + 6'd1;
+        end
+      end
+      if (drain_finish_any) begin
+        drain_valid_reg[done_slot] <= 1'b0;
+      end
+      if (leave) begin
+        drain_valid_reg[drain_free] <= 1'b1;
+        drain_acked_reg[drain_free] <= acked_reg + {5'd0, front_ack};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drain_finish_any) begin
+      done_rob_reg <= drain_rob_reg[done_slot];
+    end
+    if (reads_done) begin
+      rdone_rob_reg <= rob_reg;
+    end
+    if (leave) begin
+      drain_rob_reg[drain_free] <= rob_reg;
+      drain_sent_reg[drain_free] <= sent_reg;
+      drain_empty_reg[drain_free] <= hull_empty;
+      drain_split_reg[drain_free] <= hull_split;
+      drain_ppn_a_reg[drain_free] <= hull_first_ppn;
+      drain_ppn_b_reg[drain_free] <= hull_last_ppn;
+      drain_a_low_reg[drain_free] <= hull_a_low;
+      drain_a_high_reg[drain_free] <= hull_a_high;
+      drain_b_high_reg[drain_free] <= hull_b_high;
+    end
+  end
+
+  assign m_rdone_valid = rdone_valid_reg;
+  assign m_rdone_rob = rdone_rob_reg;
+  assign m_done_valid = done_valid_reg;
+  assign m_done_rob = done_rob_reg;
+
+  wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0], scan_pos, fifo_ready,
+      beat_va[33:7], uop_first_pos};
+
+  assign m_idle = ~front_busy & ~(|drain_valid_reg) & ~done_valid_reg & ~rdone_valid_reg &
+      (inflight_reg == 4'd0);
 
 endmodule

@@ -1,0 +1,59 @@
+// Release, status and request checks inside the store unit.
+module bv_store_chk #(
+    parameter PA_W = 48
+) (
+    input wire            clk,
+    input wire            rst,
+    input wire            s_uop_ready,
+    input wire            s_kill,
+    input wire            m_rf_rd_valid,
+    input wire            m_rf_rd_ready,
+    input wire [     5:0] m_rf_rd_preg,
+    input wire [     1:0] m_rf_rd_group,
+    input wire            m_wr_valid,
+    input wire [PA_W-1:0] m_wr_addr,
+    input wire [    31:0] m_wr_strb,
+    input wire            m_status_valid,
+    input wire            m_done_valid,
+    input wire            m_rdone_valid,
+    input wire [PA_W-7:0] m_stchk_line,
+    input wire            s_stchk_block,
+    input wire            m_idle,
+    input wire            retired_reg,
+    input wire            hull_known_reg,
+    input wire [     2:0] state_reg
+);
+
+  // RESET
+  a_no_entry_in_reset :
+  assert property (@(posedge clk) rst |-> !s_uop_ready);
+
+  // RELEASE AFTER RETIREMENT
+  a_write_retired :
+  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> retired_reg);
+  a_write_checked :
+  assert property (@(posedge clk) disable iff (rst) m_wr_valid |->
+      !s_stchk_block && m_stchk_line == m_wr_addr[PA_W-1:6] && m_wr_strb != 0);
+
+  // ONE REPORT EACH
+  a_status_pulse :
+  assert property (@(posedge clk) disable iff (rst) m_status_valid |=> !m_status_valid);
+  a_rdone_pulse :
+  assert property (@(posedge clk) disable iff (rst) m_rdone_valid |=> !m_rdone_valid);
+  a_status_hull :
+  assert property (@(posedge clk) disable iff (rst) m_status_valid |-> hull_known_reg);
+
+  // REGISTER READS
+  a_read_stable :
+  assert property (@(posedge clk) disable iff (rst) m_rf_rd_valid && !m_rf_rd_ready && !s_kill |=>
+      m_rf_rd_valid && $stable(
+      {m_rf_rd_preg, m_rf_rd_group}
+  ));
+
+  // IDLE
+  a_idle_front :
+  assert property (@(posedge clk) disable iff (rst) m_idle |-> state_reg == 3'd0);
+
+endmodule
+
+bind bv_store bv_store_chk #(.PA_W(PA_W)) u_bv_store_chk (.*);

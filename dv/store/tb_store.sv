@@ -1,0 +1,888 @@
+// Random store test: store unit, memory port and L2 model against a byte-level reference.
+module tb_store;
+
+  import bv_mem_pkg::*;
+
+  localparam int PA_W = 48;
+  localparam longint unsigned PHYS_BASE = 64'h8000_0000;
+  localparam longint unsigned VIRT_BASE = 64'h4000_0000;
+  localparam int PAGES = 64;
+  localparam int RF_LAT = 3;
+  int walk_min = 4;
+  int walk_max = 30;
+
+  reg clk = 1'b0;
+  reg rst = 1'b1;
+  always #1 clk = ~clk;
+
+  integer errors = 0;
+  integer seed = 1;
+  int stores_total = 300;
+  longint unsigned cycle = 0;
+
+  // STORE UNIT PORTS
+  reg                      uop_valid;
+  wire                     uop_ready;
+  reg  [`BV_UOP_W-1:0]     uop;
+  reg                      kill;
+  reg  [             31:0] kill_mask;
+  reg  [              4:0] rob_head;
+  reg                      retire_valid;
+  reg  [              4:0] retire_rob;
+  wire                     tlb_valid;
+  reg                      tlb_ready;
+  wire [             26:0] tlb_vpn;
+  wire [              1:0] tlb_priv;
+  wire                     tlb_sum;
+  wire                     tlb_mxr;
+  reg                      tlb_resp_valid;
+  reg  [              1:0] tlb_resp_result;
+  reg                      tlb_resp_access;
+  reg  [      PA_W-13:0]   tlb_resp_ppn;
+  reg                      walk_done;
+  wire                     rf_valid;
+  reg                      rf_ready;
+  wire [              5:0] rf_preg;
+  wire [              1:0] rf_group;
+  wire                     rf_zero;
+  reg                      rf_resp_valid;
+  reg  [            255:0] rf_resp_data;
+  wire                     wr_valid;
+  wire                     wr_ready;
+  wire [       PA_W-1:0]   wr_addr;
+  wire [            255:0] wr_data;
+  wire [             31:0] wr_strb;
+  wire [              4:0] wr_tag;
+  wire                     wr_done_valid;
+  wire [              4:0] wr_done_tag;
+  wire                     status_valid;
+  wire [              4:0] status_rob;
+  wire                     status_trap;
+  wire [              4:0] status_cause;
+  wire [             63:0] status_tval;
+  wire [             10:0] status_vstart;
+  wire                     rdone_valid;
+  wire [              4:0] rdone_rob;
+  wire                     done_valid;
+  wire [              4:0] done_rob;
+  reg  [        PA_W-7:0]  ldchk_line;
+  reg  [              4:0] ldchk_rob;
+  wire                     ldchk_block;
+  wire [        PA_W-7:0]  stchk_line;
+  wire [              4:0] stchk_rob;
+  reg                      stchk_block;
+  wire                     store_idle;
+  wire                     axi_idle;
+
+  // AXI
+  wire                     m_axi_arvalid;
+  wire                     m_axi_arready;
+  wire [              5:0] m_axi_arid;
+  wire [       PA_W-1:0]   m_axi_araddr;
+  wire [              7:0] m_axi_arlen;
+  wire [              2:0] m_axi_arsize;
+  wire [              1:0] m_axi_arburst;
+  wire                     m_axi_arlock;
+  wire [              3:0] m_axi_arcache;
+  wire [              2:0] m_axi_arprot;
+  wire [              3:0] m_axi_arqos;
+  wire                     m_axi_rvalid;
+  wire                     m_axi_rready;
+  wire [              5:0] m_axi_rid;
+  wire [            255:0] m_axi_rdata;
+  wire [              1:0] m_axi_rresp;
+  wire                     m_axi_rlast;
+  wire                     m_axi_awvalid;
+  wire                     m_axi_awready;
+  wire [              3:0] m_axi_awid;
+  wire [       PA_W-1:0]   m_axi_awaddr;
+  wire [              7:0] m_axi_awlen;
+  wire [              2:0] m_axi_awsize;
+  wire [              1:0] m_axi_awburst;
+  wire                     m_axi_awlock;
+  wire [              3:0] m_axi_awcache;
+  wire [              2:0] m_axi_awprot;
+  wire [              3:0] m_axi_awqos;
+  wire                     m_axi_wvalid;
+  wire                     m_axi_wready;
+  wire [            255:0] m_axi_wdata;
+  wire [             31:0] m_axi_wstrb;
+  wire                     m_axi_wlast;
+  wire                     m_axi_bvalid;
+  wire                     m_axi_bready;
+  wire [              3:0] m_axi_bid;
+  wire [              1:0] m_axi_bresp;
+
+  bv_store #(
+      .PA_W(PA_W)
+  ) dut (
+      .clk            (clk),
+      .rst            (rst),
+      .s_uop_valid    (uop_valid),
+      .s_uop_ready    (uop_ready),
+      .s_uop          (uop),
+      .s_kill         (kill),
+      .s_kill_mask    (kill_mask),
+      .s_rob_head     (rob_head),
+      .s_retire_valid (retire_valid),
+      .s_retire_rob   (retire_rob),
+      .m_tlb_valid    (tlb_valid),
+      .m_tlb_ready    (tlb_ready),
+      .m_tlb_vpn      (tlb_vpn),
+      .m_tlb_priv     (tlb_priv),
+      .m_tlb_sum      (tlb_sum),
+      .m_tlb_mxr      (tlb_mxr),
+      .s_tlb_valid    (tlb_resp_valid),
+      .s_tlb_result   (tlb_resp_result),
+      .s_tlb_access   (tlb_resp_access),
+      .s_tlb_ppn      (tlb_resp_ppn),
+      .s_tlb_mega     (1'b0),
+      .s_tlb_walk_done(walk_done),
+      .m_rf_rd_valid  (rf_valid),
+      .m_rf_rd_ready  (rf_ready),
+      .m_rf_rd_preg   (rf_preg),
+      .m_rf_rd_group  (rf_group),
+      .m_rf_rd_zero   (rf_zero),
+      .s_rf_rd_valid  (rf_resp_valid),
+      .s_rf_rd_data   (rf_resp_data),
+      .m_wr_valid     (wr_valid),
+      .m_wr_ready     (wr_ready),
+      .m_wr_addr      (wr_addr),
+      .m_wr_data      (wr_data),
+      .m_wr_strb      (wr_strb),
+      .m_wr_tag       (wr_tag),
+      .s_wr_done_valid(wr_done_valid),
+      .s_wr_done_tag  (wr_done_tag),
+      .m_status_valid (status_valid),
+      .m_status_rob   (status_rob),
+      .m_status_trap  (status_trap),
+      .m_status_cause (status_cause),
+      .m_status_tval  (status_tval),
+      .m_status_vstart(status_vstart),
+      .m_rdone_valid  (rdone_valid),
+      .m_rdone_rob    (rdone_rob),
+      .m_done_valid   (done_valid),
+      .m_done_rob     (done_rob),
+      .s_ldchk_line   (ldchk_line),
+      .s_ldchk_rob    (ldchk_rob),
+      .m_ldchk_block  (ldchk_block),
+      .m_stchk_line   (stchk_line),
+      .m_stchk_rob    (stchk_rob),
+      .s_stchk_block  (stchk_block),
+      .m_idle         (store_idle)
+  );
+
+  bv_axi #(
+      .PA_W(PA_W)
+  ) u_axi (
+      .clk            (clk),
+      .rst            (rst),
+      .s_kill         (kill),
+      .s_kill_mask    (kill_mask),
+      .s_rd_valid     (1'b0),
+      .s_rd_ready     (),
+      .s_rd_addr      ({PA_W{1'b0}}),
+      .s_rd_two       (1'b0),
+      .s_rd_rob       (5'd0),
+      .m_rd_valid     (),
+      .m_rd_ready     (1'b1),
+      .m_rd_data      (),
+      .s_wr_valid     (wr_valid),
+      .s_wr_ready     (wr_ready),
+      .s_wr_addr      (wr_addr),
+      .s_wr_data      (wr_data),
+      .s_wr_strb      (wr_strb),
+      .s_wr_tag       (wr_tag),
+      .m_wr_done_valid(wr_done_valid),
+      .m_wr_done_tag  (wr_done_tag),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arlock   (m_axi_arlock),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_arqos    (m_axi_arqos),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awqos    (m_axi_awqos),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_idle         (axi_idle)
+  );
+
+  bv_l2_model #(
+      .PA_W(PA_W)
+  ) l2 (
+      .clk          (clk),
+      .rst          (rst),
+      .s_axi_arvalid(m_axi_arvalid),
+      .s_axi_arready(m_axi_arready),
+      .s_axi_arid   (m_axi_arid),
+      .s_axi_araddr (m_axi_araddr),
+      .s_axi_arlen  (m_axi_arlen),
+      .s_axi_arsize (m_axi_arsize),
+      .s_axi_arburst(m_axi_arburst),
+      .s_axi_arlock (m_axi_arlock),
+      .s_axi_arcache(m_axi_arcache),
+      .s_axi_arprot (m_axi_arprot),
+      .s_axi_arqos  (m_axi_arqos),
+      .s_axi_rvalid (m_axi_rvalid),
+      .s_axi_rready (m_axi_rready),
+      .s_axi_rid    (m_axi_rid),
+      .s_axi_rdata  (m_axi_rdata),
+      .s_axi_rresp  (m_axi_rresp),
+      .s_axi_rlast  (m_axi_rlast),
+      .s_axi_awvalid(m_axi_awvalid),
+      .s_axi_awready(m_axi_awready),
+      .s_axi_awid   (m_axi_awid),
+      .s_axi_awaddr (m_axi_awaddr),
+      .s_axi_awlen  (m_axi_awlen),
+      .s_axi_awsize (m_axi_awsize),
+      .s_axi_awburst(m_axi_awburst),
+      .s_axi_awlock (m_axi_awlock),
+      .s_axi_awcache(m_axi_awcache),
+      .s_axi_awprot (m_axi_awprot),
+      .s_axi_awqos  (m_axi_awqos),
+      .s_axi_wvalid (m_axi_wvalid),
+      .s_axi_wready (m_axi_wready),
+      .s_axi_wdata  (m_axi_wdata),
+      .s_axi_wstrb  (m_axi_wstrb),
+      .s_axi_wlast  (m_axi_wlast),
+      .s_axi_bvalid (m_axi_bvalid),
+      .s_axi_bready (m_axi_bready),
+      .s_axi_bid    (m_axi_bid),
+      .s_axi_bresp  (m_axi_bresp)
+  );
+
+  bv_axi_chk #(
+      .PA_W(PA_W)
+  ) chk (
+      .*
+  );
+
+  // REGISTER FILE AND PAGES
+  bit [1023:0] rf[64];
+  bit [1:0] page_kind[PAGES];  // 0 mapped, 1 page fault, 2 access fault
+  bit page_cached[PAGES];
+
+  function automatic longint unsigned page_phys(int page);
+    return PHYS_BASE + 64'((page * 5) & 8'hff) * 4096;
+  endfunction
+
+  function automatic int page_of(longint unsigned va);
+    return int'((va - VIRT_BASE) >> 12);
+  endfunction
+
+  // STORES
+  typedef struct {
+    bit [4:0]        rob;
+    int              eew_log;
+    int              kind;  // 0 unit stride, 1 whole register, 2 mask
+    int              nreg;
+    int              vl;
+    int              vstart;
+    bit              masked;
+    longint unsigned base;
+    bit [5:0]        data_preg[8];
+    bit              data_zero[8];
+    bit [5:0]        mask_preg;
+    bit              mask_zero;
+    // expected results
+    bit              trap;
+    int              cause;
+    int              fault_element;
+    longint unsigned tval;
+    // progress
+    bit              status_seen;
+    bit              retired;
+    bit              killed;
+    bit              rdone_seen;
+    bit              done_seen;
+    bit              accepted;
+    int              retire_delay;
+    bit              lines[longint unsigned];  // physical lines it writes
+  } store_t;
+
+  store_t stores[$];
+  bit [7:0] ref_image[longint unsigned];
+  bit unknown_bytes[longint unsigned];  // written by stores abandoned at reset
+  int reset_at = 0;
+  int next_rob = 0;
+  int sent = 0;
+  int stat_traps = 0;
+  int stat_killed = 0;
+  int stat_writes = 0;
+  int stat_blocks = 0;
+  int stat_walk_race = 0;
+  int stat_background = 0;
+  bit background_walks = 1'b1;
+  int stuck_cycles = 0;
+  int stat_line_blocks = 0;
+  int stat_resets = 0;
+  int stat_skipped_lines = 0;
+  int stat_misaligned = 0;
+  int stat_tail_beats = 0;
+
+  function automatic int find_store(bit [4:0] rob);
+    foreach (stores[i]) if (stores[i].rob == rob && !stores[i].killed && !stores[i].done_seen) return i;
+    return -1;
+  endfunction
+
+  function automatic bit element_active(store_t s, int element);
+    if (!s.masked) return 1'b1;
+    if (s.mask_zero) return 1'b0;
+    return rf[s.mask_preg][element];
+  endfunction
+
+  function automatic int element_count(store_t s);
+    int n;
+    int limit = s.nreg * 128 >> s.eew_log;
+    if (s.kind == 1) n = s.nreg * 128;
+    else if (s.kind == 2) n = (s.vl + 7) / 8;
+    else n = s.vl;
+    return n > limit ? limit : n;
+  endfunction
+
+  // Expected outcome, element by element.
+  function automatic void predict(ref store_t s);
+    int bytes = 1 << s.eew_log;
+    int n = element_count(s);
+    s.trap = 1'b0;
+    for (int e = s.vstart; e < n; e++) begin
+      longint unsigned va = s.base + e * bytes;
+      int kind;
+      if (!element_active(s, e)) continue;
+      if (va % bytes != 0) begin
+        s.trap = 1'b1;
+        s.cause = 6;
+      end else begin
+        kind = page_kind[page_of(va)];
+        if (kind != 0) begin
+          s.trap = 1'b1;
+          s.cause = kind == 1 ? 15 : 7;
+        end
+      end
+      if (s.trap) begin
+        s.fault_element = e;
+        s.tval = va;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void mark_lines(ref store_t s);
+    int bytes = 1 << s.eew_log;
+    int n = element_count(s);
+    int last = s.trap ? s.fault_element : n;
+    for (int e = s.vstart; e < last; e++) begin
+      longint unsigned va = s.base + e * bytes;
+      if (!element_active(s, e)) continue;
+      for (int k = 0; k < bytes; k += bytes) s.lines[(page_phys(page_of(va)) + (va & 12'hfff)) >> 6] = 1'b1;
+    end
+  endfunction
+
+  function automatic void mark_unknown(store_t s);
+    int bytes = 1 << s.eew_log;
+    int n = element_count(s);
+    for (int b = s.vstart * bytes; b < n * bytes; b++) begin
+      longint unsigned va = s.base + b;
+      unknown_bytes[page_phys(page_of(va)) + (va & 12'hfff)] = 1'b1;
+    end
+  endfunction
+
+  // Memory effect of a retired store.
+  function automatic void apply(store_t s);
+    int bytes = 1 << s.eew_log;
+    int n = element_count(s);
+    int last = s.trap ? s.fault_element : n;
+    for (int e = s.vstart; e < last; e++) begin
+      if (!element_active(s, e)) continue;
+      for (int k = 0; k < bytes; k++) begin
+        int b = e * bytes + k;
+        longint unsigned va = s.base + b;
+        longint unsigned pa = page_phys(page_of(va)) + (va & 12'hfff);
+        bit [7:0] value = s.data_zero[b/128] ? 8'h00 : rf[s.data_preg[b/128]][8*(b%128)+:8];
+        ref_image[pa] = value;
+        unknown_bytes.delete(pa);
+      end
+    end
+  endfunction
+
+  function automatic store_t random_store();
+    store_t s;
+    int bytes;
+    int n;
+    s.rob = 5'(next_rob);
+    next_rob++;
+    s.kind = $urandom_range(9) < 7 ? 0 : ($urandom_range(1) ? 1 : 2);
+    s.eew_log = s.kind == 0 ? $urandom_range(3) : 0;
+    s.nreg = s.kind == 1 ? (1 << $urandom_range(3)) : (1 << $urandom_range(3));
+    if (s.kind == 2) s.nreg = 1;
+    bytes = 1 << s.eew_log;
+    n = s.nreg * 128 >> s.eew_log;
+    s.vl = 1 + $urandom_range(s.kind == 2 ? 1023 : n - 1);
+    if ($urandom_range(3) == 0) s.vl = s.kind == 2 ? 1024 : n;
+    s.vstart = $urandom_range(4) == 0 ? $urandom_range(element_count(s)) : 0;
+    s.masked = s.kind == 0 && $urandom_range(2) == 0;
+    s.base = VIRT_BASE + 64'($urandom_range(PAGES * 4096 - 2048));
+    // often overlap the previous store, so that same-line writes meet
+    if (stores.size() > 0 && $urandom_range(2) == 0) begin
+      s.base = stores[stores.size()-1].base + 64'($urandom_range(512)) - 64'd256;
+      if (s.base < VIRT_BASE || s.base > VIRT_BASE + PAGES * 4096 - 2048) s.base = VIRT_BASE + 64'd4096;
+    end
+    s.base = s.base & ~64'(bytes - 1);
+    if ($urandom_range(19) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
+    for (int r = 0; r < 8; r++) begin
+      s.data_preg[r] = 6'($urandom_range(63));
+      s.data_zero[r] = $urandom_range(15) == 0;
+    end
+    s.mask_preg = $urandom_range(1) ? 6'($urandom_range(63)) : 6'($urandom_range(60, 63));
+    s.mask_zero = $urandom_range(15) == 0;
+    s.status_seen = 0;
+    s.retired = 0;
+    s.killed = 0;
+    s.rdone_seen = 0;
+    s.done_seen = 0;
+    s.accepted = 0;
+    s.retire_delay = $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
+    predict(s);
+    mark_lines(s);
+    return s;
+  endfunction
+
+  function automatic bit [`BV_UOP_W-1:0] encode(store_t s);
+    bit [`BV_UOP_W-1:0] u = '0;
+    bit [31:0] insn;
+    bit [2:0] width;
+    bit [4:0] sumop;
+    bit [47:0] pregs;
+    bit [7:0] zeros;
+    case (s.eew_log)
+      1: width = `BV_WIDTH_E16;
+      2: width = `BV_WIDTH_E32;
+      3: width = `BV_WIDTH_E64;
+      default: width = `BV_WIDTH_E8;
+    endcase
+    sumop = s.kind == 1 ? `BV_LUMOP_WHOLE : (s.kind == 2 ? `BV_LUMOP_MASK : `BV_LUMOP_PLAIN);
+    insn = {3'(s.kind == 1 ? s.nreg - 1 : 0), 1'b0, `BV_MOP_UNIT, !s.masked, sumop, 5'd10, width, 5'd8,
+            `BV_OP_STORE_FP};
+    u[`BV_UOP_INSN] = insn;
+    u[`BV_UOP_ROB] = s.rob;
+    u[`BV_UOP_CLS] = `BV_CLS_ST;
+    u[`BV_UOP_SHAPE] = `BV_SHAPE_MEM;
+    u[`BV_UOP_EEW] = 3'(s.eew_log);
+    u[`BV_UOP_VL] = 11'(s.kind == 1 ? s.nreg * 128 : s.vl);
+    u[`BV_UOP_VSTART] = 11'(s.vstart);
+    u[`BV_UOP_NREG] = 4'(s.nreg);
+    u[`BV_UOP_SCALAR] = s.base;
+    u[`BV_UOP_PRIV] = `BV_PRIV_S;
+    for (int r = 0; r < 8; r++) begin
+      pregs[6*r+:6] = s.data_preg[r];
+      zeros[r] = s.data_zero[r];
+    end
+    u[`BV_UOP_P3] = pregs;
+    u[`BV_UOP_Z3] = zeros;
+    u[`BV_UOP_PM] = s.mask_preg;
+    u[`BV_UOP_ZM] = s.mask_zero;
+    return u;
+  endfunction
+
+  task automatic fail(string text);
+    $error("cycle %0d: %s", cycle, text);
+    errors++;
+  endtask
+
+  // FAKE TLB
+  int walk_left = 0;
+  int walk_page = -1;
+  bit lookup_pending = 0;
+  bit [26:0] lookup_vpn;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tlb_resp_valid <= 1'b0;
+      walk_done <= 1'b0;
+      tlb_ready <= 1'b0;
+      walk_left = 0;
+      walk_page = -1;
+    end else begin
+      int page;
+
+      // lookups see the table as it was before this edge
+      tlb_resp_valid <= 1'b0;
+      if (tlb_valid && tlb_ready) begin
+        page = int'(tlb_vpn) - int'(VIRT_BASE >> 12);
+        tlb_resp_valid <= 1'b1;
+        tlb_resp_access <= page_kind[page] == 2;
+        tlb_resp_ppn <= 36'(page_phys(page) >> 12);
+        if (page < 0 || page >= PAGES) begin
+          fail($sformatf("lookup of unmapped vpn %h", tlb_vpn));
+        end else if (!page_cached[page]) begin
+          // a miss starts a walk only when the slot is free, else it waits on the one in flight
+          tlb_resp_result <= `BV_TLB_MISS;
+          if (walk_page < 0) begin
+            walk_page = page;
+            walk_left = $urandom_range(walk_min, walk_max);
+          end
+          if (walk_done) stat_walk_race++;
+        end else if (page_kind[page] != 0) begin
+          tlb_resp_result <= `BV_TLB_FAULT;
+          page_cached[page] = 1'b0;
+        end else begin
+          tlb_resp_result <= `BV_TLB_HIT;
+        end
+      end
+
+      // the walk answer is installed at the edge that ends the pulse
+      if (walk_done) begin
+        page_cached[walk_page] = 1'b1;
+        walk_page = -1;
+      end
+      walk_done <= 1'b0;
+      if (walk_page < 0 && !walk_done && background_walks && $urandom_range(99) == 0) begin
+        // a walk for the load port, which the store may have to wait behind
+        walk_page = $urandom_range(PAGES - 1);
+        walk_left = $urandom_range(walk_min, walk_max);
+        stat_background++;
+      end
+      if (walk_page >= 0 && !walk_done) begin
+        walk_left--;
+        if (walk_left == 0) walk_done <= 1'b1;
+      end
+
+      tlb_ready <= $urandom_range(9) != 0;
+    end
+  end
+
+  // FAKE REGISTER READ PORT
+  reg [RF_LAT-1:0] rf_pipe_valid;
+  reg [255:0] rf_pipe_data[RF_LAT];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rf_pipe_valid <= '0;
+      rf_resp_valid <= 1'b0;
+      rf_ready <= 1'b0;
+    end else begin
+      rf_pipe_valid <= {rf_pipe_valid[RF_LAT-2:0], rf_valid && rf_ready};
+      rf_pipe_data[0] <= rf_zero ? 256'd0 : rf[rf_preg][256*rf_group+:256];
+      for (int k = 1; k < RF_LAT; k++) rf_pipe_data[k] <= rf_pipe_data[k-1];
+      rf_resp_valid <= rf_pipe_valid[RF_LAT-1];
+      rf_resp_data <= rf_pipe_data[RF_LAT-1];
+      rf_ready <= $urandom_range(4) != 0;
+    end
+  end
+
+  // CORE: SEND, RETIRE, KILL
+  bit kill_enable = 1'b1;
+  int kill_odds = 1500;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst) begin
+      uop_valid <= 1'b0;
+      retire_valid <= 1'b0;
+      kill <= 1'b0;
+    end else begin
+      int head;
+      retire_valid <= 1'b0;
+      kill <= 1'b0;
+
+      // entry accepted
+      if (uop_valid && uop_ready) begin
+        if (!(kill && kill_mask[uop[`BV_UOP_ROB]])) begin
+          sent++;
+          stores[stores.size()-1].accepted = 1'b1;
+        end
+        uop_valid <= 1'b0;
+      end
+
+      // status
+      if (status_valid) begin
+        automatic int i = find_store(status_rob);
+        if (i < 0) fail($sformatf("status for unknown rob %0d", status_rob));
+        else begin
+          if (stores[i].status_seen) fail($sformatf("second status for rob %0d", status_rob));
+          stores[i].status_seen = 1'b1;
+          if (status_trap != stores[i].trap) fail($sformatf("rob %0d: trap %0d expected %0d", status_rob, status_trap, stores[i].trap));
+          else if (status_trap && (status_cause != stores[i].cause || status_vstart != stores[i].fault_element ||
+                                   status_tval != stores[i].tval))
+            fail($sformatf("rob %0d: cause %0d vstart %0d tval %h, expected %0d %0d %h", status_rob, status_cause,
+                           status_vstart, status_tval, stores[i].cause, stores[i].fault_element, stores[i].tval));
+          if (status_trap) stat_traps++;
+        end
+      end
+
+      // oldest store waiting for retirement
+      head = -1;
+      foreach (stores[i]) if (head < 0 && !stores[i].killed && !stores[i].retired) head = i;
+
+      if (head >= 0 && stores[head].status_seen && !status_valid) begin
+        if (stores[head].retire_delay > 0) stores[head].retire_delay--;
+        else begin
+          retire_valid <= 1'b1;
+          retire_rob <= stores[head].rob;
+          stores[head].retired = 1'b1;
+          apply(stores[head]);
+          // a trap makes the core kill every younger entry
+          if (stores[head].trap) begin
+            automatic bit [31:0] mask = '0;
+            foreach (stores[i]) if (i > head && !stores[i].killed) mask[stores[i].rob] = 1'b1;
+            if (mask != 0 || uop_valid) begin
+              if (uop_valid) mask[uop[`BV_UOP_ROB]] = 1'b1;
+              kill <= 1'b1;
+              kill_mask <= mask;
+            end
+          end
+        end
+      end else if (kill_enable && head >= 0 && $urandom_range(kill_odds - 1) == 0) begin
+        // interrupt: kill every unretired store
+        automatic bit [31:0] mask = '0;
+        foreach (stores[i]) if (!stores[i].killed && !stores[i].retired) mask[stores[i].rob] = 1'b1;
+        if (uop_valid) mask[uop[`BV_UOP_ROB]] = 1'b1;
+        kill <= 1'b1;
+        kill_mask <= mask;
+      end
+
+      if (kill) begin
+        if (uop_valid && kill_mask[uop[`BV_UOP_ROB]]) uop_valid <= 1'b0;
+        foreach (stores[i]) if (kill_mask[stores[i].rob] && !stores[i].retired && !stores[i].killed) begin
+          stores[i].killed = 1'b1;
+          stat_killed++;
+        end
+      end
+
+      // next entry
+      if ((!uop_valid || uop_ready || (kill && kill_mask[uop[`BV_UOP_ROB]])) && stores_sent() < stores_total && !kill && $urandom_range(2) == 0 &&
+          stores_in_flight() < 8) begin
+        automatic store_t s = random_store();
+        stores.push_back(s);
+        uop <= encode(s);
+        uop_valid <= 1'b1;
+      end
+    end
+  end
+
+  function automatic int stores_sent();
+    return stores.size();
+  endfunction
+
+  function automatic int oldest_waiting();
+    foreach (stores[i]) if (!stores[i].killed && stores[i].accepted && !stores[i].status_seen) return i;
+    return -1;
+  endfunction
+
+  function automatic int stores_in_flight();
+    int n = 0;
+    foreach (stores[i]) if (!stores[i].killed && !stores[i].done_seen) n++;
+    return n;
+  endfunction
+
+  // head of the unreleased window
+  always @(*) begin
+    rob_head = 5'd0;
+    for (int i = stores.size() - 1; i >= 0; i--) if (!stores[i].killed && !stores[i].done_seen) rob_head = stores[i].rob;
+  end
+
+  // WRITES, DONE AND CHECKS
+  reg wr_valid_last;
+  reg [PA_W-1:0] wr_addr_last;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stchk_block <= 1'b0;
+      wr_valid_last <= 1'b0;
+    end else begin
+      int i;
+      stchk_block <= $urandom_range(5) == 0;
+      if (stchk_block && wr_valid) fail("write offered while the load unit blocks it");
+      if (wr_valid && stchk_line != wr_addr[PA_W-1:6]) fail("store check line differs from the write");
+      if (wr_valid && stchk_rob != wr_tag) fail("store check rob differs from the write tag");
+      if (wr_valid && wr_ready) begin
+        i = find_store(wr_tag);
+        stat_writes++;
+        if (i < 0) fail($sformatf("write for unknown rob %0d", wr_tag));
+        else if (!stores[i].retired) fail($sformatf("write for rob %0d before retirement", wr_tag));
+        if (wr_strb == 0) fail("write with no strobe");
+      end
+      if (rdone_valid) begin
+        i = find_store(rdone_rob);
+        if (i < 0) fail($sformatf("reads done for unknown rob %0d", rdone_rob));
+        else begin
+          if (stores[i].rdone_seen) fail($sformatf("second reads-done for rob %0d", rdone_rob));
+          stores[i].rdone_seen = 1'b1;
+        end
+      end
+      if (done_valid) begin
+        i = find_store(done_rob);
+        if (i < 0) fail($sformatf("done for unknown rob %0d", done_rob));
+        else begin
+          if (stores[i].done_seen) fail($sformatf("second done for rob %0d", done_rob));
+          if (!stores[i].retired) fail($sformatf("done for rob %0d before retirement", done_rob));
+          stores[i].done_seen = 1'b1;
+        end
+      end
+    end
+  end
+
+  // LOAD CHECK
+  // An older store whose status is not yet known must block every line.
+  always @(posedge clk) begin
+    if (!rst) begin
+      automatic int oldest_unknown = -1;
+      foreach (stores[i])
+        if (oldest_unknown < 0 && !stores[i].killed && stores[i].status_seen == 0 && i < stores.size() &&
+            !(uop_valid && i == stores.size() - 1))
+          oldest_unknown = i;
+      if (oldest_unknown >= 0 && !ldchk_block && 5'(ldchk_rob - rob_head) > 5'(stores[oldest_unknown].rob - rob_head) &&
+          dut.front_busy && dut.rob_reg == stores[oldest_unknown].rob)
+        fail($sformatf("load check passed an older store of unknown hull (rob %0d, load rob %0d, head %0d, state %0d, known %0d)",
+                       stores[oldest_unknown].rob, ldchk_rob, rob_head, dut.state_reg, dut.hull_known_reg));
+      if (ldchk_block) stat_blocks++;
+
+      // An older store with a known hull must block every line it writes.
+      foreach (stores[i])
+        if (!ldchk_block && stores[i].accepted && !stores[i].killed && stores[i].status_seen &&
+            !stores[i].done_seen && !(done_valid && done_rob == stores[i].rob) &&
+            5'(stores[i].rob - rob_head) < 5'(ldchk_rob - rob_head) &&
+            stores[i].lines.exists(64'(ldchk_line)))
+          fail($sformatf("load check of line %h passed older store rob %0d that writes it", ldchk_line,
+                         stores[i].rob));
+        else if (ldchk_block && stores[i].lines.exists(64'(ldchk_line))) stat_line_blocks++;
+
+      // corner counts inside the unit
+      if (dut.state_reg == 3'd3 && dut.scan_end && dut.scan_found && !dut.scan_in_line) stat_skipped_lines++;
+      if (dut.state_reg == 3'd3 && dut.scan_end && dut.scan_misaligned_reg && dut.scan_found) stat_misaligned++;
+      if (dut.tail_beat && dut.beat_push) stat_tail_beats++;
+
+      // A store that got MISS must not wait while no walk is in flight.
+      if (oldest_waiting() >= 0 && walk_page < 0 && !walk_done && !tlb_valid) stuck_cycles++;
+      else stuck_cycles = 0;
+      if (stuck_cycles == 64) fail("store waits for translation with no walk in flight");
+      if (store_idle && ldchk_block) fail("load check blocked with the store unit idle");
+      ldchk_rob <= 5'($urandom_range(31));
+      ldchk_line <= (PA_W - 6)'((PHYS_BASE + 64'($urandom_range(255)) * 4096 + 64'($urandom_range(4095))) >> 6);
+      if (stores.size() > 0 && $urandom_range(1) == 0) begin
+        automatic int pick = stores.size() - 1 - $urandom_range(stores.size() > 4 ? 3 : stores.size() - 1);
+        automatic longint unsigned line;
+        automatic int skip = $urandom_range(stores[pick].lines.size());
+        if (stores[pick].lines.first(line)) begin
+          while (skip > 0 && stores[pick].lines.next(line)) skip--;
+          ldchk_line <= (PA_W - 6)'(line);
+        end
+      end
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    int waited;
+    int bad;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("stores=%d", stores_total));
+    if ($test$plusargs("no_kill")) kill_enable = 1'b0;
+    void'($value$plusargs("kill_odds=%d", kill_odds));
+    void'($value$plusargs("walk_min=%d", walk_min));
+    if ($test$plusargs("no_background")) background_walks = 1'b0;
+    void'($value$plusargs("walk_max=%d", walk_max));
+    void'($urandom(seed));
+    for (int p = 0; p < 64; p++) for (int w = 0; w < 32; w++) rf[p][32*w+:32] = $urandom();
+    // sparse masks leave whole lines without an active element
+    for (int p = 60; p < 64; p++) for (int b = 0; b < 1024; b++) rf[p][b] = $urandom_range(47) == 0;
+    for (int p = 0; p < PAGES; p++) begin
+      automatic int pick = $urandom_range(31);
+      page_kind[p] = pick == 0 ? 2'd2 : (pick < 3 ? 2'd1 : 2'd0);
+      page_cached[p] = $urandom_range(1);
+    end
+    ldchk_rob = 0;
+    ldchk_line = 0;
+
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+
+    // reset in mid-traffic: stores in flight are abandoned and their bytes become unknown
+    if ($value$plusargs("reset_at=%d", reset_at)) begin
+      repeat (reset_at) @(posedge clk);
+      rst <= 1'b1;
+      foreach (stores[i])
+        if (!stores[i].killed && !stores[i].done_seen) begin
+          mark_unknown(stores[i]);
+          stores[i].killed = 1'b1;
+        end
+      repeat (3) @(posedge clk);
+      foreach (stores[i])
+        if (!stores[i].killed && !stores[i].done_seen) begin
+          mark_unknown(stores[i]);
+          stores[i].killed = 1'b1;
+        end
+      rst <= 1'b0;
+      stat_resets++;
+    end
+
+    waited = 0;
+    while ((stores.size() < stores_total || stores_in_flight() != 0) && waited < 400000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    if (stores_in_flight() != 0) fail($sformatf("%0d stores never finished", stores_in_flight()));
+    if (!store_idle || !axi_idle) fail("units not idle at the end");
+    foreach (stores[i]) if (!stores[i].killed && (!stores[i].status_seen || !stores[i].rdone_seen))
+      fail($sformatf("rob %0d: status %0d reads-done %0d", stores[i].rob, stores[i].status_seen, stores[i].rdone_seen));
+
+    bad = 0;
+    for (int p = 0; p < PAGES; p++)
+      for (longint unsigned a = page_phys(p); a < page_phys(p) + 4096; a++) begin
+        bit [7:0] expect_byte;
+        expect_byte = ref_image.exists(a) ? ref_image[a] : 8'h00;
+        if (mem_read_byte(a) !== expect_byte && !unknown_bytes.exists(a)) begin
+          if (bad < 10) fail($sformatf("memory %h: %h expected %h", a, mem_read_byte(a), expect_byte));
+          bad++;
+        end
+      end
+    if (bad != 0) fail($sformatf("%0d bytes differ from the reference", bad));
+
+    $display("stores %0d, traps %0d, killed %0d, writes %0d, load-check blocks %0d (%0d on a written line), walk races %0d, other walks %0d, resets %0d\nfaulting lines skipped %0d, misaligned traps %0d, tail beats %0d",
+             stores.size(), stat_traps, stat_killed, stat_writes, stat_blocks, stat_line_blocks, stat_walk_race,
+             stat_background, stat_resets, stat_skipped_lines, stat_misaligned, stat_tail_beats);
+    if (stat_writes < 200 || stat_traps == 0) fail("too little traffic to judge");
+    if (errors == 0) $display("PASS tb_store seed %0d", seed);
+    else begin
+      $display("FAIL tb_store seed %0d: %0d errors", seed, errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $display("FAIL tb_store: timeout");
+    $fatal(1);
+  end
+
+endmodule
