@@ -8,12 +8,16 @@ ${BV_ROOT}/rtl/bv_vcfg.v
 ${BV_ROOT}/rtl/bv_rename.v
 ${BV_ROOT}/rtl/bv_rob.v
 ${BV_ROOT}/rtl/bv_dispatch.v
+${BV_ROOT}/rtl/bv_sched_queue.v
 ${BV_ROOT}/rtl/bv_sched.v
+${BV_ROOT}/rtl/bv_seq_place.v
+${BV_ROOT}/rtl/bv_seq_xlane.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/rtl/bv_alu.v
 ${BV_ROOT}/rtl/bv_muldiv.v
 ${BV_ROOT}/rtl/bv_fpu.v
 ${BV_ROOT}/rtl/bv_lane.v
+${BV_ROOT}/rtl/bv_perm_fold.v
 ${BV_ROOT}/rtl/bv_perm.v
 ${BV_ROOT}/rtl/bv_load.v
 ${BV_ROOT}/rtl/bv_store.v
