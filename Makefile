@@ -4,6 +4,7 @@ include tools/tools.mk
 export BV_ROOT := $(CURDIR)
 TESTS ?=
 export TESTS
+UNITS ?=
 
 .PHONY: all lint test elab model synth pnr mutants clean
 
@@ -21,5 +22,50 @@ elab:
 	$(ELAB_CHECK) $(ELAB_MACROS) -f rtl/bv_vpu_asap7.f > build/elab/macros.log 2>&1 || (cat build/elab/macros.log; exit 1)
 	@echo "elab: both builds read with no latch, loop, undriven or multiply driven net"
 
+mutants:
+	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)
+
 clean:
 	rm -rf build
+
+# TEST PROGRAMS
+RISCV_PREFIX  ?= riscv64-unknown-elf-
+RISCV_CFLAGS  ?= -march=rv64gcv_zvfh -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles
+SPIKE         ?= $(shell python3 -c 'import os, riscv; print(os.path.dirname(riscv.__file__))')/data/bin/spike
+SPIKE_ISA     ?= rv64gcv_zvfh_zvl1024b
+PROGRAM_DIR    = build/programs
+PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fixtures/link.ld
+PROGRAM_NAMES  = $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
+
+.PHONY: programs
+.SECONDARY:
+
+programs: $(PROGRAM_NAMES:%=$(PROGRAM_DIR)/%.trace)
+
+$(PROGRAM_DIR)/%.elf: dv/tests/cases/%.S $(PROGRAM_SRC)
+	@mkdir -p $(PROGRAM_DIR)
+	$(RISCV_PREFIX)gcc $(RISCV_CFLAGS) -Idv/tests/fixtures -T dv/tests/fixtures/link.ld \
+		dv/tests/fixtures/crt.S $< -o $@
+
+$(PROGRAM_DIR)/%.init.hex: $(PROGRAM_DIR)/%.elf
+	$(RISCV_PREFIX)objcopy -O verilog $< $@
+
+$(PROGRAM_DIR)/%.log: $(PROGRAM_DIR)/%.elf
+	timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) -l --log-commits --log=$@ $<
+
+$(PROGRAM_DIR)/%.trace: $(PROGRAM_DIR)/%.log $(PROGRAM_DIR)/%.init.hex dv/scripts/spike_trace.py
+	python3 dv/scripts/spike_trace.py $< $(PROGRAM_DIR)/$*.init.hex $@ $(PROGRAM_DIR)/$*.final.hex
+
+test: programs
+
+MODEL_DIR := build/model
+MODELS := msg pipe
+
+model:
+	mkdir -p $(MODEL_DIR)
+	set -e; for m in $(MODELS); do \
+	  rumur --deadlock-detection stuck --threads 2 dv/model/$$m.m -o $(MODEL_DIR)/$$m.c; \
+	  cc -O2 -mcx16 $(MODEL_DIR)/$$m.c -o $(MODEL_DIR)/$$m -lpthread; \
+	  timeout 300 $(MODEL_DIR)/$$m >$(MODEL_DIR)/$$m.log 2>&1 || { tail -40 $(MODEL_DIR)/$$m.log; echo "model $$m failed"; exit 1; }; \
+	  grep -E 'states,' $(MODEL_DIR)/$$m.log; \
+	done

@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Runs every test listed in dv/*/tests.txt and prints one closing count line.
-# A line reads: NAME FILELIST TOP SEED STATUS [SIMULATOR ARGUMENTS...]
+# A line reads: NAME FILELIST TOP SEED STATUS [PLUSARGS...] [random_start=MODULE]
 # STATUS is "gate" for a test that must pass, or "known" for a listed known issue.
 set -u
-root=$(cd "$(dirname "$0")/.." && pwd)
+root=${BV_ROOT:-$(cd "$(dirname "$0")/.." && pwd)}
 export BV_ROOT=$root
-sim=${SIM:?SIM is not set}
+run_template=${SIM_RUN:?SIM_RUN is not set}
+random_template=${SIM_RANDOM_START:?SIM_RANDOM_START is not set}
 only=${TESTS:-}
 build=$root/build/test
 mkdir -p "$build"
@@ -22,8 +23,21 @@ for list in "$root"/dv/*/tests.txt; do
     dir=$build/$name
     mkdir -p "$dir"
     log=$dir/sim.log
-    (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $sim -f "$root/$flist" --top "$top" \
-      --timescale 1ns/1ps --seed "$seed" +seed="$seed" $args >"$log" 2>&1)
+    command=${run_template//@LIST@/$root/$flist}
+    command=${command//@TOP@/$top}
+    command=${command//@SEED@/$seed}
+    extra=""
+    for word in $args; do
+      case "$word" in
+        random_start=*)
+          module=${word#random_start=}
+          word=${random_template//@SEED@/$seed}
+          word=${word//@MODULE@/$module}
+          ;;
+      esac
+      extra="$extra $word"
+    done
+    (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $command +seed="$seed" $extra >"$log" 2>&1)
     rc=$?
     if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
       result=pass

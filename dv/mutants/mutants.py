@@ -106,7 +106,8 @@ def run(selected):
                                   stdout=handle, stderr=subprocess.STDOUT).returncode
         sim_log = os.path.join(work, "build", "test", test, "sim.log")
         text = open(sim_log).read() if os.path.exists(sim_log) else ""
-        if not text or (re.search(r":\d+: error:", text) and "ERROR:" not in text):
+        if not text or (re.search(os.environ["SIM_BUILD_ERROR"], text) and not re.search(r"^(PASS|FAIL)", text, re.M)
+                        and "watchdog" not in text.lower() and "assert" not in text.lower()):
             verdict = "build error (no kill)"
         elif "exit 124" in open(log).read():
             verdict = "wall-clock time-out (no kill)"

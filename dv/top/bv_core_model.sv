@@ -1,0 +1,776 @@
+module bv_core_model #(
+    parameter TAG_W = 8
+) (
+    input wire clk,
+    input wire rst,
+
+    // INSTRUCTION PORT
+    output reg              m_insn_valid,
+    input  wire             m_insn_ready,
+    output reg  [     31:0] m_insn_bits,
+    output reg  [TAG_W-1:0] m_insn_tag,
+    output reg  [     63:0] m_insn_rs1,
+    output reg  [     63:0] m_insn_rs2,
+    output reg  [     63:0] m_insn_frs1,
+    output reg  [      2:0] m_insn_frm,
+    output reg  [      1:0] m_insn_vxrm,
+    output reg  [     10:0] m_insn_vstart,
+    output reg  [      1:0] m_insn_priv,
+    output reg              m_insn_sum,
+    output reg              m_insn_mxr,
+
+    // STATUS, RESULT, RETIRE, KILL, DONE
+    input  wire             s_status_valid,
+    output reg              s_status_ready,
+    input  wire [TAG_W-1:0] s_status_tag,
+    input  wire             s_status_trap,
+    input  wire [      4:0] s_status_cause,
+    input  wire [     63:0] s_status_tval,
+    input  wire [     10:0] s_status_vstart,
+    input  wire             s_status_vl_valid,
+    input  wire [     10:0] s_status_vl,
+
+    input wire             s_result_valid,
+    input wire [TAG_W-1:0] s_result_tag,
+    input wire             s_result_fp,
+    input wire [     63:0] s_result_data,
+    input wire             s_result_vcfg,
+    input wire [     10:0] s_result_vl,
+    input wire [     63:0] s_result_vtype,
+
+    output reg m_retire_valid,
+    output reg m_kill,
+
+    input wire             s_done_valid,
+    input wire [TAG_W-1:0] s_done_tag,
+    input wire [      4:0] s_done_fflags,
+    input wire             s_done_vxsat,
+
+    input wire idle,
+
+    // FLUSH
+    output reg  m_flush_valid,
+    input  wire m_flush_ready,
+
+    // TESTBENCH
+    output reg     [  63:0] satp,
+    output reg     [1023:0] insn_mask,  // v0 before the offered instruction
+    output reg              finished,
+    output int              errors,
+    output longint          cycle
+);
+
+  // TRACE RECORDS
+  typedef struct {
+    int          seq;
+    bit [63:0]   pc;
+    bit [31:0]   bits;
+    bit [63:0]   rs1;
+    bit [63:0]   rs2;
+    bit [63:0]   frs1;
+    bit [2:0]    frm;
+    bit [1:0]    vxrm;
+    bit [10:0]   vstart;
+    bit [1:0]    priv;
+    bit          sum;
+    bit          mxr;
+    bit [1:0]    mem;
+    bit          trap;
+    bit [4:0]    cause;
+    bit [63:0]   tval;
+    bit [10:0]   trap_vstart;
+    bit          vl_valid;
+    bit [10:0]   new_vl;
+    bit [1:0]    result;
+    bit          result_known;
+    bit [63:0]   result_data;
+    bit [10:0]   result_vl;
+    bit [63:0]   result_vtype;
+    bit [4:0]    fflags_before;
+    bit [4:0]    fflags_after;
+    bit          vxsat_before;
+    bit          vxsat_after;
+    bit [1023:0] mask;
+  } insn_t;
+
+  typedef enum {
+    REC_INSN,
+    REC_STORE,
+    REC_FLUSH
+  } record_kind_t;
+
+  typedef struct {
+    record_kind_t kind;
+    int           index;
+    bit [63:0]    addr;
+    int           bytes;
+    bit [63:0]    data;
+  } record_t;
+
+  // Instructions sent and not yet done
+  typedef struct {
+    int             record;
+    int             insn;
+    bit [TAG_W-1:0] tag;
+    longint         sent_cycle;
+    bit             reported;
+    bit             trapped;
+    bit             result_seen;
+  } flight_t;
+
+  localparam int RESULT_F = 2;
+  localparam int RESULT_VCFG = 3;
+  localparam int IN_FLIGHT_MAX = 64;
+
+  insn_t insns[$];
+  record_t records[$];
+  bit [1023:0] final_vreg[32];
+  int final_count;
+
+  flight_t unretired[$];
+  flight_t retired[$];
+
+  // PLUSARGS
+  string program_path;
+  int seed = 1;
+  int kill_permille = 0;
+  int status_stall = 20;
+  int retire_stall = 20;
+  int send_gap = 10;
+  int watchdog_limit = 20000;
+  bit verbose = 1'b0;
+  bit serial = 1'b0;
+
+  // STATE
+  int next_record;
+  bit [TAG_W-1:0] next_tag;
+  bit trap_retired;
+  bit flushing;
+  bit flush_killed;
+  longint last_progress;
+  longint kill_cycle;
+  bit kill_watch;
+  int kill_to_ready_max;
+  int kill_count;
+  int retire_count;
+  int retire_at_kill;  // random kills wait for a retire, so the program advances
+  int result_count;
+  int done_count;
+  int trap_count;
+  int unsigned rng_state;
+
+  // Worst latency per measured class
+  int measure_max[string];
+
+  // RANDOM
+  function automatic int unsigned random_below(int unsigned bound);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return bound == 0 ? 0 : rng_state % bound;
+  endfunction
+
+  function automatic bit chance_percent(int percent);
+    return random_below(100) < percent;
+  endfunction
+
+  // ERRORS
+  function automatic void fail(string message);
+    errors++;
+    $error("core: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic string describe(int insn);
+    return $sformatf("seq %0d pc %h insn %h", insns[insn].seq, insns[insn].pc, insns[insn].bits);
+  endfunction
+
+  function automatic void fail_insn(int insn, string message);
+    fail($sformatf("%s (%s)", message, describe(insn)));
+  endfunction
+
+  // TRACE LOADING
+  task automatic load_trace(string path);
+    int    fd;
+    string kind;
+    int    count;
+    insn_t insn;
+    int    writes;
+    bit [1023:0] value;
+    int    vreg;
+    bit [1023:0] v0 = '0;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open trace %s", path));
+      return;
+    end
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      case (kind)
+        "V": begin
+          count = $fscanf(
+              fd,
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              insn.seq,
+              insn.pc,
+              insn.bits,
+              insn.rs1,
+              insn.rs2,
+              insn.frs1,
+              insn.frm,
+              insn.vxrm,
+              insn.vstart,
+              insn.priv,
+              insn.sum,
+              insn.mxr,
+              insn.mem,
+              insn.trap,
+              insn.cause,
+              insn.tval,
+              insn.trap_vstart,
+              insn.vl_valid,
+              insn.new_vl,
+              insn.result,
+              insn.result_known,
+              insn.result_data,
+              insn.result_vl,
+              insn.result_vtype,
+              insn.fflags_before,
+              insn.fflags_after,
+              insn.vxsat_before,
+              insn.vxsat_after,
+              writes
+          );
+          if (count != 29) fail($sformatf("malformed V record after seq %0d", insns.size()));
+          insn.mask = v0;
+          records.push_back('{kind: REC_INSN, index: insns.size(), addr: 0, bytes: 0, data: 0
+                            });
+          insns.push_back(insn);
+        end
+        "W": begin
+          void'($fscanf(fd, "%h %h", vreg, value));
+          if (vreg == 0) v0 = value;
+        end
+        "S": begin
+          record_t store;
+          store.kind  = REC_STORE;
+          store.index = 0;
+          void'($fscanf(fd, "%h %h %h", store.addr, store.bytes, store.data));
+          records.push_back(store);
+        end
+        "F": begin
+          record_t flush;
+          flush.kind  = REC_FLUSH;
+          flush.index = 0;
+          flush.bytes = 0;
+          void'($fscanf(fd, "%h", flush.data));
+          records.push_back(flush);
+        end
+        "R": begin
+          void'($fscanf(fd, "%h %h", vreg, value));
+          final_vreg[vreg] = value;
+          final_count++;
+        end
+        "E": ;
+        default: fail($sformatf("unknown trace record %s", kind));
+      endcase
+    end
+    $fclose(fd);
+    if (final_count != 32) fail($sformatf("trace %s holds %0d final registers", path, final_count));
+    $display("core: %0d instructions, %0d records from %s", insns.size(), records.size(), path);
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("kill_permille=%d", kill_permille));
+    void'($value$plusargs("status_stall=%d", status_stall));
+    void'($value$plusargs("retire_stall=%d", retire_stall));
+    void'($value$plusargs("send_gap=%d", send_gap));
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    verbose = $test$plusargs("core_verbose");
+    serial = $test$plusargs("serial");
+    rng_state = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
+    if (rng_state == 0) rng_state = 1;
+    if ($value$plusargs("program=%s", program_path)) load_trace({program_path, ".trace"});
+    else fail("no +program=PATH given");
+  end
+
+  // MEASUREMENTS
+  // Latency runs from acceptance on s_insn to m_result. vredsum has no scalar
+  // result, so its latency runs to m_done, which also waits for the retire.
+  function automatic string measure_class(bit [31:0] bits);
+    bit [5:0] funct6 = bits[31:26];
+    bit [2:0] funct3 = bits[14:12];
+    bit [4:0] vs1 = bits[19:15];
+    if (bits[6:0] != 7'b1010111) return "";
+    if (funct3 == 3'b010 && funct6 == 6'b010000 && vs1 == 5'b00000) return "vmv_x_s";
+    if (funct3 == 3'b010 && funct6 == 6'b010000 && vs1 == 5'b10000) return "vcpop_m";
+    if (funct3 == 3'b010 && funct6 == 6'b010000 && vs1 == 5'b10001) return "vfirst_m";
+    if (funct3 == 3'b010 && funct6 == 6'b000000) return "vredsum_vs";
+    return "";
+  endfunction
+
+  function automatic void measure(string name, longint value);
+    if (name == "") return;
+    if (!measure_max.exists(name) || value > measure_max[name]) measure_max[name] = int'(value);
+  endfunction
+
+  // FLIGHT LOOKUP
+  function automatic int find_unretired(bit [TAG_W-1:0] tag);
+    foreach (unretired[i]) if (unretired[i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  function automatic int find_retired(bit [TAG_W-1:0] tag);
+    foreach (retired[i]) if (retired[i].tag == tag) return i;
+    return -1;
+  endfunction
+
+  function automatic int oldest_unreported();
+    foreach (unretired[i]) if (!unretired[i].reported) return i;
+    return -1;
+  endfunction
+
+  function automatic bit memory_not_done();
+    foreach (retired[i]) if (insns[retired[i].insn].mem != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // STATUS CHECK
+  task automatic take_status(bit in_kill_cycle);
+    int    slot;
+    int    insn;
+    insn_t expected;
+    string seen;
+
+    if (!(s_status_valid && s_status_ready)) return;
+    last_progress = cycle;
+    if (in_kill_cycle) return;
+    slot = oldest_unreported();
+    if (slot < 0) begin
+      fail($sformatf("status for tag %h with no instruction awaiting one", s_status_tag));
+      return;
+    end
+    insn = unretired[slot].insn;
+    expected = insns[insn];
+    if (s_status_tag != unretired[slot].tag)
+      fail_insn(insn, $sformatf("status tag %h, expected %h", s_status_tag, unretired[slot].tag));
+    unretired[slot].reported = 1'b1;
+    unretired[slot].trapped = s_status_trap;
+    seen = $sformatf(
+        "trap %0d cause %0d tval %h vstart %0d",
+        s_status_trap,
+        s_status_cause,
+        s_status_tval,
+        s_status_vstart
+    );
+    if (s_status_trap != expected.trap) begin
+      fail_insn(insn, $sformatf("status %s, expected trap %0d", seen, expected.trap));
+    end else if (expected.trap) begin
+      if (s_status_cause != expected.cause || s_status_tval != expected.tval ||
+          s_status_vstart != expected.trap_vstart)
+        fail_insn(insn, $sformatf(
+                  "status %s, expected cause %0d tval %h vstart %0d",
+                  seen,
+                  expected.cause,
+                  expected.tval,
+                  expected.trap_vstart
+                  ));
+      trap_count++;
+    end
+    if (s_status_vl_valid != expected.vl_valid ||
+        (expected.vl_valid && s_status_vl != expected.new_vl))
+      fail_insn(insn, $sformatf(
+                "status vl_valid %0d vl %0d, expected %0d %0d",
+                s_status_vl_valid,
+                s_status_vl,
+                expected.vl_valid,
+                expected.new_vl
+                ));
+  endtask
+
+  // RESULT CHECK
+  function automatic void check_result(flight_t entry);
+    insn_t expected = insns[entry.insn];
+    result_count++;
+    if (entry.result_seen) fail_insn(entry.insn, "second result");
+    if (expected.result == 0) begin
+      fail_insn(entry.insn, $sformatf("result %h for an instruction without one", s_result_data));
+      return;
+    end
+    if (s_result_fp != (expected.result == RESULT_F) ||
+        s_result_vcfg != (expected.result == RESULT_VCFG))
+      fail_insn(entry.insn, $sformatf(
+                "result kind fp %0d vcfg %0d, expected kind %0d",
+                s_result_fp,
+                s_result_vcfg,
+                expected.result
+                ));
+    if (expected.result_known && s_result_data != expected.result_data)
+      fail_insn(entry.insn, $sformatf("result %h, expected %h", s_result_data, expected.result_data
+                ));
+    if (expected.result == RESULT_VCFG &&
+        (s_result_vl != expected.result_vl || s_result_vtype != expected.result_vtype))
+      fail_insn(entry.insn, $sformatf(
+                "vl %0d vtype %h, expected %0d %h",
+                s_result_vl,
+                s_result_vtype,
+                expected.result_vl,
+                expected.result_vtype
+                ));
+    if (measure_class(expected.bits) != "vredsum_vs")
+      measure(measure_class(expected.bits), cycle - entry.sent_cycle);
+  endfunction
+
+  task automatic take_result(bit in_kill_cycle);
+    int slot;
+    if (!s_result_valid) return;
+    last_progress = cycle;
+    slot = find_retired(s_result_tag);
+    if (slot >= 0) begin
+      check_result(retired[slot]);
+      retired[slot].result_seen = 1'b1;
+      return;
+    end
+    slot = find_unretired(s_result_tag);
+
+    // a retire in the kill cycle takes effect first, so its result still counts
+    if (in_kill_cycle && !(slot == 0 && m_retire_valid)) return;
+    if (slot >= 0) begin
+      check_result(unretired[slot]);
+      unretired[slot].result_seen = 1'b1;
+    end else fail($sformatf("result for tag %h, which is not in flight", s_result_tag));
+  endtask
+
+  // DONE CHECK
+  task automatic take_done();
+    insn_t   expected;
+    flight_t entry;
+    if (!s_done_valid) return;
+    last_progress = cycle;
+    if (retired.size() == 0) begin
+      fail($sformatf("done for tag %h with no retired instruction outstanding", s_done_tag));
+      return;
+    end
+    entry = retired.pop_front();
+    expected = insns[entry.insn];
+    done_count++;
+    if (s_done_tag != entry.tag)
+      fail_insn(entry.insn, $sformatf("done tag %h, expected %h", s_done_tag, entry.tag));
+    if ((s_done_fflags & ~expected.fflags_after) != 0 ||
+        (expected.fflags_before | s_done_fflags) != expected.fflags_after)
+      fail_insn(entry.insn, $sformatf(
+                "fflags %b, Spike went from %b to %b",
+                s_done_fflags,
+                expected.fflags_before,
+                expected.fflags_after
+                ));
+    if ((s_done_vxsat && !expected.vxsat_after) ||
+        (expected.vxsat_before | s_done_vxsat) != expected.vxsat_after)
+      fail_insn(entry.insn, $sformatf(
+                "vxsat %b, Spike went from %b to %b",
+                s_done_vxsat,
+                expected.vxsat_before,
+                expected.vxsat_after
+                ));
+    if (expected.result != 0 && !expected.trap && !entry.result_seen)
+      fail_insn(entry.insn, "done before the result");
+    if (measure_class(expected.bits) == "vredsum_vs")
+      measure("vredsum_vs", cycle - entry.sent_cycle);
+  endtask
+
+  // RETIRE AND KILL
+  task automatic apply_retire();
+    flight_t entry;
+    if (!m_retire_valid) return;
+    entry = unretired.pop_front();
+    retire_count++;
+    if (entry.trapped) trap_retired = 1'b1;
+    retired.push_back(entry);
+  endtask
+
+  task automatic apply_kill();
+    if (!m_kill) return;
+    kill_count++;
+    retire_at_kill = retire_count;
+    kill_cycle = cycle;
+    kill_watch = 1'b1;
+    if (unretired.size() > 0) next_record = unretired[0].record;
+    unretired.delete();
+    trap_retired = 1'b0;
+    if (flushing) flush_killed = 1'b1;
+  endtask
+
+  // SENDING
+  // In serial mode an instruction waits for an idle unit unless it directly
+  // follows a vector memory access, which then stays in flight ahead of it.
+  function automatic bit follows_memory(int record);
+    if (record == 0 || records[record-1].kind != REC_INSN) return 1'b0;
+    return insns[records[record-1].index].mem != 0;
+  endfunction
+
+  function automatic bit take_send();
+    flight_t entry;
+    if (!(m_insn_valid && m_insn_ready)) return 1'b0;
+    last_progress     = cycle;
+    entry.record      = next_record;
+    entry.insn        = records[next_record].index;
+    entry.tag         = m_insn_tag;
+    entry.sent_cycle  = cycle;
+    entry.reported    = 1'b0;
+    entry.trapped     = 1'b0;
+    entry.result_seen = 1'b0;
+    unretired.push_back(entry);
+    next_tag++;
+    next_record++;
+    if (verbose) $display("core: cycle %0d sent tag %h %s", cycle, entry.tag, describe(entry.insn));
+    return 1'b1;
+  endfunction
+
+  // Scalar stores and fences wait until every older vector instruction has
+  // retired, and stores also for the done of older vector memory accesses, so
+  // nothing killed later can be older than them.
+  task automatic apply_scalar_records();
+    while (next_record < records.size() && records[next_record].kind == REC_STORE &&
+           unretired.size() == 0 && !memory_not_done()) begin
+      bv_mem_pkg::mem_write64(records[next_record].addr, records[next_record].data,
+                              records[next_record].bytes);
+      next_record++;
+      last_progress = cycle;
+    end
+  endtask
+
+  task automatic drive_outputs(bit held);
+    bit    offer;
+    bit    retire_now;
+    bit    kill_now;
+    insn_t insn;
+
+    // retire the oldest reported, and never past a trap
+    retire_now = 1'b0;
+    kill_now   = 1'b0;
+    if (!trap_retired && unretired.size() > 0 && unretired[0].reported && !chance_percent(
+            retire_stall
+        ))
+      retire_now = 1'b1;
+
+    // a trap is killed once it has retired, random kills anywhere
+    if (trap_retired) kill_now = 1'b1;
+    else if (unretired.size() > 0 && retire_count > retire_at_kill && random_below(
+            1000
+        ) < kill_permille)
+      kill_now = 1'b1;
+    if (retire_now && unretired[0].trapped && chance_percent(50)) kill_now = 1'b1;
+
+    // fence: retire all, kill, then flush
+    if (!kill_now && !flushing && next_record < records.size() &&
+        records[next_record].kind == REC_FLUSH && unretired.size() == 0) begin
+      satp         = records[next_record].data;
+      flushing     = 1'b1;
+      flush_killed = 1'b0;
+      kill_now     = 1'b1;
+    end
+
+    offer = 1'b0;
+    if (!kill_now && !flushing && next_record < records.size() &&
+        records[next_record].kind == REC_INSN &&
+        unretired.size() + retired.size() < IN_FLIGHT_MAX) begin
+      if (held) offer = 1'b1;
+      else offer = !chance_percent(send_gap);
+      if (!held && serial && !follows_memory(
+              next_record
+          ) && (unretired.size() > 0 || retired.size() > 0 || !idle))
+        offer = 1'b0;
+    end
+
+    m_retire_valid <= retire_now;
+    m_kill         <= kill_now;
+    m_flush_valid  <= flushing && flush_killed;
+    s_status_ready <= !chance_percent(status_stall);
+    m_insn_valid   <= offer;
+    if (offer) begin
+      insn = insns[records[next_record].index];
+      m_insn_bits   <= insn.bits;
+      m_insn_tag    <= next_tag;
+      m_insn_rs1    <= insn.rs1;
+      m_insn_rs2    <= insn.rs2;
+      m_insn_frs1   <= insn.frs1;
+      m_insn_frm    <= insn.frm;
+      m_insn_vxrm   <= insn.vxrm;
+      m_insn_vstart <= insn.vstart;
+      m_insn_priv   <= insn.priv;
+      m_insn_sum    <= insn.sum;
+      m_insn_mxr    <= insn.mxr;
+      insn_mask     <= insn.mask;
+    end
+  endtask
+
+  task automatic reset_state();
+    unretired.delete();
+    retired.delete();
+    next_record   = 0;
+    next_tag      = '0;
+    trap_retired  = 1'b0;
+    flushing      = 1'b0;
+    flush_killed  = 1'b0;
+    kill_watch    = 1'b0;
+    last_progress = cycle;
+    satp          = 64'd0;
+    finished      = 1'b0;
+    m_retire_valid <= 1'b0;
+    m_kill         <= 1'b0;
+    m_flush_valid  <= 1'b0;
+    s_status_ready <= 1'b0;
+
+    // offer the first instruction at once, so it meets the first cycle after reset
+    m_insn_valid   <= records.size() > 0 && records[0].kind == REC_INSN;
+    if (records.size() > 0 && records[0].kind == REC_INSN) begin
+      m_insn_bits   <= insns[0].bits;
+      m_insn_tag    <= '0;
+      m_insn_rs1    <= insns[0].rs1;
+      m_insn_rs2    <= insns[0].rs2;
+      m_insn_frs1   <= insns[0].frs1;
+      m_insn_frm    <= insns[0].frm;
+      m_insn_vxrm   <= insns[0].vxrm;
+      m_insn_vstart <= insns[0].vstart;
+      m_insn_priv   <= insns[0].priv;
+      m_insn_sum    <= insns[0].sum;
+      m_insn_mxr    <= insns[0].mxr;
+      insn_mask     <= insns[0].mask;
+    end
+  endtask
+
+  // CYCLE
+  always @(posedge clk) begin
+    cycle++;
+    if (rst) begin
+      reset_state();
+    end else begin
+      bit in_kill_cycle;
+      bit sent;
+      in_kill_cycle = m_kill;
+      sent = 1'b0;
+
+      // sample this cycle's transfers
+      take_result(in_kill_cycle);
+      take_done();
+      take_status(in_kill_cycle);
+      apply_retire();
+      if (in_kill_cycle && m_insn_valid && m_insn_ready)
+        fail("an instruction was accepted in the kill cycle");
+      else sent = take_send();
+      apply_kill();
+
+      // kill to ready
+      if (kill_watch && !in_kill_cycle && m_insn_ready) begin
+        kill_watch = 1'b0;
+        if (cycle - kill_cycle > kill_to_ready_max) kill_to_ready_max = int'(cycle - kill_cycle);
+        if (cycle - kill_cycle > 6)
+          fail($sformatf("s_insn_ready rose %0d cycles after the kill", cycle - kill_cycle));
+      end
+
+      // flush handshake
+      if (m_flush_valid && m_flush_ready) begin
+        flushing = 1'b0;
+        next_record++;
+        last_progress = cycle;
+      end
+
+      apply_scalar_records();
+
+      // end of program
+      if (!finished && next_record >= records.size() && unretired.size() == 0 &&
+          retired.size() == 0 && !flushing && idle)
+        finished = 1'b1;
+
+      if (cycle - last_progress > watchdog_limit) begin
+        fail($sformatf(
+             "no progress for %0d cycles at record %0d of %0d",
+             watchdog_limit,
+             next_record,
+             records.size()
+             ));
+        if (retired.size() > 0)
+          fail_insn(retired[0].insn, $sformatf("oldest of %0d awaiting done", retired.size()));
+        if (unretired.size() > 0)
+          fail_insn(unretired[0].insn, $sformatf(
+                    "oldest of %0d unretired, reported %0d", unretired.size(), unretired[0].reported
+                    ));
+        last_progress = cycle;
+        finished = 1'b1;
+      end
+
+      drive_outputs(m_insn_valid && !sent && !in_kill_cycle);
+    end
+  end
+
+  // FINAL CHECKS
+  function automatic longint unsigned parse_hex(string text);
+    longint unsigned value = 0;
+    for (int i = 0; i < text.len(); i++) begin
+      int digit = bv_mem_pkg::hex_digit(text.getc(i));
+      if (digit >= 0) value = (value << 4) | longint'(digit);
+    end
+    return value;
+  endfunction
+
+  function automatic int check_memory();
+    int                    fd;
+    string                 token;
+    longint unsigned       addr;
+    int                    mismatches;
+    bit              [7:0] expect_byte;
+    bit              [7:0] seen;
+    bit                    expected_addr[longint unsigned];
+
+    fd = $fopen({program_path, ".final.hex"}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s.final.hex", program_path));
+      return 1;
+    end
+    addr = 0;
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
+      if (token.getc(0) == "@") begin
+        addr = parse_hex(token.substr(1, token.len() - 1));
+      end else begin
+        expect_byte = 8'(parse_hex(token));
+        seen = bv_mem_pkg::mem_read_byte(addr);
+        expected_addr[addr] = 1'b1;
+        if (seen != expect_byte) begin
+          if (mismatches < 16)
+            fail($sformatf("memory %h is %h, Spike has %h", addr, seen, expect_byte));
+          mismatches++;
+        end
+        addr++;
+      end
+    end
+    $fclose(fd);
+    if (bv_mem_pkg::mem_image.first(addr))
+      do
+      if (!expected_addr.exists(addr) && bv_mem_pkg::mem_image[addr] != 0) begin
+        if (mismatches < 16)
+          fail($sformatf("memory %h is %h, Spike never wrote it", addr, bv_mem_pkg::mem_image[addr]
+               ));
+        mismatches++;
+      end
+      while (bv_mem_pkg::mem_image.next(
+          addr
+      ));
+    if (mismatches > 0) fail($sformatf("%0d memory bytes differ from Spike", mismatches));
+    return mismatches;
+  endfunction
+
+  task automatic report_measures(string prefix);
+    foreach (measure_max[name]) $display("MEASURE %s_%s %0d 12", prefix, name, measure_max[name]);
+    if (kill_count > 0) $display("MEASURE %s_kill_to_ready %0d 6", prefix, kill_to_ready_max);
+  endtask
+
+  task automatic report();
+    $display("core: %0d sent records, %0d retired, %0d traps, %0d kills, %0d results, %0d done",
+             next_record, retire_count, trap_count, kill_count, result_count, done_count);
+  endtask
+
+endmodule

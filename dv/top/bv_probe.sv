@@ -1,0 +1,50 @@
+module bv_probe;
+
+  // INTERNAL PATHS
+  // No other testbench file names a path inside the unit. The banks exist as
+  // arrays only in the behavioural RAM model.
+  localparam bit CONNECTED = 1'b1;
+
+  function automatic bit [5:0] committed_preg(int areg);
+    return tb_top.dut.u_dispatch.u_rename.commit_reg[areg];
+  endfunction
+
+  function automatic bit preg_written(int preg);
+    return tb_top.dut.u_dispatch.u_rename.written_reg[preg];
+  endfunction
+
+  function automatic bit [63:0] bank_word(int lane, int bank, int word);
+    case (lane * 4 + bank)
+      0: return tb_top.dut.g_lane[0].u_lane.g_bank[0].u_ram.mem_reg[word];
+      1: return tb_top.dut.g_lane[0].u_lane.g_bank[1].u_ram.mem_reg[word];
+      2: return tb_top.dut.g_lane[0].u_lane.g_bank[2].u_ram.mem_reg[word];
+      3: return tb_top.dut.g_lane[0].u_lane.g_bank[3].u_ram.mem_reg[word];
+      4: return tb_top.dut.g_lane[1].u_lane.g_bank[0].u_ram.mem_reg[word];
+      5: return tb_top.dut.g_lane[1].u_lane.g_bank[1].u_ram.mem_reg[word];
+      6: return tb_top.dut.g_lane[1].u_lane.g_bank[2].u_ram.mem_reg[word];
+      7: return tb_top.dut.g_lane[1].u_lane.g_bank[3].u_ram.mem_reg[word];
+      8: return tb_top.dut.g_lane[2].u_lane.g_bank[0].u_ram.mem_reg[word];
+      9: return tb_top.dut.g_lane[2].u_lane.g_bank[1].u_ram.mem_reg[word];
+      10: return tb_top.dut.g_lane[2].u_lane.g_bank[2].u_ram.mem_reg[word];
+      11: return tb_top.dut.g_lane[2].u_lane.g_bank[3].u_ram.mem_reg[word];
+      12: return tb_top.dut.g_lane[3].u_lane.g_bank[0].u_ram.mem_reg[word];
+      13: return tb_top.dut.g_lane[3].u_lane.g_bank[1].u_ram.mem_reg[word];
+      14: return tb_top.dut.g_lane[3].u_lane.g_bank[2].u_ram.mem_reg[word];
+      default: return tb_top.dut.g_lane[3].u_lane.g_bank[3].u_ram.mem_reg[word];
+    endcase
+  endfunction
+
+  // REGISTER IMAGE
+  // Group g of physical register p sits in bank (p + g) mod 4 at word p, and
+  // lane l holds bytes 8l to 8l+7 of every group.
+  function automatic bit [1023:0] arch_register(int areg);
+    bit [1023:0] value = '0;
+    int          preg = committed_preg(areg);
+    if (!preg_written(preg)) return value;
+    for (int group = 0; group < 4; group++)
+    for (int lane = 0; lane < 4; lane++)
+    value[256*group+64*lane+:64] = bank_word(lane, (preg + group) % 4, preg);
+    return value;
+  endfunction
+
+endmodule

@@ -1,0 +1,7 @@
++incdir+${BV_ROOT}/rtl
+-f ${BV_ROOT}/rtl/bv_vpu.f
+-f ${BV_ROOT}/dv/models/bv_models.f
+${BV_ROOT}/dv/models/bv_tlm.sv
+${BV_ROOT}/dv/top/bv_probe.sv
+${BV_ROOT}/dv/top/bv_core_model.sv
+${BV_ROOT}/dv/top/tb_top.sv

@@ -1,0 +1,464 @@
+module tb_top;
+
+  localparam int PA_W = 48;
+  localparam int TAG_W = 8;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+
+  always #1.25 clk = ~clk;
+
+  // CORE PORT
+  wire                         s_insn_valid;
+  wire                         s_insn_ready;
+  wire             [     31:0] s_insn_bits;
+  wire             [TAG_W-1:0] s_insn_tag;
+  wire             [     63:0] s_insn_rs1;
+  wire             [     63:0] s_insn_rs2;
+  wire             [     63:0] s_insn_frs1;
+  wire             [      2:0] s_insn_frm;
+  wire             [      1:0] s_insn_vxrm;
+  wire             [     10:0] s_insn_vstart;
+  wire             [      1:0] s_insn_priv;
+  wire                         s_insn_sum;
+  wire                         s_insn_mxr;
+
+  wire                         m_status_valid;
+  wire                         m_status_ready;
+  wire             [TAG_W-1:0] m_status_tag;
+  wire                         m_status_trap;
+  wire             [      4:0] m_status_cause;
+  wire             [     63:0] m_status_tval;
+  wire             [     10:0] m_status_vstart;
+  wire                         m_status_vl_valid;
+  wire             [     10:0] m_status_vl;
+
+  wire                         m_result_valid;
+  wire             [TAG_W-1:0] m_result_tag;
+  wire                         m_result_fp;
+  wire             [     63:0] m_result_data;
+  wire                         m_result_vcfg;
+  wire             [     10:0] m_result_vl;
+  wire             [     63:0] m_result_vtype;
+
+  wire                         s_retire_valid;
+  wire                         s_kill;
+
+  wire                         m_done_valid;
+  wire             [TAG_W-1:0] m_done_tag;
+  wire             [      4:0] m_done_fflags;
+  wire                         m_done_vxsat;
+
+  wire                         idle;
+
+  wire                         s_flush_valid;
+  wire                         s_flush_ready;
+
+  // WALKER PORT
+  wire                         m_ptw_valid;
+  wire                         m_ptw_ready;
+  wire             [      1:0] m_ptw_id;
+  wire             [     26:0] m_ptw_vpn;
+  wire                         m_ptw_store;
+  wire             [      1:0] m_ptw_priv;
+  wire                         m_ptw_sum;
+  wire                         m_ptw_mxr;
+  wire                         s_ptw_valid;
+  wire             [      1:0] s_ptw_id;
+  wire             [PA_W-13:0] s_ptw_ppn;
+  wire                         s_ptw_mega;
+  wire             [      5:0] s_ptw_perm;
+  wire             [      1:0] s_ptw_fault;
+
+  // AXI4
+  wire                         m_axi_arvalid;
+  wire                         m_axi_arready;
+  wire             [      5:0] m_axi_arid;
+  wire             [ PA_W-1:0] m_axi_araddr;
+  wire             [      7:0] m_axi_arlen;
+  wire             [      2:0] m_axi_arsize;
+  wire             [      1:0] m_axi_arburst;
+  wire                         m_axi_arlock;
+  wire             [      3:0] m_axi_arcache;
+  wire             [      2:0] m_axi_arprot;
+  wire             [      3:0] m_axi_arqos;
+  wire                         m_axi_rvalid;
+  wire                         m_axi_rready;
+  wire             [      5:0] m_axi_rid;
+  wire             [    255:0] m_axi_rdata;
+  wire             [      1:0] m_axi_rresp;
+  wire                         m_axi_rlast;
+  wire                         m_axi_awvalid;
+  wire                         m_axi_awready;
+  wire             [      3:0] m_axi_awid;
+  wire             [ PA_W-1:0] m_axi_awaddr;
+  wire             [      7:0] m_axi_awlen;
+  wire             [      2:0] m_axi_awsize;
+  wire             [      1:0] m_axi_awburst;
+  wire                         m_axi_awlock;
+  wire             [      3:0] m_axi_awcache;
+  wire             [      2:0] m_axi_awprot;
+  wire             [      3:0] m_axi_awqos;
+  wire                         m_axi_wvalid;
+  wire                         m_axi_wready;
+  wire             [    255:0] m_axi_wdata;
+  wire             [     31:0] m_axi_wstrb;
+  wire                         m_axi_wlast;
+  wire                         m_axi_bvalid;
+  wire                         m_axi_bready;
+  wire             [      3:0] m_axi_bid;
+  wire             [      1:0] m_axi_bresp;
+
+  // TESTBENCH STATE
+  wire             [     63:0] satp;
+  wire             [   1023:0] insn_mask;
+  wire                         finished;
+  int                          core_errors;
+  longint                      cycle;
+  string                       program_path;
+  string                       measure_prefix;
+  longint unsigned             delay_addr;
+  int                          delay_cycles = 0;
+  int                          reset_at = 0;
+  int                          reset_cycles = 4;
+  longint                      max_cycles = 400000;
+  bit                          rst_last = 1'b1;
+
+  // UNIT
+  bv_vpu #(
+      .PA_W (PA_W),
+      .TAG_W(TAG_W)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .s_insn_valid     (s_insn_valid),
+      .s_insn_ready     (s_insn_ready),
+      .s_insn_bits      (s_insn_bits),
+      .s_insn_tag       (s_insn_tag),
+      .s_insn_rs1       (s_insn_rs1),
+      .s_insn_rs2       (s_insn_rs2),
+      .s_insn_frs1      (s_insn_frs1),
+      .s_insn_frm       (s_insn_frm),
+      .s_insn_vxrm      (s_insn_vxrm),
+      .s_insn_vstart    (s_insn_vstart),
+      .s_insn_priv      (s_insn_priv),
+      .s_insn_sum       (s_insn_sum),
+      .s_insn_mxr       (s_insn_mxr),
+      .m_status_valid   (m_status_valid),
+      .m_status_ready   (m_status_ready),
+      .m_status_tag     (m_status_tag),
+      .m_status_trap    (m_status_trap),
+      .m_status_cause   (m_status_cause),
+      .m_status_tval    (m_status_tval),
+      .m_status_vstart  (m_status_vstart),
+      .m_status_vl_valid(m_status_vl_valid),
+      .m_status_vl      (m_status_vl),
+      .m_result_valid   (m_result_valid),
+      .m_result_tag     (m_result_tag),
+      .m_result_fp      (m_result_fp),
+      .m_result_data    (m_result_data),
+      .m_result_vcfg    (m_result_vcfg),
+      .m_result_vl      (m_result_vl),
+      .m_result_vtype   (m_result_vtype),
+      .s_retire_valid   (s_retire_valid),
+      .s_kill           (s_kill),
+      .m_done_valid     (m_done_valid),
+      .m_done_tag       (m_done_tag),
+      .m_done_fflags    (m_done_fflags),
+      .m_done_vxsat     (m_done_vxsat),
+      .idle             (idle),
+      .m_ptw_valid      (m_ptw_valid),
+      .m_ptw_ready      (m_ptw_ready),
+      .m_ptw_id         (m_ptw_id),
+      .m_ptw_vpn        (m_ptw_vpn),
+      .m_ptw_store      (m_ptw_store),
+      .m_ptw_priv       (m_ptw_priv),
+      .m_ptw_sum        (m_ptw_sum),
+      .m_ptw_mxr        (m_ptw_mxr),
+      .s_ptw_valid      (s_ptw_valid),
+      .s_ptw_id         (s_ptw_id),
+      .s_ptw_ppn        (s_ptw_ppn),
+      .s_ptw_mega       (s_ptw_mega),
+      .s_ptw_perm       (s_ptw_perm),
+      .s_ptw_fault      (s_ptw_fault),
+      .s_flush_valid    (s_flush_valid),
+      .s_flush_ready    (s_flush_ready),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arlock     (m_axi_arlock),
+      .m_axi_arcache    (m_axi_arcache),
+      .m_axi_arprot     (m_axi_arprot),
+      .m_axi_arqos      (m_axi_arqos),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awqos      (m_axi_awqos),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp)
+  );
+
+  // CORE
+  bv_core_model #(
+      .TAG_W(TAG_W)
+  ) core (
+      .clk              (clk),
+      .rst              (rst),
+      .m_insn_valid     (s_insn_valid),
+      .m_insn_ready     (s_insn_ready),
+      .m_insn_bits      (s_insn_bits),
+      .m_insn_tag       (s_insn_tag),
+      .m_insn_rs1       (s_insn_rs1),
+      .m_insn_rs2       (s_insn_rs2),
+      .m_insn_frs1      (s_insn_frs1),
+      .m_insn_frm       (s_insn_frm),
+      .m_insn_vxrm      (s_insn_vxrm),
+      .m_insn_vstart    (s_insn_vstart),
+      .m_insn_priv      (s_insn_priv),
+      .m_insn_sum       (s_insn_sum),
+      .m_insn_mxr       (s_insn_mxr),
+      .s_status_valid   (m_status_valid),
+      .s_status_ready   (m_status_ready),
+      .s_status_tag     (m_status_tag),
+      .s_status_trap    (m_status_trap),
+      .s_status_cause   (m_status_cause),
+      .s_status_tval    (m_status_tval),
+      .s_status_vstart  (m_status_vstart),
+      .s_status_vl_valid(m_status_vl_valid),
+      .s_status_vl      (m_status_vl),
+      .s_result_valid   (m_result_valid),
+      .s_result_tag     (m_result_tag),
+      .s_result_fp      (m_result_fp),
+      .s_result_data    (m_result_data),
+      .s_result_vcfg    (m_result_vcfg),
+      .s_result_vl      (m_result_vl),
+      .s_result_vtype   (m_result_vtype),
+      .m_retire_valid   (s_retire_valid),
+      .m_kill           (s_kill),
+      .s_done_valid     (m_done_valid),
+      .s_done_tag       (m_done_tag),
+      .s_done_fflags    (m_done_fflags),
+      .s_done_vxsat     (m_done_vxsat),
+      .idle             (idle),
+      .m_flush_valid    (s_flush_valid),
+      .m_flush_ready    (s_flush_ready),
+      .satp             (satp),
+      .insn_mask        (insn_mask),
+      .finished         (finished),
+      .errors           (core_errors),
+      .cycle            (cycle)
+  );
+
+  // MEMORY AND WALKER
+  bv_l2_model #(
+      .PA_W(PA_W)
+  ) l2 (
+      .clk          (clk),
+      .rst          (rst),
+      .s_axi_arvalid(m_axi_arvalid),
+      .s_axi_arready(m_axi_arready),
+      .s_axi_arid   (m_axi_arid),
+      .s_axi_araddr (m_axi_araddr),
+      .s_axi_arlen  (m_axi_arlen),
+      .s_axi_arsize (m_axi_arsize),
+      .s_axi_arburst(m_axi_arburst),
+      .s_axi_arlock (m_axi_arlock),
+      .s_axi_arcache(m_axi_arcache),
+      .s_axi_arprot (m_axi_arprot),
+      .s_axi_arqos  (m_axi_arqos),
+      .s_axi_rvalid (m_axi_rvalid),
+      .s_axi_rready (m_axi_rready),
+      .s_axi_rid    (m_axi_rid),
+      .s_axi_rdata  (m_axi_rdata),
+      .s_axi_rresp  (m_axi_rresp),
+      .s_axi_rlast  (m_axi_rlast),
+      .s_axi_awvalid(m_axi_awvalid),
+      .s_axi_awready(m_axi_awready),
+      .s_axi_awid   (m_axi_awid),
+      .s_axi_awaddr (m_axi_awaddr),
+      .s_axi_awlen  (m_axi_awlen),
+      .s_axi_awsize (m_axi_awsize),
+      .s_axi_awburst(m_axi_awburst),
+      .s_axi_awlock (m_axi_awlock),
+      .s_axi_awcache(m_axi_awcache),
+      .s_axi_awprot (m_axi_awprot),
+      .s_axi_awqos  (m_axi_awqos),
+      .s_axi_wvalid (m_axi_wvalid),
+      .s_axi_wready (m_axi_wready),
+      .s_axi_wdata  (m_axi_wdata),
+      .s_axi_wstrb  (m_axi_wstrb),
+      .s_axi_wlast  (m_axi_wlast),
+      .s_axi_bvalid (m_axi_bvalid),
+      .s_axi_bready (m_axi_bready),
+      .s_axi_bid    (m_axi_bid),
+      .s_axi_bresp  (m_axi_bresp)
+  );
+
+  bv_walker_model #(
+      .PA_W(PA_W)
+  ) walker (
+      .clk         (clk),
+      .rst         (rst),
+      .s_req_valid (m_ptw_valid),
+      .s_req_ready (m_ptw_ready),
+      .s_req_id    (m_ptw_id),
+      .s_req_vpn   (m_ptw_vpn),
+      .s_req_store (m_ptw_store),
+      .s_req_priv  (m_ptw_priv),
+      .s_req_sum   (m_ptw_sum),
+      .s_req_mxr   (m_ptw_mxr),
+      .m_resp_valid(s_ptw_valid),
+      .m_resp_id   (s_ptw_id),
+      .m_resp_ppn  (s_ptw_ppn),
+      .m_resp_mega (s_ptw_mega),
+      .m_resp_perm (s_ptw_perm),
+      .m_resp_fault(s_ptw_fault)
+  );
+
+  bv_axi_chk #(.PA_W(PA_W)) axi_chk (.*);
+
+  bv_tlm #(
+      .PA_W (PA_W),
+      .TAG_W(TAG_W)
+  ) tlm (
+      .*
+  );
+
+  bv_probe probe ();
+
+  always @(satp) walker.set_satp(satp);
+
+  // The reference model takes v0 while the instruction is still on offer
+  always @(s_insn_valid, s_insn_tag, insn_mask)
+    if (s_insn_valid)
+      tlm.set_mask(32'(s_insn_tag), insn_mask);
+
+  // RESET
+  // Every reset reloads the program image, because stores that the unit or
+  // the core performed before it must not leak into the rerun from the start.
+  task automatic load_image();
+    bv_mem_pkg::mem_clear();
+    if (bv_mem_pkg::mem_load_hex({program_path, ".init.hex"}) < 0)
+      $error("tb: cannot read %s.init.hex", program_path);
+    if (delay_cycles > 0) l2.delay_line(delay_addr, delay_cycles);
+  endtask
+
+  initial begin
+    void'($value$plusargs("program=%s", program_path));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("l2_delay_addr=%h", delay_addr));
+    void'($value$plusargs("l2_delay_cycles=%d", delay_cycles));
+    load_image();
+
+    repeat (8) @(posedge clk);
+    rst <= 1'b0;
+
+    // reset again in mid-traffic
+    if (reset_at > 0) begin
+      repeat (reset_at) @(posedge clk);
+      $display("tb: reset at cycle %0d with %0d instructions unretired", cycle,
+               core.unretired.size());
+      rst <= 1'b1;
+      repeat (reset_cycles) @(posedge clk);
+      load_image();
+      rst <= 1'b0;
+    end
+  end
+
+  // first instruction offered in the first cycle after reset
+  always @(posedge clk) begin
+    rst_last <= rst;
+    if (rst_last && !rst && !s_insn_valid && core.records.size() > 0 &&
+        core.records[0].kind == core.REC_INSN)
+      $error("tb: no instruction offered in the first cycle after reset");
+  end
+
+  // FINISH
+  function automatic int check_registers();
+    bit [1023:0] seen;
+    int          mismatches = 0;
+    if (!probe.CONNECTED) begin
+      $error("tb: register probe is not connected to the unit, final registers unchecked");
+      return 1;
+    end
+    for (int index = 0; index < 32; index++) begin
+      seen = probe.arch_register(index);
+      if (seen !== core.final_vreg[index]) begin
+        $error("tb: v%0d is %h, Spike has %h", index, seen, core.final_vreg[index]);
+        mismatches++;
+      end
+    end
+    if (mismatches == 0) $display("tb: 32 vector registers match Spike");
+    return mismatches;
+  endfunction
+
+  task automatic finish_test();
+    int register_mismatches;
+    int memory_mismatches;
+    repeat (4) @(posedge clk);
+    register_mismatches = check_registers();
+    memory_mismatches   = core.check_memory();
+    if (memory_mismatches == 0) $display("tb: memory image matches Spike");
+    core.report();
+    l2.report();
+    walker.report();
+    tlm.report();
+    if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
+    if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
+        memory_mismatches == 0)
+      $display("PASS %s", program_path);
+    else
+      $display(
+          "FAIL %s: %0d core errors, %0d reference model violations",
+          program_path,
+          core.errors,
+          tlm.violations
+      );
+    $finish;
+  endtask
+
+  initial begin
+    wait (!rst);
+    if (reset_at > 0) begin
+      wait (rst);
+      wait (!rst);
+    end
+    wait (finished);
+    finish_test();
+  end
+
+  always @(posedge clk)
+    if (cycle > max_cycles) begin
+      $error("tb: cycle limit %0d reached", max_cycles);
+      core.report();
+      $display("FAIL %s: cycle limit", program_path);
+      $finish;
+    end
+
+endmodule
