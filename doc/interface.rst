@@ -472,9 +472,11 @@ Rules:
 
 * A read ID is not reused until the last beat of its burst has been
   received. The L2 may answer different IDs in any order.
-* A write ID is not reused until its B response has been received. W is
-  never sent before its AW, and may be sent in the same cycle or later.
-* A write is never issued while an earlier write to the same 64-byte line is
+* A write ID is not reused until its B response has been received.
+  ``m_axi_awvalid`` and ``m_axi_wvalid`` of a write are asserted in the same
+  cycle, and ``m_axi_wvalid`` is never asserted first. The L2 may accept the
+  two in either order, as AXI4 allows.
+* A write is never issued while an earlier write to the same 32-byte beat is
   awaiting its B response, so overlapping writes reach memory in issue order.
 * Every channel honours backpressure. RRESP and BRESP are not checked, and
   the L2 must answer every request with data or a response. Access faults are
