@@ -250,3 +250,97 @@ cycle when an older store has an unknown hull or a hull that contains L. Before
 a write of line L for store s leaves, the store unit asks the load unit
 (``stchk``), which answers ``stchk_block`` when an older load with reads
 unanswered has a hull that contains L.
+
+Micro-op fields
+~~~~~~~~~~~~~~~
+
+Dispatch fills the micro-op fields as follows:
+
+* ``EEW`` is the destination element width: the data EEW for memory
+  instructions and 2 x SEW for widening ones.
+* ``LMUL`` is the vtype LMUL for arithmetic and the data EMUL for memory
+  (nf + 1 for whole-register accesses, 1 for mask accesses).
+* ``VL`` is the speculative vl, also for memory instructions. The load and
+  store units derive the effective length of mask and whole-register accesses
+  themselves. For vmv<nr>r it carries NREG x VLEN / SEW.
+* ``NREG`` is 1 for an arithmetic micro-op that writes a register, 0 for a
+  scalar result, and the data register count for memory.
+* Unused list entries and their tags are zero. ``PM`` is the mapping of v0
+  before the instruction renames anything.
+
+Lane timing
+-----------
+
+A group-op issued at t reads its bank at t+1 and starts its functional unit
+at t+2, or up to three cycles later when the sequencer staggers a stream to
+avoid a bank conflict. The operand collector holds early operands for that
+time. The ALU writes one cycle after its start, the multiplier three and the
+FMA five, each up to two cycles later when the write port of the bank is
+taken. Masked and lane-crossing group-ops pass through the lane-cross stage
+and take four more cycles. Wakeups are announced two cycles ahead of every
+write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Timing in lane 0
+   * - central read
+     - accepted at t, bank read at t+1, 256-bit data returned at t+6
+   * - central write
+     - granted at t, written at t+3, wakeup at t+1 when ``final`` is set
+   * - narrowing and mask-producing results
+     - written four cycles after the functional-unit result
+
+Narrowing group-ops write half of destination group s/2 on every step (lanes
+2h and 2h+1), and only the odd step announces the group. The mask-result
+packer derives its destination groups from the step number, and the v0 word
+of a group-op follows from its element index. A kill drops every write of a
+killed group-op that has not yet reached a bank. A killed group-op still
+starts its functional unit, because lanes have no kill input.
+
+Register life
+-------------
+
+After reset architectural register i maps to physical register i, and
+physical registers 32 to 63 are free. Each allocation takes one free register
+a cycle. An old register is released once the instruction that replaced it
+has retired, that instruction and every older one are reads-done, the
+replacing instruction is done, and the register's own last writer is done.
+Done events carry only the ROB index, so release waits for the whole replacing
+instruction. Status reports are withheld while retired-unreleased entries plus
+reported-unretired entries would exceed 24, or the registers awaiting release
+plus those the reported entries will release would exceed 24.
+
+Permute unit
+------------
+
+The permute unit takes one micro-op at a time. It reads its sources through
+the central read port, computes, and writes every group of the destination
+once, merged with the old value. Reductions fold in the permute unit from
+groups read through that port, one tree per SEW, instead of folding in the
+lanes. This keeps the lane slots free and meets the latency target for
+unmasked reductions at LMUL = 1.
+
+Memory units
+------------
+
+The TLB compares a lookup in its acceptance cycle and answers from a register
+one cycle later. A walker answer is registered once before it is installed,
+so ``walk_done`` comes two cycles after the answer, together with the entry.
+An install drops any entry that overlaps the new page. Replacement takes an
+invalid entry first, then a round-robin pointer. A walk that ends in a fault
+is told only to a port whose request attributes match those of the walk, and
+a slot that holds a fault can be reused when no slot is free.
+
+The load unit takes one load at a time through setup, v0 reads and the run.
+Lines are looked up in order with a window of four, so walks for later pages
+run ahead, and reads leave only from the oldest translated line. Each
+destination group is written once with full strobes, merging memory bytes
+with the old value kept in a 64 x 256 buffer. The store unit translates one
+store at a time, keeps the physical page of every request, and sends writes
+in program order after retirement.
+
+The memory port gives each read a free ID, which is also its read-buffer
+slot. Beats leave in request order. A killed read keeps its ID until its last
+beat has arrived and the delivery order has passed it.
