@@ -35,7 +35,7 @@ def candidates(path):
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             code = text.split("//")[0]
-            if not code.strip() or re.match(r"\s*(input|output|module|parameter|localparam|`|wire\s*\[|reg\s*\[)", code):
+            if not code.strip() or re.match(r"\s*(input|output|module|parameter|localparam|`|wire\s*\[|reg\s*\[|for\s*\()", code):
                 continue
             for pattern, replacement in OPERATORS:
                 if re.search(pattern, code):
@@ -53,9 +53,11 @@ def draw(unit, files, count, test, seed):
             pool[kind].append((path, number, text, pattern, replacement))
     existing = open(TABLE).read().splitlines()[1:] if os.path.exists(TABLE) else []
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing}
-    next_id = len(existing) + 1
+    next_id = max([int(row.split("\t")[0][1:]) for row in existing], default=0) + 1
     added = []
     for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
+        if share == 0:
+            continue
         lines = "\n".join(str(i) for i in range(len(pool[kind])))
         order = subprocess.run(
             ["shuf"] if seed is None else ["shuf", f"--random-source={seed}"],
@@ -94,12 +96,24 @@ def run(selected):
         os.symlink(os.path.join(ROOT, "dv"), os.path.join(work, "dv"))
         target = os.path.join(work, path)
         lines = open(target).read().split("\n")
-        if lines[int(number) - 1].strip() != old:
-            results.append((ident, unit, "line gone"))
-            continue
-        lines[int(number) - 1] = lines[int(number) - 1].replace(old, new)
+        index = int(number) - 1
+        if index >= len(lines) or lines[index].strip() != old:
+            # the line may have moved since the draw; it is gone only if its text is not found once
+            places = [i for i, text in enumerate(lines) if text.strip() == old]
+            if len(places) != 1:
+                results.append((ident, unit, "line gone"))
+                print(f"{ident} {unit:12s} line gone", flush=True)
+                continue
+            index = places[0]
+        lines[index] = lines[index].replace(old, new)
         open(target, "w").write("\n".join(lines))
-        env = dict(os.environ, BV_ROOT=work, TESTS=test)
+        env = dict(os.environ, BV_ROOT=work, TESTS=test, TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", "300"))
+        elab = subprocess.run(os.environ["ELAB_CHECK"].split() + ["-f", os.path.join(work, "rtl", "bv_vpu.f")],
+                              env=env, cwd=work, capture_output=True, text=True, timeout=300)
+        if elab.returncode != 0:
+            results.append((ident, unit, "does not build"))
+            print(f"{ident} {unit:12s} does not build", flush=True)
+            continue
         log = os.path.join(work, "run.log")
         with open(log, "w") as handle:
             code = subprocess.run(["bash", os.path.join(ROOT, "dv", "run_tests.sh")], env=env,
