@@ -8,8 +8,12 @@ EQUIV ?= eqcheck
 SIM_RUN          = $(SIM) -f @LIST@ --top @TOP@ --timescale 1ns/1ps --seed @SEED@
 SIM_RANDOM_START = --two-state=random:@SEED@ --two-state-module @MODULE@
 SIM_BUILD_ERROR  = :[0-9]+: error:
-export SIM_RUN SIM_RANDOM_START SIM_BUILD_ERROR
 
 # Structural check: no latch, combinational loop, undriven or multiply driven net.
 ELAB_CHECK ?= $(SYNTH) lint --rules chip --no-latches --top bv_vpu
 ELAB_MACROS = --ours syn/asap7_macros.v --empty-blackboxes
+
+# Full-size synthesis at the slow corner.
+SYNTH_SCRIPT = $(SYNTH) tools/synth.tcl
+
+export SIM_RUN SIM_RANDOM_START SIM_BUILD_ERROR ELAB_CHECK
