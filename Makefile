@@ -22,6 +22,11 @@ elab:
 	$(ELAB_CHECK) $(ELAB_MACROS) -f rtl/bv_vpu_asap7.f > build/elab/macros.log 2>&1 || (cat build/elab/macros.log; exit 1)
 	@echo "elab: both builds read with no latch, loop, undriven or multiply driven net"
 
+synth:
+	mkdir -p build/synth
+	$(SYNTH_SCRIPT) build/synth syn/bv_vpu.sdc rtl/bv_vpu.f > build/synth/synth.log 2>&1 || (tail -40 build/synth/synth.log; exit 1)
+	python3 syn/synth_summary.py build/synth
+
 mutants:
 	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)
 

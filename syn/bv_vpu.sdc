@@ -1,0 +1,18 @@
+# Timing constraints of the vector unit for ASAP7 (times in picoseconds).
+set clock_period 2500
+set input_max 500
+set input_min 50
+set output_max 500
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Data pins only: the reset is not buffered before placement, so it is left untimed here.
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst]]
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+set_false_path -from [get_ports rst]
