@@ -17,6 +17,10 @@ module bv_fifo #(
     output wire [  DEPTH_W:0] m_count
 );
 
+  localparam [DEPTH_W:0] FULL = DEPTH[DEPTH_W:0];
+  localparam [DEPTH_W:0] LAST_WIDE = FULL - 1'b1;
+  localparam [DEPTH_W-1:0] LAST = LAST_WIDE[DEPTH_W-1:0];
+
   reg [WIDTH-1:0] data_reg[0:DEPTH-1];
   reg [DEPTH_W-1:0] head_reg;
   reg [DEPTH_W-1:0] tail_reg;
@@ -40,16 +44,16 @@ module bv_fifo #(
       count_reg <= 0;
     end else begin
       if (push) begin
-        tail_reg <= (tail_reg == DEPTH - 1) ? {DEPTH_W{1'b0}} : tail_reg + 1'b1;
+        tail_reg <= (tail_reg == LAST) ? {DEPTH_W{1'b0}} : tail_reg + 1'b1;
       end
       if (pop) begin
-        head_reg <= (head_reg == DEPTH - 1) ? {DEPTH_W{1'b0}} : head_reg + 1'b1;
+        head_reg <= (head_reg == LAST) ? {DEPTH_W{1'b0}} : head_reg + 1'b1;
       end
       count_reg <= count_reg + {{DEPTH_W{1'b0}}, push} - {{DEPTH_W{1'b0}}, pop};
     end
   end
 
-  assign s_ready = (count_reg != DEPTH);
+  assign s_ready = (count_reg != FULL);
   assign m_valid = (count_reg != 0);
   assign m_data  = data_reg[head_reg];
   assign m_count = count_reg;
