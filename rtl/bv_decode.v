@@ -577,6 +577,10 @@ module bv_decode (
       if (m_store) mask_dest = 1'b1;
     end
 
+    // Spike raises illegal instruction on a nonzero vstart for every vector instruction other
+    // than loads, stores and vsetvl, and the unit follows it.
+    if ((opcode == `BV_OP_V) && ~m_cfg) need_vstart0 = 1'b1;
+
     // compares write one mask register
     if (m_shape == `BV_SHAPE_MASKGEN) dest_log = 5'sd0;
   end

@@ -111,6 +111,21 @@ module bv_perm (
   wire in_widen = (in_funct3 == `BV_OPIVV);
   wire [2:0] in_red = in_widen ? RED_SUM : in_funct6[2:0];
 
+  // First phase of a new micro-op.
+  wire [10:0] in_vl = s_uop[`BV_UOP_VL];
+  wire [2:0] in_groups = (in_vl == 11'd0) ? 3'd0 : {1'b0, in_vl[9:8]} + {2'b00, |in_vl[7:0]} +
+                         {in_vl[10], 2'b00};
+  wire in_has_dest = (s_uop[`BV_UOP_NREG] != 4'd0);
+  reg [1:0] in_phase;
+  always @(*) begin
+    case (in_op)
+      OP_REDUCE: in_phase = PHASE_SRC1;
+      OP_MOVE_IN: in_phase = in_has_dest ? PHASE_OLD : PHASE_DONE;
+      OP_COUNT, OP_FIRST: in_phase = (in_groups == 3'd0) ? PHASE_DONE : PHASE_BODY;
+      default: in_phase = PHASE_BODY;
+    endcase
+  end
+
   // MICRO-OP STATE
   reg busy_reg;
   reg killed_reg;
@@ -144,16 +159,37 @@ module bv_perm (
   reg [1:0] mask_group_reg;
   reg mask_loaded_reg;
 
-  wire [1:0] red_mask_group = index_reg[4:3] >> sew;
-  wire red_need_mask = masked & (~mask_loaded_reg | (red_mask_group != mask_group_reg));
+  // READ-SIDE VIEW
+  // The first read leaves in the cycle the micro-op is accepted, so until then the read sequence
+  // works from the incoming micro-op instead of the registered one.
+  wire fresh = ~busy_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BV_UOP_W-1:0] view_uop = fresh ? s_uop : uop_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] view_op = fresh ? in_op : op_reg;
+  wire [2:0] view_groups = fresh ? in_groups : groups_reg;
+  wire [1:0] view_phase = fresh ? in_phase : phase_reg;
+  wire [4:0] view_index = fresh ? 5'd0 : index_reg;
+  wire [1:0] view_sub = fresh ? KIND_MASK : sub_reg;
+  wire view_mask_loaded = ~fresh & mask_loaded_reg;
+  wire [2:0] view_sew = view_uop[`BV_UOP_SEW];
+  wire [2:0] view_lmul = view_uop[`BV_UOP_LMUL];
+  wire view_masked = ~view_uop[`BV_VM];
+  wire view_has_dest = (view_uop[`BV_UOP_NREG] != 4'd0);
+  wire view_killed = s_kill & s_kill_mask[view_uop[`BV_UOP_ROB]];
+  wire [4:0] view_last_src2 = (view_lmul == `BV_LMUL_2) ? 5'd7 : (view_lmul == `BV_LMUL_4) ? 5'd15 :
+                              (view_lmul == `BV_LMUL_8) ? 5'd31 : 5'd3;
+
+  wire [1:0] red_mask_group = view_index[4:3] >> view_sew;
+  wire red_need_mask = view_masked & (~view_mask_loaded | (red_mask_group != mask_group_reg));
 
   // Kinds used in a body group of each operation.
   reg [3:0] body_kinds;
   always @(*) begin
-    case (op_reg)
+    case (view_op)
       OP_MOVE_OUT: body_kinds = 4'b0100;
-      OP_COUNT, OP_FIRST: body_kinds = {2'b01, 1'b0, masked};
-      OP_SET: body_kinds = {2'b11, 1'b0, masked};
+      OP_COUNT, OP_FIRST: body_kinds = {2'b01, 1'b0, view_masked};
+      OP_SET: body_kinds = {2'b11, 1'b0, view_masked};
       OP_LOGIC: body_kinds = 4'b1110;
       OP_REDUCE: body_kinds = {2'b01, 1'b0, red_need_mask};
       default: body_kinds = 4'b0000;
@@ -162,24 +198,24 @@ module bv_perm (
 
   reg [1:0] kind;
   always @(*) begin
-    if (phase_reg == PHASE_SRC1) begin
+    if (view_phase == PHASE_SRC1) begin
       kind = KIND_SRC1;
-    end else if (phase_reg == PHASE_OLD) begin
+    end else if (view_phase == PHASE_OLD) begin
       kind = KIND_OLD;
-    end else if ((sub_reg == KIND_MASK) & ~body_kinds[0]) begin
+    end else if ((view_sub == KIND_MASK) & ~body_kinds[0]) begin
       kind = body_kinds[1] ? KIND_SRC1 : body_kinds[2] ? KIND_SRC2 : KIND_OLD;
-    end else if ((sub_reg == KIND_SRC1) & ~body_kinds[1]) begin
+    end else if ((view_sub == KIND_SRC1) & ~body_kinds[1]) begin
       kind = body_kinds[2] ? KIND_SRC2 : KIND_OLD;
     end else begin
-      kind = sub_reg;
+      kind = view_sub;
     end
   end
 
-  wire [1:0] body_group = index_reg[1:0];
-  wire [2:0] src2_slot = (op_reg == OP_REDUCE) ? index_reg[4:2] : 3'd0;
-  wire [5:0] p1 = list_entry(uop_reg[`BV_UOP_P1], 3'd0);
-  wire [5:0] p2 = list_entry(uop_reg[`BV_UOP_P2], src2_slot);
-  wire [5:0] pold = list_entry(uop_reg[`BV_UOP_POLD], 3'd0);
+  wire [1:0] body_group = view_index[1:0];
+  wire [2:0] src2_slot = (view_op == OP_REDUCE) ? view_index[4:2] : 3'd0;
+  wire [5:0] p1 = list_entry(view_uop[`BV_UOP_P1], 3'd0);
+  wire [5:0] p2 = list_entry(view_uop[`BV_UOP_P2], src2_slot);
+  wire [5:0] pold = list_entry(view_uop[`BV_UOP_POLD], 3'd0);
 
   reg  [5:0] rd_preg;
   reg  [1:0] rd_group;
@@ -187,24 +223,24 @@ module bv_perm (
   always @(*) begin
     case (kind)
       KIND_MASK: begin
-        rd_preg  = uop_reg[`BV_UOP_PM];
-        rd_group = (op_reg == OP_REDUCE) ? red_mask_group : body_group;
-        rd_zero  = uop_reg[`BV_UOP_ZM];
+        rd_preg  = view_uop[`BV_UOP_PM];
+        rd_group = (view_op == OP_REDUCE) ? red_mask_group : body_group;
+        rd_zero  = view_uop[`BV_UOP_ZM];
       end
       KIND_SRC1: begin
         rd_preg  = p1;
-        rd_group = (phase_reg == PHASE_SRC1) ? 2'd0 : body_group;
-        rd_zero  = tag_entry(uop_reg[`BV_UOP_Z1], 3'd0);
+        rd_group = (view_phase == PHASE_SRC1) ? 2'd0 : body_group;
+        rd_zero  = tag_entry(view_uop[`BV_UOP_Z1], 3'd0);
       end
       KIND_SRC2: begin
         rd_preg  = p2;
         rd_group = body_group;
-        rd_zero  = tag_entry(uop_reg[`BV_UOP_Z2], src2_slot);
+        rd_zero  = tag_entry(view_uop[`BV_UOP_Z2], src2_slot);
       end
       default: begin
         rd_preg  = pold;
         rd_group = body_group;
-        rd_zero  = tag_entry(uop_reg[`BV_UOP_ZOLD], 3'd0);
+        rd_zero  = tag_entry(view_uop[`BV_UOP_ZOLD], 3'd0);
       end
     endcase
   end
@@ -233,23 +269,23 @@ module bv_perm (
   wire [  4:0] owed = {1'b0, old_flight_reg} + {1'b0, old_count} + {1'b0, write_count};
   wire         room = (owed < 5'd6) & (new_count < 4'd6) & new_ready & old_ready;
   wire         tag_room = (tag_count != 4'd8) & tag_ready;
-  wire         reading = busy_reg & ~killed_reg & (phase_reg != PHASE_DONE);
+  wire         reading = (fresh ? s_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
   wire         rd_fire = m_rd_valid & m_rd_ready;
-  assign m_rd_valid = reading & room & tag_room & ~cur_killed;
+  assign m_rd_valid = reading & room & tag_room & ~view_killed;
 
   // next read position
   reg [1:0] phase_next;
   reg [4:0] index_next;
   reg [1:0] sub_next;
-  wire [4:0] body_last = (op_reg == OP_REDUCE) ? last_src2 :
-                         (op_reg == OP_MOVE_OUT) ? 5'd0 :
-                         ((op_reg == OP_COUNT) | (op_reg == OP_FIRST)) ? {2'b00, groups_reg} - 5'd1 : 5'd3;
+  wire [4:0] body_last = (view_op == OP_REDUCE) ? view_last_src2 :
+                         (view_op == OP_MOVE_OUT) ? 5'd0 :
+                         ((view_op == OP_COUNT) | (view_op == OP_FIRST)) ? {2'b00, view_groups} - 5'd1 : 5'd3;
   wire body_end_kind = (kind == KIND_OLD) | ((kind == KIND_SRC2) & ~body_kinds[3]);
   always @(*) begin
-    phase_next = phase_reg;
-    index_next = index_reg;
-    sub_next   = sub_reg;
-    case (phase_reg)
+    phase_next = view_phase;
+    index_next = view_index;
+    sub_next   = view_sub;
+    case (view_phase)
       PHASE_SRC1: begin
         phase_next = PHASE_BODY;
       end
@@ -260,40 +296,25 @@ module bv_perm (
           sub_next = KIND_SRC2;
         end else if (body_end_kind) begin
           sub_next = KIND_MASK;
-          if (index_reg == body_last) begin
+          if (view_index == body_last) begin
             index_next = 5'd0;
-            phase_next = ((op_reg == OP_REDUCE) & has_dest) ? PHASE_OLD : PHASE_DONE;
+            phase_next = ((view_op == OP_REDUCE) & view_has_dest) ? PHASE_OLD : PHASE_DONE;
           end else begin
-            index_next = index_reg + 5'd1;
+            index_next = view_index + 5'd1;
           end
         end else begin
           sub_next = KIND_OLD;
         end
       end
       PHASE_OLD: begin
-        if (index_reg == 5'd3) begin
+        if (view_index == 5'd3) begin
           phase_next = PHASE_DONE;
         end
-        index_next = index_reg + 5'd1;
+        index_next = view_index + 5'd1;
       end
       default: begin
         phase_next = PHASE_DONE;
       end
-    endcase
-  end
-
-  // First phase of a new micro-op.
-  wire [10:0] in_vl = s_uop[`BV_UOP_VL];
-  wire [2:0] in_groups = (in_vl == 11'd0) ? 3'd0 : {1'b0, in_vl[9:8]} + {2'b00, |in_vl[7:0]} +
-                         {in_vl[10], 2'b00};
-  wire in_has_dest = (s_uop[`BV_UOP_NREG] != 4'd0);
-  reg [1:0] in_phase;
-  always @(*) begin
-    case (in_op)
-      OP_REDUCE: in_phase = PHASE_SRC1;
-      OP_MOVE_IN: in_phase = in_has_dest ? PHASE_OLD : PHASE_DONE;
-      OP_COUNT, OP_FIRST: in_phase = (in_groups == 3'd0) ? PHASE_DONE : PHASE_BODY;
-      default: in_phase = PHASE_BODY;
     endcase
   end
 
@@ -710,20 +731,17 @@ module bv_perm (
     end else begin
       // read side
       if (accept_live) begin
-        busy_reg <= 1'b1;
+        busy_reg   <= 1'b1;
         killed_reg <= 1'b0;
-        phase_reg <= in_phase;
-        index_reg <= 5'd0;
-        sub_reg <= KIND_MASK;
-        mask_loaded_reg <= 1'b0;
-      end else if (rd_fire) begin
-        phase_reg <= phase_next;
-        index_reg <= index_next;
-        sub_reg   <= sub_next;
-        if (kind == KIND_MASK) begin
-          mask_loaded_reg <= 1'b1;
-          mask_group_reg  <= rd_group;
-        end
+      end
+      if (accept_live | rd_fire) begin
+        phase_reg <= rd_fire ? phase_next : in_phase;
+        index_reg <= rd_fire ? index_next : 5'd0;
+        sub_reg <= rd_fire ? sub_next : KIND_MASK;
+        mask_loaded_reg <= rd_fire & (view_mask_loaded | (kind == KIND_MASK));
+      end
+      if (rd_fire & (kind == KIND_MASK)) begin
+        mask_group_reg <= rd_group;
       end
       old_flight_reg <= old_flight_reg + {3'd0, rd_fire & (kind == KIND_OLD)} - {3'd0, resp_old};
 

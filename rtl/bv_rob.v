@@ -161,33 +161,6 @@ module bv_rob #(
   wire [`BV_ROB_W-1:0] retire = retire_reg[`BV_ROB_W-1:0];
   wire [PTR_W-1:0] count = tail_reg - head_reg;
 
-  // COMPLETION
-  reg [DEPTH-1:0] done_vec;
-  reg [DEPTH-1:0] rdone_vec;
-  always @(*) begin
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      rdone_vec[e] = valid_reg[e] & dispatched_reg[e] & (rdones_reg[e] == uops_reg[e]);
-      done_vec[e]  = valid_reg[e] & dispatched_reg[e] & (dones_reg[e] == uops_reg[e]);
-    end
-  end
-
-  // The prefix is formed in age order, rotated so that the head sits at bit 0.
-  reg [DEPTH-1:0] rdone_aged;
-  reg [DEPTH-1:0] prefix_aged;
-  reg [DEPTH-1:0] rdone_prefix;
-  always @(*) begin
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      rdone_aged[e] = rdone_vec[head+e[`BV_ROB_W-1:0]];
-    end
-    prefix_aged[0] = rdone_aged[0];
-    for (e = 1; e < DEPTH; e = e + 1) begin
-      prefix_aged[e] = prefix_aged[e-1] & rdone_aged[e];
-    end
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      rdone_prefix[head+e[`BV_ROB_W-1:0]] = prefix_aged[e];
-    end
-  end
-
   // EVENT COUNTS
   wire [EVENTS-1:0] rdone_valid = {
     s_pm_rdone_valid, s_st_rdone_valid, s_ld_rdone_valid, s_seq_rdone_valid
@@ -218,6 +191,34 @@ module bv_rob #(
           vxsat_add[e]  = vxsat_add[e] | done_vxsat[p];
         end
       end
+    end
+  end
+
+  // COMPLETION
+  // Events of this cycle count at once, so an entry can leave in the cycle its last done arrives.
+  reg [DEPTH-1:0] done_vec;
+  reg [DEPTH-1:0] rdone_vec;
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      rdone_vec[e] = valid_reg[e] & dispatched_reg[e] & (rdones_reg[e] + rdone_add[e] == uops_reg[e]);
+      done_vec[e] = valid_reg[e] & dispatched_reg[e] & (dones_reg[e] + done_add[e] == uops_reg[e]);
+    end
+  end
+
+  // The prefix is formed in age order, rotated so that the head sits at bit 0.
+  reg [DEPTH-1:0] rdone_aged;
+  reg [DEPTH-1:0] prefix_aged;
+  reg [DEPTH-1:0] rdone_prefix;
+  always @(*) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      rdone_aged[e] = rdone_vec[head+e[`BV_ROB_W-1:0]];
+    end
+    prefix_aged[0] = rdone_aged[0];
+    for (e = 1; e < DEPTH; e = e + 1) begin
+      prefix_aged[e] = prefix_aged[e-1] & rdone_aged[e];
+    end
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      rdone_prefix[head+e[`BV_ROB_W-1:0]] = prefix_aged[e];
     end
   end
 
@@ -397,8 +398,8 @@ module bv_rob #(
       retire_rob_reg <= retire;
       done_valid_reg <= release_fire;
       done_tag_reg <= tag_reg[head];
-      done_fflags_reg <= fflags_reg[head];
-      done_vxsat_reg <= vxsat_reg[head];
+      done_fflags_reg <= fflags_reg[head] | fflags_add[head];
+      done_vxsat_reg <= vxsat_reg[head] | vxsat_add[head];
     end
   end
 

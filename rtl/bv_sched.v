@@ -14,7 +14,10 @@ module bv_sched (
     input wire [7:0] s_wake_group,
     input wire s_kill,
     input wire [31:0] s_kill_mask,
+    // The queues keep their own age order, so the head is not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [4:0] s_rob_head,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [`BV_LANE_CLASSES-1:0] m_gop_valid,
     input wire [`BV_LANE_CLASSES-1:0] m_gop_ready,
     output wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] m_gop,
@@ -92,7 +95,6 @@ module bv_sched (
           .s_uop         (s_uop),
           .s_kill        (s_kill),
           .s_kill_mask   (s_kill_mask),
-          .s_rob_head    (s_rob_head),
           .s_board       (board_reg),
           .m_valid       (m_gop_valid[c]),
           .m_ready       (m_gop_ready[c]),
@@ -119,7 +121,6 @@ module bv_sched (
       .s_uop         (s_uop),
       .s_kill        (s_kill),
       .s_kill_mask   (s_kill_mask),
-      .s_rob_head    (s_rob_head),
       .s_board       (board_reg),
       .m_valid       (m_ld_valid),
       .m_ready       (m_ld_ready),
@@ -141,7 +142,6 @@ module bv_sched (
       .s_uop         (s_uop),
       .s_kill        (s_kill),
       .s_kill_mask   (s_kill_mask),
-      .s_rob_head    (s_rob_head),
       .s_board       (board_reg),
       .m_valid       (m_st_valid),
       .m_ready       (m_st_ready),
@@ -165,7 +165,6 @@ module bv_sched (
       .s_uop         (s_uop),
       .s_kill        (s_kill),
       .s_kill_mask   (s_kill_mask),
-      .s_rob_head    (s_rob_head),
       .s_board       (board_reg),
       .m_valid       (m_pm_valid),
       .m_ready       (m_pm_ready),

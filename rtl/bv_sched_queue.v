@@ -11,7 +11,6 @@ module bv_sched_queue #(
     input  wire [`BV_UOP_W-1:0] s_uop,
     input  wire                 s_kill,
     input  wire [         31:0] s_kill_mask,
-    input  wire [`BV_ROB_W-1:0] s_rob_head,
     input  wire [        255:0] s_board,
     output wire                 m_valid,
     input  wire                 m_ready,
@@ -55,7 +54,6 @@ module bv_sched_queue #(
   endgenerate
 
   // ENTRY FIELDS
-  wire [          7:0] key         [0:N-1];
   wire [        N-1:0] killed;
   wire [        N-1:0] maskgen;
   wire [        N-1:0] step_ready;
@@ -67,8 +65,6 @@ module bv_sched_queue #(
   generate
     for (i = 0; i < N; i = i + 1) begin : g_entry
       wire [`BV_ROB_W-1:0] rob = uop_reg[i][`BV_UOP_ROB];
-      wire [4:0] age = rob - s_rob_head;
-      assign key[i] = {age, uop_reg[i][`BV_UOP_IDX]};
       assign killed[i] = s_kill & s_kill_mask[rob];
       assign whole_ready[i] = ~|(need_reg[i] & ~full);
 
@@ -122,7 +118,9 @@ module bv_sched_queue #(
         wire rdm = ~vm;
 
         // SOURCE SLOT AND GROUPS
-        wire [2:0] slot = is_maskgen ? step[4:2] : is_narrow ? {2'b00, step[2]} : 3'd0;
+        // A narrowing op walks two vs2 registers against one vs1 register.
+        wire [2:0] slot1 = is_maskgen ? step[4:2] : 3'd0;
+        wire [2:0] slot2 = is_maskgen ? step[4:2] : is_narrow ? {2'b00, step[2]} : 3'd0;
         wire [1:0] half_group = {k[0], step[1]};
         reg [1:0] ext_group;
         always @(*) begin
@@ -146,8 +144,8 @@ module bv_sched_queue #(
                   is_narrow ? step[0] : 1'b1;
 
         // REGISTERS OF THIS STEP
-        wire [5:0] p1 = list_entry(uop_reg[i][`BV_UOP_P1], slot);
-        wire [5:0] p2 = list_entry(uop_reg[i][`BV_UOP_P2], slot);
+        wire [5:0] p1 = list_entry(uop_reg[i][`BV_UOP_P1], slot1);
+        wire [5:0] p2 = list_entry(uop_reg[i][`BV_UOP_P2], slot2);
         wire [5:0] pd = list_entry(uop_reg[i][`BV_UOP_PD], 3'd0);
         wire [5:0] pold = list_entry(uop_reg[i][`BV_UOP_POLD], 3'd0);
         wire [5:0] pm = uop_reg[i][`BV_UOP_PM];
@@ -183,10 +181,10 @@ module bv_sched_queue #(
           fields[`BV_GOP_ZOLD] = tag_entry(uop_reg[i][`BV_UOP_ZOLD], 3'd0);
           fields[`BV_GOP_P1] = p1;
           fields[`BV_GOP_G1] = g1;
-          fields[`BV_GOP_Z1] = tag_entry(uop_reg[i][`BV_UOP_Z1], slot);
+          fields[`BV_GOP_Z1] = tag_entry(uop_reg[i][`BV_UOP_Z1], slot1);
           fields[`BV_GOP_P2] = p2;
           fields[`BV_GOP_G2] = g2;
-          fields[`BV_GOP_Z2] = tag_entry(uop_reg[i][`BV_UOP_Z2], slot);
+          fields[`BV_GOP_Z2] = tag_entry(uop_reg[i][`BV_UOP_Z2], slot2);
           fields[`BV_GOP_PM] = pm;
           fields[`BV_GOP_ZM] = uop_reg[i][`BV_UOP_ZM];
           fields[`BV_GOP_RD1] = rd1;
@@ -205,21 +203,17 @@ module bv_sched_queue #(
     end
   endgenerate
 
-  // PAIRWISE AGE
-  // Equal keys cannot occur between live entries, and the index tie-break only keeps the grant one-hot.
+  // AGE ORDER
+  // Micro-ops arrive in program order, so a new entry is younger than every entry already held.
+  // Bit b of row a is set when entry a is older than entry b.
+  reg [N-1:0] older_reg[0:N-1];
   reg [N-1:0] older[0:N-1];
   integer a;
   integer b;
   always @(*) begin
     for (a = 0; a < N; a = a + 1) begin
       for (b = 0; b < N; b = b + 1) begin
-        if (b < a) begin
-          older[a][b] = key[a] < key[b];
-        end else if (b > a) begin
-          older[a][b] = key[a] <= key[b];
-        end else begin
-          older[a][b] = 1'b1;
-        end
+        older[a][b] = (a == b) | older_reg[a][b];
       end
     end
   end
@@ -326,6 +320,7 @@ module bv_sched_queue #(
           end else begin
             if (r < in_nidx) need[list_entry(s_uop[`BV_UOP_P2], r[2:0])] = 1'b1;
             if ((KIND == 1) && (r < in_nreg)) need[list_entry(s_uop[`BV_UOP_POLD], r[2:0])] = 1'b1;
+            if ((KIND == 2) && (r < in_nreg)) need[list_entry(s_uop[`BV_UOP_P3], r[2:0])] = 1'b1;
           end
         end
         if (!s_uop[`BV_VM]) begin
@@ -385,6 +380,17 @@ module bv_sched_queue #(
     if (push) begin
       uop_reg[free_slot]  <= s_uop;
       need_reg[free_slot] <= in_need;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (a = 0; a < N; a = a + 1) begin
+      if (rst) begin
+        older_reg[a] <= {N{1'b0}};
+      end else if (push) begin
+        older_reg[free_slot][a] <= 1'b0;
+        older_reg[a][free_slot] <= 1'b1;
+      end
     end
   end
 

@@ -967,7 +967,8 @@ module tb_dispatch;
     else if (dlog > 3 || dlog < -3 || deew > 3) why = "dest emul or eew";
     else if ((o.src2 == SRC_WIDE || o.src2 == SRC_EXT) && (s2log > 3 || s2log < -3 || s2eew < 0 || s2eew > 3))
       why = "source emul or eew";
-    else if (o.vstart0 && vstart != 0) why = "vstart";
+    // Spike widens the rule of the specification to every instruction but loads and stores.
+    else if ((o.vstart0 || (!o.load && !o.store)) && vstart != 0) why = "vstart";
     else if (o.dst != DST_NONE && dlog > 0 && (vd % (1 << dlog)) != 0) why = "misaligned vd";
     else if (o.store && dlog > 0 && (vd % (1 << dlog)) != 0) why = "misaligned vs3";
     else if (o.src1 == SRC_VEC && s1log > 0 && (vs1 % (1 << s1log)) != 0) why = "misaligned vs1";

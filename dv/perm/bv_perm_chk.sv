@@ -3,6 +3,7 @@
 module bv_perm_chk (
     input wire        clk,
     input wire        rst,
+    input wire        s_uop_valid,
     input wire        s_uop_ready,
     input wire        m_rd_valid,
     input wire        m_wr_valid,
@@ -21,9 +22,12 @@ module bv_perm_chk (
   assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> m_wr_final && (&m_wr_strb));
 
   // NOTHING MOVES WHILE IDLE
+  // The first read of a micro-op leaves in the cycle it is accepted.
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (rst) m_idle |->
-      !m_rd_valid && !m_wr_valid && !m_result_valid && !m_done_valid && !m_rdone_valid);
+      !m_wr_valid && !m_result_valid && !m_done_valid && !m_rdone_valid);
+  a_idle_read :
+  assert property (@(posedge clk) disable iff (rst) m_idle && m_rd_valid |-> s_uop_valid);
   a_idle_ready :
   assert property (@(posedge clk) disable iff (rst) m_idle == s_uop_ready);
   a_reset_idle :

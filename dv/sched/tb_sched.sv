@@ -201,6 +201,7 @@ module tb_sched;
   // Per step: the reads (list slot, group) and the destination group, from element positions.
   typedef struct {
     int slot;
+    int slot1;    // vs1 slot, one register for a narrowing op
     int g1;
     int g2;
     int gd;
@@ -221,6 +222,7 @@ module tb_sched;
     int f;
     int n;
     r.slot = 0;
+    r.slot1 = 0;
     r.wr = 1;
     r.no_src2 = 0;
     if (shape == `BV_SHAPE_NARROW) begin
@@ -239,6 +241,7 @@ module tb_sched;
       r.last = 4 * n - 1;
       off = s * 256;
       r.slot = off / 1024;
+      r.slot1 = r.slot;
       r.g1 = (off % 1024) / 256;
       r.g2 = r.g1;
       e0 = off / sewb;
@@ -274,7 +277,7 @@ module tb_sched;
   function automatic bit step_ready(entry_t e);
     step_t t = step_of(e.uop, e.step);
     bit ok = 1;
-    if (e.rd1) ok &= board[list_at(e.uop[`BV_UOP_P1], t.slot)*4+t.g1];
+    if (e.rd1) ok &= board[list_at(e.uop[`BV_UOP_P1], t.slot1)*4+t.g1];
     if (e.rd2 && !t.no_src2) ok &= board[list_at(e.uop[`BV_UOP_P2], t.slot)*4+t.g2];
     ok &= board[list_at(e.uop[`BV_UOP_POLD], 0)*4+t.gd];
     if (!e.uop[`BV_VM]) ok &= board[e.uop[`BV_UOP_PM]*4+t.mg];
@@ -306,9 +309,9 @@ module tb_sched;
     g[`BV_GOP_GD] = t.gd;
     g[`BV_GOP_POLD] = list_at(e.uop[`BV_UOP_POLD], 0);
     g[`BV_GOP_ZOLD] = zold[0];
-    g[`BV_GOP_P1] = list_at(e.uop[`BV_UOP_P1], t.slot);
+    g[`BV_GOP_P1] = list_at(e.uop[`BV_UOP_P1], t.slot1);
     g[`BV_GOP_G1] = t.g1;
-    g[`BV_GOP_Z1] = z1[t.slot];
+    g[`BV_GOP_Z1] = z1[t.slot1];
     g[`BV_GOP_P2] = list_at(e.uop[`BV_UOP_P2], t.slot);
     g[`BV_GOP_G2] = t.g2;
     g[`BV_GOP_Z2] = z2[t.slot];
@@ -362,6 +365,10 @@ module tb_sched;
   int directed_first_step4 = -1;
   int directed_compare_start = -1;
   int directed_producer1_done = -1;
+  int store_case_rob[2] = '{-1, -1};
+  int store_case_sent = -1;
+  int store_case_written = -1;
+  bit store_case_left;
 
   function automatic int rand_range(int lo, int hi);
     return lo + ($urandom % (hi - lo + 1));
@@ -392,6 +399,7 @@ module tb_sched;
       for (int j = 0; j < 8; j++) begin
         if (list_at(pending[i].uop[`BV_UOP_P1], j) == p) return 1;
         if (list_at(pending[i].uop[`BV_UOP_P2], j) == p) return 1;
+        if (list_at(pending[i].uop[`BV_UOP_P3], j) == p) return 1;
         if (list_at(pending[i].uop[`BV_UOP_POLD], j) == p) return 1;
         if (list_at(pending[i].uop[`BV_UOP_PD], j) == p) return 1;
       end
@@ -499,6 +507,10 @@ module tb_sched;
         if (f.cls == `BV_CLS_LD) begin
           for (int j = 0; j < u[`BV_UOP_NREG]; j++) begin
             e.need.push_back(list_at(u[`BV_UOP_POLD], j));
+          end
+        end else begin
+          for (int j = 0; j < u[`BV_UOP_NREG]; j++) begin
+            e.need.push_back(list_at(u[`BV_UOP_P3], j));
           end
         end
       end else if (f.cls == `BV_CLS_PERM) begin
@@ -725,11 +737,28 @@ module tb_sched;
             if (dr[c]) begin
               issued_whole++;
               progress = 1;
+              if (q == `BV_CLS_ST) begin
+                for (int j = 0; j < e.uop[`BV_UOP_NREG]; j++)
+                for (int g = 0; g < 4; g++)
+                if (!board[list_at(e.uop[`BV_UOP_P3], j)*4+g])
+                  fail($sformatf(
+                       "store rob %0d sent before data register %0d group %0d was written",
+                       fld_rob(
+                           e.uop
+                       ),
+                       list_at(
+                           e.uop[`BV_UOP_P3], j
+                       ),
+                       g
+                       ));
+                if (fld_rob(e.uop) == store_case_rob[1]) store_case_sent = cycle;
+              end
               if (q != `BV_CLS_ST) begin
                 for (int j = 0; j < e.uop[`BV_UOP_NREG]; j++)
                 for (int g = 0; g < 4; g++)
-                add_wake(list_at(e.uop[`BV_UOP_PD], j), g, (directed_done && fld_rob(e.uop
-                         ) == directed_rob[0]) ? 80 : (q == `BV_CLS_LD) ? rand_range(2, 60
+                add_wake(list_at(e.uop[`BV_UOP_PD], j), g, ((directed_done && fld_rob(e.uop
+                         ) == directed_rob[0]) || fld_rob(e.uop
+                         ) == store_case_rob[0]) ? 80 : (q == `BV_CLS_LD) ? rand_range(2, 60
                          ) : rand_range(2, 12), fld_rob(e.uop));
               end
               model_q[q].delete(sel);
@@ -762,6 +791,14 @@ module tb_sched;
       for (int w = 0; w < 4; w++)
       if (s_wake_valid[w]) board[s_wake_preg[6*w+:6]*4+s_wake_group[2*w+:2]] = 1;
       if (s_sbclr_valid) for (int g = 0; g < 4; g++) board[s_sbclr_preg*4+g] = 0;
+      if (store_case_rob[0] >= 0 && store_case_written < 0 && |s_wake_valid) begin
+        store_case_left = 0;
+        foreach (wakes[j]) if (wakes[j].rob == store_case_rob[0]) store_case_left = 1;
+        foreach (pending[j]) if (fld_rob(pending[j].uop) == store_case_rob[0]) store_case_left = 1;
+        for (int j = 0; j < model_q[`BV_CLS_LD].size(); j++)
+        if (fld_rob(model_q[`BV_CLS_LD][j].uop) == store_case_rob[0]) store_case_left = 1;
+        if (!store_case_left) store_case_written = cycle;
+      end
 
       if (progress) last_progress = cycle;
       cycle++;
@@ -942,6 +979,41 @@ module tb_sched;
     directed_done = 1;
   endtask
 
+  // DIRECTED: STORE BEHIND A LONG PRODUCER OF ITS DATA
+  // The store has no index or mask source, so only its data registers can hold it back.
+  task automatic directed_store_data;
+    int ld_form = -1;
+    int st_form = -1;
+    logic [`BV_UOP_W-1:0] producer;
+    foreach (forms[i]) begin
+      if (ld_form < 0 && forms[i].cls == `BV_CLS_LD) ld_form = i;
+      if (st_form < 0 && forms[i].cls == `BV_CLS_ST) st_form = i;
+    end
+    store_case_rob[0] = rob_tail;
+    generate_insn(ld_form, 3, 3, 1);
+    begin
+      logic [`BV_UOP_W-1:0] u = pending[pending.size()-1].uop;
+      u[`BV_UOP_NIDX] = 0;
+      u[`BV_UOP_POLD] = {8{6'd3}};
+      pending[pending.size()-1].uop = u;
+      pending[pending.size()-1].need.delete();
+      pending[pending.size()-1].need.push_back(3);
+      producer = u;
+    end
+    store_case_rob[1] = rob_tail;
+    generate_insn(st_form, 3, 3, 1);
+    begin
+      logic [`BV_UOP_W-1:0] u = pending[pending.size()-1].uop;
+      u[`BV_UOP_NIDX] = 0;
+      u[`BV_UOP_NREG] = producer[`BV_UOP_NREG];
+      u[`BV_UOP_P3] = producer[`BV_UOP_PD];
+      pending[pending.size()-1].uop = u;
+      pending[pending.size()-1].need.delete();
+      for (int j = 0; j < u[`BV_UOP_NREG]; j++)
+      pending[pending.size()-1].need.push_back(list_at(u[`BV_UOP_P3], j));
+    end
+  endtask
+
   // RESET IN MID-TRAFFIC
   // The unit and every model behind it start again from their reset state.
   task automatic reset_midway;
@@ -1023,6 +1095,21 @@ module tb_sched;
     if (directed_compare_start < 0 || directed_compare_start > directed_producer1_done)
       fail("compare did not start ahead of the waiting producer micro-op");
 
+    // directed case, store data from a slow load
+    directed_store_data();
+    repeat (400) drive_cycle(0, 0);
+    if (store_case_sent < 0 || store_case_written < 0) fail("directed store case did not finish");
+    else if (store_case_sent <= store_case_written)
+      fail($sformatf(
+           "store sent at %0d, its data written at %0d", store_case_sent, store_case_written));
+    else
+      $display(
+          "directed: store data written at %0d, store sent at %0d",
+          store_case_written,
+          store_case_sent
+      );
+    store_case_rob = '{-1, -1};
+
     // random traffic in phases of backpressure
     for (int i = 0; i < run_cycles; i++) begin
       if (i % 2000 == 0) begin
@@ -1052,16 +1139,16 @@ module tb_sched;
             "  left: queue %0d rob %0d idx %0d shape %0d step %0d p1 %0d.%0d p2 %0d.%0d old %0d.%0d vm %0d pm %0d.%0d",
             i, fld_rob(model_q[i][j].uop), fld_idx(model_q[i][j].uop),
             model_q[i][j].uop[`BV_UOP_SHAPE], model_q[i][j].step, list_at(
-            model_q[i][j].uop[`BV_UOP_P1], t.slot), t.g1, list_at(
+            model_q[i][j].uop[`BV_UOP_P1], t.slot1), t.g1, list_at(
             model_q[i][j].uop[`BV_UOP_P2], t.slot), t.g2, list_at(model_q[i][j].uop[`BV_UOP_POLD], 0
             ), t.gd, model_q[i][j].uop[`BV_VM], model_q[i][j].uop[`BV_UOP_PM], t.mg);
         $display(
             "    ready p1 %b p2 %b old %b pm %b rd1 %b rd2 %b owners %0d %0d %0d %0d head %0d %0d %0d",
-            board[list_at(model_q[i][j].uop[`BV_UOP_P1], t.slot)*4+t.g1], board[list_at(
+            board[list_at(model_q[i][j].uop[`BV_UOP_P1], t.slot1)*4+t.g1], board[list_at(
             model_q[i][j].uop[`BV_UOP_P2], t.slot)*4+t.g2], board[list_at(
             model_q[i][j].uop[`BV_UOP_POLD], 0)*4+t.gd],
             board[model_q[i][j].uop[`BV_UOP_PM]*4+t.mg], model_q[i][j].rd1, model_q[i][j].rd2,
-            reg_owner[list_at(model_q[i][j].uop[`BV_UOP_P1], t.slot)], reg_owner[list_at(
+            reg_owner[list_at(model_q[i][j].uop[`BV_UOP_P1], t.slot1)], reg_owner[list_at(
             model_q[i][j].uop[`BV_UOP_P2], t.slot)], reg_owner[list_at(
             model_q[i][j].uop[`BV_UOP_POLD], 0)], reg_owner[model_q[i][j].uop[`BV_UOP_PM]],
             rob_head_model, rob_retired, rob_tail);
