@@ -558,10 +558,11 @@ Instructions
 
 The unit decodes every RVV 1.0 encoding and raises an illegal-instruction trap
 for reserved encodings, vill, SEW or EEW out of range, EMUL out of range,
-misaligned register groups, forbidden overlaps of source and destination
-groups, and a nonzero vstart where the specification requires zero (as Spike
-does). Tail and masked-off elements are always left undisturbed, whatever
-vta and vma say.
+misaligned register groups and forbidden overlaps of source and destination
+groups. A nonzero vstart raises an illegal-instruction trap for every vector
+instruction other than loads, stores and the vsetvl family, as Spike does and
+as the RVV specification permits for arithmetic. Tail and masked-off elements
+are always left undisturbed, whatever vta and vma say.
 
 Features not built in this release also raise an illegal-instruction trap, so
 that no program can hang on them. These are every FP arithmetic instruction,

@@ -165,7 +165,8 @@ each shape are:
   elements. Fractional LMUL still takes four steps, so every group of the
   fresh destination is written.
 * ``NARROW``: steps 0 to 7, step s reads group s mod 4 of vs2 register s/4 of
-  the pair and writes destination group s/2 on odd steps.
+  the pair, reads vs1 (always the first register of its list) at group s/2,
+  and writes destination group s/2 on odd steps.
 * ``MASKGEN``: steps 0 to 4n-1 for n source registers, step s reads group
   s mod 4 of source register s/4. The packer writes destination groups as
   they complete and copies the old value into every group no step touches.
@@ -177,9 +178,12 @@ A group-op carries, for this step, the registers and groups to read (``P1``,
 group, read enables, ``FIRST``, ``LAST`` and the step number. The sequencer
 accepts group-ops per class with valid/ready.
 
-The load, store and permute queues send whole entries. A load or store entry
-is eligible only when it is the oldest entry in its queue and every group of
-its index, v0 and old-destination registers is ready. A permute entry is
+Each queue keeps an age matrix set at insertion, and insertion order is
+program order, so no queue compares ROB indices. The load, store and permute
+queues send whole entries. A load entry is eligible only when it is the oldest
+entry in its queue and every group of its index, v0 and old-destination
+registers is ready. A store entry is eligible only when it is the oldest in
+its queue and every group of its index, v0 and data registers is ready. A permute entry is
 eligible when every group of its sources is ready. The scheduler exports the
 ROB index of the oldest store still in its queue (``stq_valid``,
 ``stq_rob``), which the load unit treats as a store of unknown hull.
