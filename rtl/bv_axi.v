@@ -1,4 +1,4 @@
-// AXI4 master with in-order read return and per-line write ordering.
+// AXI4 master with in-order read return and per-beat write ordering.
 `include "bv_defs.vh"
 
 module bv_axi #(
@@ -68,7 +68,7 @@ module bv_axi #(
   localparam RID_W = `BV_AXI_RID_W;
   localparam WIDS = `BV_WRITE_IDS;
   localparam WID_W = `BV_AXI_WID_W;
-  localparam LINE_W = PA_W - `BV_LINE_BITS;
+  localparam BEAT_W = PA_W - `BV_BEAT_BITS;
 
   // RUN ENABLE
   // Nothing is accepted while reset is asserted or in the cycle after it. The
@@ -314,7 +314,7 @@ module bv_axi #(
 
   // WRITE ID TABLE
   reg [WIDS-1:0] wr_busy_reg;
-  reg [LINE_W-1:0] wr_line_reg[0:WIDS-1];
+  reg [BEAT_W-1:0] wr_beat_reg[0:WIDS-1];
   reg [4:0] wr_tag_reg[0:WIDS-1];
 
   reg [WID_W-1:0] wr_free_id;
@@ -330,7 +330,7 @@ module bv_axi #(
         wr_free_id  = i[WID_W-1:0];
         wr_free_any = 1'b1;
       end
-      if (wr_busy_reg[i] && wr_line_reg[i] == s_wr_addr[PA_W-1:`BV_LINE_BITS]) begin
+      if (wr_busy_reg[i] && wr_beat_reg[i] == s_wr_addr[PA_W-1:`BV_BEAT_BITS]) begin
         wr_hold = 1'b1;
       end
     end
@@ -419,7 +419,7 @@ module bv_axi #(
 
   always @(posedge clk) begin
     if (wr_accept) begin
-      wr_line_reg[wr_free_id] <= s_wr_addr[PA_W-1:`BV_LINE_BITS];
+      wr_beat_reg[wr_free_id] <= s_wr_addr[PA_W-1:`BV_BEAT_BITS];
       wr_tag_reg[wr_free_id]  <= s_wr_tag;
     end
     if (b_fire) begin

@@ -138,6 +138,30 @@ module bv_load #(
   reg [LINE_W-1:0] hull_high_reg;
   reg hull_valid_reg;
 
+  // WRITE SIDE
+  // The write side finishes the older of two loads (old values, beats, group writes,
+  // reads-done and done) while the issue side translates and reads for the next one.
+  reg back_active_reg;
+  reg back_same_reg;  // the issue side still works on the same load
+  reg front_in_back_reg;  // the issue side's load has been handed to the write side
+  reg [1:0] front_gen_reg;
+  reg [1:0] back_gen_reg;
+  reg [4:0] back_rob_reg;
+  reg [4:0] back_rotate_reg;
+  reg [47:0] back_pd_reg;
+  reg [47:0] back_pold_reg;
+  reg [7:0] back_zold_reg;
+  reg [10:0] back_start_reg;
+  reg [10:0] back_end_reg;
+  reg [5:0] back_groups_reg;
+  reg [1023:0] back_mask_reg;
+  reg back_translated_reg;
+  reg back_fault_reg;
+  reg [10:0] back_fault_byte_reg;
+  reg [LINE_W-1:0] back_hull_low_reg;
+  reg [LINE_W-1:0] back_hull_high_reg;
+  reg back_hull_valid_reg;
+
   // REGISTER READ AND WRITE STATE
   reg [5:0] old_ptr_reg;
   reg [31:0] old_valid_reg;
@@ -151,8 +175,10 @@ module bv_load #(
 
   wire accept_ok = ~rst & ~rst_hold_reg;
   wire active = (state_reg != ST_IDLE);
-  wire kill_now = s_kill & s_kill_mask[rob_reg] & active;
-  wire quiet = rst | kill_now;
+  wire kill_front = s_kill & s_kill_mask[rob_reg] & active;
+  wire kill_back = s_kill & s_kill_mask[back_rob_reg] & back_active_reg;
+  wire quiet = rst | kill_front;
+  wire back_quiet = rst | kill_back;
 
   // DECODE
   wire [4:0] uop_lumop = s_uop[`BV_UOP_INSN_LSB+20+:5];
@@ -201,6 +227,8 @@ module bv_load #(
   wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
   wire uop_mask_reads = is_masked & ~s_uop[`BV_UOP_ZM];
 
+  wire mask_read = (state_reg == ST_MASK) & (mask_sent_reg != mask_groups_reg);
+
   // REGISTER READ TAGS
   // Every read answer comes back in order a fixed time later, so one tag per read is kept.
   wire tag_push;
@@ -220,7 +248,7 @@ module bv_load #(
       .rst    (rst),
       .s_valid(tag_push),
       .s_ready(tag_ready),
-      .s_data ({state_reg == ST_RUN, (state_reg == ST_RUN) ? old_ptr_reg : {3'd0, mask_sent_reg}}),
+      .s_data ({~mask_read, mask_read ? {3'd0, mask_sent_reg} : old_ptr_reg}),
       .m_valid(tag_valid),
       .m_ready(s_rf_rd_valid),
       .m_data (tag_head),
@@ -338,8 +366,13 @@ module bv_load #(
   wire translated = (state_reg == ST_RUN) & (fault_reg | lines_translated);
 
   // RING AND TRANSLATION UPDATE
+  wire answer_hit = (state_reg == ST_RUN) & answer_due_reg & s_tlb_valid &
+      (s_tlb_result == `BV_TLB_HIT);
+  wire [5:0] answer_line_pa = base_reg[11:6] + {1'b0, ent_line_reg[answer_index_reg]};
+  wire [LINE_W-1:0] answer_pa_line = {s_tlb_ppn, answer_line_pa};
+
   always @(posedge clk) begin
-    if (rst | kill_now | (state_reg == ST_SETUP)) begin
+    if (rst | kill_front | (state_reg == ST_SETUP)) begin
       ring_head_reg <= 2'd0;
       ring_tail_reg <= 2'd0;
       ring_count_reg <= 3'd0;
@@ -402,12 +435,14 @@ module bv_load #(
         ring_count_reg <= 3'd0;
       end
 
-      if (issue_fire) begin
-        if (~hull_valid_reg || head_pa_line < hull_low_reg) begin
-          hull_low_reg <= head_pa_line;
+      // The hull grows with every translated line, not with every read sent, because a
+      // younger store must not write a line whose read is still held back.
+      if (answer_hit) begin
+        if (~hull_valid_reg || answer_pa_line < hull_low_reg) begin
+          hull_low_reg <= answer_pa_line;
         end
-        if (~hull_valid_reg || head_pa_line > hull_high_reg) begin
-          hull_high_reg <= head_pa_line;
+        if (~hull_valid_reg || answer_pa_line > hull_high_reg) begin
+          hull_high_reg <= answer_pa_line;
         end
         hull_valid_reg <= 1'b1;
       end
@@ -415,27 +450,32 @@ module bv_load #(
   end
 
   // ISSUED READS
+  // Reads of both loads share one queue in issue order. An entry of a load killed on the issue
+  // side alone is dropped when it reaches the head, because the memory port drops its beats.
   wire beat_accept = s_rd_valid & s_rd_ready;
   wire beat_last = ~track_head[0] | beat_second_reg;
+  wire [1:0] track_gen;
+  wire track_mine = track_valid & back_active_reg & (track_gen == back_gen_reg);
+  wire track_dead = track_valid & ~track_mine & ~(active & (track_gen == front_gen_reg));
 
   bv_fifo #(
-      .WIDTH  (7),
+      .WIDTH  (9),
       .DEPTH  (32),
       .DEPTH_W(5)
   ) u_track (
       .clk    (clk),
-      .rst    (rst | kill_now),
+      .rst    (rst | kill_back),
       .s_valid(issue_fire),
       .s_ready(track_ready),
-      .s_data ({first_beat, ent_two_reg[ring_head_reg]}),
+      .s_data ({front_gen_reg, first_beat, ent_two_reg[ring_head_reg]}),
       .m_valid(track_valid),
-      .m_ready(beat_accept & beat_last),
-      .m_data (track_head),
+      .m_ready((beat_accept & beat_last) | track_dead),
+      .m_data ({track_gen, track_head}),
       .m_count(track_count)
   );
 
   always @(posedge clk) begin
-    if (rst | kill_now) begin
+    if (rst | kill_back) begin
       beat_second_reg <= 1'b0;
     end else if (beat_accept) begin
       beat_second_reg <= ~beat_last;
@@ -444,7 +484,7 @@ module bv_load #(
 
   // BEAT ALIGNMENT
   // Beats are rotated so that byte j of a group sits at byte j of the rotated beat.
-  wire [4:0] rotate = base_reg[4:0];
+  wire [4:0] rotate = back_rotate_reg;
   wire [511:0] beat_twice = {s_rd_data, s_rd_data};
   wire [255:0] beat_rotated = beat_twice[{1'b0, rotate, 3'd0}+:256];
   wire [5:0] beat_tag = track_head[6:1] + {5'd0, beat_second_reg};
@@ -457,8 +497,8 @@ module bv_load #(
       .WIDTH(262)
   ) u_beats (
       .clk    (clk),
-      .rst    (rst | kill_now),
-      .s_valid(s_rd_valid & track_valid & (state_reg == ST_RUN)),
+      .rst    (rst | kill_back),
+      .s_valid(s_rd_valid & track_mine),
       .s_ready(slice_ready),
       .s_data ({beat_tag, beat_rotated}),
       .m_valid(beat_valid),
@@ -466,30 +506,36 @@ module bv_load #(
       .m_data (beat_out)
   );
 
-  assign s_rd_ready = slice_ready & track_valid & (state_reg == ST_RUN);
+  assign s_rd_ready = slice_ready & track_mine;
+
+  // WRITE SIDE VIEW
+  // The write side sees the translation state of its load one cycle late, to keep the select
+  // off the group-write path. Both flags only rise while the load is in flight.
+  wire back_translated = back_translated_reg;
+  wire back_fault = back_fault_reg;
+  wire [10:0] back_fault_byte = back_fault_byte_reg;
 
   // OLD VALUE READS
   wire [2:0] old_reg_index = old_ptr_reg[4:2];
-  wire old_zero = zold_reg[old_reg_index];
-  wire [31:0] old_group_mask = byte_mask_reg[{old_ptr_reg[4:0], 5'd0}+:32];
+  wire old_zero = back_zold_reg[old_reg_index];
+  wire [31:0] old_group_mask = back_mask_reg[{old_ptr_reg[4:0], 5'd0}+:32];
   wire [10:0] old_group_start = {1'b0, old_ptr_reg[4:0], 5'd0};
-  wire old_full = (&old_group_mask) & (old_group_start >= start_reg) &
-      ({1'b0, old_group_start} + 12'd32 <= {1'b0, end_reg});
-  wire old_after_fault = fault_reg & ({1'b0, fault_byte_reg} < {1'b0, old_group_start} + 12'd32);
-  wire old_pending = (state_reg == ST_RUN) & (old_ptr_reg != groups_reg);
-  wire old_wait = old_full & ~translated;
+  wire old_full = (&old_group_mask) & (old_group_start >= back_start_reg) &
+      ({1'b0, old_group_start} + 12'd32 <= {1'b0, back_end_reg});
+  wire old_after_fault = back_fault & ({1'b0, back_fault_byte} < {1'b0, old_group_start} + 12'd32);
+  wire old_pending = back_active_reg & (old_ptr_reg != back_groups_reg);
+  wire old_wait = old_full & ~back_translated;
   wire old_need = ~old_zero & (~old_full | old_after_fault);
   wire old_read = old_pending & ~old_wait & old_need;
   wire old_skip = old_pending & ~old_wait & ~old_need;
-  wire mask_read = (state_reg == ST_MASK) & (mask_sent_reg != mask_groups_reg);
 
-  assign m_rf_rd_valid = (old_read | mask_read) & tag_ready & ~quiet;
-  assign m_rf_rd_preg = mask_read ? pm_reg : pold_reg[old_reg_index*6+:6];
+  assign m_rf_rd_valid = mask_read ? tag_ready & ~quiet : old_read & tag_ready & ~back_quiet;
+  assign m_rf_rd_preg = mask_read ? pm_reg : back_pold_reg[old_reg_index*6+:6];
   assign m_rf_rd_group = mask_read ? mask_sent_reg[1:0] : old_ptr_reg[1:0];
   assign m_rf_rd_zero = 1'b0;
   assign tag_push = m_rf_rd_valid & m_rf_rd_ready;
 
-  wire old_answer = s_rf_rd_valid & tag_is_old & (state_reg == ST_RUN);
+  wire old_answer = s_rf_rd_valid & tag_is_old & back_active_reg;
   wire mask_answer = s_rf_rd_valid & ~tag_is_old & (state_reg == ST_MASK);
 
   // OLD VALUE BUFFER
@@ -512,20 +558,21 @@ module bv_load #(
   );
 
   // GROUP WRITER
-  wire [ 4:0] group = write_ptr_reg[4:0];
-  wire [ 2:0] group_reg_index = group[4:2];
+  wire [4:0] group = write_ptr_reg[4:0];
+  wire [2:0] group_reg_index = group[4:2];
   wire [10:0] group_start = {1'b0, group, 5'd0};
-  wire [10:0] fill_end = (fault_reg && fault_byte_reg < end_reg) ? fault_byte_reg : end_reg;
-  wire [31:0] group_mask = byte_mask_reg[{group, 5'd0}+:32];
-  wire [ 5:0] low_limit = 6'd32 - {1'b0, rotate};
-  reg  [31:0] from_memory;
-  reg  [31:0] low_part;
-  reg  [11:0] byte_index;
+  wire [10:0] fill_end = (back_fault && back_fault_byte < back_end_reg) ?
+      back_fault_byte : back_end_reg;
+  wire [31:0] group_mask = back_mask_reg[{group, 5'd0}+:32];
+  wire [5:0] low_limit = 6'd32 - {1'b0, rotate};
+  reg [31:0] from_memory;
+  reg [31:0] low_part;
+  reg [11:0] byte_index;
 
   always @* begin
     for (i = 0; i < 32; i = i + 1) begin
       byte_index = {1'b0, group_start} + {7'd0, i[4:0]};
-      from_memory[i] = group_mask[i] & (byte_index >= {1'b0, start_reg}) &
+      from_memory[i] = group_mask[i] & (byte_index >= {1'b0, back_start_reg}) &
           (byte_index < {1'b0, fill_end});
       low_part[i] = ({1'b0, i[4:0]} < low_limit);
     end
@@ -541,12 +588,12 @@ module bv_load #(
   wire have_group = carry_valid_reg & (carry_tag_reg == write_ptr_reg);
   wire low_ok = ~need_low | have_group | (in_is_group & ~need_high);
   wire high_ok = ~need_high | (in_is_next & (have_group | ~need_low));
-  wire old_ok = ~need_old | zold_reg[group_reg_index] | old_fresh_reg;
-  wire writing = (state_reg == ST_RUN) & (write_ptr_reg != groups_reg);
+  wire old_ok = ~need_old | back_zold_reg[group_reg_index] | old_fresh_reg;
+  wire writing = back_active_reg & (write_ptr_reg != back_groups_reg);
   wire write_valid = writing & low_ok & high_ok & old_ok;
   wire write_fire = m_rf_wr_valid & m_rf_wr_ready;
   wire [255:0] low_data = have_group ? carry_data_reg : in_data;
-  wire [255:0] old_value = zold_reg[group_reg_index] ? 256'd0 : old_data;
+  wire [255:0] old_value = back_zold_reg[group_reg_index] ? 256'd0 : old_data;
   reg [255:0] merged;
 
   always @* begin
@@ -564,19 +611,19 @@ module bv_load #(
   assign beat_ready = (in_is_group & need_low & ~have_group) | (write_fire & need_high);
   assign write_next = write_fire ? write_ptr_reg + 6'd1 : write_ptr_reg;
 
-  assign m_rf_wr_valid = write_valid & ~quiet;
-  assign m_rf_wr_preg = pd_reg[group_reg_index*6+:6];
+  assign m_rf_wr_valid = write_valid & ~back_quiet;
+  assign m_rf_wr_preg = back_pd_reg[group_reg_index*6+:6];
   assign m_rf_wr_group = group[1:0];
   assign m_rf_wr_data = merged;
   assign m_rf_wr_strb = {32{1'b1}};
   assign m_rf_wr_final = 1'b1;
 
   // COMPLETION
-  wire rdone_now = (state_reg == ST_RUN) & ~rdone_sent_reg & translated &
-      (old_ptr_reg == groups_reg) & (tag_count == 4'd0);
+  wire rdone_now = back_active_reg & ~rdone_sent_reg & back_translated &
+      (old_ptr_reg == back_groups_reg) & (tag_count == 4'd0);
   wire status_now = translated & ~status_sent_reg;
-  wire done_now = (state_reg == ST_RUN) & (write_ptr_reg == groups_reg) &
-      (rdone_sent_reg | rdone_now) & (status_sent_reg | status_now);
+  wire done_now = back_active_reg & (write_ptr_reg == back_groups_reg) &
+      (rdone_sent_reg | rdone_now) & (~back_same_reg | status_sent_reg | status_now);
 
   assign m_status_valid = status_now & ~quiet;
   assign m_status_rob = rob_reg;
@@ -588,16 +635,23 @@ module bv_load #(
   assign m_status_vstart = fault_reg ? fault_byte_reg >> eew_log_reg : 11'd0;
   assign m_status_vl_valid = 1'b0;
   assign m_status_vl = 11'd0;
-  assign m_rdone_valid = rdone_now & ~quiet;
-  assign m_rdone_rob = rob_reg;
-  assign m_done_valid = done_now & ~quiet;
-  assign m_done_rob = rob_reg;
+  assign m_rdone_valid = rdone_now & ~back_quiet;
+  assign m_rdone_rob = back_rob_reg;
+  assign m_done_valid = done_now & ~back_quiet;
+  assign m_done_rob = back_rob_reg;
 
   // STORE CHECK
   wire [4:0] store_age = s_stchk_rob - s_rob_head;
   wire reads_open = ~translated | (|hit_vec) | (track_count != 6'd0) | beat_valid;
   wire in_hull = hull_valid_reg & (s_stchk_line >= hull_low_reg) & (s_stchk_line <= hull_high_reg);
-  assign m_stchk_block = active & (load_age < store_age) & reads_open & (~translated | in_hull);
+  wire front_block = active & (load_age < store_age) & reads_open & (~translated | in_hull);
+  wire [4:0] back_age = back_rob_reg - s_rob_head;
+  wire back_open = (track_valid & ~track_dead) | beat_valid;
+  wire back_in_hull = back_hull_valid_reg & (s_stchk_line >= back_hull_low_reg) &
+      (s_stchk_line <= back_hull_high_reg);
+  wire back_block = back_active_reg & ~back_same_reg & (back_age < store_age) & back_open &
+      back_in_hull;
+  assign m_stchk_block = front_block | back_block;
 
   // Fields of other load modes, and the page size, which the merged PPN already covers.
   wire unused_inputs = &{s_uop[502:479], s_uop[464:321], s_uop[220:152], s_uop[87:81],
@@ -605,21 +659,81 @@ module bv_load #(
                          tag_valid, first_offset[5:0], last_offset[5:0], line_number[5:0]};
 
   assign s_uop_ready = accept_ok & ~active & (tag_count == 4'd0);
-  assign m_idle = ~active & (tag_count == 4'd0);
+  assign m_idle = ~active & ~back_active_reg & (tag_count == 4'd0);
 
   // CONTROL
+  wire mask_done = (state_reg == ST_MASK) & (mask_sent_reg == mask_groups_reg) &
+      (tag_count == 4'd0);
+  wire enter_run = ((state_reg == ST_SETUP) & ~mask_reads_reg) | mask_done;
+  wire issue_finished = fault_reg | (line_done_reg & (ring_count_reg == 3'd0));
+  wire front_release = (state_reg == ST_RUN) & back_same_reg & issue_finished & status_sent_reg;
+  wire back_load = (enter_run | (state_reg == ST_RUN)) & ~front_in_back_reg & ~back_active_reg &
+      ~kill_front;
+
   always @(posedge clk) begin
     rst_hold_reg <= rst;
-    if (rst | kill_now) begin
+    if (rst | kill_front) begin
       state_reg <= ST_IDLE;
     end else if (uop_take) begin
       state_reg <= ST_SETUP;
     end else if (state_reg == ST_SETUP) begin
       state_reg <= mask_reads_reg ? ST_MASK : ST_RUN;
-    end else if (state_reg == ST_MASK && mask_sent_reg == mask_groups_reg && tag_count == 4'd0) begin
+    end else if (mask_done) begin
       state_reg <= ST_RUN;
-    end else if (done_now) begin
+    end else if (front_release | (done_now & back_same_reg)) begin
       state_reg <= ST_IDLE;
+    end
+  end
+
+  // HANDOFF
+  always @(posedge clk) begin
+    if (rst) begin
+      back_active_reg <= 1'b0;
+      back_same_reg <= 1'b0;
+      front_in_back_reg <= 1'b0;
+      front_gen_reg <= 2'd0;
+    end else begin
+      if (uop_take) begin
+        front_in_back_reg <= 1'b0;
+        front_gen_reg <= front_gen_reg + 2'd1;
+      end
+      if (front_release) begin
+        back_same_reg <= 1'b0;
+      end
+      if (back_load) begin
+        back_active_reg <= 1'b1;
+        back_same_reg <= 1'b1;
+        front_in_back_reg <= 1'b1;
+      end
+      if (done_now | kill_back) begin
+        back_active_reg <= 1'b0;
+        back_same_reg   <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (back_load) begin
+      back_gen_reg <= front_gen_reg;
+      back_rob_reg <= rob_reg;
+      back_rotate_reg <= base_reg[4:0];
+      back_pd_reg <= pd_reg;
+      back_pold_reg <= pold_reg;
+      back_zold_reg <= zold_reg;
+      back_start_reg <= start_reg;
+      back_end_reg <= end_reg;
+      back_groups_reg <= groups_reg;
+      back_mask_reg <= byte_mask_reg;
+    end
+    if (back_load | back_same_reg) begin
+      back_translated_reg <= (state_reg == ST_RUN) & translated;
+      back_fault_reg <= (state_reg == ST_RUN) & fault_reg;
+      back_fault_byte_reg <= fault_byte_reg;
+    end
+    if (front_release) begin
+      back_hull_low_reg   <= hull_low_reg;
+      back_hull_high_reg  <= hull_high_reg;
+      back_hull_valid_reg <= hull_valid_reg;
     end
   end
 
@@ -656,20 +770,29 @@ module bv_load #(
   end
 
   always @(posedge clk) begin
-    if (rst | kill_now | (state_reg == ST_SETUP)) begin
-      mask_sent_reg <= 3'd0;
-      old_ptr_reg <= 6'd0;
-      old_valid_reg <= 32'd0;
-      old_fresh_reg <= 1'b0;
-      rdone_sent_reg <= 1'b0;
+    if (rst | kill_front | (state_reg == ST_SETUP)) begin
+      mask_sent_reg   <= 3'd0;
       status_sent_reg <= 1'b0;
-      write_ptr_reg <= 6'd0;
-      carry_valid_reg <= 1'b0;
     end else begin
       if (mask_read & tag_push) begin
         mask_sent_reg <= mask_sent_reg + 3'd1;
       end
-      if (old_skip | (old_read & tag_push)) begin
+      if (status_now) begin
+        status_sent_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst | kill_back | back_load) begin
+      old_ptr_reg <= 6'd0;
+      old_valid_reg <= 32'd0;
+      old_fresh_reg <= 1'b0;
+      rdone_sent_reg <= 1'b0;
+      write_ptr_reg <= 6'd0;
+      carry_valid_reg <= 1'b0;
+    end else begin
+      if (old_skip | (old_read & ~mask_read & tag_push)) begin
         old_ptr_reg <= old_ptr_reg + 6'd1;
       end
       if (old_answer) begin
@@ -682,9 +805,6 @@ module bv_load #(
 
       if (rdone_now) begin
         rdone_sent_reg <= 1'b1;
-      end
-      if (status_now) begin
-        status_sent_reg <= 1'b1;
       end
       if (write_fire) begin
         write_ptr_reg <= write_ptr_reg + 6'd1;

@@ -64,7 +64,7 @@ module bv_store #(
   localparam REQS = 17;  // lines touched by 1024 bytes at any offset
   localparam DRAINS = 4;
   localparam BEAT_W = PA_W - 5;
-  localparam FIFO_W = BEAT_W + 256 + 32;
+  localparam FIFO_W = 5 + BEAT_W + 256 + 32;
   localparam FIFO_DEPTH = 8;
 
   localparam ST_IDLE = 3'd0;
@@ -131,7 +131,7 @@ module bv_store #(
   reg [2:0] state_reg;
   reg [4:0] rob_reg;
   reg [38:0] base_reg;
-  reg [24:0] base_high_reg;  // above Sv39, for tval only
+  reg [24:0] base_high_reg;  // VA bits 63:39
   reg [1:0] eew_log_reg;
   reg [11:0] start_reg;  // first body element
   reg [11:0] end_reg;  // one past the last element that may be written
@@ -191,8 +191,14 @@ module bv_store #(
   reg [PPN_W-1:0] ppn_reg[0:REQS-1];
 
   wire [32:0] req_line = base_reg[38:6] + {28'd0, req_ptr_reg};
-  wire lookup = (state_reg == ST_XLATE) & (req_ptr_reg <= last_req) & ~walk_wait_reg &
+  wire [57:0] req_line_full = {base_high_reg, base_reg[38:6]} + {53'd0, req_ptr_reg};
+  wire req_canonical = (req_line_full[57:32] == {26{req_line_full[32]}});
+  wire req_open = (state_reg == ST_XLATE) & (req_ptr_reg <= last_req) & ~walk_wait_reg &
       ~misaligned_reg & ~body_empty;
+  wire lookup = req_open & req_canonical;
+
+  // A line outside the Sv39 range faults without a lookup, once every older line has its answer.
+  wire outside = req_open & ~req_canonical & ~answer_reg;
   wire lookup_fire = lookup & m_tlb_ready & ~front_kill;
   wire answer = s_tlb_valid & answer_reg & ~squash_reg & (state_reg == ST_XLATE);
   wire answer_hit = answer & (s_tlb_result == `BV_TLB_HIT);
@@ -242,10 +248,11 @@ module bv_store #(
   wire scan_end = scan_found | scan_chunk_reg[4] |
       ({1'b0, scan_chunk_reg[3:0], 6'd63} >= end_reg[10:0] - 11'd1);
 
-  // first element of request line r
-  wire [11:0] answer_line_pos = {1'b0, answer_req_reg, 6'd0} - {6'd0, base_reg[5:0]};
-  wire [11:0] answer_line_el = (answer_req_reg == 5'd0) ? 12'd0 : (answer_line_pos >> eew_log_reg);
-  wire [11:0] answer_from = (answer_line_el > start_reg) ? answer_line_el : start_reg;
+  // first element of the faulting line
+  wire [4:0] fault_req = outside ? req_ptr_reg : answer_req_reg;
+  wire [11:0] fault_line_pos = {1'b0, fault_req, 6'd0} - {6'd0, base_reg[5:0]};
+  wire [11:0] fault_line_el = (fault_req == 5'd0) ? 12'd0 : (fault_line_pos >> eew_log_reg);
+  wire [11:0] fault_from = (fault_line_el > start_reg) ? fault_line_el : start_reg;
 
   // STATUS
   reg status_valid_reg;
@@ -334,21 +341,24 @@ module bv_store #(
       .rst    (rst),
       .s_valid(beat_push),
       .s_ready(fifo_ready),
-      .s_data ({beat_ppn, beat_va[6:0], beat_data, beat_en}),
+      .s_data ({rob_reg, beat_ppn, beat_va[6:0], beat_data, beat_en}),
       .m_valid(fifo_valid),
       .m_ready(write_fire),
       .m_data (fifo_out),
       .m_count(fifo_count)
   );
 
-  wire [BEAT_W-1:0] head_beat = fifo_out[FIFO_W-1-:BEAT_W];
+  // Beats carry their store's ROB index, because the front takes the next store while the
+  // last beats of the previous one still wait here.
+  wire [4:0] head_rob = fifo_out[FIFO_W-1-:5];
+  wire [BEAT_W-1:0] head_beat = fifo_out[FIFO_W-6-:BEAT_W];
   assign m_stchk_line = head_beat[BEAT_W-1:1];
-  assign m_stchk_rob = rob_reg;
+  assign m_stchk_rob = head_rob;
   assign m_wr_valid = fifo_valid & ~s_stchk_block;
   assign m_wr_addr = {head_beat, 5'd0};
   assign m_wr_data = fifo_out[32+:256];
   assign m_wr_strb = fifo_out[31:0];
-  assign m_wr_tag = rob_reg;
+  assign m_wr_tag = head_rob;
 
   // WRITE COUNTS
   reg [5:0] sent_reg;
@@ -416,7 +426,7 @@ module bv_store #(
     end
   end
 
-  wire leave = (state_reg == ST_LEAVE) & drain_free_any & ~fifo_valid;
+  wire leave = (state_reg == ST_LEAVE) & drain_free_any;
 
   // LOAD CHECK
   wire [4:0] load_age = s_ldchk_rob - s_rob_head;
@@ -468,7 +478,7 @@ module bv_store #(
       if (retire_now) begin
         retired_reg <= 1'b1;
       end
-      if (write_fire) begin
+      if (beat_push) begin
         sent_reg <= sent_reg + 6'd1;
       end
       if (front_ack) begin
@@ -523,12 +533,13 @@ module bv_store #(
               req_ptr_reg   <= answer_req_reg;
               walk_wait_reg <= ~walk_seen;
             end
-            if (answer_fault) begin
+            if (answer_fault | outside) begin
               scan_misaligned_reg <= 1'b0;
-              scan_from_reg <= answer_from;
-              scan_chunk_reg <= {1'b0, answer_from[9:6]} | {(answer_from >= end_reg), 4'd0};
-              scan_req_reg <= answer_req_reg;
-              scan_cause_reg <= s_tlb_access ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE;
+              scan_from_reg <= fault_from;
+              scan_chunk_reg <= {1'b0, fault_from[9:6]} | {(fault_from >= end_reg), 4'd0};
+              scan_req_reg <= fault_req;
+              scan_cause_reg <= (answer_fault & s_tlb_access) ? `BV_CAUSE_ST_ACCESS :
+                  `BV_CAUSE_ST_PAGE;
               state_reg <= ST_SCAN;
             end
             if (answer_hit && answer_req_reg == last_req) begin
@@ -644,8 +655,8 @@ module bv_store #(
     if (answer_hit) begin
       ppn_reg[answer_req_reg] <= s_tlb_ppn;
     end
-    if (answer_fault) begin
-      ppn_reg[answer_req_reg] <= {PPN_W{1'b0}};
+    if (answer_fault | outside) begin
+      ppn_reg[fault_req] <= {PPN_W{1'b0}};
     end
   end
 
@@ -707,7 +718,8 @@ module bv_store #(
   assign m_done_valid = done_valid_reg;
   assign m_done_rob = done_rob_reg;
 
-  wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0], scan_pos, fifo_ready,
+  wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0], req_line_full[31:0],
+      scan_pos, fifo_ready,
       beat_va[33:7], uop_first_pos};
 
   assign m_idle = ~front_busy & ~(|drain_valid_reg) & ~done_valid_reg & ~rdone_valid_reg &

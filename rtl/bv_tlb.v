@@ -175,6 +175,9 @@ module bv_tlb #(
   // ANSWER STAGE
   // A hit that fails the permission check faults. A hit on an entry with A clear, or D clear
   // for a store, walks again so that the walker sets the bit.
+  // An M-privilege lookup is answered as an identity hit and never walks, joins or installs,
+  // because the core does not flush on mret and a later S or U access must not hit it.
+  reg [1:0] machine;
   reg [1:0] perm_ok;
   reg [1:0] needs_walk;
   reg [1:0] answer_result[0:1];
@@ -203,6 +206,7 @@ module bv_tlb #(
     end
 
     for (port = 0; port < 2; port = port + 1) begin
+      machine[port] = (look_priv_reg[port] == `BV_PRIV_M);
       if (look_priv_reg[port] == `BV_PRIV_U) begin
         priv_ok = look_perm_reg[port][`BV_PERM_U];
       end else begin
@@ -219,9 +223,9 @@ module bv_tlb #(
           ((port == 1) & ~look_perm_reg[port][`BV_PERM_D]);
 
       for (slot = 0; slot < WALKS; slot = slot + 1) begin
-        fault_vec[port][slot] = (slot_state_reg[slot] == SLOT_FAULT) &
+        fault_vec[port][slot] = ~machine[port] & (slot_state_reg[slot] == SLOT_FAULT) &
             slot_waiters_reg[slot][port] & (slot_vpn_reg[slot] == look_vpn_reg[port]);
-        join_vec[port][slot] = ((slot_state_reg[slot] == SLOT_REQ) |
+        join_vec[port][slot] = ~machine[port] & ((slot_state_reg[slot] == SLOT_REQ) |
             (slot_state_reg[slot] == SLOT_WALK)) & (slot_vpn_reg[slot] == look_vpn_reg[port]);
       end
 
@@ -234,7 +238,9 @@ module bv_tlb #(
 
       answer_access[port] = 1'b0;
       alloc_want[port] = 1'b0;
-      if (|fault_vec[port]) begin
+      if (machine[port]) begin
+        answer_result[port] = `BV_TLB_HIT;
+      end else if (|fault_vec[port]) begin
         answer_result[port] = `BV_TLB_FAULT;
         answer_access[port] = slot_access_reg[fault_match[port]];
       end else if (look_hit_reg[port] & ~perm_ok[port]) begin
@@ -283,15 +289,15 @@ module bv_tlb #(
   assign m_ld_valid = look_valid_reg[0];
   assign m_ld_result = answer_result[0];
   assign m_ld_access = answer_access[0];
-  assign m_ld_ppn = look_mega_reg[0] ? {look_ppn_reg[0][PPN_W-1:9], look_vpn_reg[0][8:0]} :
-      look_ppn_reg[0];
-  assign m_ld_mega = look_mega_reg[0];
+  assign m_ld_ppn = machine[0] ? {{(PPN_W - 27) {1'b0}}, look_vpn_reg[0]} :
+      look_mega_reg[0] ? {look_ppn_reg[0][PPN_W-1:9], look_vpn_reg[0][8:0]} : look_ppn_reg[0];
+  assign m_ld_mega = look_mega_reg[0] & ~machine[0];
   assign m_st_valid = look_valid_reg[1];
   assign m_st_result = answer_result[1];
   assign m_st_access = answer_access[1];
-  assign m_st_ppn = look_mega_reg[1] ? {look_ppn_reg[1][PPN_W-1:9], look_vpn_reg[1][8:0]} :
-      look_ppn_reg[1];
-  assign m_st_mega = look_mega_reg[1];
+  assign m_st_ppn = machine[1] ? {{(PPN_W - 27) {1'b0}}, look_vpn_reg[1]} :
+      look_mega_reg[1] ? {look_ppn_reg[1][PPN_W-1:9], look_vpn_reg[1][8:0]} : look_ppn_reg[1];
+  assign m_st_mega = look_mega_reg[1] & ~machine[1];
 
   // WALK REQUEST
   // A request waiting for ready keeps its slot even if a lower slot starts to ask.

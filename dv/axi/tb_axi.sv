@@ -213,6 +213,7 @@ module tb_axi;
   int          stat_writes = 0;
   int          stat_done = 0;
   int          stat_held = 0;
+  int          stat_pair = 0;  // accepted beside the other beat of its line
   int          stat_late_beats = 0;
   int          stat_beat_at_kill = 0;
   int          stat_reuse = 0;
@@ -241,9 +242,9 @@ module tb_axi;
     return BASE + 64'h10000 * (which + 1);
   endfunction
 
-  function automatic bit line_pending(longint unsigned line);
+  function automatic bit beat_pending(longint unsigned beat);
     for (int i = 0; i < 16; i++)
-    if (dut.wr_busy_reg[i] && dut.wr_line_reg[i] == line[PA_W-7:0]) return 1'b1;
+    if (dut.wr_busy_reg[i] && dut.wr_beat_reg[i] == beat[PA_W-6:0]) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -348,12 +349,13 @@ module tb_axi;
       end
 
       // write accepted
-      if (wr_valid && !wr_ready && line_pending(wr_addr >> 6)) stat_held++;
+      if (wr_valid && !wr_ready && beat_pending(wr_addr >> 5)) stat_held++;
       if (wr_valid && wr_ready) begin
         longint unsigned addr;
         addr = {wr_addr[PA_W-1:5], 5'd0};
-        if (line_pending(wr_addr >> 6))
-          fail($sformatf("write to %h accepted while its line waits for B", addr));
+        if (beat_pending(wr_addr >> 5))
+          fail($sformatf("write to %h accepted while its beat waits for B", addr));
+        if (beat_pending((wr_addr >> 5) ^ 1)) stat_pair++;
         for (int i = 0; i < 32; i++) if (wr_strb[i]) ref_image[addr+i] = wr_data[8*i+:8];
         tag_pending[wr_tag]++;
         writes_pending++;
@@ -483,12 +485,12 @@ module tb_axi;
     drain();
     check_image(2);
 
-    $display("reads %0d, beats %0d, killed %0d, writes %0d, done %0d, held by line %0d cycles",
-             stat_reads, stat_beats, stat_killed, stat_writes, stat_done, stat_held);
+    $display("reads %0d, beats %0d, killed %0d, writes %0d, done %0d, held by beat %0d cycles, sent beside the other beat of the line %0d",
+             stat_reads, stat_beats, stat_killed, stat_writes, stat_done, stat_held, stat_pair);
     $display("beats of killed reads %0d (%0d in the kill cycle), IDs reused after a kill %0d, head killed %0d",
              stat_late_beats, stat_beat_at_kill, stat_reuse, stat_head_killed);
     l2.report();
-    if (errors == 0 && stat_beats > 1000 && stat_killed > 10 && stat_held > 10)
+    if (errors == 0 && stat_beats > 1000 && stat_killed > 10 && stat_held > 10 && stat_pair > 10)
       $display("PASS tb_axi seed %0d", seed);
     else begin
       $display("FAIL tb_axi seed %0d: %0d errors", seed, errors);

@@ -2,7 +2,7 @@
 module bv_load_chk (
     input wire         clk,
     input wire         rst,
-    input wire         kill_now,
+    input wire         kill_back,
     input wire         s_uop_ready,
     input wire         m_tlb_valid,
     input wire         m_rd_valid,
@@ -29,7 +29,7 @@ module bv_load_chk (
   assert property (@(posedge clk) disable iff (rst)
       m_rf_wr_valid |-> m_rf_wr_final && (&m_rf_wr_strb));
   a_write_hold :
-  assert property (@(posedge clk) disable iff (rst || kill_now)
+  assert property (@(posedge clk) disable iff (rst || kill_back)
       m_rf_wr_valid && !m_rf_wr_ready |=> m_rf_wr_valid && $stable(
       m_rf_wr_preg
   ) && $stable(

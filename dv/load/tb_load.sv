@@ -28,6 +28,8 @@ module tb_load;
   integer errors = 0;
   integer seed = 1;
   int current_rob = 0;
+  bit pair_running = 1'b0;
+  int oldest_rob = 0;  // oldest load still in flight, for the store-query check
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -302,7 +304,7 @@ module tb_load;
 
   // REGISTER FILE MODEL
   bit [255:0] rf_data[64][4];
-  bit [255:0] old_image[8][4];
+  bit [255:0] old_image[2][8][4];
   int rf_writes[64][4];
   bit [255:0] rd_pipe_data[RF_LATENCY];
   bit rd_pipe_valid[RF_LATENCY];
@@ -616,19 +618,44 @@ module tb_load;
   end
 
   // STORE-SIDE TRAFFIC
-  // Half of the store queries name a line whose beat has not been handed over yet.
+  // Half of the store queries name a line whose beat has not been handed over yet, and a
+  // sixth a line of the last load sent that it has translated but not yet asked for.
   int block_percent = 20;
   int stchk_blocked = 0;
+  int stchk_held_blocked = 0;
+  bit [PA_W-7:0] held_lines[$];  // lines of the last load sent with no read issued yet
+
+  always @(posedge clk) begin
+    if (rst || kill) begin
+      held_lines.delete();
+    end else if (rd_valid && rd_ready) begin
+      foreach (held_lines[q])
+      if (held_lines[q] == rd_addr[PA_W-1:6]) begin
+        held_lines.delete(q);
+        break;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst) begin
       automatic bit pending_line = 1'b0;
+      automatic bit held_line = 1'b0;
       foreach (open_beats[q]) if (open_beats[q].line == stchk_line) pending_line = 1'b1;
+      foreach (held_lines[q]) if (held_lines[q] == stchk_line) held_line = 1'b1;
       if (stchk_rob > current_rob && pending_line && !stchk_block) begin
         $error("store query for line %h younger than the load was not blocked (cycle %0d)",
                stchk_line, cycle);
         errors++;
       end
-      if (stchk_rob < current_rob && stchk_block) begin
+      if (stchk_rob > current_rob && held_line && rob_status[current_rob] != 0 && !kill) begin
+        if (!stchk_block) begin
+          $error("store query for line %h, which the translated load has still to read, was not blocked (cycle %0d)",
+                 stchk_line, cycle);
+          errors++;
+        end else stchk_held_blocked++;
+      end
+      if (stchk_rob < oldest_rob && stchk_block) begin
         $error("store query older than the load was blocked (cycle %0d)", cycle);
         errors++;
       end
@@ -640,6 +667,8 @@ module tb_load;
     stchk_rob   <= $urandom_range(0, 31);
     if (open_beats.size() != 0 && $urandom_range(0, 1)) begin
       stchk_line <= open_beats[$urandom_range(0, open_beats.size()-1)].line;
+    end else if (held_lines.size() != 0 && $urandom_range(0, 2) == 0) begin
+      stchk_line <= held_lines[$urandom_range(0, held_lines.size()-1)];
     end else begin
       stchk_line <= {$urandom, $urandom};
     end
@@ -649,6 +678,7 @@ module tb_load;
   int status_count;
   int rdone_count;
   int done_count;
+  int done_total = 0;  // never cleared, for loads in flight together
   bit seen_trap;
   int seen_cause;
   longint unsigned seen_tval;
@@ -656,8 +686,32 @@ module tb_load;
   longint unsigned accept_cycle;
   longint unsigned done_cycle;
 
+  // the same reports per ROB index, cleared when a load with that index is sent
+  int rob_status[32];
+  int rob_rdone[32];
+  int rob_done[32];
+  bit rob_trap[32];
+  int rob_cause[32];
+  longint unsigned rob_tval[32];
+  int rob_vstart[32];
+
   always @(posedge clk) begin
     if (!rst) begin
+      if (status_valid) begin
+        rob_status[status_rob]++;
+        rob_trap[status_rob]   = status_trap;
+        rob_cause[status_rob]  = status_cause;
+        rob_tval[status_rob]   = status_tval;
+        rob_vstart[status_rob] = status_vstart;
+      end
+      if (rdone_valid) rob_rdone[rdone_rob]++;
+      if (done_valid) begin
+        rob_done[done_rob]++;
+        if (rob_status[done_rob] == 0 || rob_rdone[done_rob] == 0) begin
+          $error("rob %0d: done before status or reads-done", done_rob);
+          errors++;
+        end
+      end
       if (status_valid) begin
         status_count++;
         seen_trap   = status_trap;
@@ -668,8 +722,9 @@ module tb_load;
       if (rdone_valid) rdone_count++;
       if (done_valid) begin
         done_count++;
+        done_total++;
         done_cycle = cycle;
-        if (status_count == 0 || rdone_count == 0) begin
+        if (!pair_running && (status_count == 0 || rdone_count == 0)) begin
           $error("done before status or reads-done");
           errors++;
         end
@@ -689,11 +744,22 @@ module tb_load;
     int rob;
     bit [7:0] zold;
     bit zm;
+    int bank;  // destinations 32 registers up in bank 1
   } load_t;
 
   int stat_loads = 0;
   int stat_traps = 0;
   int stat_killed = 0;
+  int stat_pairs = 0;
+  int stat_overlap = 0;  // cycles with the next load issuing while the last one is written
+  int stat_front_kills = 0;  // kills of the next load alone while the last one is written
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.back_active_reg && !u_dut.back_same_reg && u_dut.active) begin
+      stat_overlap++;
+      if (u_dut.kill_front && !u_dut.kill_back) stat_front_kills++;
+    end
+  end
   int stat_bytes = 0;
 
   function automatic bit [31:0] encode(load_t ld);
@@ -735,8 +801,8 @@ module tb_load;
     word[`BV_UOP_SCALAR] = ld.base;
     word[`BV_UOP_PRIV] = 2'd1;
     for (int k = 0; k < 8; k++) begin
-      word[225+6*k+:6] = 6'(k);
-      word[273+6*k+:6] = 6'(8 + k);
+      word[225+6*k+:6] = 6'(32 * ld.bank + k);
+      word[273+6*k+:6] = 6'(32 * ld.bank + 8 + k);
     end
     word[`BV_UOP_ZOLD] = ld.zold;
     word[`BV_UOP_PM]   = 6'd16;
@@ -753,6 +819,7 @@ module tb_load;
   task automatic random_load(output load_t ld, input int kind);
     int emul_log;
     int page;
+    ld.bank = 0;
     ld.kind = kind;
     ld.eew_log = $urandom_range(0, 3);
     ld.masked = 1'b0;
@@ -806,35 +873,36 @@ module tb_load;
     end
     fill_end = fault_element >= 0 ? fault_element * eb : evl * eb;
 
-    if (status_count != 1 || rdone_count != 1 || done_count != 1) begin
-      $error("load rob %0d: %0d status, %0d reads-done, %0d done reports", ld.rob, status_count,
-             rdone_count, done_count);
+    if (rob_status[ld.rob] != 1 || rob_rdone[ld.rob] != 1 || rob_done[ld.rob] != 1) begin
+      $error("load rob %0d: %0d status, %0d reads-done, %0d done reports", ld.rob,
+             rob_status[ld.rob], rob_rdone[ld.rob], rob_done[ld.rob]);
       errors++;
     end
-    if (seen_trap != (fault_element >= 0) ||
-        (fault_element >= 0 && (seen_cause != cause || seen_vstart != fault_element ||
-                                seen_tval != fault_va))) begin
+    if (rob_trap[ld.rob] != (fault_element >= 0) ||
+        (fault_element >= 0 && (rob_cause[ld.rob] != cause ||
+                                rob_vstart[ld.rob] != fault_element ||
+                                rob_tval[ld.rob] != fault_va))) begin
       $error(
           "load base %h eew %0d vl %0d vstart %0d: expected trap %0d cause %0d vstart %0d tval %h, seen trap %0d cause %0d vstart %0d tval %h",
           ld.base, 8 << ld.eew_log, ld.vl, ld.vstart, fault_element >= 0, cause, fault_element,
-          fault_va, seen_trap, seen_cause, seen_vstart, seen_tval);
+          fault_va, rob_trap[ld.rob], rob_cause[ld.rob], rob_vstart[ld.rob], rob_tval[ld.rob]);
       errors++;
     end
     if (fault_element >= 0) stat_traps++;
 
     for (int k = 0; k < ld.nreg; k++) begin
       for (int g = 0; g < 4; g++) begin
-        if (rf_writes[k][g] != 1) begin
+        if (rf_writes[32*ld.bank+k][g] != 1) begin
           $error("load rob %0d: destination %0d group %0d written %0d times", ld.rob, k, g,
-                 rf_writes[k][g]);
+                 rf_writes[32*ld.bank+k][g]);
           errors++;
         end
       end
     end
     for (int d = 0; d < total; d++) begin
       bit [7:0] expected;
-      bit [7:0] seen = rf_data[d/128][(d/32)%4][8*(d%32)+:8];
-      bit [7:0] old = ld.zold[d/128] ? 8'd0 : old_image[d/128][(d/32)%4][8*(d%32)+:8];
+      bit [7:0] seen = rf_data[32*ld.bank+d/128][(d/32)%4][8*(d%32)+:8];
+      bit [7:0] old = ld.zold[d/128] ? 8'd0 : old_image[ld.bank][d/128][(d/32)%4][8*(d%32)+:8];
       expected = old;
       if (d >= ld.vstart * eb && d < fill_end && mask_bit(ld, d / eb)) begin
         longint unsigned pa;
@@ -859,8 +927,29 @@ module tb_load;
         rf_writes[p][g] = 0;
       end
     end
-    for (int k = 0; k < 8; k++) for (int g = 0; g < 4; g++) old_image[k][g] = rf_data[8+k][g];
+    for (int b = 0; b < 2; b++)
+    for (int k = 0; k < 8; k++) for (int g = 0; g < 4; g++) old_image[b][k][g] = rf_data[32*b+8+k][g];
   endtask
+
+  // Physical lines the load reads: those of its active bytes below the first fault.
+  function automatic void plan_lines(load_t ld);
+    int eb = 1 << ld.eew_log;
+    int total = ld.nreg * 128;
+    int evl = ld.kind == 1 ? total / eb : ld.kind == 2 ? (ld.vl + 7) / 8 : ld.vl;
+    held_lines.delete();
+    for (int e = ld.vstart; e < evl; e++) begin
+      longint unsigned pa;
+      bit known = 1'b0;
+      if (!mask_bit(ld, e)) continue;
+      if (ld.base % eb != 0) return;
+      for (int k = 0; k < eb; k++) begin
+        if (translate(ld.base + e * eb + k, pa) != 0) return;
+        foreach (held_lines[q]) if (held_lines[q] == pa[PA_W-1:6]) known = 1'b1;
+        if (!known) held_lines.push_back(pa[PA_W-1:6]);
+        known = 1'b0;
+      end
+    end
+  endfunction
 
   // The event counts are cleared at acceptance, after any report of the previous load.
   task automatic send(load_t ld);
@@ -871,6 +960,11 @@ module tb_load;
     rdone_count  = 0;
     done_count   = 0;
     current_rob  = ld.rob;
+    if (!pair_running) oldest_rob = ld.rob;
+    rob_status[ld.rob] = 0;
+    rob_rdone[ld.rob] = 0;
+    rob_done[ld.rob] = 0;
+    plan_lines(ld);
     accept_cycle = cycle;
     uop_valid <= 1'b0;
   endtask
@@ -923,6 +1017,66 @@ module tb_load;
     stat_killed++;
   endtask
 
+  // Two loads sent back to back, the second into registers 32 and up, so that the second is
+  // translated and read while the first is still written. Sometimes the second, or both,
+  // are killed at a random point.
+  task automatic run_pair(load_t first, load_t second, int kill_which);
+    longint unsigned kill_edge = 0;
+    int guard = 0;
+    bit first_live = 1'b1;
+    bit second_live = 1'b1;
+    first.bank = 0;
+    second.bank = 1;
+    first.rob = $urandom_range(0, 14);
+    second.rob = first.rob + $urandom_range(1, 16);
+    prepare_registers();
+    pair_running = 1'b1;
+    oldest_rob = first.rob;
+    send(first);
+    send(second);
+    if (kill_which != 0) begin
+      // the younger alone is killed mostly while the older is still written
+      if (kill_which == 1)
+        while (guard++ < 300 && rob_done[second.rob] == 0 &&
+               !(u_dut.back_active_reg && !u_dut.back_same_reg && u_dut.active))
+          @(posedge clk);
+      guard = 0;
+      repeat ($urandom_range(0, kill_which == 1 ? 12 : 60)) @(posedge clk);
+      if (rob_done[second.rob] == 0) begin
+        kill <= 1'b1;
+        kill_mask <= (32'd1 << second.rob) | (kill_which == 2 ? 32'd1 << first.rob : 32'd0);
+        @(posedge clk);
+        kill_edge = cycle;
+        kill <= 1'b0;
+        kill_mask <= 0;
+        second_live = 1'b0;
+        if (kill_which == 2 && rob_done[first.rob] == 0) first_live = 1'b0;
+        stat_killed++;
+      end
+    end
+    while (guard < 20000 && ((first_live && rob_done[first.rob] == 0) ||
+                             (second_live && rob_done[second.rob] == 0))) begin
+      @(posedge clk);
+      guard++;
+      if (rob_done[first.rob] != 0) oldest_rob = second.rob;
+    end
+    repeat (RF_LATENCY + 40) @(posedge clk);
+    pair_running = 1'b0;
+    if (guard >= 20000) begin
+      $error("pair of loads rob %0d and %0d never finished", first.rob, second.rob);
+      errors++;
+      return;
+    end
+    if (!second_live && rob_done[second.rob] != 0 && done_cycle >= kill_edge) begin
+      $error("killed load rob %0d reported done after its kill", second.rob);
+      errors++;
+    end
+    if (first_live) check_load(first);
+    if (second_live) check_load(second);
+    stat_loads += first_live + second_live;
+    stat_pairs++;
+  endtask
+
   // BANDWIDTH
   task automatic measure(int eew_log);
     load_t ld;
@@ -941,6 +1095,7 @@ module tb_load;
     ld.rob = 3;
     ld.zold = 0;
     ld.zm = 0;
+    ld.bank = 0;
     ld.base = PAGES_VA + 4096 * 2 + 1024;
     run_load(ld);
     beats_returned = 0;
@@ -961,6 +1116,7 @@ module tb_load;
   task automatic measure_stream();
     load_t ld;
     longint unsigned start_cycle;
+    int done_before;
     memory_fixed(20);
     rf_ready_percent = 100;
     block_percent = 0;
@@ -973,13 +1129,18 @@ module tb_load;
     ld.rob = 3;
     ld.zold = 0;
     ld.zm = 0;
+    ld.bank = 0;
     ld.base = PAGES_VA + 4096 * 2 + 1024;
     prepare_registers();
     run_load(ld);
     beats_returned = 0;
     start_cycle = cycle;
-    for (int n = 0; n < 4; n++) send(ld);
-    while (done_count == 0) @(posedge clk);
+    done_before = done_total;
+    for (int n = 0; n < 4; n++) begin
+      ld.rob = 3 + n;
+      send(ld);
+    end
+    while (done_total - done_before < 4) @(posedge clk);
     $display(
         "MEASURE load_stream_e64%s loads=4 beats=%0d cycles=%0d beats_per_cycle=%.2f memory_latency=20",
         use_axi ? "_axi" : "", beats_returned, cycle - start_cycle,
@@ -1015,6 +1176,7 @@ module tb_load;
     ld.rob = 5;
     ld.zold = 0;
     ld.zm = 0;
+    ld.bank = 0;
     ld.base = PAGES_VA + 4096 * 7 - 400;
     run_load(ld);
     if (seen_vstart != 100 || !seen_trap) begin
@@ -1043,6 +1205,13 @@ module tb_load;
       random_load(ld, 0);
       run_load(ld);
     end
+    $display("loads back to back");
+    for (int n = 0; n < 90; n++) begin
+      load_t second;
+      random_load(ld, n % 3);
+      random_load(second, (n / 3) % 3);
+      run_pair(ld, second, n % 5 == 3 ? 1 : (n % 5 == 4 ? 2 : 0));
+    end
     $display("reset in mid-traffic");
     for (int n = 0; n < 10; n++) begin
       random_load(ld, 0);
@@ -1058,6 +1227,10 @@ module tb_load;
       rdone_count  = 0;
       done_count   = 0;
       current_rob  = ld.rob;
+      oldest_rob   = ld.rob;
+      rob_status[ld.rob] = 0;
+      rob_rdone[ld.rob] = 0;
+      rob_done[ld.rob] = 0;
       // the next load is offered in the first cycle after reset
       uop <= make_uop(ld);
       uop_valid <= 1'b1;
@@ -1077,8 +1250,15 @@ module tb_load;
 
     u_walker.report();
     $display(
-        "loads: %0d checked, %0d trapped, %0d killed, %0d bytes from memory, %0d store queries blocked",
-        stat_loads, stat_traps, stat_killed, stat_bytes, stchk_blocked);
+        "loads: %0d checked, %0d trapped, %0d killed, %0d bytes from memory, %0d store queries blocked, %0d pairs",
+        stat_loads, stat_traps, stat_killed, stat_bytes, stchk_blocked, stat_pairs);
+    $display("two loads in flight for %0d cycles, %0d kills of the younger alone", stat_overlap,
+             stat_front_kills);
+    $display("store queries blocked on a translated line not yet read: %0d", stchk_held_blocked);
+    if (stat_overlap < 500 || stat_front_kills == 0) begin
+      $error("too little overlap of two loads to judge");
+      errors++;
+    end
     if (errors == 0) $display("PASS tb_load seed %0d", seed);
     else begin
       $display("FAIL tb_load seed %0d: %0d errors", seed, errors);

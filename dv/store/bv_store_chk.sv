@@ -20,6 +20,8 @@ module bv_store_chk #(
     input wire            s_stchk_block,
     input wire            m_idle,
     input wire            retired_reg,
+    input wire [     4:0] rob_reg,
+    input wire [     4:0] head_rob,
     input wire            hull_known_reg,
     input wire [     2:0] state_reg
 );
@@ -30,7 +32,7 @@ module bv_store_chk #(
 
   // RELEASE AFTER RETIREMENT
   a_write_retired :
-  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> retired_reg);
+  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> retired_reg || head_rob != rob_reg);
   a_write_checked :
   assert property (@(posedge clk) disable iff (rst) m_wr_valid |->
       !s_stchk_block && m_stchk_line == m_wr_addr[PA_W-1:6] && m_wr_strb != 0);

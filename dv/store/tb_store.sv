@@ -7,6 +7,9 @@ module tb_store;
   localparam longint unsigned PHYS_BASE = 64'h8000_0000;
   localparam longint unsigned VIRT_BASE = 64'h4000_0000;
   localparam int PAGES = 64;
+  // Last page below 2^38, whose successor is outside the Sv39 range. It shares page 63's
+  // frame and kind.
+  localparam longint unsigned TOP_VA = 64'h3f_ffff_f000;
   localparam int RF_LAT = 3;
   int walk_min = 4;
   int walk_max = 30;
@@ -295,7 +298,12 @@ module tb_store;
   endfunction
 
   function automatic int page_of(longint unsigned va);
+    if (va >= TOP_VA && va < TOP_VA + 4096) return PAGES - 1;
     return int'((va - VIRT_BASE) >> 12);
+  endfunction
+
+  function automatic bit canonical(longint unsigned va);
+    return va[63:38] == '0 || va[63:38] == '1;
   endfunction
 
   // STORES
@@ -347,6 +355,7 @@ module tb_store;
   int stat_skipped_lines = 0;
   int stat_misaligned = 0;
   int stat_tail_beats = 0;
+  int stat_outside = 0;  // traps at the end of the Sv39 range
 
   function automatic int find_store(bit [4:0] rob);
     foreach (stores[i]) if (stores[i].rob == rob && !stores[i].killed && !stores[i].done_seen) return i;
@@ -380,6 +389,9 @@ module tb_store;
       if (va % bytes != 0) begin
         s.trap = 1'b1;
         s.cause = 6;
+      end else if (!canonical(va)) begin
+        s.trap  = 1'b1;
+        s.cause = 15;
       end else begin
         kind = page_kind[page_of(va)];
         if (kind != 0) begin
@@ -411,7 +423,7 @@ module tb_store;
     int n = element_count(s);
     for (int b = s.vstart * bytes; b < n * bytes; b++) begin
       longint unsigned va = s.base + b;
-      unknown_bytes[page_phys(page_of(va)) + (va & 12'hfff)] = 1'b1;
+      if (canonical(va)) unknown_bytes[page_phys(page_of(va)) + (va & 12'hfff)] = 1'b1;
     end
   endfunction
 
@@ -431,6 +443,47 @@ module tb_store;
         unknown_bytes.delete(pa);
       end
     end
+  endfunction
+
+  // BANDWIDTH MODE
+  bit measuring = 1'b0;
+  int measure_eew = 0;
+  int measure_page = 2;
+  int measure_beats = 0;
+  longint unsigned measure_first_write = 0;
+  longint unsigned measure_last_write = 0;
+  longint unsigned measure_first_accept = 0;
+  longint unsigned measure_last_done = 0;
+
+  // Unit-stride store of eight registers at VLMAX from a line-aligned base in a mapped page.
+  function automatic store_t measured_store();
+    store_t s;
+    s.rob = 5'(next_rob);
+    next_rob++;
+    s.kind = 0;
+    s.eew_log = measure_eew;
+    s.nreg = 8;
+    s.vl = 1024 >> measure_eew;
+    s.vstart = 0;
+    s.masked = 1'b0;
+    s.base = VIRT_BASE + 64'(measure_page) * 4096 + 64'd1024;
+    measure_page = measure_page == 40 ? 2 : measure_page + 1;
+    for (int r = 0; r < 8; r++) begin
+      s.data_preg[r] = 6'(8 * measure_eew + r);
+      s.data_zero[r] = 1'b0;
+    end
+    s.mask_preg = 6'd0;
+    s.mask_zero = 1'b0;
+    s.status_seen = 0;
+    s.retired = 0;
+    s.killed = 0;
+    s.rdone_seen = 0;
+    s.done_seen = 0;
+    s.accepted = 0;
+    s.retire_delay = 0;
+    predict(s);
+    mark_lines(s);
+    return s;
   endfunction
 
   function automatic store_t random_store();
@@ -456,6 +509,8 @@ module tb_store;
       if (s.base < VIRT_BASE || s.base > VIRT_BASE + PAGES * 4096 - 2048) s.base = VIRT_BASE + 64'd4096;
     end
     s.base = s.base & ~64'(bytes - 1);
+    // now and then near the end of the Sv39 range, so that the store runs out of it
+    if ($urandom_range(24) == 0) s.base = TOP_VA + 64'(4096 - $urandom_range(1, 1024)) & ~64'(bytes - 1);
     if ($urandom_range(19) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
     for (int r = 0; r < 8; r++) begin
       s.data_preg[r] = 6'($urandom_range(63));
@@ -536,7 +591,7 @@ module tb_store;
       // lookups see the table as it was before this edge
       tlb_resp_valid <= 1'b0;
       if (tlb_valid && tlb_ready) begin
-        page = int'(tlb_vpn) - int'(VIRT_BASE >> 12);
+        page = tlb_vpn == 27'(TOP_VA >> 12) ? PAGES - 1 : int'(tlb_vpn) - int'(VIRT_BASE >> 12);
         tlb_resp_valid <= 1'b1;
         tlb_resp_access <= page_kind[page] == 2;
         tlb_resp_ppn <= 36'(page_phys(page) >> 12);
@@ -575,7 +630,7 @@ module tb_store;
         if (walk_left == 0) walk_done <= 1'b1;
       end
 
-      tlb_ready <= $urandom_range(9) != 0;
+      tlb_ready <= measuring || $urandom_range(9) != 0;
     end
   end
 
@@ -594,7 +649,7 @@ module tb_store;
       for (int k = 1; k < RF_LAT; k++) rf_pipe_data[k] <= rf_pipe_data[k-1];
       rf_resp_valid <= rf_pipe_valid[RF_LAT-1];
       rf_resp_data <= rf_pipe_data[RF_LAT-1];
-      rf_ready <= $urandom_range(4) != 0;
+      rf_ready <= measuring || $urandom_range(4) != 0;
     end
   end
 
@@ -618,6 +673,7 @@ module tb_store;
         if (!(kill && kill_mask[uop[`BV_UOP_ROB]])) begin
           sent++;
           stores[stores.size()-1].accepted = 1'b1;
+          if (measuring && measure_first_accept == 0) measure_first_accept = cycle;
         end
         uop_valid <= 1'b0;
       end
@@ -635,6 +691,17 @@ module tb_store;
             fail($sformatf("rob %0d: cause %0d vstart %0d tval %h, expected %0d %0d %h", status_rob, status_cause,
                            status_vstart, status_tval, stores[i].cause, stores[i].fault_element, stores[i].tval));
           if (status_trap) stat_traps++;
+          if (status_trap && !canonical(status_tval)) stat_outside++;
+        end
+      end
+
+      // A kill on the bus now takes effect before the next retirement is chosen, so a
+      // killed store is never retired in the cycle after its kill.
+      if (kill) begin
+        if (uop_valid && kill_mask[uop[`BV_UOP_ROB]]) uop_valid <= 1'b0;
+        foreach (stores[i]) if (kill_mask[stores[i].rob] && !stores[i].retired && !stores[i].killed) begin
+          stores[i].killed = 1'b1;
+          stat_killed++;
         end
       end
 
@@ -669,18 +736,10 @@ module tb_store;
         kill_mask <= mask;
       end
 
-      if (kill) begin
-        if (uop_valid && kill_mask[uop[`BV_UOP_ROB]]) uop_valid <= 1'b0;
-        foreach (stores[i]) if (kill_mask[stores[i].rob] && !stores[i].retired && !stores[i].killed) begin
-          stores[i].killed = 1'b1;
-          stat_killed++;
-        end
-      end
-
       // next entry
-      if ((!uop_valid || uop_ready || (kill && kill_mask[uop[`BV_UOP_ROB]])) && stores_sent() < stores_total && !kill && $urandom_range(2) == 0 &&
-          stores_in_flight() < 8) begin
-        automatic store_t s = random_store();
+      if ((!uop_valid || uop_ready || (kill && kill_mask[uop[`BV_UOP_ROB]])) && stores_sent() < stores_total && !kill &&
+          (measuring || $urandom_range(2) == 0) && stores_in_flight() < 8) begin
+        automatic store_t s = measuring ? measured_store() : random_store();
         stores.push_back(s);
         uop <= encode(s);
         uop_valid <= 1'b1;
@@ -719,7 +778,7 @@ module tb_store;
       wr_valid_last <= 1'b0;
     end else begin
       int i;
-      stchk_block <= $urandom_range(5) == 0;
+      stchk_block <= !measuring && $urandom_range(5) == 0;
       if (stchk_block && wr_valid) fail("write offered while the load unit blocks it");
       if (wr_valid && stchk_line != wr_addr[PA_W-1:6]) fail("store check line differs from the write");
       if (wr_valid && stchk_rob != wr_tag) fail("store check rob differs from the write tag");
@@ -729,6 +788,11 @@ module tb_store;
         if (i < 0) fail($sformatf("write for unknown rob %0d", wr_tag));
         else if (!stores[i].retired) fail($sformatf("write for rob %0d before retirement", wr_tag));
         if (wr_strb == 0) fail("write with no strobe");
+        if (measuring) begin
+          if (measure_beats == 0) measure_first_write = cycle;
+          measure_last_write = cycle;
+          measure_beats++;
+        end
       end
       if (rdone_valid) begin
         i = find_store(rdone_rob);
@@ -745,6 +809,7 @@ module tb_store;
           if (stores[i].done_seen) fail($sformatf("second done for rob %0d", done_rob));
           if (!stores[i].retired) fail($sformatf("done for rob %0d before retirement", done_rob));
           stores[i].done_seen = 1'b1;
+          measure_last_done = cycle;
         end
       end
     end
@@ -799,6 +864,27 @@ module tb_store;
     end
   end
 
+  // One run of count stores at one EEW, sent back to back with 20 cycles of memory latency.
+  task automatic measure(int eew_log, int count);
+    int waited = 0;
+    measure_eew = eew_log;
+    measure_beats = 0;
+    measure_first_accept = 0;
+    stores_total = stores.size() + count;
+    while ((stores.size() < stores_total || stores_in_flight() != 0) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail($sformatf("measured stores at EEW %0d never finished", 8 << eew_log));
+    $display(
+        "MEASURE store_bw_e%0d stores=%0d beats=%0d write_cycles=%0d beats_per_cycle=%.2f store_cycles=%0d stream_beats_per_cycle=%.2f memory_latency=20",
+        8 << eew_log, count, measure_beats, measure_last_write - measure_first_write + 1,
+        real'(measure_beats) / real'(measure_last_write - measure_first_write + 1),
+        measure_last_done - measure_first_accept,
+        real'(measure_beats) / real'(measure_last_done - measure_first_accept));
+    repeat (10) @(posedge clk);
+  endtask
+
   // SEQUENCE
   initial begin
     int waited;
@@ -806,6 +892,7 @@ module tb_store;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("stores=%d", stores_total));
     if ($test$plusargs("no_kill")) kill_enable = 1'b0;
+    measuring = $test$plusargs("measure");
     void'($value$plusargs("kill_odds=%d", kill_odds));
     void'($value$plusargs("walk_min=%d", walk_min));
     if ($test$plusargs("no_background")) background_walks = 1'b0;
@@ -821,6 +908,16 @@ module tb_store;
     end
     ldchk_rob = 0;
     ldchk_line = 0;
+    if (measuring) begin
+      stores_total = 0;
+      kill_enable = 1'b0;
+      background_walks = 1'b0;
+      l2.set_fixed(20);
+      for (int p = 0; p < PAGES; p++) begin
+        page_kind[p] = 2'd0;
+        page_cached[p] = 1'b1;
+      end
+    end
 
     repeat (4) @(posedge clk);
     rst <= 1'b0;
@@ -842,6 +939,13 @@ module tb_store;
         end
       rst <= 1'b0;
       stat_resets++;
+    end
+
+    if (measuring) begin
+      for (int eew_log = 0; eew_log < 4; eew_log++) begin
+        measure(eew_log, 1);
+        measure(eew_log, 4);
+      end
     end
 
     waited = 0;
@@ -867,10 +971,11 @@ module tb_store;
       end
     if (bad != 0) fail($sformatf("%0d bytes differ from the reference", bad));
 
-    $display("stores %0d, traps %0d, killed %0d, writes %0d, load-check blocks %0d (%0d on a written line), walk races %0d, other walks %0d, resets %0d\nfaulting lines skipped %0d, misaligned traps %0d, tail beats %0d",
+    $display("stores %0d, traps %0d, killed %0d, writes %0d, load-check blocks %0d (%0d on a written line), walk races %0d, other walks %0d, resets %0d\nfaulting lines skipped %0d, misaligned traps %0d, tail beats %0d, traps outside Sv39 %0d",
              stores.size(), stat_traps, stat_killed, stat_writes, stat_blocks, stat_line_blocks, stat_walk_race,
-             stat_background, stat_resets, stat_skipped_lines, stat_misaligned, stat_tail_beats);
-    if (stat_writes < 200 || stat_traps == 0) fail("too little traffic to judge");
+             stat_background, stat_resets, stat_skipped_lines, stat_misaligned, stat_tail_beats,
+             stat_outside);
+    if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
     if (errors == 0) $display("PASS tb_store seed %0d", seed);
     else begin
       $display("FAIL tb_store seed %0d: %0d errors", seed, errors);

@@ -7,6 +7,7 @@ module tb_tlb;
   localparam int PPN_W = PA_W - 12;
   localparam bit [1:0] PRIV_U = 2'd0;
   localparam bit [1:0] PRIV_S = 2'd1;
+  localparam bit [1:0] PRIV_M = 2'd3;
   localparam bit [1:0] RES_HIT = 2'd0;
   localparam bit [1:0] RES_MISS = 2'd1;
   localparam bit [1:0] RES_FAULT = 2'd2;
@@ -622,6 +623,44 @@ module tb_tlb;
     expect_once(0, vpn_of(0, 0), PRIV_S, RES_HIT, "reset: walk after reset");
   endtask
 
+  // M privilege without translation: identity answer at once, no walk and no entry
+  // that a later S or U access could hit.
+  task automatic expect_identity(input int port, input bit [26:0] vpn, input string what);
+    int walks_before = walks_started;
+    expect_once(port, vpn, PRIV_M, RES_HIT, what);
+    if ((port == 0 ? ld_resp_ppn : st_resp_ppn) != {{(PPN_W - 27) {1'b0}}, vpn} ||
+        (port == 0 ? ld_resp_mega : st_resp_mega)) begin
+      $error("%s: expected identity PPN %h, seen PPN %h mega %0d", what, vpn,
+             port == 0 ? ld_resp_ppn : st_resp_ppn, port == 0 ? ld_resp_mega : st_resp_mega);
+      errors++;
+    end
+    repeat (3) @(posedge clk);
+    if (walks_started != walks_before || ptw_valid) begin
+      $error("%s: an M lookup started a walk", what);
+      errors++;
+    end
+  endtask
+
+  task automatic test_machine_mode();
+    int tries;
+    bit [26:0] page = vpn_of(0, 9);
+    $display("machine mode");
+    expect_identity(0, page, "M load lookup");
+    expect_identity(1, page, "M store lookup");
+    expect_once(0, page, PRIV_S, RES_MISS, "S load lookup after M lookups");
+    wait_walk_done();
+    check_lookup(0, page, PRIV_S, 1'b0, 1'b0, tries);
+    expect_once(1, page, PRIV_S, RES_MISS, "S store lookup after M lookups");
+    wait_walk_done();
+    check_lookup(1, page, PRIV_S, 1'b0, 1'b0, tries);
+    expect_identity(0, page, "M load lookup of a page held for S");
+    expect_identity(1, vpn_of(2, 0), "M store lookup of a faulting page");
+    expect_identity(0, vpn_of(1, 5), "M load lookup inside a 2 MiB page");
+    expect_once(1, vpn_of(2, 0), PRIV_S, RES_MISS, "S store lookup of a faulting page");
+    wait_walk_done();
+    check_lookup(1, vpn_of(2, 0), PRIV_S, 1'b0, 1'b0, tries);
+  endtask
+
   // MAIN
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -645,6 +684,7 @@ module tb_tlb;
     test_kill_during_walk();
     test_flush();
     test_reset_in_traffic();
+    test_machine_mode();
     build_tables();
     do_reset();
     $display("random traffic after reset");
