@@ -133,9 +133,10 @@ Instruction port
 The core sends vector instructions in program order, one a cycle at most, and
 every field is sampled in the cycle of the transfer. Scalar operands that an
 instruction does not use are ignored. The privilege, SUM and MXR apply to
-every access of the instruction. Translation is Sv39 and is used whenever the
-walker answers with a translation (see the walker port). In M mode with
-translation off, the walker answers with an identity mapping.
+every access of the instruction. Accesses in S and U mode are translated with
+Sv39 through the walker port. Accesses in M mode are not translated and send
+no walk: the physical address is bits 38 to 0 of the virtual address, so
+M-mode data must lie below 2^38.
 
 Status port
 -----------
@@ -549,7 +550,8 @@ counts:
 * bytes, for vlm.v and vsm.v.
 
 Every element must be aligned to its EEW, otherwise the access raises an
-address-misaligned trap at that element. A fault-only-first load that faults
+address-misaligned trap at that element. An element whose virtual address
+bits 63 to 38 are not all equal raises a page fault, in every mode. A fault-only-first load that faults
 at element 0 traps. One that faults at element i > 0 does not trap, reports
 ``m_status_vl_valid`` with vl = i, and writes elements below i.
 

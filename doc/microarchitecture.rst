@@ -337,8 +337,15 @@ invalid entry first, then a round-robin pointer. A walk that ends in a fault
 is told only to a port whose request attributes match those of the walk, and
 a slot that holds a fault can be reused when no slot is free.
 
-The load unit takes one load at a time through setup, v0 reads and the run.
-Lines are looked up in order with a window of four, so walks for later pages
+An M-mode lookup is answered as an identity hit and never walks or installs.
+
+The load unit holds two loads, one issuing and one finishing its writes. It
+takes the next load once the previous one has sent every read and reported its
+status, and it answers the store check for both. A load's line range grows as
+each line is translated and blocks younger stores until its last beat has been
+taken.
+Each load runs through setup, v0 reads and the run. Lines are looked up in
+order with a window of four, so walks for later pages
 run ahead, and reads leave only from the oldest translated line. Each
 destination group is written once with full strobes, merging memory bytes
 with the old value kept in a 64 x 256 buffer. The store unit translates one
@@ -346,5 +353,6 @@ store at a time, keeps the physical page of every request, and sends writes
 in program order after retirement.
 
 The memory port gives each read a free ID, which is also its read-buffer
-slot. Beats leave in request order. A killed read keeps its ID until its last
+slot. A write waits only while an earlier write to the same 32-byte beat
+awaits its B response. Beats leave in request order. A killed read keeps its ID until its last
 beat has arrived and the delivery order has passed it.
