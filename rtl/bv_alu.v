@@ -41,9 +41,9 @@ module bv_alu (
   // scalar in every element
   function [63:0] replicate;
     input [63:0] value;
-    input [1:0] width;
+    input [1:0] size;
     begin
-      case (width)
+      case (size)
         2'd0: replicate = {8{value[7:0]}};
         2'd1: replicate = {4{value[15:0]}};
         2'd2: replicate = {2{value[31:0]}};
@@ -58,26 +58,26 @@ module bv_alu (
     input [1:0] from_width;
     input [1:0] to_width;
     input sign;
-    integer j;
+    integer n;
     begin
       unpack = 64'd0;
       case ({
         from_width, to_width
       })
         4'b00_01: begin
-          for (j = 0; j < 4; j = j + 1) begin
-            unpack[j*16+:16] = {{8{sign & source[j*8+7]}}, source[j*8+:8]};
+          for (n = 0; n < 4; n = n + 1) begin
+            unpack[n*16+:16] = {{8{sign & source[n*8+7]}}, source[n*8+:8]};
           end
         end
         4'b00_10: begin
-          for (j = 0; j < 2; j = j + 1) begin
-            unpack[j*32+:32] = {{24{sign & source[j*8+7]}}, source[j*8+:8]};
+          for (n = 0; n < 2; n = n + 1) begin
+            unpack[n*32+:32] = {{24{sign & source[n*8+7]}}, source[n*8+:8]};
           end
         end
         4'b00_11: unpack = {{56{sign & source[7]}}, source[7:0]};
         4'b01_10: begin
-          for (j = 0; j < 2; j = j + 1) begin
-            unpack[j*32+:32] = {{16{sign & source[j*16+15]}}, source[j*16+:16]};
+          for (n = 0; n < 2; n = n + 1) begin
+            unpack[n*32+:32] = {{16{sign & source[n*16+15]}}, source[n*16+:16]};
           end
         end
         4'b01_11: unpack = {{48{sign & source[15]}}, source[15:0]};
@@ -90,11 +90,12 @@ module bv_alu (
   // element bit to its bytes
   function [7:0] from_element;
     input [7:0] bits;
-    input [1:0] width;
-    integer b;
+    input [1:0] size;
+    integer n;
     begin
-      for (b = 0; b < 8; b = b + 1) begin
-        from_element[b] = bits[b>>width];
+      from_element = 8'd0;
+      for (n = 0; n < 8; n = n + 1) begin
+        from_element[n] = bits[n>>size];
       end
     end
   endfunction
@@ -102,11 +103,12 @@ module bv_alu (
   // top-byte flag to its bytes
   function [7:0] from_top;
     input [7:0] flags;
-    input [2:0] span;
-    integer b;
+    input [2:0] top_byte;
+    integer n;
     begin
-      for (b = 0; b < 8; b = b + 1) begin
-        from_top[b] = flags[b[2:0]|span];
+      from_top = 8'd0;
+      for (n = 0; n < 8; n = n + 1) begin
+        from_top[n] = flags[n[2:0]|top_byte];
       end
     end
   endfunction
@@ -114,14 +116,15 @@ module bv_alu (
   // top-byte flags by element
   function [7:0] to_element;
     input [7:0] flags;
-    input [1:0] width;
-    input [2:0] span;
-    integer j;
+    input [1:0] size;
+    input [2:0] top_byte;
+    integer n;
     reg [5:0] top;
     begin
-      for (j = 0; j < 8; j = j + 1) begin
-        top = ({3'b000, j[2:0]} << width) | {3'b000, span};
-        to_element[j] = (top[5:3] == 3'b000) & flags[top[2:0]];
+      to_element = 8'd0;
+      for (n = 0; n < 8; n = n + 1) begin
+        top = ({3'b000, n[2:0]} << size) | {3'b000, top_byte};
+        to_element[n] = (top[5:3] == 3'b000) & flags[top[2:0]];
       end
     end
   endfunction

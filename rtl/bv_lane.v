@@ -55,6 +55,7 @@ module bv_lane #(
     input [7:0] strb;
     integer i;
     begin
+      expand_bytes = 64'd0;
       for (i = 0; i < 64; i = i + 1) expand_bytes[i] = strb[i/8];
     end
   endfunction
@@ -65,6 +66,7 @@ module bv_lane #(
     input [1:0] ewl;
     integer i;
     begin
+      expand_elems = 64'd0;
       for (i = 0; i < 64; i = i + 1) expand_elems[i] = active[(i/8)>>ewl];
     end
   endfunction

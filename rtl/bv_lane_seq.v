@@ -85,7 +85,7 @@ module bv_lane_seq (
   reg [NCLS*NC-1:0] cal_xw;
   reg [9*NC-1:0] cal_route_en;
   reg [9*NC*2-1:0] cal_route_bank;
-  reg [9*NC*4-1:0] cal_route_entry;
+  reg [9*NC*3-1:0] cal_route_entry;
   reg [NCLS*NC-1:0] cal_evr;
   reg [NCLS*NC*5-1:0] cal_evr_rob;
   reg [NCLS*NC-1:0] cal_evd;
@@ -103,31 +103,118 @@ module bv_lane_seq (
   wire ld_wr_go = s_ld_wr_valid & ld_wr_free & ~rst;
   wire pm_wr_go = s_pm_wr_valid & pm_wr_free & ~rst;
 
+  // STALE READ GUARD
+  // A bank returns the old word when it is read in the cycle it is written. A source woken in the
+  // previous cycle is written in the next cycle, and its reads must wait one more cycle.
+  wire [3:0] wr_next_en = cal_wr_en[4+:4];
+  wire [23:0] wr_next_addr = cal_wr_addr[4*6+:24];
+
+  function stale;
+    input [3:0] en;
+    input [23:0] addr;
+    input [1:0] bank;
+    input [5:0] preg;
+    begin
+      stale = en[bank] & (addr[bank*6+:6] == preg);
+    end
+  endfunction
+
+  wire ld_rd_clear = s_ld_rd_zero | ~stale(wr_next_en, wr_next_addr, ld_rd_bank, s_ld_rd_preg);
+  wire st_rd_clear = s_st_rd_zero | ~stale(wr_next_en, wr_next_addr, st_rd_bank, s_st_rd_preg);
+  wire pm_rd_clear = s_pm_rd_zero | ~stale(wr_next_en, wr_next_addr, pm_rd_bank, s_pm_rd_preg);
+
   wire [3:0] rd_busy1 = cal_rd_en[4+:4];
   wire ld_rd_free = s_ld_rd_zero | ~rd_busy1[ld_rd_bank];
-  wire ld_rd_go = s_ld_rd_valid & ld_rd_free & ~rst;
+  wire ld_rd_go = s_ld_rd_valid & ld_rd_free & ld_rd_clear & ~rst;
   wire [3:0] rd_busy2 = rd_busy1 | ((ld_rd_go & ~s_ld_rd_zero) ? (4'd1 << ld_rd_bank) : 4'd0);
   wire st_rd_free = s_st_rd_zero | ~rd_busy2[st_rd_bank];
-  wire st_rd_go = s_st_rd_valid & st_rd_free & ~rst;
+  wire st_rd_go = s_st_rd_valid & st_rd_free & st_rd_clear & ~rst;
   wire [3:0] rd_busy3 = rd_busy2 | ((st_rd_go & ~s_st_rd_zero) ? (4'd1 << st_rd_bank) : 4'd0);
   wire pm_rd_free = s_pm_rd_zero | ~rd_busy3[pm_rd_bank];
-  wire pm_rd_go = s_pm_rd_valid & pm_rd_free & ~rst;
+  wire pm_rd_go = s_pm_rd_valid & pm_rd_free & pm_rd_clear & ~rst;
   wire [3:0] rd_busy4 = rd_busy3 | ((pm_rd_go & ~s_pm_rd_zero) ? (4'd1 << pm_rd_bank) : 4'd0);
 
   assign s_ld_wr_ready = ld_wr_free & ~rst;
   assign s_pm_wr_ready = pm_wr_free & ~rst;
-  assign s_ld_rd_ready = ld_rd_free & ~rst;
-  assign s_st_rd_ready = st_rd_free & ~rst;
-  assign s_pm_rd_ready = pm_rd_free & ~rst;
+  assign s_ld_rd_ready = ld_rd_free & ld_rd_clear & ~rst;
+  assign s_st_rd_ready = st_rd_free & st_rd_clear & ~rst;
+  assign s_pm_rd_ready = pm_rd_free & pm_rd_clear & ~rst;
 
-  wire [NC*4-1:0] central_wr = ({{NC * 4 - 1{1'b0}}, ld_wr_go} << (CW_LAT * 4 + ld_wr_bank)) |
-                               ({{NC * 4 - 1{1'b0}}, pm_wr_go} << (CW_LAT * 4 + pm_wr_bank));
+  // Each term is gated by its go because an idle port may leave its bank undriven.
+  wire [NC*4-1:0] one_slot = {{NC * 4 - 1{1'b0}}, 1'b1};
+  wire [NC*4-1:0] central_wr = (ld_wr_go ? one_slot << (CW_LAT * 4 + ld_wr_bank) : {NC * 4{1'b0}}) |
+                               (pm_wr_go ? one_slot << (CW_LAT * 4 + pm_wr_bank) : {NC * 4{1'b0}});
   wire [NC*4-1:0] central_rd = {cal_rd_en[NC*4-1:8], rd_busy4, cal_rd_en[3:0]};
+
+  // A refused central read keeps new group-op reads off its bank until it is taken, because slots
+  // booked ahead by a steady stream could otherwise refuse it for as long as the stream lasts.
+  wire [3:0] rd_hold = ((s_ld_rd_valid & ~s_ld_rd_zero & ~ld_rd_go) ? (4'd1 << ld_rd_bank) : 4'd0) |
+                       ((s_st_rd_valid & ~s_st_rd_zero & ~st_rd_go) ? (4'd1 << st_rd_bank) : 4'd0) |
+                       ((s_pm_rd_valid & ~s_pm_rd_zero & ~pm_rd_go) ? (4'd1 << pm_rd_bank) : 4'd0);
+  wire [NC*4-1:0] hold_slots = {{(NC - 2) {rd_hold}}, 8'd0};
+
+  // INPUT STAGE
+  // Group-ops are placed from a register, one cycle after the handshake. The stage has a skid entry,
+  // so ready depends on occupancy only and a full-rate stream is never throttled.
+  wire [NCLS*`BV_GOP_W-1:0] stage_gop;
+  wire [NCLS-1:0] stage_valid;
+  wire [NCLS-1:0] stage_killed;
+  wire [NCLS-1:0] accept;
+
+  genvar c;
+  generate
+    for (c = 0; c < NCLS; c = c + 1) begin : g_stage
+      reg [`BV_GOP_W-1:0] main_gop_reg;
+      reg main_valid_reg;
+      reg main_killed_reg;
+      reg [`BV_GOP_W-1:0] skid_gop_reg;
+      reg skid_valid_reg;
+      reg skid_killed_reg;
+      wire [`BV_GOP_W-1:0] in_gop = s_gop[c*`BV_GOP_W+:`BV_GOP_W];
+      wire take = s_gop_valid[c] & ~skid_valid_reg & ~rst;
+      wire main_free = ~main_valid_reg | accept[c];
+      wire main_killed = main_killed_reg | kill_vec[main_gop_reg[`BV_GOP_ROB]];
+      wire skid_killed = skid_killed_reg | kill_vec[skid_gop_reg[`BV_GOP_ROB]];
+      wire in_killed = kill_vec[in_gop[`BV_GOP_ROB]];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          main_valid_reg <= 1'b0;
+          skid_valid_reg <= 1'b0;
+        end else if (main_free) begin
+          main_valid_reg <= skid_valid_reg | take;
+          skid_valid_reg <= 1'b0;
+        end else begin
+          skid_valid_reg <= skid_valid_reg | take;
+        end
+      end
+
+      // A group-op killed while it waits here is still placed, but neither writes nor reports.
+      always @(posedge clk) begin
+        if (main_free) begin
+          main_gop_reg    <= skid_valid_reg ? skid_gop_reg : in_gop;
+          main_killed_reg <= skid_valid_reg ? skid_killed : in_killed;
+        end else begin
+          main_killed_reg <= main_killed;
+        end
+        if (!main_free && take) begin
+          skid_gop_reg    <= in_gop;
+          skid_killed_reg <= in_killed;
+        end else begin
+          skid_killed_reg <= skid_killed;
+        end
+      end
+
+      assign stage_gop[c*`BV_GOP_W+:`BV_GOP_W] = main_gop_reg;
+      assign stage_valid[c] = main_valid_reg;
+      assign stage_killed[c] = main_killed;
+      assign s_gop_ready[c] = ~skid_valid_reg & ~rst;
+    end
+  endgenerate
 
   // GROUP-OP PLACEMENT
   wire [NC*4-1:0] rbusy_chain[0:NCLS];
   wire [NC*4-1:0] wbusy_chain[0:NCLS];
-  wire [NCLS-1:0] accept;
   wire [NC*4-1:0] p_rd_set[0:NCLS-1];
   wire [NC*4*6-1:0] p_rd_addr[0:NCLS-1];
   wire [NC*4-1:0] p_wr_set[0:NCLS-1];
@@ -151,23 +238,25 @@ module bv_lane_seq (
 
   reg [4:0] lastf_reg[0:NCLS-1];
   reg [4:0] wmax_reg[0:NCLS-1];
-  reg [3:0] slot_reg;
-  wire [3:0] pop_slot = slot_reg + 4'd1;
-  wire [3:0] push_slot[0:NCLS-1];
+  reg [2:0] slot_reg;
+  wire [2:0] pop_slot = slot_reg + 3'd1;
+  wire [2:0] push_slot[0:NCLS-1];
 
-  assign rbusy_chain[0] = central_rd;
+  assign rbusy_chain[0] = central_rd | hold_slots;
   assign wbusy_chain[0] = cal_wr_en | central_wr;
 
-  genvar c;
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_place
-      wire [`BV_GOP_W-1:0] gop = s_gop[c*`BV_GOP_W+:`BV_GOP_W];
+      wire [`BV_GOP_W-1:0] gop = stage_gop[c*`BV_GOP_W+:`BV_GOP_W];
+      // Placement only ever sees its own stage, so its ready output is not needed.
+      /* verilator lint_off UNUSEDSIGNAL */
       wire ready;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       bv_seq_place #(
           .CLS(c)
       ) u_place (
-          .s_valid      (s_gop_valid[c] & ~rst),
+          .s_valid      (stage_valid[c] & ~rst),
           .s_gop        (gop),
           .s_rbusy      (rbusy_chain[c]),
           .s_wbusy      (wbusy_chain[c]),
@@ -203,9 +292,8 @@ module bv_lane_seq (
           .m_post       (p_post[c])
       );
 
-      assign s_gop_ready[c] = ready & ~rst;
-      assign push_slot[c]   = slot_reg + p_fu_off[c][3:0];
-      assign gop_killed[c]  = kill_vec[gop[`BV_GOP_ROB]];
+      assign push_slot[c]  = slot_reg + p_fu_off[c][2:0];
+      assign gop_killed[c] = stage_killed[c];
     end
   endgenerate
 
@@ -218,12 +306,6 @@ module bv_lane_seq (
   integer k_cls;
   integer k_o;
   integer p_e;
-  integer rp_cls;
-  integer rp_ch;
-  integer x_cls;
-  integer x_ln;
-  integer fw_cls;
-  integer fw_ch;
   integer fp_cls;
   integer pn_cls;
   reg [3:0] pn_st;
@@ -252,7 +334,7 @@ module bv_lane_seq (
   reg [NCLS*NC-1:0] add_xw;
   reg [9*NC-1:0] add_route_en;
   reg [9*NC*2-1:0] add_route_bank;
-  reg [9*NC*4-1:0] add_route_entry;
+  reg [9*NC*3-1:0] add_route_entry;
   reg [NCLS*NC-1:0] add_evr;
   reg [NCLS*NC*5-1:0] add_evr_rob;
   reg [NCLS*NC-1:0] add_evd;
@@ -318,7 +400,7 @@ module bv_lane_seq (
             if (p_route_set[a_cls][a_ch*NC+a_o]) begin
               add_route_en[(a_cls*3+a_ch)*NC+a_o] = 1'b1;
               add_route_bank[((a_cls*3+a_ch)*NC+a_o)*2+:2] = p_route_bank[a_cls][(a_ch*NC+a_o)*2+:2];
-              add_route_entry[((a_cls*3+a_ch)*NC+a_o)*4+:4] = push_slot[a_cls];
+              add_route_entry[((a_cls*3+a_ch)*NC+a_o)*3+:3] = push_slot[a_cls];
             end
           end
         end
@@ -332,15 +414,15 @@ module bv_lane_seq (
           add_wr_age = add_wr_age | p_wr_age[a_cls];
           add_wr_gop = add_wr_gop | p_wr_set[a_cls];
           for (a_b = 0; a_b < NC * 4; a_b = a_b + 1) begin
-            if (p_wr_set[a_cls][a_b]) add_wr_rob[a_b*5+:5] = s_gop[a_cls*`BV_GOP_W+32+:5];
+            if (p_wr_set[a_cls][a_b]) add_wr_rob[a_b*5+:5] = stage_gop[a_cls*`BV_GOP_W+32+:5];
           end
           add_evr[a_cls*NC+:NC] = p_evr_set[a_cls];
           add_evd[a_cls*NC+:NC] = p_evd_set[a_cls];
           for (a_o = 0; a_o < NC; a_o = a_o + 1) begin
             if (p_evr_set[a_cls][a_o])
-              add_evr_rob[(a_cls*NC+a_o)*5+:5] = s_gop[a_cls*`BV_GOP_W+32+:5];
+              add_evr_rob[(a_cls*NC+a_o)*5+:5] = stage_gop[a_cls*`BV_GOP_W+32+:5];
             if (p_evd_set[a_cls][a_o])
-              add_evd_rob[(a_cls*NC+a_o)*5+:5] = s_gop[a_cls*`BV_GOP_W+32+:5];
+              add_evd_rob[(a_cls*NC+a_o)*5+:5] = stage_gop[a_cls*`BV_GOP_W+32+:5];
           end
         end
       end
@@ -421,12 +503,12 @@ module bv_lane_seq (
     for (p_e = 0; p_e < 9 * NC; p_e = p_e + 1) begin
       if (p_e % NC == NC - 1) begin
         cal_route_bank[p_e*2+:2]  <= 2'd0;
-        cal_route_entry[p_e*4+:4] <= 4'd0;
+        cal_route_entry[p_e*3+:3] <= 3'd0;
       end else begin
         cal_route_bank[p_e*2+:2]  <= add_route_en[p_e+1] ? add_route_bank[(p_e+1)*2+:2] :
                                                         cal_route_bank[(p_e+1)*2+:2];
-        cal_route_entry[p_e*4+:4] <= add_route_en[p_e+1] ? add_route_entry[(p_e+1)*4+:4] :
-                                                        cal_route_entry[(p_e+1)*4+:4];
+        cal_route_entry[p_e*3+:3] <= add_route_en[p_e+1] ? add_route_entry[(p_e+1)*3+:3] :
+                                                        cal_route_entry[(p_e+1)*3+:3];
       end
     end
     for (p_e = 0; p_e < NCLS * NC; p_e = p_e + 1) begin
@@ -442,88 +524,80 @@ module bv_lane_seq (
 
   // START SLOTS
   // A class starts at most one group-op a cycle, so its payload waits in the slot of its start cycle.
-  reg [FU_W-1:0] start_field[0:NCLS-1][0:15];
-  reg [4:0] start_rob[0:NCLS-1][0:15];
-  reg [14:0] start_param[0:NCLS-1][0:15];
-  reg [23:0] start_post[0:NCLS-1][0:15];
-  reg [31:0] start_mask[0:NCLS-1][0:15];
-  reg [127:0] start_x1[0:NCLS-1][0:15];
-  reg [127:0] start_x2[0:NCLS-1][0:15];
-
+  // Eight slots suffice while no group-op starts more than nine cycles after acceptance, because a
+  // slot is then refilled no earlier than the cycle its previous payload is read. Each class keeps
+  // its own slot arrays to hold every array under the synthesis memory limit.
+  // mask channels use 32 of their 128 bits
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [9*128-1:0] route_data;
-  reg [9*15-1:0] route_param;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [9*15-1:0] route_param;
   wire [NCLS-1:0] pop;
+  wire [NCLS*FU_W-1:0] head_field;
+  wire [NCLS*5-1:0] head_rob;
+  wire [NCLS*24-1:0] head_post;
   reg [FU_W-1:0] fu_now_reg[0:NCLS-1];
-  reg [NCLS*4*`BV_LXOP_W-1:0] xop_next;
-  reg [31:0] head_mask;
-  reg [127:0] head_x1;
-  reg [127:0] head_x2;
+  wire [NCLS*4*`BV_LXOP_W-1:0] xop_next;
 
   generate
-    for (c = 0; c < NCLS; c = c + 1) begin : g_pop
+    for (c = 0; c < NCLS; c = c + 1) begin : g_slot
+      reg [FU_W-1:0] field_mem[0:7];
+      reg [4:0] rob_mem[0:7];
+      reg [14:0] param_mem[0:7];
+      reg [23:0] post_mem[0:7];
+      reg [31:0] mask_mem[0:7];
+      reg [127:0] x1_mem[0:7];
+      reg [127:0] x2_mem[0:7];
+      wire [2:0] route_now;
+      wire [8:0] route_slot;
+      genvar ch;
+      genvar ln;
+
+      for (ch = 0; ch < 3; ch = ch + 1) begin : g_route
+        assign route_now[ch] = cal_route_en[(c*3+ch)*NC];
+        assign route_slot[ch*3+:3] = cal_route_entry[((c*3+ch)*NC)*3+:3];
+        assign route_param[(c*3+ch)*15+:15] = param_mem[route_slot[ch*3+:3]];
+      end
+
+      always @(posedge clk) begin
+        if (route_now[0]) mask_mem[route_slot[2:0]] <= route_data[(c*3)*128+:32];
+        if (route_now[1]) x1_mem[route_slot[5:3]] <= route_data[(c*3+1)*128+:128];
+        if (route_now[2]) x2_mem[route_slot[8:6]] <= route_data[(c*3+2)*128+:128];
+        // A payload may be pushed into the slot whose payload starts next; the push wins
+        if (accept[c]) begin
+          field_mem[push_slot[c]] <= p_fu_field[c];
+          rob_mem[push_slot[c]]   <= stage_gop[c*`BV_GOP_W+32+:5];
+          param_mem[push_slot[c]] <= p_route_param[c];
+          post_mem[push_slot[c]]  <= p_post[c];
+          mask_mem[push_slot[c]]  <= 32'd0;
+          x1_mem[push_slot[c]]    <= 128'd0;
+          x2_mem[push_slot[c]]    <= 128'd0;
+        end
+      end
+
+      // Operands routed in the pop cycle bypass their slot
+      wire [31:0] mask_head = (route_now[0] && route_slot[2:0] == pop_slot) ?
+          route_data[(c*3)*128+:32] : mask_mem[pop_slot];
+      wire [127:0] x1_head = (route_now[1] && route_slot[5:3] == pop_slot) ?
+          route_data[(c*3+1)*128+:128] : x1_mem[pop_slot];
+      wire [127:0] x2_head = (route_now[2] && route_slot[8:6] == pop_slot) ?
+          route_data[(c*3+2)*128+:128] : x2_mem[pop_slot];
+
       assign pop[c] = cal_fu[c*NC+1];
+      assign head_field[c*FU_W+:FU_W] = field_mem[pop_slot];
+      assign head_rob[c*5+:5] = rob_mem[pop_slot];
+      assign head_post[c*24+:24] = post_mem[pop_slot];
+      for (ln = 0; ln < 4; ln = ln + 1) begin : g_xop
+        assign xop_next[(ln*NCLS+c)*`BV_LXOP_W+:`BV_LXOP_W] = pop[c] ? {
+          x2_head[ln*32+:32], x1_head[ln*32+:32], mask_head[ln*8+:8]
+        } : {`BV_LXOP_W{1'b0}};
+      end
     end
   endgenerate
 
-  always @(*) begin
-    for (rp_cls = 0; rp_cls < NCLS; rp_cls = rp_cls + 1) begin
-      for (rp_ch = 0; rp_ch < 3; rp_ch = rp_ch + 1) begin
-        route_param[(rp_cls*3+rp_ch)*15+:15] = start_param[rp_cls][cal_route_entry[((rp_cls*3+rp_ch)*NC)*4+:4]];
-      end
-    end
-  end
-
-  always @(*) begin
-    xop_next = 0;
-    for (x_cls = 0; x_cls < NCLS; x_cls = x_cls + 1) begin
-      head_mask = start_mask[x_cls][pop_slot];
-      head_x1   = start_x1[x_cls][pop_slot];
-      head_x2   = start_x2[x_cls][pop_slot];
-      if (cal_route_en[(x_cls*3)*NC] && cal_route_entry[(x_cls*3)*NC*4+:4] == pop_slot)
-        head_mask = route_data[(x_cls*3)*128+:32];
-      if (cal_route_en[(x_cls*3+1)*NC] && cal_route_entry[(x_cls*3+1)*NC*4+:4] == pop_slot)
-        head_x1 = route_data[(x_cls*3+1)*128+:128];
-      if (cal_route_en[(x_cls*3+2)*NC] && cal_route_entry[(x_cls*3+2)*NC*4+:4] == pop_slot)
-        head_x2 = route_data[(x_cls*3+2)*128+:128];
-      if (pop[x_cls]) begin
-        for (x_ln = 0; x_ln < 4; x_ln = x_ln + 1) begin
-          xop_next[(x_ln*NCLS+x_cls)*`BV_LXOP_W+:`BV_LXOP_W] = {
-            head_x2[x_ln*32+:32], head_x1[x_ln*32+:32], head_mask[x_ln*8+:8]
-          };
-        end
-      end
-    end
-  end
-
   always @(posedge clk) begin
-    for (fw_cls = 0; fw_cls < NCLS; fw_cls = fw_cls + 1) begin
-      if (accept[fw_cls]) begin
-        start_field[fw_cls][push_slot[fw_cls]] <= p_fu_field[fw_cls];
-        start_rob[fw_cls][push_slot[fw_cls]]   <= s_gop[fw_cls*`BV_GOP_W+32+:5];
-        start_param[fw_cls][push_slot[fw_cls]] <= p_route_param[fw_cls];
-        start_post[fw_cls][push_slot[fw_cls]]  <= p_post[fw_cls];
-        start_mask[fw_cls][push_slot[fw_cls]]  <= 32'd0;
-        start_x1[fw_cls][push_slot[fw_cls]]    <= 128'd0;
-        start_x2[fw_cls][push_slot[fw_cls]]    <= 128'd0;
-      end
-      for (fw_ch = 0; fw_ch < 3; fw_ch = fw_ch + 1) begin
-        if (cal_route_en[(fw_cls*3+fw_ch)*NC]) begin
-          case (fw_ch)
-            0:
-            start_mask[fw_cls][cal_route_entry[(fw_cls*3+fw_ch)*NC*4+:4]] <= route_data[(fw_cls*3+fw_ch)*128+:32];
-            1:
-            start_x1[fw_cls][cal_route_entry[(fw_cls*3+fw_ch)*NC*4+:4]] <= route_data[(fw_cls*3+fw_ch)*128+:128];
-            default:
-            start_x2[fw_cls][cal_route_entry[(fw_cls*3+fw_ch)*NC*4+:4]] <= route_data[(fw_cls*3+fw_ch)*128+:128];
-          endcase
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) slot_reg <= 4'd0;
-    else slot_reg <= slot_reg + 4'd1;
+    if (rst) slot_reg <= 3'd0;
+    else slot_reg <= slot_reg + 3'd1;
     for (fp_cls = 0; fp_cls < NCLS; fp_cls = fp_cls + 1) begin
       if (rst) begin
         lastf_reg[fp_cls]  <= 5'd0;
@@ -536,7 +610,7 @@ module bv_lane_seq (
         if (accept[fp_cls] && p_fu_off[fp_cls] > lastf_reg[fp_cls])
           lastf_reg[fp_cls] <= p_fu_off[fp_cls] - 5'd1;
         else if (lastf_reg[fp_cls] != 5'd0) lastf_reg[fp_cls] <= lastf_reg[fp_cls] - 5'd1;
-        fu_now_reg[fp_cls] <= pop[fp_cls] ? start_field[fp_cls][pop_slot] : {FU_W{1'b0}};
+        fu_now_reg[fp_cls] <= pop[fp_cls] ? head_field[fp_cls*FU_W+:FU_W] : {FU_W{1'b0}};
       end
     end
   end
@@ -565,13 +639,13 @@ module bv_lane_seq (
       if (rst) begin
         post_valid_reg[ps_cls] <= {PD{1'b0}};
       end else begin
-        post_valid_reg[ps_cls][0] <= pop[ps_cls] & ~kill_vec[start_rob[ps_cls][pop_slot]];
+        post_valid_reg[ps_cls][0] <= pop[ps_cls] & ~kill_vec[head_rob[ps_cls*5+:5]];
         for (ps_st = 1; ps_st < PD; ps_st = ps_st + 1) begin
           post_valid_reg[ps_cls][ps_st] <= post_valid_reg[ps_cls][ps_st-1] & ~kill_vec[post_rob_reg[ps_cls][ps_st-1]];
         end
       end
-      post_rob_reg[ps_cls][0] <= start_rob[ps_cls][pop_slot];
-      post_reg[ps_cls][0] <= start_post[ps_cls][pop_slot];
+      post_rob_reg[ps_cls][0] <= head_rob[ps_cls*5+:5];
+      post_reg[ps_cls][0] <= head_post[ps_cls*24+:24];
       for (ps_st = 1; ps_st < PD; ps_st = ps_st + 1) begin
         post_rob_reg[ps_cls][ps_st] <= post_rob_reg[ps_cls][ps_st-1];
         post_reg[ps_cls][ps_st] <= post_reg[ps_cls][ps_st-1];
@@ -819,8 +893,8 @@ module bv_lane_seq (
   integer b_idle;
 
   always @(*) begin
-    busy_any = (|cal_rd_en) | (|cal_wr_en) | (|cal_fu) | (|cal_route_en) | (|cal_evr) |
-               (|cal_evd) | (|crd_valid);
+    busy_any = (|stage_valid) | (|cal_rd_en) | (|cal_wr_en) | (|cal_fu) | (|cal_route_en) |
+               (|cal_evr) | (|cal_evd) | (|crd_valid);
     for (i_idle = 0; i_idle < CR_LAT; i_idle = i_idle + 1) begin
       busy_any = busy_any | (|crd_valid_reg[i_idle]);
     end

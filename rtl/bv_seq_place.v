@@ -128,7 +128,7 @@ module bv_seq_place #(
   reg [31:0] body;
   integer l;
   integer j;
-  reg [10:0] elem;
+  integer elem;
 
   always @(*) begin
     body = 32'd0;
@@ -185,7 +185,7 @@ module bv_seq_place #(
       wq_post[0] = 1'b1;
       wq_wake[0] = 1'b1;
       for (w = 1; w < 4; w = w + 1) begin
-        wq_group[w*2+:2] = mask_group + w;
+        wq_group[w*2+:2] = mask_group + w[1:0];
         if (last && (mask_group + w) <= 3) begin
           wq_en[w]   = 1'b1;
           wq_post[w] = 1'b1;
@@ -203,9 +203,9 @@ module bv_seq_place #(
   wire [4:0] last_write = (write_count == 3'd0) ? 5'd0 : {2'd0, write_count} - 5'd1;
 
   // PLACEMENT TRIALS
-  // Trial s starts the unit s cycles late; each read may then move up to three cycles early.
-  // A unit result may also wait up to two cycles in the lane for a free write port.
+  // Trial s starts the unit s cycles late, with reads up to three cycles early and the write up to two late.
   wire [3:0] trial_ok;
+  wire [3:0] trial_fit;  // fits but for the unit start slot
   wire [NC*4-1:0] trial_rbusy[0:3];
   wire [7:0] trial_early[0:3];
   wire [1:0] trial_late[0:3];
@@ -236,7 +236,7 @@ module bv_seq_place #(
         wo    = 0;
         done_at = 0;
         rdone_at = 0;
-        ok    = ~s_fubusy[f] & (~is_post | (f > s_lastf));
+        ok    = ~is_post | (f > s_lastf);
         for (k = 3; k >= 0; k = k - 1) begin
           if (rq_en[k]) begin
             taken = 1'b0;
@@ -246,7 +246,7 @@ module bv_seq_place #(
                   !(rq_cross[k] && s_routebusy[((k == 3) ? 0 : k + 1)*NC+off+ALIGN])) begin
                 taken = 1'b1;
                 busy[off*4+rq_bank[k*2+:2]] = 1'b1;
-                early[k*2+:2] = e;
+                early[k*2+:2] = e[1:0];
               end
             end
             if (!taken) ok = 1'b0;
@@ -258,7 +258,7 @@ module bv_seq_place #(
             wo = f + wq_first + e;
             if (!taken && !s_wbusy[wo*4+((pd[1:0]+gd)&2'd3)]) begin
               taken = 1'b1;
-              late  = e;
+              late  = e[1:0];
             end
           end
           if (!taken) ok = 1'b0;
@@ -283,7 +283,8 @@ module bv_seq_place #(
         end
       end
 
-      assign trial_ok[s]    = ok;
+      assign trial_ok[s]    = ok & ~s_fubusy[f];
+      assign trial_fit[s]   = ok;
       assign trial_rbusy[s] = busy;
       assign trial_early[s] = early;
       assign trial_late[s]  = late;
@@ -295,7 +296,15 @@ module bv_seq_place #(
   wire [4:0] f_pick = 5'd2 + xoff + pick;
   wire [1:0] late_pick = trial_late[pick];
 
-  assign m_ready  = |trial_ok;
+  // STREAM RETURN
+  // A class that starts every cycle keeps the start offset it was pushed to, because each start fills
+  // the slot the next group-op would need. When a trial two or more cycles earlier fails only on
+  // that slot, the group-op is refused for a cycle so the stream can move back, at the cost of one start.
+  wire [3:0] slot_only = trial_fit & ~trial_ok;
+  wire [3:0] two_below = (pick == 2'd3) ? 4'b0011 : (pick == 2'd2) ? 4'b0001 : 4'b0000;
+  wire stream_return = |(slot_only & two_below);
+
+  assign m_ready  = |trial_ok & ~stream_return;
   assign m_accept = s_valid & m_ready;
   assign m_rbusy  = m_accept ? trial_rbusy[pick] : s_rbusy;
   assign m_wbusy  = s_wbusy | (m_accept ? m_wr_set : {NC * 4{1'b0}});
@@ -345,7 +354,7 @@ module bv_seq_place #(
           ro = f_pick + wq_first + r + (wq_post[r] ? 0 : late_pick);
           wbank = (pd[1:0] + wq_group[r*2+:2]) & 2'd3;
           m_wr_age[(ro*4+wbank)*2+:2] = wq_post[r] ? 2'd0 : late_pick;
-          if (!wq_post[r]) m_wmax = ro;
+          if (!wq_post[r]) m_wmax = ro[4:0];
           m_wr_set[ro*4+wbank] = 1'b1;
           m_wr_addr[(ro*4+wbank)*6+:6] = pd;
           m_wr_src[(ro*4+wbank)*4+:4] = wq_copy[r] ? `BV_WSRC_COPY : wq_post[r] ? SRC_XWR : SRC_FU;

@@ -67,6 +67,12 @@ module bv_seq_xlane (
   reg [255:0] group;
   reg [255:0] slice;
   reg [63:0] word;
+  // shifted operands, of which only the low lane part is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [63:0] word_part;
+  reg [255:0] slice_part;
+  reg [32:0] part_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [14:0] param;
   reg [1:0] ewl;
   reg [1:0] lm;
@@ -77,7 +83,10 @@ module bv_seq_xlane (
   always @(*) begin
     m_route_data = {9 * 128{1'b0}};
     word = 64'd0;
+    word_part = 64'd0;
     slice = 256'd0;
+    slice_part = 256'd0;
+    part_mask = 33'd0;
     for (route = 0; route < 9; route = route + 1) begin
       param = s_route_param[route*15+:15];
       q = param[2:0];
@@ -90,14 +99,15 @@ module bv_seq_xlane (
         if (route % 3 == 0) begin
           word = group[lm*64+:64];
           for (l = 0; l < 4; l = l + 1) begin
-            m_route_data[route*128+l*8+:8] = (word >> (moff + (l << (3 - ewl)))) &
-                                             ((8'd1 << (4'd8 >> ewl)) - 8'd1);
+            word_part = word >> (moff + (l << (3 - ewl)));
+            m_route_data[route*128+l*8+:8] = word_part[7:0] & ((8'd1 << (4'd8 >> ewl)) - 8'd1);
           end
         end else begin
           slice = group >> ({q, 8'd0} >> fl);
           for (l = 0; l < 4; l = l + 1) begin
-            m_route_data[route*128+l*32+:32] = (slice >> (l * (64 >> fl))) &
-                                               ((33'd1 << (64 >> fl)) - 33'd1);
+            slice_part = slice >> (l * (64 >> fl));
+            part_mask = (33'd1 << (64 >> fl)) - 33'd1;
+            m_route_data[route*128+l*32+:32] = slice_part[31:0] & part_mask[31:0];
           end
         end
       end
@@ -129,11 +139,11 @@ module bv_seq_xlane (
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_post
       localparam CL = `BV_LRET_CLS_LSB + c * `BV_LRET_CLS_W;
-      // the last flag and the upper step bits are not used here
+      // the last flag, the upper step bits and the run-aligned base bits are not used here
       /* verilator lint_off UNUSEDSIGNAL */
       wire [23:0] post = s_post[c*24+:24];
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [7:0] base = post[7:0];
+      wire [7:2] base = post[7:2];
       wire emit = post[11];
       wire first = post[13];
       wire step0 = post[14];
@@ -153,7 +163,8 @@ module bv_seq_xlane (
       integer i;
       integer d;
       integer sp;
-      reg [7:0] pos;
+      integer p;
+      reg hit;
 
       genvar ln;
       for (ln = 0; ln < 4; ln = ln + 1) begin : g_take
@@ -169,13 +180,34 @@ module bv_seq_xlane (
         end
         acc  = first ? 256'd0 : acc_reg;
         take = first ? 256'd0 : take_reg;
-        for (d = 0; d < 4; d = d + 1) begin
-          for (i = 0; i < 8; i = i + 1) begin
-            pos = base[7:0] + (d << (3 - sew)) + i;
-            if (i < (8 >> sew)) begin
-              acc[pos]  = bits[d][i];
-              take[pos] = active[d][i];
-            end
+        // A step fills one run of 32 >> sew bits, aligned to its length, with lane d's bits in order.
+        hit  = 1'b0;
+        for (p = 0; p < 256; p = p + 1) begin
+          case (sew)
+            2'd0: hit = (base[7:5] == p[7:5]);
+            2'd1: hit = (base[7:4] == p[7:4]);
+            2'd2: hit = (base[7:3] == p[7:3]);
+            default: hit = (base[7:2] == p[7:2]);
+          endcase
+          if (hit) begin
+            case (sew)
+              2'd0: begin
+                acc[p]  = bits[p[4:3]][p[2:0]];
+                take[p] = active[p[4:3]][p[2:0]];
+              end
+              2'd1: begin
+                acc[p]  = bits[p[3:2]][p[1:0]];
+                take[p] = active[p[3:2]][p[1:0]];
+              end
+              2'd2: begin
+                acc[p]  = bits[p[2:1]][p[0]];
+                take[p] = active[p[2:1]][p[0]];
+              end
+              default: begin
+                acc[p]  = bits[p[1:0]][0];
+                take[p] = active[p[1:0]][0];
+              end
+            endcase
           end
         end
         for (d = 0; d < 4; d = d + 1) begin

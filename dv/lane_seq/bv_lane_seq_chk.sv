@@ -8,6 +8,10 @@ module bv_lane_seq_chk #(
     input logic [NC*4-1:0] cal_wr_en,
     input logic [NC*4-1:0] add_rd_en,
     input logic [NC*4-1:0] add_wr_en,
+    input logic [    23:0] rd_addr_now,
+    input logic [    23:0] wr_addr_now,
+    input logic [     2:0] accept,
+    input logic [    14:0] fu_off,
     input logic [NC*4-1:0] rd_set0,
     input logic [NC*4-1:0] rd_set1,
     input logic [NC*4-1:0] rd_set2,
@@ -39,6 +43,19 @@ module bv_lane_seq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       ((wr_set0 & wr_set1) | (wr_set0 & wr_set2) | (wr_set1 & wr_set2)) == '0);
 
+  // A bank read in the cycle of a write to the same word returns the old word.
+  for (genvar b = 0; b < 4; b++) begin : g_bank
+    a_no_stale_read :
+    assert property (@(posedge clk) disable iff (rst)
+        !(cal_rd_en[b] && cal_wr_en[b] && rd_addr_now[b*6+:6] == wr_addr_now[b*6+:6]));
+  end
+
+  // The start slots hold eight group-ops, so no start may lie more than nine cycles ahead.
+  for (genvar c = 0; c < 3; c++) begin : g_class
+    a_start_ahead :
+    assert property (@(posedge clk) disable iff (rst) accept[c] |-> fu_off[c*5+:5] <= 9);
+  end
+
   // CENTRAL READS
   for (genvar p = 0; p < 3; p++) begin : g_port
     a_rd_answer :
@@ -66,6 +83,10 @@ bind bv_lane_seq bv_lane_seq_chk u_chk (
     .cal_wr_en    (cal_wr_en),
     .add_rd_en    (add_rd_en),
     .add_wr_en    (add_wr_en),
+    .rd_addr_now  (cal_rd_addr[23:0]),
+    .wr_addr_now  (cal_wr_addr[23:0]),
+    .accept       (accept),
+    .fu_off       ({p_fu_off[2], p_fu_off[1], p_fu_off[0]}),
     .rd_set0      (p_rd_set[0]),
     .rd_set1      (p_rd_set[1]),
     .rd_set2      (p_rd_set[2]),

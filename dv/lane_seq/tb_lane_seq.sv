@@ -289,8 +289,15 @@ module tb_lane_seq;
   Exp expq[1024][$];
   int next_id = 0;
   int next_rob = 0;
-  logic [255:0] crd_exp[3][$];
+  int crd_preg[3][$];
+  int crd_group[3][$];
+  bit crd_zero[3][$];
   int crd_cycle[3][$];
+  logic [2:0] rd_taken = '0;
+  int rd_wait[3];
+  int rd_fresh_count = 0;
+  int rd_wait_max = 0;
+  int rd_clash_count = 0;
   bit stop_new = 0;
   Gop cur_gop[3];
   int pending_stable[$];
@@ -529,6 +536,9 @@ module tb_lane_seq;
   bit rate_only = 0;
   int start_delay_sum = 0;
   int start_count = 0;
+  int chain_gap_sum = 0;
+  int chain_gap_max = 0;
+  int chain_count = 0;
   int shape_count[8];
   int masked_count = 0;
   int zero_count = 0;
@@ -594,6 +604,12 @@ module tb_lane_seq;
             if (l == 0 && measuring) begin
               start_delay_sum += cycle - g.issue;
               start_count++;
+              if (mix_kind == 2 && g.u.deps.size() > 0) begin
+                int gap = cycle - (wake_cycle[g.p1][g.g1] + 2);
+                chain_gap_sum += gap;
+                chain_count++;
+                if (gap > chain_gap_max) chain_gap_max = gap;
+              end
             end
             resq[l][c].push_back(g);
             res_due[l][c].push_back(cycle + LAT[c]);
@@ -678,7 +694,7 @@ module tb_lane_seq;
         end
         wake_count[p][g]++;
         wake_cycle[p][g] = cycle;
-        rdy_at[p][g] = cycle + 2;
+        rdy_at[p][g] = cycle;
         if (wake_count[p][g] != 1) begin
           errors++;
           $display("ERROR cycle %0d: preg %0d group %0d woken %0d times", cycle, p, g,
@@ -690,12 +706,16 @@ module tb_lane_seq;
     // central reads
     for (int port = 0; port < 3; port++) begin
       if (rd_resp_valid[port]) begin
-        if (crd_exp[port].size() == 0) begin
+        if (crd_cycle[port].size() == 0) begin
           errors++;
           $display("ERROR cycle %0d: read response on port %0d with none pending", cycle, port);
         end else begin
-          logic [255:0] d = crd_exp[port].pop_front();
+          // No write reaches a group between its read and the response, so rf holds the value read.
+          int p = crd_preg[port].pop_front();
+          int g = crd_group[port].pop_front();
+          logic [255:0] d = crd_zero[port].pop_front() ? 256'd0 : rf[p][g];
           int t = crd_cycle[port].pop_front();
+          readers[p]--;
           if (d !== rd_resp_data[port] || cycle - t != RD_LATENCY) begin
             errors++;
             $display("ERROR cycle %0d port %0d: read data or latency (%0d)", cycle, port,
@@ -704,8 +724,11 @@ module tb_lane_seq;
         end
       end
       if (rd_valid[port] && rd_ready[port]) begin
-        crd_exp[port].push_back(rd_zero[port] ? 256'd0 : rf[rd_preg[port]][rd_group[port]]);
+        crd_preg[port].push_back(rd_preg[port]);
+        crd_group[port].push_back(rd_group[port]);
+        crd_zero[port].push_back(rd_zero[port]);
         crd_cycle[port].push_back(cycle);
+        rd_taken[port] = 1'b1;
         central_rd_count++;
       end
     end
@@ -843,6 +866,15 @@ module tb_lane_seq;
     return u;
   endfunction
 
+  // A stable register in a bank other than those of registers a and b
+  function automatic int pick_stable_apart(int a, int b);
+    for (int tries = 0; tries < 64; tries++) begin
+      int p = pick_stable();
+      if (p >= 0 && p % 4 != a % 4 && p % 4 != b % 4) return p;
+    end
+    return -1;
+  endfunction
+
   // Source registers come from stable ones or from results still being written.
   function automatic int pick_source(Uop u);
     if (!mix_mode && $urandom_range(3) == 0) begin
@@ -870,7 +902,7 @@ module tb_lane_seq;
       u.vl = 1024;
       u.vstart = 0;
       u.rdm = 0;
-      u.rdold = (mix_kind == 1 && c == 2);
+      u.rdold = (mix_kind != 0 && c == 2);
       u.rd1 = (mix_kind == 0) ? (c == 0) : (c == 2);
       u.rd2 = (mix_kind == 0) ? 1'b1 : (c == 2);
       u.z1 = 0;
@@ -887,8 +919,23 @@ module tb_lane_seq;
       u.p2[1] = pick_source(u);
       if (u.p2[1] < 0) return 0;
     end
-    u.pold = pick_source(u);
-    u.pm   = pick_source(u);
+    // The chained stream takes vs1 from the youngest result still being written. Its three
+    // sources sit in different banks, because three reads of one bank cannot fit two cycles.
+    if (mix_mode && mix_kind == 2) begin
+      for (int i = active.size() - 1; i >= 0; i--) begin
+        if (active[i].cls == c && !active[i].killed && state[active[i].pd] == FRESH) begin
+          u.p1[0] = active[i].pd;
+          u.deps.push_back(active[i].id);
+          break;
+        end
+      end
+      u.p2[0] = pick_stable_apart(u.p1[0], u.p1[0]);
+      u.pold  = pick_stable_apart(u.p1[0], u.p2[0]);
+      if (u.p2[0] < 0 || u.pold < 0) return 0;
+    end else begin
+      u.pold = pick_source(u);
+    end
+    u.pm = pick_source(u);
     if (u.pold < 0 || u.pm < 0) return 0;
     u.pd = pd;
     set_fresh(pd);
@@ -930,7 +977,8 @@ module tb_lane_seq;
           if (step_ready(active[i], active[i].next_step)) cands.push_back(active[i]);
         end
       end
-      if (mix_mode && !((mix_kind == 0) ? (c != 2) : (c != 1))) continue;
+      if (mix_mode && !((mix_kind == 0) ? (c != 2) : (mix_kind == 1) ? (c != 1) : (c == 2)))
+        continue;
       if (!stop_new && n_active < 2 && active.size() < 14 && ($urandom_range(3) != 0 || mix_mode))
         void'(start_uop(c));
       cur_gop[c] = null;
@@ -956,15 +1004,58 @@ module tb_lane_seq;
   int cw_group[2];
   int cw_parts[2];
 
+  // A fresh group whose wake has been seen: its last write may still be on the way to the bank.
+  function automatic bit pick_announced(output int p, output int g);
+    for (int tries = 0; tries < 16; tries++) begin
+      p = $urandom_range(63);
+      g = $urandom_range(3);
+      if (state[p] == FRESH && wake_count[p][g] == 1 && rdy_at[p][g] <= cycle) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A request is held until it is taken, which must happen within twice the booking horizon.
+  localparam RD_WAIT_MAX = 2 * `BV_SEQ_HORIZON;
+
   task automatic drive_central();
     for (int port = 0; port < 3; port++) begin
+      if (rd_valid[port] && !rd_taken[port]) begin
+        rd_wait[port]++;
+        if (rd_wait[port] > rd_wait_max) rd_wait_max = rd_wait[port];
+        if (rd_wait[port] == RD_WAIT_MAX) begin
+          errors++;
+          $display(
+              "ERROR cycle %0d: read on port %0d of preg %0d group %0d zero %0b not taken in %0d cycles",
+              cycle, port, rd_preg[port], rd_group[port], rd_zero[port], RD_WAIT_MAX);
+        end
+        continue;
+      end
       rd_valid[port] = 1'b0;
+      rd_taken[port] = 1'b0;
+      rd_wait[port]  = 0;
       if (!mix_mode && !stop_new && $urandom_range(3) == 0) begin
-        int p = pick_stable();
-        if (p >= 0) begin
+        int p, g;
+        bit found;
+        if ($urandom_range(2) == 0) begin
+          found = pick_announced(p, g);
+          if (found) rd_fresh_count++;
+        end else begin
+          p = pick_stable();
+          g = $urandom_range(3);
+          found = (p >= 0);
+        end
+        // steer half of the requests onto the bank another port is asking for
+        if (found && port > 0 && rd_valid[port-1] && $urandom_range(
+                1
+            ) == 0 && state[p] == STABLE) begin
+          g = (((rd_preg[port-1] + rd_group[port-1]) & 3) - p) & 3;
+          rd_clash_count++;
+        end
+        if (found) begin
+          readers[p]++;
           rd_valid[port] = 1'b1;
           rd_preg[port]  = p;
-          rd_group[port] = $urandom_range(3);
+          rd_group[port] = g;
           rd_zero[port]  = $urandom_range(7) == 0;
         end
       end
@@ -1136,8 +1227,12 @@ module tb_lane_seq;
       end
     for (int i = 0; i < 1024; i++) expq[i].delete();
     for (int port = 0; port < 3; port++) begin
-      crd_exp[port].delete();
+      crd_preg[port].delete();
+      crd_group[port].delete();
+      crd_zero[port].delete();
       crd_cycle[port].delete();
+      rd_taken[port] = 1'b0;
+      rd_wait[port]  = 0;
     end
     for (int port = 0; port < 2; port++) begin
       if (cw_preg[port] >= 0) begin
@@ -1184,7 +1279,8 @@ module tb_lane_seq;
   task automatic drain();
     int t = 0;
     stop_new = 1;
-    while ((active.size() > 0 || cw_preg[0] >= 0 || cw_preg[1] >= 0 || !idle) && t < 3000) begin
+    while ((active.size() > 0 || cw_preg[0] >= 0 || cw_preg[1] >= 0 || (rd_valid & ~rd_taken) != 0 ||
+            !idle) && t < 3000) begin
       step_cycle(1);
       t++;
     end
@@ -1303,18 +1399,32 @@ module tb_lane_seq;
     drain();
 
     // sustained mixed streams
-    for (int kind = 0; kind < (rate_only ? 2 : 0); kind++) begin
+    for (int kind = 0; kind < (rate_only ? 3 : 0); kind++) begin
       mix_mode = 1;
       mix_kind = kind;
       for (int i = 0; i < 60; i++) step_cycle(1);
-      mix_reads  = 0;
+      mix_reads = 0;
       mix_writes = 0;
       mix_cycles = 0;
-      mix_gops   = 0;
-      mix_stall  = 0;
-      measuring  = 1;
+      mix_gops = 0;
+      mix_stall = 0;
+      start_delay_sum = 0;
+      start_count = 0;
+      measuring = 1;
       for (int i = 0; i < 400; i++) step_cycle(1);
       measuring = 0;
+      // A chained FMA must start within two cycles of the write of its source group.
+      if (kind == 2) begin
+        $display("MEASURE mix=fp_fma_chain chained_starts=%0d write_to_start=%0.2f max=%0d",
+                 chain_count, real'(chain_gap_sum) / chain_count, chain_gap_max);
+        if (chain_count == 0 || chain_gap_max > 2) begin
+          errors++;
+          $display("ERROR: chained FMA start later than two cycles after its source write");
+        end
+        mix_mode = 0;
+        drain();
+        continue;
+      end
       $display(
           "MEASURE mix=%s reads_per_cycle=%0.2f writes_per_cycle=%0.2f group_ops_per_cycle=%0.2f refused=%0d issue_to_start=%0.2f",
           kind == 0 ? "int_vv+mul_vx" : "fp_fma_vv+int_vx", real'(mix_reads) / mix_cycles,
@@ -1349,6 +1459,9 @@ module tb_lane_seq;
     $display("masked %0d zero-tagged %0d chained %0d kills %0d central reads %0d writes %0d",
              masked_count, zero_count, chained_count, kill_count, central_rd_count,
              central_wr_count);
+    $display(
+        "central reads of announced groups %0d, steered onto a busy bank %0d, longest wait %0d",
+        rd_fresh_count, rd_clash_count, rd_wait_max);
     if (errors == 0) $display("PASS tb_lane_seq seed %0d", seed);
     else $display("FAIL tb_lane_seq seed %0d errors %0d", seed, errors);
     $finish;
