@@ -275,8 +275,10 @@ Dispatch fills the micro-op fields as follows:
 Lane timing
 -----------
 
-A group-op issued at t reads its bank at t+1 and starts its functional unit
-at t+2, or up to three cycles later when the sequencer staggers a stream to
+The sequencer takes group-ops into a two-entry stage per class, whose ready
+depends only on its occupancy, and places each one a cycle after the
+handshake. A group-op issued (placed) at t reads its bank at t+1 and starts
+its functional unit at t+2, or up to three cycles later when the sequencer staggers a stream to
 avoid a bank conflict. The operand collector holds early operands for that
 time. The ALU writes one cycle after its start, the multiplier three and the
 FMA five, each up to two cycles later when the write port of the bank is
@@ -295,6 +297,12 @@ write.
      - granted at t, written at t+3, wakeup at t+1 when ``final`` is set
    * - narrowing and mask-producing results
      - written four cycles after the functional-unit result
+
+A central read is never placed in the cycle in which its word is written,
+because the bank returns the old word there. A refused central read keeps new
+group-op reads off its bank until it is taken, so a steady stream cannot
+starve it. No group-op starts more than nine cycles after placement, and the
+eight start slots per class rely on that.
 
 Narrowing group-ops write half of destination group s/2 on every step (lanes
 2h and 2h+1), and only the odd step announces the group. The mask-result
