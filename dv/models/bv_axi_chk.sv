@@ -54,8 +54,10 @@ module bv_axi_chk #(
   // counts them instead.
   bit report_as_error = 1'b1;
   int unsigned failures = 0;
+  string first_failure = "";
 
   function automatic void failed(string name);
+    if (first_failure == "") first_failure = name;
     failures++;
     if (report_as_error) $error("axi: %s failed", name);
   endfunction
@@ -71,14 +73,20 @@ module bv_axi_chk #(
   reg [1:0] read_beats_left[64];
   reg [63:0] read_busy;
   reg [15:0] write_busy;
-  reg [PA_W-7:0] write_line[16];
+  reg [PA_W-6:0] write_beat_first[16];
+  reg [PA_W-6:0] write_beat_last[16];
   reg [7:0] aw_len_queue[$];  // AW accepted, W burst not finished
   reg [4:0] w_early;  // W bursts finished before their AW
   reg [1:0] w_beat;
   reg rst_last = 1'b1;
   reg aw_overlap;
+  reg aw_held = 1'b0;  // AW offered last cycle and not taken
+  reg w_held = 1'b0;
 
-  wire [PA_W-7:0] aw_line = m_axi_awaddr[PA_W-1:6];
+  wire [PA_W-6:0] aw_beat_first = m_axi_awaddr[PA_W-1:5];
+  wire [PA_W-6:0] aw_beat_last = aw_beat_first + m_axi_awlen[0];
+  wire aw_new = m_axi_awvalid && !aw_held;
+  wire w_new_burst = m_axi_wvalid && !w_held && w_beat == 0;
   reg [7:0] w_len;
   reg aw_waiting;
 
@@ -88,12 +96,15 @@ module bv_axi_chk #(
     for (int id = 0; id < 64; id++) read_busy[id] = read_count[id] != 0;
     aw_overlap = 1'b0;
     for (int id = 0; id < 16; id++)
-    if (write_busy[id] && write_line[id] == aw_line && !(b_fire && m_axi_bid == id))
+    if (write_busy[id] && write_beat_first[id] <= aw_beat_last &&
+        aw_beat_first <= write_beat_last[id] && !(b_fire && m_axi_bid == id))
       aw_overlap = 1'b1;
   end
 
   always @(posedge clk) begin
     rst_last <= rst;
+    aw_held  <= !rst && m_axi_awvalid && !m_axi_awready;
+    w_held   <= !rst && m_axi_wvalid && !m_axi_wready;
     if (rst) begin
       for (int id = 0; id < 64; id++) read_count[id] <= 0;
       write_busy <= 0;
@@ -110,7 +121,8 @@ module bv_axi_chk #(
       if (b_fire) write_busy[m_axi_bid] <= 1'b0;
       if (aw_fire) begin
         write_busy[m_axi_awid] <= 1'b1;
-        write_line[m_axi_awid] <= aw_line;
+        write_beat_first[m_axi_awid] <= aw_beat_first;
+        write_beat_last[m_axi_awid] <= aw_beat_last;
       end
 
       // W may finish in the cycle of its AW, ahead of the AW handshake
@@ -239,9 +251,19 @@ module bv_axi_chk #(
       m_axi_wlast == (w_beat == w_len[1:0]))
   else failed("a_w_last");
 
-  // ONE WRITE PER LINE IN FLIGHT
-  a_line_order :
+  // AW AND W RISE TOGETHER
+  // A write that is already half taken must finish before the next one is
+  // offered, so a new AW or a new W burst never appears alone.
+  a_aw_with_w :
+  assert property (@(posedge clk) disable iff (rst) aw_new |-> w_new_burst)
+  else failed("a_aw_with_w");
+  a_w_with_aw :
+  assert property (@(posedge clk) disable iff (rst) w_new_burst |-> aw_new)
+  else failed("a_w_with_aw");
+
+  // ONE WRITE PER BEAT IN FLIGHT
+  a_beat_order :
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |-> !aw_overlap)
-  else failed("a_line_order");
+  else failed("a_beat_order");
 
 endmodule

@@ -16,13 +16,18 @@
 //               +l2_stall=P        percent of cycles each channel stalls
 //               +l2_no_interleave  no R beat interleaving across IDs
 //               +l2_decerr_ok      out-of-range accesses get DECERR quietly
+//               +l2_slow_lines=A,B slow lines (hex addresses), every access
+//               +l2_slow_read=N    extra cycles before the first R beat
+//               +l2_slow_write=N   extra cycles before the B response
 //
 //   Tasks       set_fixed(lat), set_random(lat_min, lat_max, stall),
-//               delay_line(addr, cycles), write_byte, read_byte, load_image,
-//               dump_image, report.
+//               delay_line(addr, cycles), slow_line(addr, read, write),
+//               write_byte, read_byte, load_image, dump_image, report.
 //
-//   A read samples memory when its AR is accepted. A write reaches memory when
-//   its B response is first presented. Reset abandons every transaction.
+//   A read samples memory when its AR is accepted. W beats may be taken ahead
+//   of their AW and are paired with addresses in the order both arrive. A
+//   write reaches memory when its B response is first presented. Reset
+//   abandons every transaction.
 module bv_l2_model #(
     parameter PA_W = 48,
     parameter longint unsigned MEM_BASE = 64'h8000_0000,
@@ -127,6 +132,8 @@ module bv_l2_model #(
   string           dump_path = "";
   longint unsigned rng_state;
   int              line_delay                                                [longint unsigned];
+  int              slow_read                                                 [longint unsigned];
+  int              slow_write                                                [longint unsigned];
 
   // STATE
   longint unsigned cycle = 0;
@@ -180,6 +187,23 @@ module bv_l2_model #(
     line_delay[addr>>6] = cycles;
   endtask
 
+  // Every later access to this line waits the extra cycles, reset or not.
+  task automatic slow_line(longint unsigned addr, int read_cycles, int write_cycles);
+    slow_read[addr>>6]  = read_cycles;
+    slow_write[addr>>6] = write_cycles;
+  endtask
+
+  function automatic int slow_cycles(bit read_side, longint unsigned addr, int beats);
+    int extra = 0;
+    for (int b = 0; b < beats; b++) begin
+      longint unsigned line = (addr + 32 * b) >> 6;
+      if (read_side && slow_read.exists(line) && slow_read[line] > extra) extra = slow_read[line];
+      if (!read_side && slow_write.exists(line) && slow_write[line] > extra)
+        extra = slow_write[line];
+    end
+    return extra;
+  endfunction
+
   task automatic write_byte(longint unsigned addr, bit [7:0] data);
     mem_write_byte(addr, data);
   endtask
@@ -206,6 +230,22 @@ module bv_l2_model #(
   endtask
 
   // START-UP
+  task automatic parse_slow_lines(string list, int read_cycles, int write_cycles);
+    longint unsigned addr = 0;
+    bit digits = 1'b0;
+    for (int i = 0; i <= list.len(); i++) begin
+      int digit = i < list.len() ? hex_digit(list.getc(i)) : -1;
+      if (digit >= 0) begin
+        addr   = (addr << 4) | longint'(digit);
+        digits = 1'b1;
+      end else begin
+        if (digits) slow_line(addr, read_cycles, write_cycles);
+        addr   = 0;
+        digits = 1'b0;
+      end
+    end
+  endtask
+
   initial begin
     int    value;
     string path;
@@ -227,6 +267,13 @@ module bv_l2_model #(
     if ($test$plusargs("l2_no_interleave")) interleave = 1'b0;
     if ($test$plusargs("l2_decerr_ok")) decerr_ok = 1'b1;
     void'($value$plusargs("l2_dump=%s", dump_path));
+    if ($value$plusargs("l2_slow_lines=%s", path)) begin
+      int read_cycles;
+      int write_cycles;
+      if (!$value$plusargs("l2_slow_read=%d", read_cycles)) read_cycles = 0;
+      if (!$value$plusargs("l2_slow_write=%d", write_cycles)) write_cycles = 0;
+      parse_slow_lines(path, read_cycles, write_cycles);
+    end
     if ($value$plusargs("l2_image=%s", path)) load_image(path);
   end
 
@@ -286,6 +333,7 @@ module bv_l2_model #(
       read.due += line_delay[line];
       line_delay.delete(line);
     end
+    read.due += slow_cycles(1, read.addr, read.beats);
     reads.push_back(read);
     stat_reads++;
     if (reads.size() > stat_max_reads) stat_max_reads = reads.size();
@@ -324,7 +372,7 @@ module bv_l2_model #(
       write.id      = request.id;
       write.addr    = request.addr;
       write.beats   = request.beats;
-      write.due     = cycle + latency();
+      write.due     = cycle + latency() + slow_cycles(0, request.addr, request.beats);
       write.data    = 0;
       write.strobes = 0;
       for (int b = 0; b < request.beats; b++) begin

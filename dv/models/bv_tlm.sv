@@ -87,7 +87,8 @@ package bv_tlm_pkg;
 
   class read_record;
     insn_record insn;
-    int         elements[$];
+    bit         ghost;  // issued for a load that was already killed
+    int         elements                                            [$];
     int         beats;
     int         got;
   endclass
@@ -213,6 +214,7 @@ module bv_tlm
   read_record reads[64];
   bit [63:0] read_busy;
   write_record aw_waiting[$];
+  bit [31:0] w_waiting[$];  // strobes taken ahead of their AW
   write_record writes[16];
   bit [15:0] write_busy;
   translation_t pages[bit [26:0]];
@@ -242,6 +244,9 @@ module bv_tlm
   int unsigned stat_elements_read = 0;
   int unsigned stat_bytes_written = 0;
   int unsigned stat_ghost_reads = 0;
+  int unsigned stat_ghost_beats = 0;  // beats of reads whose load was killed earlier
+  int unsigned stat_kill_cycle_beats = 0;  // beats of a load killed in that cycle
+  int unsigned stat_w_first = 0;  // write data taken ahead of its address
 
   // REPORTING
   function automatic void violation(string message);
@@ -274,6 +279,8 @@ module bv_tlm
              stat_stores, stat_traps);
     $display("tlm: %0d elements read, %0d bytes written, %0d reads of killed loads, %0d violations",
              stat_elements_read, stat_bytes_written, stat_ghost_reads, violations);
+    $display("tlm: %0d beats after their load was killed, %0d in the kill cycle, %0d W before AW",
+             stat_ghost_beats, stat_kill_cycle_beats, stat_w_first);
   endfunction
 
   // VTYPE
@@ -451,6 +458,8 @@ module bv_tlm
     longint unsigned vaddr;
     if (insn.frozen || insn.pa[element] >= 0) return insn.pa[element];
     vaddr = insn.vaddr(element);
+    // The TLB maps M-privilege accesses to VA bits 38:0 itself, with no walk.
+    if (insn.priv == `BV_PRIV_M) return longint'({25'd0, vaddr[38:0]});
     if (!translated(vaddr, page) || !permitted(insn, page)) return -1;
     if (page.mega) return longint'({page.ppn[PA_W-13:9], vaddr[20:0]});
     return longint'({page.ppn, vaddr[11:0]});
@@ -498,6 +507,11 @@ module bv_tlm
   endtask
 
   // STATUS
+  function automatic insn_record next_unretired();
+    foreach (insns[i]) if (!insns[i].retired) return insns[i];
+    return null;
+  endfunction
+
   function automatic insn_record next_unreported();
     foreach (insns[i]) if (!insns[i].reported) return insns[i];
     return null;
@@ -509,7 +523,7 @@ module bv_tlm
     bit              store = insn.kind == KIND_STORE;
     faults = 1'b1;
     if (vaddr % insn.eew_bytes != 0) return store ? `BV_CAUSE_ST_MISALIGN : `BV_CAUSE_LD_MISALIGN;
-    if (translated(vaddr, page) && permitted(insn, page)) begin
+    if (insn.priv == `BV_PRIV_M || translated(vaddr, page) && permitted(insn, page)) begin
       faults = 1'b0;
       return 0;
     end
@@ -650,8 +664,10 @@ module bv_tlm
     end
 
     if (read.insn == null) begin
-      if (explained_by_ghost(low, high)) stat_ghost_reads++;
-      else if (already_read(low, high))
+      if (explained_by_ghost(low, high)) begin
+        read.ghost = 1'b1;
+        stat_ghost_reads++;
+      end else if (already_read(low, high))
         violation($sformatf("read of %h (ID %0d) covers only elements read before", low, m_axi_arid
                   ));
       else
@@ -719,6 +735,9 @@ module bv_tlm
     end
     read = reads[m_axi_rid];
     read.got++;
+    if (read.ghost || read.insn != null && read.insn.killed) stat_ghost_beats++;
+    else if (s_kill && !read.insn.retired && !(s_retire_valid && read.insn == next_unretired()))
+      stat_kill_cycle_beats++;
     if (!m_axi_rlast) return;
     if (read.got != read.beats)
       violation($sformatf("RLAST after %0d of %0d beats on ID %0d", read.got, read.beats, m_axi_rid
@@ -728,20 +747,21 @@ module bv_tlm
   endtask
 
   // WRITES
-  task automatic accept_write_data();
-    write_record     write;
+  // The L2 may take W ahead of its AW. Addresses and data are paired in
+  // arrival order, and the write is judged once it has both.
+  task automatic pair_writes();
+    while (aw_waiting.size() != 0 && w_waiting.size() != 0)
+      accept_write(aw_waiting.pop_front(), w_waiting.pop_front());
+  endtask
+
+  task automatic accept_write(write_record write, bit [31:0] strobes);
     insn_record      store = null;
     longint unsigned strobed               [$];
     int              lowest = MAX_ELEMENTS;
     bit              ordered;
 
-    if (aw_waiting.size() == 0) begin
-      violation("write data without its address");
-      return;
-    end
     ordered = 1'b1;
-    write   = aw_waiting.pop_front();
-    for (int b = 0; b < 32; b++) if (m_axi_wstrb[b]) strobed.push_back(write.addr + b);
+    for (int b = 0; b < 32; b++) if (strobes[b]) strobed.push_back(write.addr + b);
 
     // the oldest store owing all of these bytes, else the oldest owing any
     for (int pass = 0; pass < 2 && store == null; pass++) begin
@@ -760,8 +780,7 @@ module bv_tlm
       if (strobed.size() != 0)
         violation(
             $sformatf(
-            "write to %h (strobes %h) matches no store byte still to write", write.addr, m_axi_wstrb
-            ));
+            "write to %h (strobes %h) matches no store byte still to write", write.addr, strobes));
     end else begin
       if (!store.retired)
         flag(store, $sformatf("bytes at %h written before it retired", write.addr));
@@ -921,6 +940,7 @@ module bv_tlm
     insns.delete();
     ghosts.delete();
     aw_waiting.delete();
+    w_waiting.delete();
     pages.delete();
     mega_pages.delete();
     page_faults.delete();
@@ -935,7 +955,8 @@ module bv_tlm
 
   function automatic bit anything_open();
     foreach (insns[i]) if (!insns[i].done) return 1'b1;
-    return read_busy != 0 || write_busy != 0 || aw_waiting.size() != 0 || walk_busy != 0;
+    return read_busy != 0 || write_busy != 0 || aw_waiting.size() != 0 ||
+        w_waiting.size() != 0 || walk_busy != 0;
   endfunction
 
   // OBSERVATION
@@ -1000,7 +1021,13 @@ module bv_tlm
         write.insn = null;
         aw_waiting.push_back(write);
       end
-      if (m_axi_wvalid && m_axi_wready) accept_write_data();
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (w_waiting.size() != 0)
+          violation("write data taken while earlier data still waits for its address");
+        if (aw_waiting.size() == 0 && !(m_axi_awvalid && m_axi_awready)) stat_w_first++;
+        w_waiting.push_back(m_axi_wstrb);
+      end
+      pair_writes();
       if (m_axi_bvalid && m_axi_bready) accept_write_response();
 
       // status, in program order; a status in the kill cycle is void

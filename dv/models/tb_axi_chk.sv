@@ -96,6 +96,26 @@ module tb_axi_chk;
     step();
   endtask
 
+  task automatic offer_write(bit [3:0] id, bit [47:0] addr, bit aw_ready, bit w_ready);
+    m_axi_awvalid = 1;
+    m_axi_awready = aw_ready;
+    m_axi_awid    = id;
+    m_axi_awaddr  = addr;
+    m_axi_wvalid  = 1;
+    m_axi_wready  = w_ready;
+    m_axi_wstrb   = '1;
+    m_axi_wlast   = 1;
+    step();
+  endtask
+
+  task automatic address(bit [3:0] id, bit [47:0] addr);
+    m_axi_awvalid = 1;
+    m_axi_awready = 1;
+    m_axi_awid    = id;
+    m_axi_awaddr  = addr;
+    step();
+  endtask
+
   task automatic data();
     m_axi_wvalid = 1;
     m_axi_wready = 1;
@@ -138,11 +158,12 @@ module tb_axi_chk;
       $error("%s: the checker missed it", scenario);
       errors++;
     end else begin
-      $display("caught: %s", scenario);
+      $display("caught: %s (%s)", scenario, u_chk.first_failure);
     end
     seen_before = u_chk.failures;
     restart();
     seen_before = u_chk.failures;
+    u_chk.first_failure = "";
   endtask
 
   // SEQUENCE
@@ -161,13 +182,18 @@ module tb_axi_chk;
     beat(2, 0);
     beat(1);
     beat(2, 1);
-    write(3, 48'h8000_0100, 0);
+    offer_write(3, 48'h8000_0100, 1, 0);
     data();
-    write(4, 48'h8000_0140);
+    offer_write(4, 48'h8000_0140, 0, 1);
+    address(4, 48'h8000_0140);
+    write(5, 48'h8000_0180);
     response(4);
     response(3);
     write(3, 48'h8000_0100);
+    write(4, 48'h8000_0120);
     response(3);
+    response(5);
+    response(4);
     read(1, 48'h8000_0060);
     beat(1);
     expect_pass("legal reads and writes");
@@ -195,11 +221,20 @@ module tb_axi_chk;
     expect_fail("read ID reused while busy");
     data();
     expect_fail("W before its AW");
+    write(2, 48'h8000_0040, 0);
+    expect_fail("AW raised without its W");
+    offer_write(2, 48'h8000_0040, 1, 0);
+    m_axi_wvalid = 1;
+    address(3, 48'h8000_0080);
+    expect_fail("next AW while the last W is still owed");
+    offer_write(2, 48'h8000_0040, 0, 1);
+    offer_write(2, 48'h8000_0040, 0, 1);
+    expect_fail("next W while the last AW is still owed");
     write(2, 48'h8000_0040, 1, 1);
     expect_fail("two-beat write");
     write(2, 48'h8000_0040);
-    write(3, 48'h8000_0060);
-    expect_fail("second write to a line awaiting B");
+    write(3, 48'h8000_0040);
+    expect_fail("second write to a beat awaiting B");
     write(2, 48'h8000_0040);
     write(2, 48'h8000_0080);
     expect_fail("write ID reused while awaiting B");

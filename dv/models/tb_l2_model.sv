@@ -131,17 +131,17 @@ module tb_l2_model;
     bit [63:0]  strobes;
   } write_t;
 
-  bit              [ 7:0] shadow                                          [longint unsigned];
-  read_t                  reads_by_id                                     [   64]            [$];
-  write_t                 writes_by_id                                    [   16];
+  bit              [ 7:0] shadow                                   [longint unsigned];
+  read_t                  reads_by_id                              [   64]            [$];
+  write_t                 writes_by_id                             [   16];
   bit              [15:0] write_busy;
-  bit              [15:0] w_queued;  // W queued when its AW was presented
-  write_t                 w_queue                                         [    $];
+  bit                     aw_open;  // AW offered and not yet taken
+  write_t                 w_queue                                  [    $];
   int                     w_beat;
-  int                     line_reads                                      [LINES];
-  bit                     line_written                                    [LINES];
+  int                     line_reads                               [LINES];
+  bit                     line_written                             [LINES];
   longint unsigned        seq_next;
-  longint unsigned        oldest_seqs                                     [    $];
+  longint unsigned        oldest_seqs                              [    $];
   bit                     traffic_on = 1'b0;
   bit                     delay_probe_done = 1'b0;
   longint unsigned        delay_probe_seq = 0;
@@ -152,6 +152,7 @@ module tb_l2_model;
   int                     out_of_order = 0;
   int                     interleaved = 0;
   int                     same_id_reads = 0;
+  int                     w_before_aw = 0;
   int                     min_latency = 1 << 30;
   int                     max_latency = 0;
   int                     ready_low_cycles = 0;
@@ -239,7 +240,8 @@ module tb_l2_model;
     foreach (reads_by_id[id]) reads_by_id[id].delete();
     write_busy = 0;
     w_queue.delete();
-    w_beat = 0;
+    w_beat  = 0;
+    aw_open = 1'b0;
     oldest_seqs.delete();
     current_burst_id = -1;
     for (int line = 0; line < LINES; line++) begin
@@ -329,12 +331,11 @@ module tb_l2_model;
       end
 
       // write address accepted
-      if (m_axi_awvalid && m_axi_awready) begin
-        if (!w_queued[m_axi_awid]) w_queue.push_back(writes_by_id[m_axi_awid]);
-      end
+      if (m_axi_awvalid && m_axi_awready) aw_open = 1'b0;
 
       // write beat accepted
       if (m_axi_wvalid && m_axi_wready) begin
+        if (w_beat == 0 && aw_open) w_before_aw++;
         w_beat++;
         if (w_beat == w_queue[0].beats) begin
           void'(w_queue.pop_front());
@@ -373,31 +374,37 @@ module tb_l2_model;
         end
       end
 
-      // new write address, data in the same cycle or later
-      if (!m_axi_awvalid || m_axi_awready) begin
-        awvalid_q <= 1'b0;
-        if (traffic_on && $urandom_range(2) == 0 && write_issue(write)) begin
-          writes_by_id[write.id] = write;
-          write_busy[write.id] = 1'b1;
-          line_written[line_of(write.addr)] = 1'b1;
-          awvalid_q <= 1'b1;
-          m_axi_awid    <= write.id;
-          m_axi_awaddr  <= write.addr;
-          m_axi_awlen   <= write.beats - 1;
-          w_queued[write.id] = $urandom_range(1);
-          if (w_queued[write.id]) w_queue.push_back(write);
-        end
-      end
-
-      // write data
+      // second write beat, when the first has been taken
+      if (m_axi_awvalid && m_axi_awready) awvalid_q <= 1'b0;
       if (!m_axi_wvalid || m_axi_wready) begin
         wvalid_q <= 1'b0;
-        if (w_queue.size() > 0 && (u_l2.fixed_mode || $urandom_range(3) != 0)) begin
+        if (w_beat > 0 && (u_l2.fixed_mode || $urandom_range(3) != 0)) begin
           wvalid_q <= 1'b1;
           m_axi_wdata <= w_queue[0].data[256*w_beat+:256];
           m_axi_wstrb <= w_queue[0].strobes[32*w_beat+:32];
           m_axi_wlast <= w_beat + 1 == w_queue[0].beats;
         end
+      end
+
+      // new write, AW and its first W beat raised together
+      if (!aw_open && w_queue.size() == 0 && traffic_on && $urandom_range(
+              2
+          ) == 0 && write_issue(
+              write
+          )) begin
+        writes_by_id[write.id] = write;
+        write_busy[write.id] = 1'b1;
+        line_written[line_of(write.addr)] = 1'b1;
+        aw_open = 1'b1;
+        w_queue.push_back(write);
+        awvalid_q    <= 1'b1;
+        m_axi_awid   <= write.id;
+        m_axi_awaddr <= write.addr;
+        m_axi_awlen  <= write.beats - 1;
+        wvalid_q     <= 1'b1;
+        m_axi_wdata  <= write.data[255:0];
+        m_axi_wstrb  <= write.strobes[31:0];
+        m_axi_wlast  <= write.beats == 1;
       end
 
       m_axi_rready <= u_l2.fixed_mode || $urandom_range(4) != 0;
@@ -482,6 +489,7 @@ module tb_l2_model;
         "reads %0d, writes %0d, out of order %0d, interleaved %0d, same-ID %0d, latency %0d to %0d",
         reads_done, writes_done, out_of_order, interleaved, same_id_reads, min_latency,
         max_latency);
+    $display("writes whose data was taken before the address: %0d", w_before_aw);
     if (reads_done < 1000 || writes_done < 300) fail("too little traffic");
     if (u_l2.fixed_mode) begin
       if (out_of_order != 0) fail("fixed mode returned reads out of order");
@@ -493,6 +501,7 @@ module tb_l2_model;
       if (interleaved == 0 && u_l2.interleave) fail("random mode never interleaved bursts");
       if (interleaved != 0 && !u_l2.interleave) fail("bursts interleaved though switched off");
       if (same_id_reads == 0) fail("no read shared an ID");
+      if (w_before_aw == 0) fail("the L2 never took write data ahead of its address");
     end
     if (errors == 0) $display("PASS tb_l2_model");
     else $display("FAIL tb_l2_model: %0d errors", errors);

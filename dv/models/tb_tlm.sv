@@ -127,14 +127,15 @@ module tb_tlm;
     m_axi_bvalid   = 0;
   endtask
 
-  task automatic send(bit [7:0] tag, bit [31:0] bits, bit [63:0] rs1 = 0, bit [10:0] vstart = 0);
+  task automatic send(bit [7:0] tag, bit [31:0] bits, bit [63:0] rs1 = 0, bit [10:0] vstart = 0,
+                      bit [1:0] priv = 0);
     s_insn_valid  = 1;
     s_insn_ready  = 1;
     s_insn_tag    = tag;
     s_insn_bits   = bits;
     s_insn_rs1    = rs1;
     s_insn_vstart = vstart;
-    s_insn_priv   = 0;
+    s_insn_priv   = priv;
     step();
   endtask
 
@@ -209,14 +210,22 @@ module tb_tlm;
     step();
   endtask
 
+  // AW and W are offered together, and the slave takes them in a random order.
   task automatic write(bit [3:0] id, bit [47:0] addr, bit [31:0] strobes);
+    int order = $urandom_range(2);
     m_axi_awvalid = 1;
-    m_axi_awready = 1;
+    m_axi_awready = order != 2;
     m_axi_awid    = id;
     m_axi_awaddr  = addr;
     m_axi_wvalid  = 1;
-    m_axi_wready  = 1;
+    m_axi_wready  = order != 1;
     m_axi_wstrb   = strobes;
+    step();
+    if (order == 0) return;
+    m_axi_awvalid = order == 2;
+    m_axi_awready = 1;
+    m_axi_wvalid  = order == 1;
+    m_axi_wready  = 1;
     step();
   endtask
 
@@ -421,6 +430,21 @@ module tb_tlm;
     beat(6);
     expect_clean("mask load and killed load");
 
+    // M-mode load and store at their own addresses, with no walk
+    send(26, unit_load(3'b110, 5'd4, 5'd10, 1), 64'h8030_0040, 0, 3);
+    read(7, 48'h8030_0040);
+    status(26);
+    beat(7);
+    retire();
+    done(26);
+    send(27, unit_store(3'b110, 5'd4, 5'd10, 1), 64'h8030_0040, 0, 3);
+    status(27);
+    retire();
+    write(3, 48'h8030_0040, 32'hffff_ffff);
+    response(3);
+    done(27);
+    expect_clean("M-mode load and store");
+
     // masked store with a known mask writes odd elements only
     u_tlm.set_mask(32'd8, 1024'haa);
     send(8, unit_store(3'b110, 5'd4, 5'd10, 0), 64'h4000_0300);
@@ -510,6 +534,29 @@ module tb_tlm;
     retire();
     done(24);
     expect_violation("done before the read was answered");
+
+    // second write data taken before the first has its address
+    restart();
+    set_up(28);
+    send(29, whole_store(3'd0, 5'd8, 5'd11), 64'h4000_0100);
+    status(29);
+    retire();
+    m_axi_awvalid = 1;
+    m_axi_awready = 0;
+    m_axi_awid    = 1;
+    m_axi_awaddr  = 48'h8020_0100;
+    m_axi_wvalid  = 1;
+    m_axi_wready  = 1;
+    m_axi_wstrb   = '1;
+    step();
+    m_axi_awvalid = 1;
+    m_axi_awready = 0;
+    m_axi_awid    = 1;
+    m_axi_awaddr  = 48'h8020_0100;
+    m_axi_wvalid  = 1;
+    m_axi_wready  = 1;
+    step();
+    expect_violation("two write beats ahead of their address");
 
     // wrong vl from vsetvli
     send(25, vsetvli(5'd1, 5'd2, 11'h010), 64'd100);

@@ -211,6 +211,31 @@ def format_record(record):
     return lines
 
 
+def read64(image, address):
+    return sum(image.get(address + offset, 0) << (8 * offset) for offset in range(8))
+
+
+def physical(machine, image, priv, address):
+    """Sv39 translation through the page tables in the image, as Spike did it."""
+    if priv == 3 and (machine.status >> 17) & 1:
+        priv = (machine.status >> 11) & 3
+    if priv == 3 or machine.satp >> 60 != 8:
+        return address
+    table = (machine.satp & ((1 << 44) - 1)) << 12
+    for level in (2, 1, 0):
+        index = (address >> (12 + 9 * level)) & 0x1FF
+        entry = read64(image, table + 8 * index)
+        if not entry & 1:
+            break
+        ppn = (entry >> 10) & ((1 << 44) - 1)
+        if entry & 0xA:
+            offset_bits = 12 + 9 * level
+            offset_mask = (1 << offset_bits) - 1
+            return ((ppn << 12) & ~offset_mask) | (address & offset_mask)
+        table = ppn << 12
+    sys.exit("no translation for store address %x" % address)
+
+
 def load_hex(path):
     image = {}
     address = 0
@@ -276,7 +301,9 @@ def main():
                     sequence += 1
                 for key, value_text in writes:
                     machine.apply(key, value_text)
+                # Spike logs virtual addresses, the image and the core model want physical
                 for address, value, size in stores:
+                    address = physical(machine, image, priv, address)
                     for offset in range(size):
                         image[address + offset] = (value >> (8 * offset)) & 0xFF
                     if not vector:

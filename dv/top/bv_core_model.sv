@@ -113,9 +113,11 @@ module bv_core_model #(
     int             insn;
     bit [TAG_W-1:0] tag;
     longint         sent_cycle;
+    longint         status_cycle;
     bit             reported;
     bit             trapped;
     bit             result_seen;
+    bit             wrong_path;    // sent behind a trap, always killed
   } flight_t;
 
   localparam int RESULT_F = 2;
@@ -140,6 +142,7 @@ module bv_core_model #(
   int watchdog_limit = 20000;
   bit verbose = 1'b0;
   bit serial = 1'b0;
+  int wrong_path_max = 0;
 
   // STATE
   int next_record;
@@ -157,6 +160,12 @@ module bv_core_model #(
   int result_count;
   int done_count;
   int trap_count;
+  int scalar_then_load;  // vector loads sent right after a scalar store to their line
+  int wrong_record;  // next record to send down the wrong path
+  int wrong_sent;
+  int wrong_offer_record;
+  bit offer_wrong;  // the instruction on offer is on the wrong path
+  int wrong_path_count;
   int unsigned rng_state;
 
   // Worst latency per measured class
@@ -289,7 +298,8 @@ module bv_core_model #(
     void'($value$plusargs("send_gap=%d", send_gap));
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     verbose = $test$plusargs("core_verbose");
-    serial = $test$plusargs("serial");
+    serial  = $test$plusargs("serial");
+    void'($value$plusargs("wrong_path=%d", wrong_path_max));
     rng_state = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
     if (rng_state == 0) rng_state = 1;
     if ($value$plusargs("program=%s", program_path)) load_trace({program_path, ".trace"});
@@ -299,6 +309,9 @@ module bv_core_model #(
   // MEASUREMENTS
   // Latency runs from acceptance on s_insn to m_result. vredsum has no scalar
   // result, so its latency runs to m_done, which also waits for the retire.
+  // The second measure of each class starts at the status transfer instead,
+  // which for these instructions follows decode. Issue from the queue is not
+  // visible at the ports.
   function automatic string measure_class(bit [31:0] bits);
     bit [5:0] funct6 = bits[31:26];
     bit [2:0] funct3 = bits[14:12];
@@ -354,10 +367,16 @@ module bv_core_model #(
     end
     insn = unretired[slot].insn;
     expected = insns[insn];
+    if (unretired[slot].wrong_path) begin
+      unretired[slot].reported = 1'b1;
+      unretired[slot].trapped  = s_status_trap;
+      return;
+    end
     if (s_status_tag != unretired[slot].tag)
       fail_insn(insn, $sformatf("status tag %h, expected %h", s_status_tag, unretired[slot].tag));
     unretired[slot].reported = 1'b1;
     unretired[slot].trapped = s_status_trap;
+    unretired[slot].status_cycle = cycle;
     seen = $sformatf(
         "trap %0d cause %0d tval %h vstart %0d",
         s_status_trap,
@@ -419,8 +438,11 @@ module bv_core_model #(
                 expected.result_vl,
                 expected.result_vtype
                 ));
-    if (measure_class(expected.bits) != "vredsum_vs")
+    if (measure_class(expected.bits) != "vredsum_vs") begin
       measure(measure_class(expected.bits), cycle - entry.sent_cycle);
+      if (entry.reported && measure_class(expected.bits) != "")
+        measure({measure_class(expected.bits), "_from_status"}, cycle - entry.status_cycle);
+    end
   endfunction
 
   task automatic take_result(bit in_kill_cycle);
@@ -437,6 +459,7 @@ module bv_core_model #(
 
     // a retire in the kill cycle takes effect first, so its result still counts
     if (in_kill_cycle && !(slot == 0 && m_retire_valid)) return;
+    if (slot >= 0 && unretired[slot].wrong_path) return;
     if (slot >= 0) begin
       check_result(unretired[slot]);
       unretired[slot].result_seen = 1'b1;
@@ -476,8 +499,10 @@ module bv_core_model #(
                 ));
     if (expected.result != 0 && !expected.trap && !entry.result_seen)
       fail_insn(entry.insn, "done before the result");
-    if (measure_class(expected.bits) == "vredsum_vs")
+    if (measure_class(expected.bits) == "vredsum_vs") begin
       measure("vredsum_vs", cycle - entry.sent_cycle);
+      measure("vredsum_vs_from_status", cycle - entry.status_cycle);
+    end
   endtask
 
   // RETIRE AND KILL
@@ -492,6 +517,7 @@ module bv_core_model #(
 
   task automatic apply_kill();
     if (!m_kill) return;
+    if (verbose) $display("core: cycle %0d kill with %0d unretired", cycle, unretired.size());
     kill_count++;
     retire_at_kill = retire_count;
     kill_cycle = cycle;
@@ -513,18 +539,42 @@ module bv_core_model #(
   function automatic bit take_send();
     flight_t entry;
     if (!(m_insn_valid && m_insn_ready)) return 1'b0;
-    last_progress     = cycle;
-    entry.record      = next_record;
-    entry.insn        = records[next_record].index;
-    entry.tag         = m_insn_tag;
-    entry.sent_cycle  = cycle;
-    entry.reported    = 1'b0;
-    entry.trapped     = 1'b0;
-    entry.result_seen = 1'b0;
+    last_progress      = cycle;
+    entry.record       = next_record;
+    entry.insn         = records[offer_wrong?wrong_offer_record : next_record].index;
+    entry.wrong_path   = offer_wrong;
+    entry.tag          = m_insn_tag;
+    entry.sent_cycle   = cycle;
+    entry.status_cycle = 0;
+    entry.reported     = 1'b0;
+    entry.trapped      = 1'b0;
+    entry.result_seen  = 1'b0;
     unretired.push_back(entry);
     next_tag++;
+    if (verbose)
+      $display(
+          "core: cycle %0d sent tag %h %s%s",
+          cycle,
+          entry.tag,
+          describe(
+              entry.insn
+          ),
+          offer_wrong ? " on the wrong path" : ""
+      );
+    if (offer_wrong) begin
+      wrong_record = wrong_offer_record + 1;
+      wrong_sent++;
+      wrong_path_count++;
+      return 1'b1;
+    end
+    if (insns[entry.insn].mem == 1 && next_record > 0 && records[next_record-1].kind == REC_STORE &&
+        records[next_record-1].addr >> 6 == insns[entry.insn].rs1 >> 6)
+      scalar_then_load++;
     next_record++;
-    if (verbose) $display("core: cycle %0d sent tag %h %s", cycle, entry.tag, describe(entry.insn));
+    if (insns[entry.insn].trap) begin
+      wrong_record = next_record;
+      wrong_sent   = 0;
+    end
     return 1'b1;
   endfunction
 
@@ -541,6 +591,17 @@ module bv_core_model #(
     end
   endtask
 
+  // A real core runs on past a trapping instruction until it retires. The
+  // wrong path is played with later records of the trace, which the trap
+  // then kills.
+  function automatic int next_wrong_record();
+    if (unretired.size() == 0 || wrong_sent >= wrong_path_max) return -1;
+    if (!unretired[$].wrong_path && !insns[unretired[$].insn].trap) return -1;
+    for (int record = wrong_record; record < records.size(); record++)
+    if (records[record].kind == REC_INSN) return record;
+    return -1;
+  endfunction
+
   task automatic drive_outputs(bit held);
     bit    offer;
     bit    retire_now;
@@ -550,7 +611,8 @@ module bv_core_model #(
     // retire the oldest reported, and never past a trap
     retire_now = 1'b0;
     kill_now   = 1'b0;
-    if (!trap_retired && unretired.size() > 0 && unretired[0].reported && !chance_percent(
+    if (!trap_retired && unretired.size() > 0 && unretired[0].reported &&
+        !unretired[0].wrong_path && !chance_percent(
             retire_stall
         ))
       retire_now = 1'b1;
@@ -582,6 +644,15 @@ module bv_core_model #(
               next_record
           ) && (unretired.size() > 0 || retired.size() > 0 || !idle))
         offer = 1'b0;
+      offer_wrong = 1'b0;
+    end else if (!kill_now && !flushing && unretired.size() + retired.size() < IN_FLIGHT_MAX) begin
+      if (held && offer_wrong) begin
+        offer = 1'b1;
+      end else if (next_wrong_record() >= 0 && !chance_percent(send_gap)) begin
+        offer = 1'b1;
+        offer_wrong = 1'b1;
+        wrong_offer_record = next_wrong_record();
+      end
     end
 
     m_retire_valid <= retire_now;
@@ -590,7 +661,7 @@ module bv_core_model #(
     s_status_ready <= !chance_percent(status_stall);
     m_insn_valid   <= offer;
     if (offer) begin
-      insn = insns[records[next_record].index];
+      insn = insns[records[offer_wrong?wrong_offer_record : next_record].index];
       m_insn_bits   <= insn.bits;
       m_insn_tag    <= next_tag;
       m_insn_rs1    <= insn.rs1;
@@ -611,6 +682,8 @@ module bv_core_model #(
     retired.delete();
     next_record   = 0;
     next_tag      = '0;
+    wrong_sent    = wrong_path_max;
+    offer_wrong   = 1'b0;
     trap_retired  = 1'b0;
     flushing      = 1'b0;
     flush_killed  = 1'b0;
@@ -764,13 +837,18 @@ module bv_core_model #(
   endfunction
 
   task automatic report_measures(string prefix);
-    foreach (measure_max[name]) $display("MEASURE %s_%s %0d 12", prefix, name, measure_max[name]);
+    foreach (measure_max[name])
+      if (name.len() > 12 && name.substr(name.len() - 12, name.len() - 1) == "_from_status")
+        $display("MEASURE %s_%s %0d", prefix, name, measure_max[name]);
+      else $display("MEASURE %s_%s %0d 12", prefix, name, measure_max[name]);
     if (kill_count > 0) $display("MEASURE %s_kill_to_ready %0d 6", prefix, kill_to_ready_max);
   endtask
 
   task automatic report();
     $display("core: %0d sent records, %0d retired, %0d traps, %0d kills, %0d results, %0d done",
              next_record, retire_count, trap_count, kill_count, result_count, done_count);
+    if (wrong_path_max > 0)
+      $display("core: %0d instructions sent on the wrong path", wrong_path_count);
   endtask
 
 endmodule

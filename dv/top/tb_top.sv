@@ -120,6 +120,8 @@ module tb_top;
   longint unsigned             delay_addr;
   int                          delay_cycles = 0;
   int                          reset_at = 0;
+  int                          reads_open;  // AXI reads and writes outstanding
+  int                          writes_open;
   int                          reset_cycles = 4;
   longint                      max_cycles = 400000;
   bit                          rst_last = 1'b1;
@@ -382,6 +384,9 @@ module tb_top;
     // reset again in mid-traffic
     if (reset_at > 0) begin
       repeat (reset_at) @(posedge clk);
+      if ($test$plusargs("reset_on_write"))
+        for (int wait_cycles = 0; wait_cycles < 2000 && writes_open == 0; wait_cycles++)
+        @(posedge clk);
       $display("tb: reset at cycle %0d with %0d instructions unretired", cycle,
                core.unretired.size());
       rst <= 1'b1;
@@ -421,9 +426,11 @@ module tb_top;
   task automatic finish_test();
     int register_mismatches;
     int memory_mismatches;
+    int events_missing;
     repeat (4) @(posedge clk);
     register_mismatches = check_registers();
     memory_mismatches   = core.check_memory();
+    events_missing      = check_events();
     if (memory_mismatches == 0) $display("tb: memory image matches Spike");
     core.report();
     l2.report();
@@ -431,7 +438,7 @@ module tb_top;
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
-        memory_mismatches == 0)
+        memory_mismatches == 0 && events_missing == 0)
       $display("PASS %s", program_path);
     else
       $display(
@@ -452,6 +459,126 @@ module tb_top;
     wait (finished);
     finish_test();
   end
+
+  // RESET QUIET
+  bit rst_before = 1'b0;  // rst as sampled at the previous edge
+
+  // The first reset edge itself still shows the state from before it.
+  always @(posedge clk) begin
+    rst_before <= rst;
+    if (rst_before && (s_insn_ready || s_flush_ready || m_status_valid || m_result_valid ||
+                       m_done_valid || m_ptw_valid))
+      $error("tb: a port is active during reset or in the first cycle after it");
+  end
+
+  // EVENTS
+  // Counted at the ports, so a directed test can show that its case happened.
+  int        events                                                     [string];
+  bit [ 3:0] walk_busy;
+  bit [ 3:0] walk_orphaned;  // its requester was killed during the walk
+  bit [26:0] walk_vpn                                                   [4];
+  bit        verbose = $test$plusargs("core_verbose");
+
+  function automatic bit memory_insn(bit [31:0] bits);
+    return (bits[6:0] == 7'h07 || bits[6:0] == 7'h27) &&
+        (bits[14:12] == 3'd0 || bits[14:12] >= 3'd5);
+  endfunction
+
+  function automatic void count(string name);
+    if (events.exists(name)) events[name]++;
+    else events[name] = 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst && !rst_last && (reads_open != 0 || writes_open != 0)) count("reset_traffic");
+    if (rst) begin
+      walk_busy     = 0;
+      walk_orphaned = 0;
+      reads_open    = 0;
+      writes_open   = 0;
+    end else begin
+      if (s_insn_valid && s_insn_ready && !s_kill && memory_insn(s_insn_bits))
+        for (int id = 0; id < 4; id++)
+        if (walk_busy[id] && walk_orphaned[id] && walk_vpn[id] == s_insn_rs1[38:12])
+          count("walk_rejoin");
+      if (verbose) begin
+        if (m_ptw_valid && m_ptw_ready)
+          $display("tb: cycle %0d walk %0d for VPN %h", cycle, m_ptw_id, m_ptw_vpn);
+        if (s_ptw_valid) $display("tb: cycle %0d walk %0d answered", cycle, s_ptw_id);
+        if (m_axi_arvalid && m_axi_arready)
+          $display(
+              "tb: cycle %0d AR ID %0d at %h, %0d beats",
+              cycle,
+              m_axi_arid,
+              m_axi_araddr,
+              m_axi_arlen + 1
+          );
+        if (m_axi_rvalid && m_axi_rready)
+          $display("tb: cycle %0d R ID %0d last %0d", cycle, m_axi_rid, m_axi_rlast);
+        if (m_axi_awvalid && m_axi_awready)
+          $display("tb: cycle %0d AW ID %0d at %h", cycle, m_axi_awid, m_axi_awaddr);
+        if (m_axi_bvalid && m_axi_bready) $display("tb: cycle %0d B ID %0d", cycle, m_axi_bid);
+        if (m_axi_rvalid && s_kill && tlm.reads[m_axi_rid] != null &&
+            tlm.reads[m_axi_rid].insn != null)
+          $display(
+              "tb: cycle %0d R beat ID %0d of insn %0d offered in the kill cycle, ready %0d",
+              cycle,
+              m_axi_rid,
+              tlm.reads[m_axi_rid].insn.seq,
+              m_axi_rready
+          );
+      end
+      if (m_axi_rvalid && s_kill) count("kill_cycle_rvalid");
+      if (s_flush_valid && walk_busy != 0) count("flush_walk");
+
+      // a walk answered in the flush cycle counts as answered
+      if (s_flush_valid && s_flush_ready &&
+          (walk_busy & ~(s_ptw_valid ? 4'b0001 << s_ptw_id : 4'b0000)) != 0)
+        $error("tb: flush accepted with a walk in flight");
+      if (s_ptw_valid) begin
+        walk_busy[s_ptw_id] = 1'b0;
+        walk_orphaned[s_ptw_id] = 1'b0;
+      end
+      if (m_ptw_valid && m_ptw_ready) begin
+        walk_busy[m_ptw_id] = 1'b1;
+        walk_vpn[m_ptw_id]  = m_ptw_vpn;
+      end
+      if (s_kill && walk_busy != 0) begin
+        count("kill_walk");
+        walk_orphaned = walk_busy;
+      end
+      if (m_axi_arvalid && m_axi_arready) reads_open++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_open--;
+      if (m_axi_awvalid && m_axi_awready) writes_open++;
+      if (m_axi_bvalid && m_axi_bready) writes_open--;
+    end
+  end
+
+  // Every event named in +expect=A,B must have happened at least once.
+  function automatic int check_events();
+    string list;
+    string name;
+    int    start;
+    int    missing = 0;
+    events["kill_beat"]        = tlm.stat_kill_cycle_beats;
+    events["late_beat"]        = tlm.stat_ghost_beats;
+    events["w_first"]          = tlm.stat_w_first;
+    events["scalar_then_load"] = core.scalar_then_load;
+    foreach (events[key]) $display("tb: event %s %0d", key, events[key]);
+    if (!$value$plusargs("expect=%s", list)) return 0;
+    list  = {list, ","};
+    start = 0;
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] != ",") continue;
+      name  = list.substr(start, i - 1);
+      start = i + 1;
+      if (name != "" && (!events.exists(name) || events[name] == 0)) begin
+        $error("tb: expected event %s never happened", name);
+        missing++;
+      end
+    end
+    return missing;
+  endfunction
 
   always @(posedge clk)
     if (cycle > max_cycles) begin
