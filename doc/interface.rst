@@ -487,8 +487,9 @@ Rules:
 * Store writes leave in program order. A store keeps its line range, and
   blocks younger loads of those lines, from the moment it leaves the store
   queue until the B response of its last write.
-* A store write waits while an older load of the same line has a beat that
-  has not yet been taken from the read buffer.
+* A store write waits while an older, translated load of the same line has a
+  read that has not been sent or a beat that has not yet been taken from the
+  read buffer.
 
 Memory ordering
 ---------------

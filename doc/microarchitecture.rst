@@ -252,8 +252,9 @@ Before a read of line L for load r leaves, the load unit asks the store unit
 (``ldchk_line``, ``ldchk_rob``), which answers ``ldchk_block`` in the same
 cycle when an older store has an unknown hull or a hull that contains L. Before
 a write of line L for store s leaves, the store unit asks the load unit
-(``stchk``), which answers ``stchk_block`` when an older load with reads
-unanswered has a hull that contains L.
+(``stchk``), which answers ``stchk_block`` when an older load whose hull
+contains L still has a read of it to send or a beat of it to hand over. A
+load's hull grows as its lines are translated.
 
 Micro-op fields
 ~~~~~~~~~~~~~~~
