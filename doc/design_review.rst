@@ -1,0 +1,170 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported the faults they could show.
+A second reading of the plan added six more cases (rows 14 to 19). Each row
+gives the failing case in our terms, its severity, what was changed, and the
+test or run that covers it. A row whose feature is not built in this release
+says so, and its rule is already in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - e32, m4: ``vmflt.vf v0`` split per source register lets two micro-ops
+       write lane 0's word of v0 group 0, each merging stale bits, and the
+       ready bit sets on the first write.
+     - high
+     - A mask-producing instruction is one MASKGEN micro-op that walks its
+       sources. The packer writes each destination group once, and that write
+       sets the ready bit.
+     - ``lane_seq_s1`` to ``_s3`` (packer words); ``top_mask_compare_chain``
+   * - 2
+     - e8, m8: ``vlm.v v0`` with a late second line, then a masked
+       ``vadd``. Only group 0 of v0 was checked, so later micro-ops read v0
+       groups 2 and 3 too early.
+     - high
+     - The scheduler checks, for every step, the v0 group that holds that
+       step's mask bits. Permute micro-ops wait for every source group.
+     - ``sched_random_1`` to ``_3`` (per-step readiness); ``top_vlm_late_line``,
+       ``top_mask_v0_late_line``. Slides and vrgather are not built yet.
+   * - 3
+     - A gather, an FMA and a store ahead of ``vmv.x.s``: the scalar result
+       rode the in-order status and took over 50 cycles.
+     - high
+     - Scalar results leave on ``m_result`` as soon as computed. Arithmetic
+       and scalar-result instructions are trap-free at dispatch.
+     - ``perm_read5_4``, ``perm_read6_8`` (latency); ``top_perf_scalar_mem``
+   * - 4
+     - ``vfredusum`` e32, vl = 9, {1e8, 1, 1, 0, ..., -1e8}: a lane-first
+       tree gives 2.0 without NX, Spike gives 0.0 with NX.
+     - medium
+     - Every FP sum reduction runs in element order through the permute
+       unit's FP adder.
+     - not built yet (FP reductions trap as illegal in this release)
+   * - 5
+     - ``vluxseg8ei64`` at e8, m1 needs 8 data registers, 8 index registers
+       and v0, but a queue entry held 8 registers.
+     - medium
+     - A memory entry carries up to 8 data, 8 index registers and v0
+       (``BV_UOP_PD``, ``BV_UOP_P2``, ``BV_UOP_PM``).
+     - not built yet (indexed and segment accesses trap as illegal)
+   * - 6
+     - Unordered scatter with duplicate indices: Spike writes in element
+       order, the unit may not.
+     - medium
+     - No design change. The specification lets any of the values remain.
+     - not built yet (indexed stores trap as illegal)
+   * - 7
+     - e32, m8: ``vle32`` faulting at element 100 never wrote elements 100 to
+       255, so those groups never became ready and release hung.
+     - high
+     - A load writes the old value into every byte it does not fill from
+       memory, including every element from the faulting one upward.
+     - ``load_s1`` to ``_s3`` (fault at element i); ``top_vle32_fault_m8``
+       and its kill and wrong-path variants. Fault-only-first is not built
+       yet.
+   * - 8
+     - A U-mode load hit a TLB entry filled by S mode for a U = 0 page; a
+       store used a stale entry after a remap and sfence.vma.
+     - high
+     - TLB entries keep R, W, X, U, A and D. Privilege, SUM and MXR come
+       with every instruction and are checked on every hit. A store hitting
+       an entry with D clear walks again. sfence.vma kills and flushes.
+     - ``tlb_s1`` to ``_s3`` (permission checks, flush); ``top_priv_user``,
+       ``top_priv_sum_mxr_remap``, ``top_flush_walk``
+   * - 9
+     - A kill during a walk dropped the walk's answer, so a re-sent access to
+       the same page waited forever.
+     - medium
+     - Walks are never dropped; a successful answer is installed after a
+       kill, and the slot stays busy until the answer.
+     - ``tlb_s1`` to ``_s3``; ``top_kill_walk_page``, ``top_kill_walk_page_s46``
+   * - 10
+     - After reset, ``vsetivli x0,4,e32,m1; vle32.v v1`` merged elements 4 to
+       31 from a never-written register, which differ from Spike's zeros.
+     - medium
+     - A register reads as zero until it is first allocated as a destination
+       after reset (zero tags on every source).
+     - ``dispatch_random_s1`` to ``_s3``; ``top_short_vl_after_reset``,
+       ``top_short_vl_random_init``, ``top_reset_mid_traffic_random``
+   * - 11
+     - ``vluxei64`` at e32, m4 with a ``vfmacc`` stream: release waited for
+       the gather to be done, so FP slots fell to 53 to 67%.
+     - high
+     - An old register is freed once its replacer has retired, it and every
+       older instruction are reads-done, and its own groups are written.
+     - not built yet (gathers and FP trap as illegal); the release rule is
+       checked by ``dispatch_random_s1`` to ``_s3``
+   * - 12
+     - A 110-cycle ``vfdiv`` with 31 retired instructions behind it: a kill
+       freed nothing and the port stayed shut for about 75 cycles.
+     - medium
+     - Status is withheld while 24 retired entries are unreleased or 24
+       registers await release.
+     - ``dispatch_directed``; ``top_perf_kill`` measures kill to ready
+   * - 13
+     - ``vle64`` at m4 took one TLB lookup per element, 64 cycles for 16
+       groups.
+     - medium
+     - One lookup per request, shared by the elements of the request.
+     - ``load_s1`` (bandwidth, one beat a cycle at every EEW)
+   * - 14
+     - e32, m2: ``vfadd`` micro-op A1 waits for a late load line while the
+       compare reading its output has started and holds the FP class. Neither
+       can move.
+     - high
+     - The scheduler keeps a started micro-op in its queue with its next
+       step and issues, each cycle, the oldest entry whose next step is
+       ready. Only the oldest MASKGEN entry of a queue may start.
+     - ``sched_random_1`` to ``_3`` (directed MASKGEN case)
+   * - 15
+     - A younger ``vse64`` leaves the store queue before an older indexed
+       store whose indices are late, and the store unit takes arrival order
+       as program order.
+     - high
+     - Load and store entries are eligible only when oldest in their queue.
+       A store still in the queue counts as a store of unknown line range
+       for the load range check.
+     - ``sched_random_1`` to ``_3``; ``top_store_queued_load``
+   * - 16
+     - ``vsse8`` at m8 with a 4 KiB stride translates 1,024 pages before its
+       trap-free report, but the TLB keeps 32, so the store would translate
+       again after retirement, possibly after a remap.
+     - high
+     - The store unit keeps the physical page of every translated request
+       until the store has drained. A retired store is never translated
+       again.
+     - ``store_random``, ``store_no_kill``; strided and indexed stores are
+       not built yet
+   * - 17
+     - ``sd x5,0(a0)`` then ``vle64.v v8,(a0)``: no rule said who orders
+       scalar and vector accesses to one address.
+     - high
+     - The interface makes it the core's duty: vector memory instructions
+       are sent after older scalar stores are performed, and younger scalar
+       accesses wait for the vector access's done report.
+     - ``top_scalar_vector_order``
+   * - 18
+     - A long gather held back register release for every younger FMA, so
+       the independence target would be missed by about ten points.
+     - high
+     - Not fixed in this release: a per-register count of pending readers is
+       the planned fix. Listed in the known issues.
+     - not built yet (gathers and FP trap as illegal)
+   * - 19
+     - 32 instructions reported trap-free before any retired, then all
+       retired behind a long ``vfdiv``: the cap of 24 never applied, and a
+       kill left no free entry.
+     - high
+     - The cap counts retired-unreleased entries and reported-unretired
+       entries, and likewise the registers they replace, before each status
+       report.
+     - ``dispatch_directed``, ``dispatch_random_s1`` to ``_s3``
