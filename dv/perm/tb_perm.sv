@@ -14,6 +14,16 @@ module tb_perm;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // WATCHDOG
+  // A run stops once its errors pass the report limit or it runs far past its normal length.
+  localparam integer CYCLE_LIMIT = 2000000;
+  always @(posedge clk) begin
+    if (errors > 20 || cycle > CYCLE_LIMIT) begin
+      $error("FAIL tb_perm watchdog at cycle %0d with %0d errors", cycle, errors);
+      $finish;
+    end
+  end
+
   // DUT
   reg                  s_uop_valid;
   wire                 s_uop_ready;
