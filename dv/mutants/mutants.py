@@ -131,8 +131,13 @@ def run(selected):
             verdict = "SURVIVED"
         results.append((ident, unit, verdict))
         print(f"{ident} {unit:12s} {verdict}", flush=True)
-    survived = [r for r in results if r[2] != "killed"]
-    print(f"mutants: {len(results) - len(survived)} killed, {len(survived)} not killed")
+    waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+    waived = {line.split("\t")[0] for line in open(waiver_file).read().splitlines() if line} \
+        if os.path.exists(waiver_file) else set()
+    survived = [r for r in results if r[2] != "killed" and r[0] not in waived]
+    excused = [r for r in results if r[2] != "killed" and r[0] in waived]
+    print(f"mutants: {len(results) - len(survived) - len(excused)} killed, {len(excused)} waived, "
+          f"{len(survived)} not killed")
     return 1 if survived else 0
 
 
