@@ -1,58 +1,91 @@
 #!/usr/bin/env bash
-# Runs every test listed in dv/*/tests.txt and prints one closing count line.
+# Runs every test listed in dv/*/tests.txt, several at a time, and prints one closing count line.
 # A line reads: NAME FILELIST TOP SEED STATUS [PLUSARGS...] [random_start=MODULE]
 # STATUS is "gate" for a test that must pass, or "known" for a listed known issue.
 set -u
 root=${BV_ROOT:-$(cd "$(dirname "$0")/.." && pwd)}
 export BV_ROOT=$root
-run_template=${SIM_RUN:?SIM_RUN is not set}
-random_template=${SIM_RANDOM_START:?SIM_RANDOM_START is not set}
+: "${SIM_RUN:?SIM_RUN is not set}"
+: "${SIM_RANDOM_START:?SIM_RANDOM_START is not set}"
 only=${TESTS:-}
+jobs=${TEST_JOBS:-$(nproc)}
 build=$root/build/test
 mkdir -p "$build"
 
+# ONE TEST
+# Writes the verdict into the test's folder; the summary below reads it back in list order.
+run_one() {
+  local name=$1 flist=$2 top=$3 seed=$4 status=$5
+  shift 5
+  local dir=$build/$name
+  local log=$dir/sim.log
+  local command extra word module rc
+  mkdir -p "$dir"
+  command=${SIM_RUN//@LIST@/$root/$flist}
+  command=${command//@TOP@/$top}
+  command=${command//@SEED@/$seed}
+  extra=""
+  for word in "$@"; do
+    case "$word" in
+      random_start=*)
+        module=${word#random_start=}
+        word=${SIM_RANDOM_START//@SEED@/$seed}
+        word=${word//@MODULE@/$module}
+        ;;
+    esac
+    extra="$extra $word"
+  done
+  (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $command +seed="$seed" $extra >"$log" 2>&1)
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
+    echo pass >"$dir/verdict"
+  elif [ "$status" = known ]; then
+    echo known >"$dir/verdict"
+  else
+    echo "fail $rc" >"$dir/verdict"
+  fi
+}
+export -f run_one
+export build root
+
+# SELECTION
+selected=()
+for list in "$root"/dv/*/tests.txt; do
+  while read -r name rest; do
+    case "$name" in '' | '#'*) continue ;; esac
+    if [ -n "$only" ] && ! [[ " $only " == *" $name "* ]]; then continue; fi
+    rm -f "$build/$name/verdict"
+    selected+=("$name $rest")
+  done <"$list"
+done
+
+printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one
+
+# SUMMARY
 passed=0
 failed=0
 known_failed=0
 failures=()
-
-for list in "$root"/dv/*/tests.txt; do
-  while read -r name flist top seed status args; do
-    case "$name" in ''|'#'*) continue ;; esac
-    if [ -n "$only" ] && ! [[ " $only " == *" $name "* ]]; then continue; fi
-    dir=$build/$name
-    mkdir -p "$dir"
-    log=$dir/sim.log
-    command=${run_template//@LIST@/$root/$flist}
-    command=${command//@TOP@/$top}
-    command=${command//@SEED@/$seed}
-    extra=""
-    for word in $args; do
-      case "$word" in
-        random_start=*)
-          module=${word#random_start=}
-          word=${random_template//@SEED@/$seed}
-          word=${word//@MODULE@/$module}
-          ;;
-      esac
-      extra="$extra $word"
-    done
-    (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $command +seed="$seed" $extra >"$log" 2>&1)
-    rc=$?
-    if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
+for line in "${selected[@]}"; do
+  name=${line%% *}
+  verdict=$(cat "$build/$name/verdict" 2>/dev/null || echo "fail none")
+  case "$verdict" in
+    pass)
       result=pass
       passed=$((passed + 1))
-    elif [ "$status" = known ]; then
+      ;;
+    known)
       result="fail (known issue)"
       known_failed=$((known_failed + 1))
-    else
-      result="FAIL (exit $rc)"
+      ;;
+    *)
+      result="FAIL (exit ${verdict#fail })"
       failed=$((failed + 1))
       failures+=("$name")
-    fi
-    printf '%-40s %s\n' "$name" "$result"
-    grep -E '^(PASS|FAIL|MEASURE)' "$log" | sed 's/^/    /'
-  done <"$list"
+      ;;
+  esac
+  printf '%-40s %s\n' "$name" "$result"
+  grep -E '^(PASS|FAIL|MEASURE)' "$build/$name/sim.log" 2>/dev/null | sed 's/^/    /'
 done
 
 echo "tests: $passed passed, $failed failed, $known_failed known failing"
