@@ -6,7 +6,7 @@ TESTS ?=
 export TESTS
 UNITS ?=
 
-.PHONY: all lint test elab model synth pnr mutants clean
+.PHONY: all lint test elab model synth pnr mutants formal clean
 
 all: lint test elab
 
@@ -26,6 +26,16 @@ synth:
 	mkdir -p build/synth
 	$(SYNTH_SCRIPT) build/synth syn/bv_vpu.sdc rtl/bv_vpu.f > build/synth/synth.log 2>&1 || (tail -40 build/synth/synth.log; exit 1)
 	python3 syn/synth_summary.py build/synth
+
+# Proofs of the free list and the memory-port ID accounting (outside CI; about 12 minutes).
+FORMAL_TASKS = bv_axi:cover_small bv_axi:prove_small bv_rename:cover_small bv_rename:bmc_full
+
+formal:
+	mkdir -p build/formal
+	set -e; for job in $(FORMAL_TASKS); do \
+	  file=$${job%%:*}; task=$${job##*:}; \
+	  (cd dv/formal && sby -f $$file.sby -d ../../build/formal/$$file-$$task $$task); \
+	done
 
 mutants:
 	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)

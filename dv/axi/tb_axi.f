@@ -6,3 +6,4 @@ ${BV_ROOT}/rtl/bv_axi.v
 ${BV_ROOT}/dv/common/bv_fifo_chk.sv
 ${BV_ROOT}/dv/axi/bv_axi_order_chk.sv
 ${BV_ROOT}/dv/axi/tb_axi.sv
+${BV_ROOT}/dv/formal/bv_axi_formal_chk.sv

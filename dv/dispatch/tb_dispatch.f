@@ -7,3 +7,4 @@ ${BV_ROOT}/rtl/bv_dispatch.v
 ${BV_ROOT}/dv/dispatch/bv_preg_chk.sv
 ${BV_ROOT}/dv/dispatch/bv_dispatch_chk.sv
 ${BV_ROOT}/dv/dispatch/tb_dispatch.sv
+${BV_ROOT}/dv/formal/bv_rename_formal_chk.sv

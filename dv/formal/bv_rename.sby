@@ -1,0 +1,46 @@
+[tasks]
+bmc_full
+prove_small
+prove_tiny
+induct_tiny
+cover_small
+
+[options]
+cover_small: mode cover
+cover_small: depth 16
+bmc_full: mode bmc
+bmc_full: depth 7
+prove_small: mode prove
+prove_tiny: mode prove
+induct_tiny: mode prove
+induct_tiny: depth 3
+
+[engines]
+cover_small: smtbmc yices
+bmc_full: abc bmc3
+prove_small: abc pdr
+prove_tiny: abc pdr
+induct_tiny: smtbmc yices
+
+[script]
+bmc_full: read_slang -D FORMAL -D BV_RENAME_NO_CHAIN --unroll-limit=20000 -I . bv_rename.v bv_rename_formal.sv bv_rename_formal_chk.sv --top bv_rename_formal
+~bmc_full: read_slang -D FORMAL --unroll-limit=20000 -I . bv_rename.v bv_rename_formal.sv bv_rename_formal_chk.sv --top bv_rename_formal
+prep -top bv_rename_formal
+memory_map
+opt -fast
+bmc_full: techmap
+bmc_full: opt -fast
+bmc_full: setundef -anyseq
+prove_tiny: techmap
+prove_tiny: opt -fast
+prove_tiny: setundef -anyseq
+
+[files]
+../../rtl/bv_rename.v
+bv_rename_formal.sv
+bv_rename_formal_chk.sv
+bmc_full: ../../rtl/bv_defs.vh
+prove_small: bv_defs.vh small/bv_defs.vh
+cover_small: bv_defs.vh small/bv_defs.vh
+prove_tiny: bv_defs.vh tiny/bv_defs.vh
+induct_tiny: bv_defs.vh tiny/bv_defs.vh
