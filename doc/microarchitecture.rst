@@ -316,7 +316,10 @@ Register life
 -------------
 
 After reset architectural register i maps to physical register i, and
-physical registers 32 to 63 are free. Each allocation takes one free register
+physical registers 32 to 63 are free. Position j of an entry's register list
+names the physical register allocated for vd + j together with the mapping it
+replaced. Retirement is in program order for every architectural register, so
+the replaced register is always the committed one. Each allocation takes one free register
 a cycle. An old register is released once the instruction that replaced it
 has retired, that instruction and every older one are reads-done, the
 replacing instruction is done, and the register's own last writer is done.
