@@ -27,6 +27,11 @@ synth:
 	$(SYNTH_SCRIPT) build/synth syn/bv_vpu.sdc rtl/bv_vpu.f > build/synth/synth.log 2>&1 || (tail -40 build/synth/synth.log; exit 1)
 	python3 syn/synth_summary.py build/synth
 
+# Place and route is not set up yet; the target fails rather than pass unrun.
+pnr:
+	@echo "pnr: no layout configuration exists yet (see the README's known issues)"
+	@exit 1
+
 # Proofs of the free list and the memory-port ID accounting (outside CI; about 12 minutes).
 FORMAL_TASKS = bv_axi:cover_small bv_axi:prove_small bv_rename:cover_small bv_rename:bmc_full
 
