@@ -141,7 +141,9 @@ says so, and its rule is already in the specification.
      - high
      - The store unit keeps the physical page of every translated request
        until the store has drained. A retired store is never translated
-       again.
+       again. The table holds 17 requests, enough for a 1 KiB unit-stride
+       store at any offset, and must grow to 1,024 requests with strided and
+       indexed stores.
      - ``store_random``, ``store_no_kill``; strided and indexed stores are
        not built yet
    * - 17
