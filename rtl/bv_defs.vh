@@ -296,6 +296,17 @@
 `define BV_XLANE_D 3
 `define BV_WAKE_LEAD 2
 
+// ITERATIVE UNITS
+// Cycles from a divider's start in a lane to its held result, per SEW or FP format. The result
+// stays in the unit until that lane's next divider start, so its write may come at any later cycle.
+`define BV_DIV_RUN_E8 6
+`define BV_DIV_RUN_E16 10
+`define BV_DIV_RUN_E32 18
+`define BV_DIV_RUN_E64 34
+`define BV_FDIV_RUN_H 10
+`define BV_FDIV_RUN_S 16
+`define BV_FDIV_RUN_D 32
+
 // MICRO-OP BUS (dispatch to scheduler and queues)
 `define BV_PLIST_W 48
 `define BV_UOP_INSN_LSB 0
@@ -391,6 +402,8 @@
 `define BV_WSRC_LD 4'd6
 `define BV_WSRC_PM 4'd7
 `define BV_WSRC_COPY 4'd8
+`define BV_WSRC_DIV 4'd9
+`define BV_WSRC_FDIV 4'd10
 
 // functional-unit start field, one per lane class
 `define BV_LFU_W 164
@@ -449,6 +462,7 @@
 `define BV_LRET_BANK_LSB 0
 `define BV_LRET_CLS_LSB 256
 `define BV_LRET_FFLAGS_LSB (`BV_LRET_CLS_LSB + `BV_LANE_CLASSES * `BV_LRET_CLS_W)
-`define BV_LRET_W 408
+`define BV_LRET_FDIV_FLAGS_LSB (`BV_LRET_FFLAGS_LSB + 5)
+`define BV_LRET_W 413
 
 `endif

@@ -18,7 +18,9 @@ module bv_fpu (
     output wire        m_valid,
     output wire [63:0] m_data,
     output wire [ 7:0] m_bits,
-    output wire [ 4:0] m_fflags
+    output wire [ 4:0] m_fflags,
+    output wire [63:0] m_div_data,
+    output wire [ 4:0] m_div_fflags
 );
 
   reg [`BV_LAT_FMA-1:0] valid_reg;
@@ -36,5 +38,7 @@ module bv_fpu (
   assign m_data   = 64'd0;
   assign m_bits   = 8'd0;
   assign m_fflags = 5'd0;
+  assign m_div_data = 64'd0;
+  assign m_div_fflags = 5'd0;
 
 endmodule

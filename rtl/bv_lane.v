@@ -183,6 +183,9 @@ module bv_lane #(
   wire [NCLS*8-1:0] res_bits;
   wire [NCLS-1:0] res_vxsat;
   wire [4:0] res_fflags;
+  wire [63:0] div_data;
+  wire [63:0] fdiv_data;
+  wire [4:0] fdiv_fflags;
   // Both units take a group every cycle, so their ready outputs are left open.
   /* verilator lint_off UNUSEDSIGNAL */
   wire muldiv_ready;
@@ -224,7 +227,8 @@ module bv_lane #(
       .s_active(fu_active[`BV_LCLS_MUL*8+:8]),
       .m_valid (res_valid[`BV_LCLS_MUL]),
       .m_data  (res_data[`BV_LCLS_MUL*64+:64]),
-      .m_vxsat (res_vxsat[`BV_LCLS_MUL])
+      .m_vxsat (res_vxsat[`BV_LCLS_MUL]),
+      .m_div_data(div_data)
   );
 
   assign res_bits[`BV_LCLS_MUL*8+:8] = 8'd0;
@@ -246,7 +250,9 @@ module bv_lane #(
       .m_valid (res_valid[`BV_LCLS_FP]),
       .m_data  (res_data[`BV_LCLS_FP*64+:64]),
       .m_bits  (res_bits[`BV_LCLS_FP*8+:8]),
-      .m_fflags(res_fflags)
+      .m_fflags(res_fflags),
+      .m_div_data(fdiv_data),
+      .m_div_fflags(fdiv_fflags)
   );
 
   assign res_vxsat[`BV_LCLS_FP] = 1'b0;
@@ -323,6 +329,10 @@ module bv_lane #(
       end else if (src == `BV_WSRC_PM) begin
         wr_data[wb*64+:64] = pmw_cmd[`BV_LCW_DATA];
         wr_mask[wb*64+:64] = expand_bytes(pmw_cmd[`BV_LCW_STRB]);
+      end else if (src == `BV_WSRC_DIV) begin
+        wr_data[wb*64+:64] = div_data;
+      end else if (src == `BV_WSRC_FDIV) begin
+        wr_data[wb*64+:64] = fdiv_data;
       end else begin
         wr_data[wb*64+:64] = late_old;
       end
@@ -340,5 +350,6 @@ module bv_lane #(
 
   assign m_ret[`BV_LRET_BANK_LSB+:256] = bank_data;
   assign m_ret[`BV_LRET_FFLAGS_LSB+:5] = res_fflags & {5{res_valid[`BV_LCLS_FP]}};
+  assign m_ret[`BV_LRET_FDIV_FLAGS_LSB+:5] = fdiv_fflags;
 
 endmodule

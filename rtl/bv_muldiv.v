@@ -17,7 +17,8 @@ module bv_muldiv (
     input  wire [ 7:0] s_active,
     output wire        m_valid,
     output wire [63:0] m_data,
-    output wire        m_vxsat
+    output wire        m_vxsat,
+    output wire [63:0] m_div_data
 );
 
   reg [`BV_LAT_MUL-1:0] valid_reg;
@@ -34,5 +35,6 @@ module bv_muldiv (
   assign m_valid = valid_reg[`BV_LAT_MUL-1];
   assign m_data  = 64'd0;
   assign m_vxsat = 1'b0;
+  assign m_div_data = 64'd0;
 
 endmodule
