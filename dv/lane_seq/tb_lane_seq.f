@@ -2,6 +2,10 @@
 ${BV_ROOT}/rtl/bv_ram_1r1w.v
 ${BV_ROOT}/rtl/bv_alu.v
 ${BV_ROOT}/rtl/bv_muldiv.v
+${BV_ROOT}/rtl/bv_fpu_fma.v
+${BV_ROOT}/rtl/bv_fpu_misc.v
+${BV_ROOT}/rtl/bv_fpu_cvt.v
+${BV_ROOT}/rtl/bv_fpu_div.v
 ${BV_ROOT}/rtl/bv_fpu.v
 ${BV_ROOT}/rtl/bv_lane.v
 ${BV_ROOT}/rtl/bv_seq_place.v
