@@ -303,8 +303,8 @@
 `define BV_DIV_RUN_E16 10
 `define BV_DIV_RUN_E32 18
 `define BV_DIV_RUN_E64 34
-`define BV_FDIV_RUN_H 10
-`define BV_FDIV_RUN_S 16
+`define BV_FDIV_RUN_H 11
+`define BV_FDIV_RUN_S 18
 `define BV_FDIV_RUN_D 32
 
 // MICRO-OP BUS (dispatch to scheduler and queues)

@@ -19,6 +19,7 @@ ${BV_ROOT}/rtl/bv_fpu_scalar.v
 ${BV_ROOT}/rtl/bv_fpu_fma.v
 ${BV_ROOT}/rtl/bv_fpu_misc.v
 ${BV_ROOT}/rtl/bv_fpu_cvt.v
+${BV_ROOT}/rtl/bv_fpu_div_slot.v
 ${BV_ROOT}/rtl/bv_fpu_div.v
 ${BV_ROOT}/rtl/bv_fpu.v
 ${BV_ROOT}/rtl/bv_lane.v
