@@ -337,9 +337,13 @@ module bv_fpu_div_slot #(
     (sum_reg[R-2:0] & carry_reg[R-2:0]) | (sum_reg[R-2:0] & restore[R-2:0]) |
     (carry_reg[R-2:0] & restore[R-2:0]), 1'b0
   };
-  wire [R-1:0] restored = restore_sum + restore_carry;
   wire negative = remainder[R-1];
-  wire remainder_nonzero = negative ? |restored : |remainder;
+
+  // A plus B is zero exactly when A xor B equals (A or B) shifted up, so no carry chain is needed.
+  wire remainder_zero = (sum_reg ^ carry_reg) == {sum_reg[R-2:0] | carry_reg[R-2:0], 1'b0};
+  wire restored_zero = (restore_sum ^ restore_carry) ==
+      {restore_sum[R-2:0] | restore_carry[R-2:0], 1'b0};
+  wire remainder_nonzero = negative ? ~restored_zero : ~remainder_zero;
 
   wire [EXP_W-1:0] below_min = emin - exp_reg;
   wire tiny = $signed(exp_reg) < $signed(emin);

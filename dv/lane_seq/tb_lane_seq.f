@@ -5,6 +5,8 @@ ${BV_ROOT}/rtl/bv_muldiv.v
 ${BV_ROOT}/rtl/bv_fpu_scalar.v
 ${BV_ROOT}/rtl/bv_fpu_fma.v
 ${BV_ROOT}/rtl/bv_fpu_misc.v
+${BV_ROOT}/rtl/bv_fpu_est_table.v
+${BV_ROOT}/rtl/bv_fpu_cvt_slot.v
 ${BV_ROOT}/rtl/bv_fpu_cvt.v
 ${BV_ROOT}/rtl/bv_fpu_div_slot.v
 ${BV_ROOT}/rtl/bv_fpu_div.v
