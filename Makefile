@@ -78,6 +78,20 @@ $(PROGRAM_DIR)/%.trace: $(PROGRAM_DIR)/%.log $(PROGRAM_DIR)/%.init.hex dv/script
 
 test: programs
 
+# FPU VECTORS
+# The vector files named by the FPU tests are generated at test time and never committed.
+FPU_VECTOR_DIR = build/fpu
+FPU_VECTORS    = $(addprefix $(FPU_VECTOR_DIR)/,$(shell sed -n 's/.*+vectors=[./]*fpu\/\([^ ]*\).*/\1/p' dv/fpu/tests.txt))
+
+.PHONY: fpu_vectors
+
+fpu_vectors: $(FPU_VECTORS)
+
+$(FPU_VECTOR_DIR)/%.vec: dv/fpu/fpu_vectors.py
+	python3 dv/fpu/fpu_vectors.py $@
+
+test: fpu_vectors
+
 MODEL_DIR := build/model
 MODELS := msg pipe
 
