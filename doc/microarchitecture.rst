@@ -328,6 +328,158 @@ instruction. Status reports are withheld while retired-unreleased entries plus
 reported-unretired entries would exceed 24, or the registers awaiting release
 plus those the reported entries will release would exceed 24.
 
+Floating-point unit
+-------------------
+
+Each lane holds one ``bv_fpu``. It hands the same inputs to three pipelines
+(``bv_fpu_fma``, ``bv_fpu_misc``, ``bv_fpu_cvt``) and to the iterative divider
+(``bv_fpu_div``). A pipeline answers only for its own instructions and drives
+zero data, bits and flags for every other one, so ``bv_fpu`` ORs the three
+outputs. Every pipelined result leaves exactly ``BV_LAT_FMA`` (5) cycles after
+its start, and a new group can start every cycle, also while the divider runs.
+
+Operands follow the integer ALU's conventions:
+
+* ``s_sew`` is the vtype SEW. One lane word holds one FP64, two FP32 or four
+  FP16 elements, element j in bits ``[j*SEW +: SEW]``.
+* A widening conversion reads its SEW-wide sources from the low 32 bits of
+  ``s_vs2``. A narrowing conversion reads 2 x SEW elements and returns its
+  SEW-wide results in ``m_data[31:0]``, with zeros above.
+* Bit j of ``s_active`` and of ``s_mask`` belongs to element j (the wider
+  element for widening and narrowing forms). Flags are the OR over active
+  elements only. Inactive elements of a pipelined result carry no meaning,
+  because the lane merges the old destination itself.
+* The .vf scalar is an f register image. An FP16 or FP32 value whose upper
+  bits are not all ones reads as the canonical NaN (``bv_fpu_scalar``).
+
+Compares, min and max, sign injection and moves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bv_fpu_misc`` registers its operands, computes in one cycle with one copy
+of the element logic per element width, and delays the result by three
+registers. It handles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Result
+     - Invalid flag
+   * - vmfeq, vmfne
+     - ``m_bits``, bit j for element j; vmfne is true for unordered operands
+     - signaling NaN operand
+   * - vmflt, vmfle, vmfgt, vmfge
+     - ``m_bits``; false for unordered operands
+     - any NaN operand
+   * - vfmin, vfmax
+     - minimumNumber and maximumNumber, -0 below +0, the canonical NaN when
+       both operands are NaN
+     - signaling NaN operand
+   * - vfsgnj, vfsgnjn, vfsgnjx
+     - vs2 with the sign from vs1 or f, its inverse, or the XOR of both
+     - none
+   * - vfclass
+     - the 10-bit class mask, zero-extended to SEW
+     - none
+   * - vfmerge.vfm, vfmv.v.f
+     - f where the ``s_mask`` bit is set (every element for vfmv.v.f),
+       vs2 elsewhere
+     - none
+
+Conversions and estimates
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bv_fpu_cvt`` converts up to four elements a cycle in four element slots
+(``bv_fpu_cvt_slot``). Slot 0 is 64 bits wide, slot 1 is 32 and slots 2 and 3
+are 16, on both the source and the destination side, which covers every legal
+vfcvt, vfwcvt and vfncvt form. The word holds 64 / max(source, destination)
+elements. SEW 8 is legal only for the Zvfh integer forms (vfwcvt.f.x[u].v from
+8-bit integers and vfncvt.x[u].f.w to 8-bit integers).
+
+A slot runs four steps after the input register:
+
+#. Unpack. An FP source becomes a sign, an unbiased exponent and a
+   left-aligned significand. An integer source becomes a sign and its
+   magnitude, left-aligned, with the exponent of its top bit.
+#. Normalize. A leading-zero count shifts the significand up to a leading
+   one, which also normalizes subnormal sources.
+#. Align. An FP result that is tiny shifts right to the subnormal position.
+   An integer result shifts right to the binary point. The bits shifted out
+   become the round and sticky bits.
+#. Round and pack, into the output register.
+
+Rounding uses frm, or round towards zero for the rtz forms. vfncvt.rod.f.f.w
+truncates and sets the lowest result bit when the result is inexact. Tininess
+is detected after rounding. Integer results that are out of range saturate
+and raise NV alone: NaN and positive overflow give the largest value of the
+destination type, negative overflow its smallest (0 when unsigned). The
+range check compares the truncated magnitude and its increment against the
+limit in parallel with the rounding adder, and one adder forms either the
+magnitude or its negation.
+
+vfrec7.v and vfrsqrt7.v share the unpack and normalize steps, so subnormal
+inputs are normalized before the table lookup. The 128-entry tables of the
+RVV 1.0 specification are in ``rtl/bv_fpu_est_table.v``, written by
+``dv/scripts/gen_fp_estimate.py`` (each entry is the estimate at the middle of
+its interval, rounded to nearest). The special inputs follow the
+specification: a zero gives an infinity with DZ, an infinity gives a zero,
+negative inputs to vfrsqrt7 give the canonical NaN with NV, and a vfrec7 input
+so small that the estimate overflows gives the largest finite value or an
+infinity by the rounding mode, with OF and NX.
+
+Divide and square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+``bv_fpu_div`` runs vfdiv (vs2 / vs1 or vs2 / f), vfrdiv (f / vs2) and vfsqrt
+on every element of the word at once, in four element slots
+(``bv_fpu_div_slot``) sized like the conversion slots. Each slot is a radix-2
+SRT divider with a carry-save residual that retires two digits a cycle. A
+digit is chosen from the top five bits of the two residual halves, so a cycle
+holds two short additions and two carry-save steps and no carry chain across
+the residual. The quotient and root are kept in the on-the-fly form (Q and
+Q minus one unit), so no addition is needed at the end either.
+
+* Division keeps the quotient in [1/2, 1): the dividend significand is
+  halved once more when it is not below the divisor's.
+* The square root starts from the root 1 and runs on half the residual. The
+  residual bound then equals the division's with the partial root in place of
+  the divisor, so both use the same digit selection.
+* After the last digit, the sign of the residual picks Q or Q minus one unit,
+  and the result is exact when the residual (or, when negative, the residual
+  plus the last divisor multiple) is zero. That zero test compares
+  ``A ^ B`` with ``(A | B) << 1`` instead of adding.
+
+The run has a fixed length per format, counted from the start cycle to the
+cycle in which ``m_div_data`` first holds the result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Digits
+     - Digit cycles
+     - Run (``BV_FDIV_RUN_*``)
+   * - FP16
+     - 12
+     - 6
+     - 11
+   * - FP32
+     - 26
+     - 13
+     - 18
+   * - FP64
+     - 54
+     - 27
+     - 32
+
+The five cycles outside the digit cycles are the input register, unpack and
+normalize, the initial residual, the final residual with the shift of tiny
+results, and the rounding. ``m_div_data`` holds the result merged with the old
+destination (inactive elements from ``s_vd``), and ``m_div_fflags`` the flags
+of active elements. Both are held until the result of the next run replaces
+them. A start while a run is going abandons that run, which is how the lane
+drops a killed divide.
+
 Permute unit
 ------------
 
