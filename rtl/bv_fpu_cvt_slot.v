@@ -402,10 +402,10 @@ module bv_fpu_cvt_slot #(
     mantissa64[63-:WIDTH-1] = rounded[WIDTH-2:0];
     fp_flags = 5'd0;
     fp_word = {sign, 63'd0};
-    if (align_nan_reg | (pack_estimate == EST_RSQRT & sign & ~align_zero_reg)) begin
+    if (align_nan_reg | ((pack_estimate == EST_RSQRT) & sign & ~align_zero_reg)) begin
       // canonical NaN
       fp_word = {1'b0, 11'h7ff, 1'b1, 51'd0};
-      fp_flags = {align_snan_reg | (pack_estimate == EST_RSQRT & ~align_nan_reg), 4'd0};
+      fp_flags = {align_snan_reg | ((pack_estimate == EST_RSQRT) & ~align_nan_reg), 4'd0};
     end else if (pack_estimate != 2'd0) begin
       if (align_inf_reg) begin
         fp_word = {sign, 63'd0};
