@@ -54,13 +54,19 @@ module bv_fpu_cvt_slot #(
     end
   endfunction
 
-  function integer format_precision;
+  // Bits at and above the lowest kept significand bit of each destination format, the
+  // significand being left-aligned in the slot.
+  localparam LOW_H = WIDTH - 11;
+  localparam LOW_S = (WIDTH > 24) ? WIDTH - 24 : 1;
+  localparam LOW_D = (WIDTH > 53) ? WIDTH - 53 : 1;
+
+  function [WIDTH-1:0] kept_mask;
     input [1:0] width;
     begin
       case (width)
-        2'd1: format_precision = 11;
-        2'd2: format_precision = 24;
-        default: format_precision = 53;
+        2'd1: kept_mask = {WIDTH{1'b1}} << LOW_H;
+        2'd2: kept_mask = {WIDTH{1'b1}} << LOW_S;
+        default: kept_mask = {WIDTH{1'b1}} << LOW_D;
       endcase
     end
   endfunction
@@ -153,8 +159,20 @@ module bv_fpu_cvt_slot #(
   wire [WIDTH-1:0] fp_magnitude = {~exp_zero, mantissa_left[63-:WIDTH-1]};
   wire [EXP_W-1:0] fp_exp = (exp_zero ? 13'd1 : {2'd0, exponent}) - source_bias;
   wire int_negative = src_signed & int_top;
-  wire [WIDTH-1:0] int_magnitude = ((s_source ^ {WIDTH{int_negative}}) & int_mask) +
-      {{(WIDTH - 1) {1'b0}}, int_negative};
+
+  // The negation keeps every bit up to the lowest one and inverts the bits above it, which
+  // needs the data alone, so the sign only picks between the two afterwards.
+  reg [WIDTH-1:0] ones_below;
+  integer span;
+  always @(*) begin
+    ones_below = {s_source[WIDTH-2:0], 1'b0};
+    for (span = 1; span < WIDTH; span = span * 2) begin
+      ones_below = ones_below | (ones_below << span);
+    end
+  end
+
+  wire [WIDTH-1:0] negated = s_source ^ ones_below;
+  wire [WIDTH-1:0] int_magnitude = (int_negative ? negated : s_source) & int_mask;
 
   reg sign_reg;
   reg [WIDTH-1:0] magnitude_reg;
@@ -204,8 +222,9 @@ module bv_fpu_cvt_slot #(
   // FP results shift right only when tiny; integer results shift to the binary point.
   wire [EXP_W-1:0] dst_bias = format_bias(align_dst_width);
   wire [EXP_W-1:0] dst_emin = 13'd1 - dst_bias;
-  integer align_precision;
-  always @(*) align_precision = format_precision(align_dst_width);
+  wire [WIDTH-1:0] align_kept = kept_mask(align_dst_width);
+  wire [WIDTH-1:0] align_round = ~align_kept & (align_kept >> 1);
+  wire [WIDTH-1:0] align_low = ~align_kept >> 1;
 
   wire tiny = $signed(exp_reg) < $signed(dst_emin);
   wire [EXP_W-1:0] below_min = dst_emin - exp_reg;
@@ -223,19 +242,9 @@ module bv_fpu_cvt_slot #(
   wire [WIDTH:0] shifted = spread >> shift;
   wire lost = |(spread & ~({(WIDTH + 1) {1'b1}} << shift));
 
-  reg full_ones;
-  reg full_round;
-  reg full_low;
-  always @(*) begin
-    full_ones = 1'b1;
-    full_round = 1'b0;
-    full_low = 1'b0;
-    for (k = 0; k < WIDTH; k = k + 1) begin
-      if (k > WIDTH - 1 - align_precision) full_ones = full_ones & sig_reg[k];
-      if (k == WIDTH - 1 - align_precision) full_round = sig_reg[k];
-      if (k < WIDTH - 1 - align_precision) full_low = full_low | sig_reg[k];
-    end
-  end
+  wire full_ones = &(sig_reg | ~align_kept);
+  wire full_round = |(sig_reg & align_round);
+  wire full_low = |(sig_reg & align_low);
 
   // estimate table index and exponent
   wire [6:0] table_index = (s_ctrl_align[13:12] == EST_RSQRT) ? {~exp_reg[0], sig_reg[WIDTH-2-:6]} :
@@ -293,32 +302,32 @@ module bv_fpu_cvt_slot #(
   end
 
   // PACK
-  integer precision;
-  always @(*) precision = format_precision(pack_dst_width);
-
   wire [WIDTH-1:0] frac = aligned_reg[WIDTH:1];
-  reg [WIDTH-1:0] kept;
-  reg [WIDTH-1:0] unit;
-  reg round_bit;
-  reg sticky;
-  always @(*) begin
-    kept = {WIDTH{1'b0}};
-    unit = {WIDTH{1'b0}};
-    round_bit = 1'b0;
-    sticky = lost_reg | aligned_reg[0];
-    for (k = 0; k < WIDTH; k = k + 1) begin
-      if (k >= WIDTH - precision) kept[k] = frac[k];
-      if (k == WIDTH - precision) unit[k] = 1'b1;
-      if (k == WIDTH - 1 - precision) round_bit = frac[k];
-      if (k < WIDTH - 1 - precision) sticky = sticky | frac[k];
-    end
-  end
-
+  wire [WIDTH-1:0] pack_kept = kept_mask(pack_dst_width);
+  wire [WIDTH-1:0] unit = pack_kept & ~(pack_kept << 1);
+  wire [WIDTH-1:0] round_position = ~pack_kept & (pack_kept >> 1);
+  wire [WIDTH-1:0] sticky_positions = ~pack_kept >> 1;
+  wire round_bit = |(frac & round_position);
+  wire sticky = lost_reg | aligned_reg[0] | |(frac & sticky_positions);
   wire sign = align_sign_reg;
   wire fp_inexact = round_bit | sticky;
-  wire fp_increment = ~pack_odd & round_up(pack_rm, sign, |(kept & unit), round_bit, sticky);
-  wire [WIDTH:0] rounded_sum = {1'b0, kept} + (fp_increment ? {1'b0, unit} : {(WIDTH + 1) {1'b0}});
-  wire [WIDTH:0] rounded = rounded_sum | ((pack_odd & fp_inexact) ? {1'b0, unit} : {(WIDTH + 1) {1'b0}});
+  wire fp_increment = ~pack_odd & round_up(pack_rm, sign, |(frac & unit), round_bit, sticky);
+
+  // Ones below the kept bits carry the increment up to the lowest kept bit.
+  wire [WIDTH-1:0] rounded_low;
+  wire rounded_carry;
+
+  bv_fpu_increment #(
+      .WIDTH(WIDTH)
+  ) u_round (
+      .s_value    (frac | ~pack_kept),
+      .s_carry_in (fp_increment),
+      .m_sum      (rounded_low),
+      .m_carry_out(rounded_carry)
+  );
+
+  wire [WIDTH:0] rounded = {rounded_carry, (rounded_low & pack_kept) |
+      ((pack_odd & fp_inexact) ? unit : {WIDTH{1'b0}})};
   wire [EXP_W-1:0] exp_field = exp_base_reg + {{(EXP_W - 2) {1'b0}}, rounded[WIDTH:WIDTH-1]};
   wire [EXP_W-1:0] pack_bias = format_bias(pack_dst_width);
   wire [EXP_W-1:0] dst_ones = {pack_bias[EXP_W-2:0], 1'b1};
@@ -335,8 +344,17 @@ module bv_fpu_cvt_slot #(
   wire int_increment = round_up(pack_rm, sign, whole[0], aligned_reg[0], lost_reg);
 
   wire int_inexact = aligned_reg[0] | lost_reg;
-  wire [WIDTH-1:0] int_value = (sign ? ~whole : whole) +
-      {{(WIDTH - 1) {1'b0}}, sign ^ int_increment};
+  wire [WIDTH-1:0] int_value;
+  wire unused_value_carry;
+
+  bv_fpu_increment #(
+      .WIDTH(WIDTH)
+  ) u_value (
+      .s_value    (sign ? ~whole : whole),
+      .s_carry_in (sign ^ int_increment),
+      .m_sum      (int_value),
+      .m_carry_out(unused_value_carry)
+  );
 
   reg [6:0] int_bits;
   always @(*) begin

@@ -36,26 +36,30 @@ module bv_fpu_div_slot #(
   // FORMAT CONSTANTS
   reg [EXP_W-1:0] bias;
   reg [EXP_W-1:0] exp_ones;
-  integer precision;
+  reg [F-1:0] kept_mask;  // significand bits of the format, below the binary point
   always @(*) begin
     case (s_format)
       FMT_H: begin
         bias = 13'd15;
         exp_ones = 13'd31;
-        precision = 11;
+        kept_mask = {F{1'b1}} << (F - 11);
       end
       FMT_S: begin
         bias = 13'd127;
         exp_ones = 13'd255;
-        precision = 24;
+        kept_mask = {F{1'b1}} << ((F > 24) ? F - 24 : 0);
       end
       default: begin
         bias = 13'd1023;
         exp_ones = 13'd2047;
-        precision = 53;
+        kept_mask = {F{1'b1}} << ((F > 53) ? F - 53 : 0);
       end
     endcase
   end
+
+  wire [F-1:0] unit = kept_mask & ~(kept_mask << 1);
+  wire [F-1:0] round_position = ~kept_mask & (kept_mask >> 1);
+  wire [F-1:0] sticky_positions = ~kept_mask >> 1;
 
   wire [EXP_W-1:0] emin = 13'd1 - bias;
 
@@ -330,14 +334,33 @@ module bv_fpu_div_slot #(
   // FINISH
   // The final residual picks Q or Q minus one unit; a negative one is exact when adding back the
   // last divisor multiple gives zero. Tiny results are shifted right here, both candidates at once.
-  wire [R-1:0] remainder = sum_reg + carry_reg;
+  function sum_negative;
+    input [R-1:0] a;
+    input [R-1:0] b;
+    reg [R-2:0] carry_generate;
+    reg [R-2:0] carry_propagate;
+    integer span;
+    integer i;
+    begin
+      carry_generate = a[R-2:0] & b[R-2:0];
+      carry_propagate = a[R-2:0] ^ b[R-2:0];
+      for (span = 1; span < R - 1; span = span * 2) begin
+        for (i = R - 2; i >= span; i = i - 1) begin
+          carry_generate[i] = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
+          carry_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
+        end
+      end
+      sum_negative = a[R-1] ^ b[R-1] ^ carry_generate[R-2];
+    end
+  endfunction
+
+  wire negative = sum_negative(sum_reg, carry_reg);
   wire [R-1:0] restore = s_sqrt ? {{(R - F - 1) {1'b0}}, root_minus_reg | position_reg} : divisor_reg;
   wire [R-1:0] restore_sum = sum_reg ^ carry_reg ^ restore;
   wire [R-1:0] restore_carry = {
     (sum_reg[R-2:0] & carry_reg[R-2:0]) | (sum_reg[R-2:0] & restore[R-2:0]) |
     (carry_reg[R-2:0] & restore[R-2:0]), 1'b0
   };
-  wire negative = remainder[R-1];
 
   // A plus B is zero exactly when A xor B equals (A or B) shifted up, so no carry chain is needed.
   wire remainder_zero = (sum_reg ^ carry_reg) == {sum_reg[R-2:0] | carry_reg[R-2:0], 1'b0};
@@ -345,9 +368,22 @@ module bv_fpu_div_slot #(
       {restore_sum[R-2:0] | restore_carry[R-2:0], 1'b0};
   wire remainder_nonzero = negative ? ~restored_zero : ~remainder_zero;
 
+  // The exponent is fixed from the setup on, so the tiny shift is ready before the last digit.
   wire [EXP_W-1:0] below_min = emin - exp_reg;
   wire tiny = $signed(exp_reg) < $signed(emin);
-  wire [5:0] shift = !tiny ? 6'd0 : (below_min > 13'd63) ? 6'd63 : below_min[5:0];
+  reg [5:0] shift_reg;
+  reg [EXP_W-1:0] exp_base_reg;
+  reg tiny_reg;
+  reg edge_reg;  // one below the normal range
+
+  always @(posedge clk) begin
+    if (s_iterate) begin
+      shift_reg <= !tiny ? 6'd0 : (below_min > 13'd63) ? 6'd63 : below_min[5:0];
+      exp_base_reg <= (tiny ? emin : exp_reg) + bias - 13'd1;
+      tiny_reg <= tiny;
+      edge_reg <= exp_reg == emin - 13'd1;
+    end
+  end
 
   function [F:0] denormalize;
     input [F-1:0] value;
@@ -361,32 +397,24 @@ module bv_fpu_div_slot #(
     end
   endfunction
 
-  wire [F:0] shifted_root = denormalize(root_reg[F-1:0], shift);
-  wire [F:0] shifted_root_minus = denormalize(root_minus_reg[F-1:0], shift);
-  wire [F-1:0] chosen = negative ? root_minus_reg[F-1:0] : root_reg[F-1:0];
+  wire [F:0] shifted_root = denormalize(root_reg[F-1:0], shift_reg);
+  wire [F:0] shifted_root_minus = denormalize(root_minus_reg[F-1:0], shift_reg);
 
-  // full-precision rounding for the tininess test
-  reg chosen_ones;
-  reg chosen_round;
-  reg chosen_low;
-  integer k;
-  always @(*) begin
-    chosen_ones = 1'b1;
-    chosen_round = 1'b0;
-    chosen_low = 1'b0;
-    for (k = 0; k < F; k = k + 1) begin
-      if (k > F - 1 - precision) chosen_ones = chosen_ones & chosen[k];
-      if (k == F - 1 - precision) chosen_round = chosen[k];
-      if (k < F - 1 - precision) chosen_low = chosen_low | chosen[k];
-    end
-  end
+  // full-precision rounding bits of both candidates, for the tininess test
+  wire [2:0] root_full = {
+    &(root_reg[F-1:0] | ~kept_mask),
+    |(root_reg[F-1:0] & round_position),
+    |(root_reg[F-1:0] & sticky_positions)
+  };
+  wire [2:0] root_minus_full = {
+    &(root_minus_reg[F-1:0] | ~kept_mask),
+    |(root_minus_reg[F-1:0] & round_position),
+    |(root_minus_reg[F-1:0] & sticky_positions)
+  };
 
   reg [F-1:0] frac_reg;
   reg shift_sticky_reg;
   reg remainder_nonzero_reg;
-  reg [EXP_W-1:0] exp_base_reg;
-  reg tiny_reg;
-  reg edge_reg;  // one below the normal range
   reg ones_reg;
   reg round_full_reg;
   reg low_full_reg;
@@ -394,36 +422,12 @@ module bv_fpu_div_slot #(
   always @(posedge clk) begin
     if (s_finish) begin
       {frac_reg, shift_sticky_reg} <= negative ? shifted_root_minus : shifted_root;
+      {ones_reg, round_full_reg, low_full_reg} <= negative ? root_minus_full : root_full;
       remainder_nonzero_reg <= remainder_nonzero;
-      exp_base_reg <= (tiny ? emin : exp_reg) + bias - 13'd1;
-      tiny_reg <= tiny;
-      edge_reg <= exp_reg == emin - 13'd1;
-      ones_reg <= chosen_ones;
-      round_full_reg <= chosen_round;
-      low_full_reg <= chosen_low;
     end
   end
 
   // ROUND AND PACK
-  reg [P-1:0] kept;
-  reg [P-1:0] unit;
-  reg round_bit;
-  reg sticky;
-  always @(*) begin
-    kept = {P{1'b0}};
-    unit = {P{1'b0}};
-    round_bit = 1'b0;
-    sticky = shift_sticky_reg | remainder_nonzero_reg;
-    for (k = 0; k < P; k = k + 1) begin
-      if (k >= P - precision) kept[k] = frac_reg[k+F-P];
-      if (k == P - precision) unit[k] = 1'b1;
-    end
-    for (k = 0; k < F; k = k + 1) begin
-      if (k == F - 1 - precision) round_bit = frac_reg[k];
-      if (k < F - 1 - precision) sticky = sticky | frac_reg[k];
-    end
-  end
-
   function round_up;
     input [2:0] rm;
     input sign;
@@ -441,16 +445,36 @@ module bv_fpu_div_slot #(
     end
   endfunction
 
+  wire round_bit = |(frac_reg & round_position);
+  wire sticky = shift_sticky_reg | remainder_nonzero_reg | |(frac_reg & sticky_positions);
   wire inexact = round_bit | sticky;
-  wire increment = round_up(s_rm, sign_reg, |(kept & unit), round_bit, sticky);
-  wire [P:0] rounded = {1'b0, kept} + (increment ? {1'b0, unit} : {(P + 1) {1'b0}});
-  wire [EXP_W-1:0] exp_field = exp_base_reg + {{(EXP_W - 2) {1'b0}}, rounded[P:P-1]};
+  wire increment = round_up(s_rm, sign_reg, |(frac_reg & unit), round_bit, sticky);
+
+  // Ones below the kept bits carry the increment up to the lowest kept bit.
+  wire [F-1:0] rounded_low;
+  wire rounded_carry;
+
+  bv_fpu_increment #(
+      .WIDTH(F)
+  ) u_round (
+      .s_value    (frac_reg | ~kept_mask),
+      .s_carry_in (increment),
+      .m_sum      (rounded_low),
+      .m_carry_out(rounded_carry)
+  );
+
+  wire [F:0] rounded = {rounded_carry, rounded_low & kept_mask};
+  wire [EXP_W-1:0] exp_field = exp_base_reg + {{(EXP_W - 2) {1'b0}}, rounded[F:F-1]};
   wire overflow = ~exp_field[EXP_W-1] & (exp_field >= exp_ones);
   wire carry_full = ones_reg &
       round_up(s_rm, sign_reg, 1'b1, round_full_reg, low_full_reg | remainder_nonzero_reg);
   wire underflow = tiny_reg & inexact & ~(edge_reg & carry_full);
   wire to_infinity = (s_rm == RM_RNE) | (s_rm == 3'd4) | ((s_rm == RM_RUP) & ~sign_reg) |
       ((s_rm == RM_RDN) & sign_reg);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] mantissa64 = {rounded[F-2:0], {(65 - F) {1'b0}}};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // assembled as double and moved down for the narrower formats
   reg [63:0] assembled;
@@ -467,7 +491,7 @@ module bv_fpu_div_slot #(
     end else begin
       assembled[63] = sign_reg;
       assembled[62:52] = exp_field[10:0];
-      assembled[51:0] = {rounded[P-2:0], {(53 - P) {1'b0}}};
+      assembled[51:0] = mantissa64[63:12];
     end
   end
 

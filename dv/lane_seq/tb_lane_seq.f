@@ -3,6 +3,7 @@ ${BV_ROOT}/rtl/bv_ram_1r1w.v
 ${BV_ROOT}/rtl/bv_alu.v
 ${BV_ROOT}/rtl/bv_muldiv.v
 ${BV_ROOT}/rtl/bv_fpu_scalar.v
+${BV_ROOT}/rtl/bv_fpu_increment.v
 ${BV_ROOT}/rtl/bv_fpu_fma.v
 ${BV_ROOT}/rtl/bv_fpu_misc.v
 ${BV_ROOT}/rtl/bv_fpu_est_table.v
