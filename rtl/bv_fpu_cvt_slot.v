@@ -313,21 +313,22 @@ module bv_fpu_cvt_slot #(
   wire fp_inexact = round_bit | sticky;
   wire fp_increment = ~pack_odd & round_up(pack_rm, sign, |(frac & unit), round_bit, sticky);
 
-  // Ones below the kept bits carry the increment up to the lowest kept bit.
-  wire [WIDTH-1:0] rounded_low;
-  wire rounded_carry;
+  // Both roundings are formed from the data alone and picked by the late increment. Ones below
+  // the kept bits carry the added unit up to the lowest kept bit.
+  wire [WIDTH-1:0] plus_low;
+  wire plus_carry;
 
   bv_fpu_increment #(
       .WIDTH(WIDTH)
   ) u_round (
       .s_value    (frac | ~pack_kept),
-      .s_carry_in (fp_increment),
-      .m_sum      (rounded_low),
-      .m_carry_out(rounded_carry)
+      .s_carry_in (1'b1),
+      .m_sum      (plus_low),
+      .m_carry_out(plus_carry)
   );
 
-  wire [WIDTH:0] rounded = {rounded_carry, (rounded_low & pack_kept) |
-      ((pack_odd & fp_inexact) ? unit : {WIDTH{1'b0}})};
+  wire [WIDTH:0] rounded = fp_increment ? {plus_carry, plus_low & pack_kept} :
+      {1'b0, (frac & pack_kept) | ((pack_odd & fp_inexact) ? unit : {WIDTH{1'b0}})};
   wire [EXP_W-1:0] exp_field = exp_base_reg + {{(EXP_W - 2) {1'b0}}, rounded[WIDTH:WIDTH-1]};
   wire [EXP_W-1:0] pack_bias = format_bias(pack_dst_width);
   wire [EXP_W-1:0] dst_ones = {pack_bias[EXP_W-2:0], 1'b1};
@@ -344,17 +345,30 @@ module bv_fpu_cvt_slot #(
   wire int_increment = round_up(pack_rm, sign, whole[0], aligned_reg[0], lost_reg);
 
   wire int_inexact = aligned_reg[0] | lost_reg;
-  wire [WIDTH-1:0] int_value;
+  // whole + 1 and -whole from the data alone; -(whole + 1) is the complement of whole
+  wire [WIDTH-1:0] whole_plus;
   wire unused_value_carry;
 
   bv_fpu_increment #(
       .WIDTH(WIDTH)
   ) u_value (
-      .s_value    (sign ? ~whole : whole),
-      .s_carry_in (sign ^ int_increment),
-      .m_sum      (int_value),
+      .s_value    (whole),
+      .s_carry_in (1'b1),
+      .m_sum      (whole_plus),
       .m_carry_out(unused_value_carry)
   );
+
+  reg [WIDTH-1:0] whole_below;
+  always @(*) begin
+    whole_below = {whole[WIDTH-2:0], 1'b0};
+    for (span = 1; span < WIDTH; span = span * 2) begin
+      whole_below = whole_below | (whole_below << span);
+    end
+  end
+
+  wire [WIDTH-1:0] whole_negated = whole ^ whole_below;
+  wire [WIDTH-1:0] int_value = sign ? (int_increment ? ~whole : whole_negated) :
+      (int_increment ? whole_plus : whole);
 
   reg [6:0] int_bits;
   always @(*) begin

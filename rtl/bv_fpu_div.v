@@ -183,27 +183,37 @@ module bv_fpu_div (
   );
 
   // MERGE WITH THE OLD DESTINATION
+  // The element mask is fixed at the start, so it is expanded once, off the rounding path.
+  reg [63:0] keep_new_reg;
+  always @(posedge clk) begin
+    if (unpack) begin
+      case (format_reg)
+        2'd1: begin
+          keep_new_reg <= {
+            {16{active_reg[3]}}, {16{active_reg[2]}}, {16{active_reg[1]}}, {16{active_reg[0]}}
+          };
+        end
+        2'd2: keep_new_reg <= {{32{active_reg[1]}}, {32{active_reg[0]}}};
+        default: keep_new_reg <= {64{active_reg[0]}};
+      endcase
+    end
+  end
+
   reg [63:0] result_word;
-  reg [63:0] keep_new;
   reg [ 4:0] fflags;
   always @(*) begin
     case (format_reg)
       2'd1: begin
         result_word = {slot3_result, slot2_result, slot1_result[15:0], slot0_result[15:0]};
-        keep_new = {
-          {16{active_reg[3]}}, {16{active_reg[2]}}, {16{active_reg[1]}}, {16{active_reg[0]}}
-        };
         fflags = (slot0_fflags & {5{active_reg[0]}}) | (slot1_fflags & {5{active_reg[1]}}) |
             (slot2_fflags & {5{active_reg[2]}}) | (slot3_fflags & {5{active_reg[3]}});
       end
       2'd2: begin
         result_word = {slot1_result, slot0_result[31:0]};
-        keep_new = {{32{active_reg[1]}}, {32{active_reg[0]}}};
         fflags = (slot0_fflags & {5{active_reg[0]}}) | (slot1_fflags & {5{active_reg[1]}});
       end
       default: begin
         result_word = slot0_result;
-        keep_new = {64{active_reg[0]}};
         fflags = slot0_fflags & {5{active_reg[0]}};
       end
     endcase
@@ -214,7 +224,7 @@ module bv_fpu_div (
 
   always @(posedge clk) begin
     if (done) begin
-      data_reg   <= (result_word & keep_new) | (old_reg & ~keep_new);
+      data_reg   <= (result_word & keep_new_reg) | (old_reg & ~keep_new_reg);
       fflags_reg <= fflags;
     end
   end

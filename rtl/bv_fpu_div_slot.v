@@ -36,25 +36,36 @@ module bv_fpu_div_slot #(
   // FORMAT CONSTANTS
   reg [EXP_W-1:0] bias;
   reg [EXP_W-1:0] exp_ones;
-  reg [F-1:0] kept_mask;  // significand bits of the format, below the binary point
+  reg [F-1:0] format_kept;  // significand bits of the format, below the binary point
   always @(*) begin
     case (s_format)
       FMT_H: begin
         bias = 13'd15;
         exp_ones = 13'd31;
-        kept_mask = {F{1'b1}} << (F - 11);
+        format_kept = {F{1'b1}} << (F - 11);
       end
       FMT_S: begin
         bias = 13'd127;
         exp_ones = 13'd255;
-        kept_mask = {F{1'b1}} << ((F > 24) ? F - 24 : 0);
+        format_kept = {F{1'b1}} << ((F > 24) ? F - 24 : 0);
       end
       default: begin
         bias = 13'd1023;
         exp_ones = 13'd2047;
-        kept_mask = {F{1'b1}} << ((F > 53) ? F - 53 : 0);
+        format_kept = {F{1'b1}} << ((F > 53) ? F - 53 : 0);
       end
     endcase
+  end
+
+  // The format holds for the whole run, so the rounding reads its masks from registers.
+  reg [F-1:0] kept_mask;
+  reg [EXP_W-1:0] exp_ones_reg;
+
+  always @(posedge clk) begin
+    if (s_unpack) begin
+      kept_mask <= format_kept;
+      exp_ones_reg <= exp_ones;
+    end
   end
 
   wire [F-1:0] unit = kept_mask & ~(kept_mask << 1);
@@ -450,22 +461,23 @@ module bv_fpu_div_slot #(
   wire inexact = round_bit | sticky;
   wire increment = round_up(s_rm, sign_reg, |(frac_reg & unit), round_bit, sticky);
 
-  // Ones below the kept bits carry the increment up to the lowest kept bit.
-  wire [F-1:0] rounded_low;
-  wire rounded_carry;
+  // Both roundings are formed from the data alone and picked by the late increment. Ones below
+  // the kept bits carry the added unit up to the lowest kept bit.
+  wire [F-1:0] plus_low;
+  wire plus_carry;
 
   bv_fpu_increment #(
       .WIDTH(F)
   ) u_round (
       .s_value    (frac_reg | ~kept_mask),
-      .s_carry_in (increment),
-      .m_sum      (rounded_low),
-      .m_carry_out(rounded_carry)
+      .s_carry_in (1'b1),
+      .m_sum      (plus_low),
+      .m_carry_out(plus_carry)
   );
 
-  wire [F:0] rounded = {rounded_carry, rounded_low & kept_mask};
+  wire [F:0] rounded = increment ? {plus_carry, plus_low & kept_mask} : {1'b0, frac_reg & kept_mask};
   wire [EXP_W-1:0] exp_field = exp_base_reg + {{(EXP_W - 2) {1'b0}}, rounded[F:F-1]};
-  wire overflow = ~exp_field[EXP_W-1] & (exp_field >= exp_ones);
+  wire overflow = ~exp_field[EXP_W-1] & (exp_field >= exp_ones_reg);
   wire carry_full = ones_reg &
       round_up(s_rm, sign_reg, 1'b1, round_full_reg, low_full_reg | remainder_nonzero_reg);
   wire underflow = tiny_reg & inexact & ~(edge_reg & carry_full);
