@@ -414,8 +414,10 @@ is detected after rounding. Integer results that are out of range saturate
 and raise NV alone: NaN and positive overflow give the largest value of the
 destination type, negative overflow its smallest (0 when unsigned). The
 range check compares the truncated magnitude and its increment against the
-limit in parallel with the rounding adder, and one adder forms either the
-magnitude or its negation.
+limit in parallel with the rounding. The truncated and the incremented
+values are formed from the data alone and the rounding decision picks one,
+and a negation keeps every bit up to the lowest one and inverts the bits
+above it, so neither waits for a late control signal.
 
 vfrec7.v and vfrsqrt7.v share the unpack and normalize steps, so subnormal
 inputs are normalized before the table lookup. The 128-entry tables of the
