@@ -49,9 +49,9 @@ module bv_fpu_cvt (
   reg convert_ok;
   always @(*) begin
     case (vs1_field[4:3])
-      2'b00: convert_ok = (vs1_field[2:1] != 2'b10) & (sew != 2'd0);
-      2'b01: convert_ok = (vs1_field[2:0] != 3'b101) & (sew != 2'd3);
-      2'b10: convert_ok = (sew != 2'd3);
+      2'b00:   convert_ok = (vs1_field[2:1] != 2'b10) & (sew != 2'd0);
+      2'b01:   convert_ok = (vs1_field[2:0] != 3'b101) & (sew != 2'd3);
+      2'b10:   convert_ok = (sew != 2'd3);
       default: convert_ok = 1'b0;
     endcase
     convert_ok = convert_ok & fp_source_ok & fp_dest_ok & ~s_sew[2];
@@ -126,10 +126,10 @@ module bv_fpu_cvt (
 
   // ELEMENT SLOTS
   // Slot 0 takes up to 64 bits, slot 1 up to 32, slots 2 and 3 up to 16, on both sides.
-  wire [1:0] in_width = ctrl_reg[2:1];
-  reg [31:0] slot1_source;
-  reg [15:0] slot2_source;
-  reg [15:0] slot3_source;
+  wire [ 1:0] in_width = ctrl_reg[2:1];
+  reg  [31:0] slot1_source;
+  reg  [15:0] slot2_source;
+  reg  [15:0] slot3_source;
   always @(*) begin
     case (in_width)
       2'd0: begin
@@ -154,10 +154,10 @@ module bv_fpu_cvt (
   wire [31:0] slot1_result;
   wire [15:0] slot2_result;
   wire [15:0] slot3_result;
-  wire [4:0] slot0_fflags;
-  wire [4:0] slot1_fflags;
-  wire [4:0] slot2_fflags;
-  wire [4:0] slot3_fflags;
+  wire [ 4:0] slot0_fflags;
+  wire [ 4:0] slot1_fflags;
+  wire [ 4:0] slot2_fflags;
+  wire [ 4:0] slot3_fflags;
 
   bv_fpu_cvt_slot #(
       .WIDTH(64)
@@ -211,7 +211,7 @@ module bv_fpu_cvt (
   wire [1:0] out_width = ctrl_pack_reg[6:5];
   wire [1:0] out_wider = wider_pipe_reg[2];
   wire [3:0] out_active = active_pipe_reg[2][3:0];
-  reg [3:0] live;
+  reg  [3:0] live;
   always @(*) begin
     case (out_wider)
       2'd3: live = 4'b0001;
@@ -224,7 +224,7 @@ module bv_fpu_cvt (
   wire [31:0] result1 = slot1_result & {32{live[1]}};
   wire [15:0] result2 = slot2_result & {16{live[2]}};
   wire [15:0] result3 = slot3_result & {16{live[3]}};
-  reg [63:0] result_word;
+  reg  [63:0] result_word;
   always @(*) begin
     case (out_width)
       2'd0: result_word = {32'd0, result3[7:0], result2[7:0], result1[7:0], result0[7:0]};

@@ -79,10 +79,10 @@ module bv_fpu_cvt_slot #(
     input rest;
     begin
       case (rm)
-        RM_RNE: round_up = round & (rest | lsb);
-        RM_RTZ: round_up = 1'b0;
-        RM_RDN: round_up = negative & (round | rest);
-        RM_RUP: round_up = ~negative & (round | rest);
+        RM_RNE:  round_up = round & (rest | lsb);
+        RM_RTZ:  round_up = 1'b0;
+        RM_RDN:  round_up = negative & (round | rest);
+        RM_RUP:  round_up = ~negative & (round | rest);
         default: round_up = round;
       endcase
     end
@@ -127,28 +127,28 @@ module bv_fpu_cvt_slot #(
     endcase
     case (src_width)
       2'd0: begin
-        int_mask = {WIDTH{1'b1}} >> (WIDTH - 8);
-        int_top = wide[7];
+        int_mask  = {WIDTH{1'b1}} >> (WIDTH - 8);
+        int_top   = wide[7];
         int_align = WIDTH - 8;
-        int_exp = 13'd7;
+        int_exp   = 13'd7;
       end
       2'd1: begin
-        int_mask = {WIDTH{1'b1}} >> (WIDTH - 16);
-        int_top = wide[15];
+        int_mask  = {WIDTH{1'b1}} >> (WIDTH - 16);
+        int_top   = wide[15];
         int_align = WIDTH - 16;
-        int_exp = 13'd15;
+        int_exp   = 13'd15;
       end
       2'd2: begin
-        int_mask = (WIDTH > 32) ? {WIDTH{1'b1}} >> (WIDTH - 32) : {WIDTH{1'b1}};
-        int_top = wide[31];
+        int_mask  = (WIDTH > 32) ? {WIDTH{1'b1}} >> (WIDTH - 32) : {WIDTH{1'b1}};
+        int_top   = wide[31];
         int_align = (WIDTH > 32) ? WIDTH - 32 : 0;
-        int_exp = 13'd31;
+        int_exp   = 13'd31;
       end
       default: begin
-        int_mask = {WIDTH{1'b1}};
-        int_top = wide[63];
+        int_mask  = {WIDTH{1'b1}};
+        int_top   = wide[63];
         int_align = 0;
-        int_exp = 13'd63;
+        int_exp   = 13'd63;
       end
     endcase
   end
@@ -233,8 +233,9 @@ module bv_fpu_cvt_slot #(
 
   wire huge = $signed(exp_reg) > $signed(TOP_EXP);
   wire [EXP_W-1:0] point_shift = TOP_EXP - exp_reg;
-  wire [SHIFT_W-1:0] int_shift = huge ? {SHIFT_W{1'b0}} :
-      ($signed(exp_reg) < -13'sd1) ? WIDTH_PLUS_ONE : point_shift[SHIFT_W-1:0];
+  wire [SHIFT_W-1:0] int_shift = huge ? {SHIFT_W{1'b0}} : ($signed(
+      exp_reg
+  ) < -13'sd1) ? WIDTH_PLUS_ONE : point_shift[SHIFT_W-1:0];
   wire unused_shift = ^point_shift[EXP_W-1:SHIFT_W];
 
   wire [SHIFT_W-1:0] shift = align_dst_fp ? fp_shift : int_shift;
@@ -334,8 +335,9 @@ module bv_fpu_cvt_slot #(
   wire [EXP_W-1:0] dst_ones = {pack_bias[EXP_W-2:0], 1'b1};
   wire unused_bias = pack_bias[EXP_W-1];
   wire overflow = exp_field >= dst_ones;
-  wire carry_full = ones_reg & ~pack_odd &
-      round_up(pack_rm, sign, 1'b1, round_full_reg, low_full_reg | lost_reg);
+  wire carry_full = ones_reg & ~pack_odd & round_up(
+      pack_rm, sign, 1'b1, round_full_reg, low_full_reg | lost_reg
+  );
   wire underflow = tiny_reg & fp_inexact & ~(edge_reg & carry_full);
   wire to_infinity = ~pack_odd & ((pack_rm == RM_RNE) | (pack_rm == 3'd4) |
       ((pack_rm == RM_RUP) & ~sign) | ((pack_rm == RM_RDN) & sign));
@@ -427,7 +429,7 @@ module bv_fpu_cvt_slot #(
   reg [63:0] fp_word;
   reg [63:0] fp_result;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [4:0] fp_flags;
+  reg [ 4:0] fp_flags;
 
   always @(*) begin
     mantissa64 = 64'd0;
@@ -436,13 +438,13 @@ module bv_fpu_cvt_slot #(
     fp_word = {sign, 63'd0};
     if (align_nan_reg | ((pack_estimate == EST_RSQRT) & sign & ~align_zero_reg)) begin
       // canonical NaN
-      fp_word = {1'b0, 11'h7ff, 1'b1, 51'd0};
+      fp_word  = {1'b0, 11'h7ff, 1'b1, 51'd0};
       fp_flags = {align_snan_reg | ((pack_estimate == EST_RSQRT) & ~align_nan_reg), 4'd0};
     end else if (pack_estimate != 2'd0) begin
       if (align_inf_reg) begin
         fp_word = {sign, 63'd0};
       end else if (align_zero_reg) begin
-        fp_word = {sign, 11'h7ff, 52'd0};
+        fp_word  = {sign, 11'h7ff, 52'd0};
         fp_flags = 5'b01000;
       end else if (est_overflow_reg) begin
         fp_flags = 5'b00101;
@@ -466,7 +468,7 @@ module bv_fpu_cvt_slot #(
       if (to_infinity) fp_word = {sign, 11'h7ff, 52'd0};
       else fp_word = {sign, 11'h7fe, {52{1'b1}}};
     end else begin
-      fp_word = {sign, exp_field[10:0], mantissa64[63:12]};
+      fp_word  = {sign, exp_field[10:0], mantissa64[63:12]};
       fp_flags = {3'd0, underflow, fp_inexact};
     end
     case (pack_dst_width)

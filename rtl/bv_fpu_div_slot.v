@@ -9,11 +9,11 @@ module bv_fpu_div_slot #(
     input  wire             s_init,
     input  wire             s_iterate,
     input  wire             s_finish,
-    input  wire [      1:0] s_format,    // 1 half, 2 single, 3 double
+    input  wire [      1:0] s_format,   // 1 half, 2 single, 3 double
     input  wire             s_sqrt,
     input  wire [      2:0] s_rm,
-    input  wire [WIDTH-1:0] s_a,         // dividend or radicand
-    input  wire [WIDTH-1:0] s_b,         // divisor
+    input  wire [WIDTH-1:0] s_a,        // dividend or radicand
+    input  wire [WIDTH-1:0] s_b,        // divisor
     output reg  [WIDTH-1:0] m_result,
     output reg  [      4:0] m_fflags
 );
@@ -82,6 +82,7 @@ module bv_fpu_div_slot #(
     input [WIDTH-1:0] raw;
     input [1:0] format;
     reg [63:0] wide;
+    reg [63:0] mantissa_left;
     reg sign;
     reg [10:0] exponent;
     reg [P-2:0] mantissa;
@@ -95,30 +96,30 @@ module bv_fpu_div_slot #(
     begin
       wide = 64'd0;
       wide[WIDTH-1:0] = raw;
-      mantissa = {(P - 1) {1'b0}};
       case (format)
         FMT_H: begin
           sign = wide[15];
           exponent = {6'd0, wide[14:10]};
-          mantissa[P-2-:10] = wide[9:0];
+          mantissa_left = {wide[9:0], 54'd0};
           exp_ones_f = &wide[14:10];
           bias_f = 13'd15;
         end
         FMT_S: begin
           sign = wide[31];
           exponent = {3'd0, wide[30:23]};
-          if (P >= 24) mantissa[P-2-:((P>=24)?23:1)] = wide[22-:((P>=24)?23:1)];
+          mantissa_left = {wide[22:0], 41'd0};
           exp_ones_f = &wide[30:23];
           bias_f = 13'd127;
         end
         default: begin
           sign = wide[63];
           exponent = wide[62:52];
-          if (P >= 53) mantissa[P-2-:((P>=53)?52:1)] = wide[51-:((P>=53)?52:1)];
+          mantissa_left = {wide[51:0], 12'd0};
           exp_ones_f = &wide[62:52];
           bias_f = 13'd1023;
         end
       endcase
+      mantissa = mantissa_left[63-:P-1];
       exp_zero_f = (exponent == 11'd0);
       zeros = 6'd0;
       for (bit_index = 0; bit_index < P - 1; bit_index = bit_index + 1) begin
@@ -174,12 +175,12 @@ module bv_fpu_div_slot #(
   // SPECIAL CASES
   wire a_snan = a_nan_reg & ~a_quiet_reg;
   wire b_snan = b_nan_reg & ~b_quiet_reg;
-  reg special;
-  reg special_nan;
-  reg special_inf;
-  reg special_invalid;
-  reg special_divzero;
-  reg result_sign;
+  reg  special;
+  reg  special_nan;
+  reg  special_inf;
+  reg  special_invalid;
+  reg  special_divzero;
+  reg  result_sign;
 
   always @(*) begin
     special_nan = 1'b0;
@@ -268,17 +269,17 @@ module bv_fpu_div_slot #(
     input [F:0] position;
     input [R-1:0] divisor_value;
     input sqrt;
-    reg [1:0] digit;
+    reg [  1:0] digit;
     reg [R-1:0] term;
     reg [R-1:0] sum2;
     reg [R-1:0] carry2;
     reg [R-1:0] new_sum;
     reg [R-1:0] new_carry;
-    reg [F:0] new_root;
-    reg [F:0] new_root_minus;
+    reg [  F:0] new_root;
+    reg [  F:0] new_root_minus;
     begin
-      digit = select_digit(sum[F+2:F-2], carry[F+2:F-2]);
-      sum2 = {sum, 1'b0};
+      digit  = select_digit(sum[F+2:F-2], carry[F+2:F-2]);
+      sum2   = {sum, 1'b0};
       carry2 = {carry, 1'b0};
       if (digit == 2'b01) begin
         term = sqrt ? ~({{(R - F - 1) {1'b0}}, root | (position >> 1)}) : ~divisor_value;
@@ -288,8 +289,11 @@ module bv_fpu_div_slot #(
         term = {R{1'b0}};
       end
       new_sum = sum2 ^ carry2 ^ term;
-      new_carry = {((sum2[R-2:0] & carry2[R-2:0]) | (sum2[R-2:0] & term[R-2:0]) |
-                    (carry2[R-2:0] & term[R-2:0])), digit == 2'b01};
+      new_carry = {
+        ((sum2[R-2:0] & carry2[R-2:0]) | (sum2[R-2:0] & term[R-2:0]) |
+                    (carry2[R-2:0] & term[R-2:0])),
+        digit == 2'b01
+      };
       case (digit)
         2'b01: begin
           new_root = root | position;
@@ -353,11 +357,11 @@ module bv_fpu_div_slot #(
     integer span;
     integer i;
     begin
-      carry_generate = a[R-2:0] & b[R-2:0];
+      carry_generate  = a[R-2:0] & b[R-2:0];
       carry_propagate = a[R-2:0] ^ b[R-2:0];
       for (span = 1; span < R - 1; span = span * 2) begin
         for (i = R - 2; i >= span; i = i - 1) begin
-          carry_generate[i] = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
+          carry_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
           carry_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
         end
       end
@@ -370,7 +374,8 @@ module bv_fpu_div_slot #(
   wire [R-1:0] restore_sum = sum_reg ^ carry_reg ^ restore;
   wire [R-1:0] restore_carry = {
     (sum_reg[R-2:0] & carry_reg[R-2:0]) | (sum_reg[R-2:0] & restore[R-2:0]) |
-    (carry_reg[R-2:0] & restore[R-2:0]), 1'b0
+    (carry_reg[R-2:0] & restore[R-2:0]),
+    1'b0
   };
 
   // A plus B is zero exactly when A xor B equals (A or B) shifted up, so no carry chain is needed.
@@ -447,10 +452,10 @@ module bv_fpu_div_slot #(
     input rest;
     begin
       case (rm)
-        RM_RNE: round_up = round & (rest | lsb);
-        RM_RTZ: round_up = 1'b0;
-        RM_RDN: round_up = sign & (round | rest);
-        RM_RUP: round_up = ~sign & (round | rest);
+        RM_RNE:  round_up = round & (rest | lsb);
+        RM_RTZ:  round_up = 1'b0;
+        RM_RDN:  round_up = sign & (round | rest);
+        RM_RUP:  round_up = ~sign & (round | rest);
         default: round_up = round;
       endcase
     end
@@ -478,8 +483,9 @@ module bv_fpu_div_slot #(
   wire [F:0] rounded = increment ? {plus_carry, plus_low & kept_mask} : {1'b0, frac_reg & kept_mask};
   wire [EXP_W-1:0] exp_field = exp_base_reg + {{(EXP_W - 2) {1'b0}}, rounded[F:F-1]};
   wire overflow = ~exp_field[EXP_W-1] & (exp_field >= exp_ones_reg);
-  wire carry_full = ones_reg &
-      round_up(s_rm, sign_reg, 1'b1, round_full_reg, low_full_reg | remainder_nonzero_reg);
+  wire carry_full = ones_reg & round_up(
+      s_rm, sign_reg, 1'b1, round_full_reg, low_full_reg | remainder_nonzero_reg
+  );
   wire underflow = tiny_reg & inexact & ~(edge_reg & carry_full);
   wire to_infinity = (s_rm == RM_RNE) | (s_rm == 3'd4) | ((s_rm == RM_RUP) & ~sign_reg) |
       ((s_rm == RM_RDN) & sign_reg);
@@ -512,8 +518,8 @@ module bv_fpu_div_slot #(
   /* verilator lint_on UNUSEDSIGNAL */
   always @(*) begin
     case (s_format)
-      FMT_H: narrowed = {48'd0, assembled[63], assembled[56:52], assembled[51:42]};
-      FMT_S: narrowed = {32'd0, assembled[63], assembled[59:52], assembled[51:29]};
+      FMT_H:   narrowed = {48'd0, assembled[63], assembled[56:52], assembled[51:42]};
+      FMT_S:   narrowed = {32'd0, assembled[63], assembled[59:52], assembled[51:29]};
       default: narrowed = assembled;
     endcase
     m_result = narrowed[WIDTH-1:0];

@@ -208,12 +208,12 @@ module bv_fpu_misc (
           reg [BITS-1:0] result;
           always @(*) begin
             case (op_reg)
-              OP_MIN: result = minimum;
-              OP_MAX: result = maximum;
-              OP_SIGN: result = {sign_bit, a[BITS-2:0]};
+              OP_MIN:   result = minimum;
+              OP_MAX:   result = maximum;
+              OP_SIGN:  result = {sign_bit, a[BITS-2:0]};
               OP_CLASS: result = {{(BITS - 10) {1'b0}}, class_bits};
               OP_MERGE: result = take_b ? b : a;
-              default: result = {BITS{1'b0}};
+              default:  result = {BITS{1'b0}};
             endcase
           end
 
@@ -229,17 +229,17 @@ module bv_fpu_misc (
     end
   endgenerate
 
-  wire [1:0] width = sew_reg - 2'd1;
-  wire [63:0] result_word = result_flat[width*64+:64];
-  wire [7:0] bits_word = bits_flat[width*8+:8];
-  wire invalid = |(invalid_flat[width*8+:8] & active_reg);
+  wire    [    1:0] width = sew_reg - 2'd1;
+  wire    [   63:0] result_word = result_flat[width*64+:64];
+  wire    [    7:0] bits_word = bits_flat[width*8+:8];
+  wire              invalid = |(invalid_flat[width*8+:8] & active_reg);
 
   // OUTPUT DELAY
-  reg [DELAY:0] go_pipe_reg;
-  reg [   63:0] data_pipe_reg   [0:DELAY];
-  reg [    7:0] bits_pipe_reg   [0:DELAY];
-  reg [DELAY:0] invalid_pipe_reg;
-  integer i;
+  reg     [DELAY:0] go_pipe_reg;
+  reg     [   63:0] data_pipe_reg                                      [0:DELAY];
+  reg     [    7:0] bits_pipe_reg                                      [0:DELAY];
+  reg     [DELAY:0] invalid_pipe_reg;
+  integer           i;
 
   always @(posedge clk) begin
     if (rst) begin

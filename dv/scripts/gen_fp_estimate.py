@@ -45,12 +45,15 @@ def main():
         "    output reg  [6:0] m_value",
         ");",
         "",
+        "  wire [7:0] entry = {s_sqrt, s_index};",
+        "",
         "  always @(*) begin",
-        "    case ({s_sqrt, s_index})",
+        "    case (entry)",
     ]
     for table, sqrt in ((rec, 0), (rsqrt, 1)):
         for index, value in enumerate(table):
-            lines.append("      8'h%02x: m_value = 7'd%d;" % ((sqrt << 7) | index, value))
+            label = "8'h%02x:" % ((sqrt << 7) | index)
+            lines.append("      %-9sm_value = 7'd%d;" % (label, value))
     lines += [
         "      default: m_value = 7'd0;",
         "    endcase",
