@@ -91,7 +91,21 @@ module bv_core_model #(
     bit          vxsat_before;
     bit          vxsat_after;
     bit [1023:0] mask;
+    int          write_first;
+    int          write_count;
   } insn_t;
+
+  // Vector register written by an instruction, as Spike logged it
+  typedef struct {
+    int          vreg;
+    bit [1023:0] value;
+  } vreg_write_t;
+
+  // Retirement in the order the unit took it, for the register write check
+  typedef struct {
+    int insn;
+    bit trapped;
+  } retire_event_t;
 
   typedef enum {
     REC_INSN,
@@ -125,7 +139,10 @@ module bv_core_model #(
   localparam int IN_FLIGHT_MAX = 64;
 
   insn_t insns[$];
+  vreg_write_t vreg_writes[$];
   record_t records[$];
+  retire_event_t retire_events[$];
+  int done_events;
   bit [1023:0] final_vreg[32];
   int final_count;
 
@@ -253,6 +270,8 @@ module bv_core_model #(
           );
           if (count != 29) fail($sformatf("malformed V record after seq %0d", insns.size()));
           insn.mask = v0;
+          insn.write_first = vreg_writes.size();
+          insn.write_count = writes;
           records.push_back('{kind: REC_INSN, index: insns.size(), addr: 0, bytes: 0, data: 0
                             });
           insns.push_back(insn);
@@ -260,6 +279,7 @@ module bv_core_model #(
         "W": begin
           void'($fscanf(fd, "%h %h", vreg, value));
           if (vreg == 0) v0 = value;
+          vreg_writes.push_back('{vreg: vreg, value: value});
         end
         "S": begin
           record_t store;
@@ -479,6 +499,7 @@ module bv_core_model #(
     entry = retired.pop_front();
     expected = insns[entry.insn];
     done_count++;
+    done_events++;
     if (s_done_tag != entry.tag)
       fail_insn(entry.insn, $sformatf("done tag %h, expected %h", s_done_tag, entry.tag));
     if ((s_done_fflags & ~expected.fflags_after) != 0 ||
@@ -513,6 +534,7 @@ module bv_core_model #(
     retire_count++;
     if (entry.trapped) trap_retired = 1'b1;
     retired.push_back(entry);
+    retire_events.push_back('{insn: entry.insn, trapped: entry.trapped});
   endtask
 
   task automatic apply_kill();
@@ -680,6 +702,8 @@ module bv_core_model #(
   task automatic reset_state();
     unretired.delete();
     retired.delete();
+    retire_events.delete();
+    done_events   = 0;
     next_record   = 0;
     next_tag      = '0;
     wrong_sent    = wrong_path_max;

@@ -37,14 +37,17 @@ module bv_probe;
   // REGISTER IMAGE
   // Group g of physical register p sits in bank (p + g) mod 4 at word p, and
   // lane l holds bytes 8l to 8l+7 of every group.
-  function automatic bit [1023:0] arch_register(int areg);
+  function automatic bit [1023:0] physical_register(int preg);
     bit [1023:0] value = '0;
-    int          preg = committed_preg(areg);
     if (!preg_written(preg)) return value;
     for (int group = 0; group < 4; group++)
     for (int lane = 0; lane < 4; lane++)
     value[256*group+64*lane+:64] = bank_word(lane, (preg + group) % 4, preg);
     return value;
+  endfunction
+
+  function automatic bit [1023:0] arch_register(int areg);
+    return physical_register(committed_preg(areg));
   endfunction
 
 endmodule

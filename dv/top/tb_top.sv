@@ -404,6 +404,144 @@ module tb_top;
       $error("tb: no instruction offered in the first cycle after reset");
   end
 
+  // REGISTER WRITE CHECK
+  // At each retirement the new committed map names the physical registers
+  // the instruction wrote. Each is compared with Spike's value once the
+  // instruction is done. A register that a younger retirement has already
+  // replaced may be freed and reused, even for the same architectural
+  // register, before the done report arrives, so it passes if it held
+  // Spike's value at any sample since the retirement.
+  // Load writes reach the lane banks up to four cycles after the load's done
+  // report, so the comparison waits that long unless +strict_done is given.
+  typedef struct {
+    int          insn;
+    int          retire_index;
+    int          areg;
+    int          preg;
+    bit [1023:0] expected;
+    bit          matched;
+    bit          replaced;
+    longint      due;
+  } write_check_t;
+
+  localparam int DONE_SETTLE = 4;
+
+  write_check_t    settling                                                      [$];
+  bit                       strict_done = $test$plusargs("strict_done");
+
+  write_check_t    write_checks                                                  [$];
+  bit              [1023:0] spike_vreg                                           [32];
+  bit                       spike_known                                          [32];
+  int                       committed_map                                        [32];
+  int                       retires_taken;
+  int                       dones_taken;
+  int                       registers_checked;
+  int                       registers_replaced;  // checked against their samples
+  int                       write_errors;
+
+  function automatic void write_error(write_check_t check, bit [1023:0] seen, string when);
+    int word = 0;
+    write_errors++;
+    if (write_errors > 20) return;
+    while (word < 15 && seen[64*word+:64] == check.expected[64*word+:64]) word++;
+    $error("tb: cycle %0d: v%0d (p%0d) of %s %s: word %0d is %h, Spike has %h", cycle, check.areg,
+           check.preg, core.describe(check.insn), when, word, seen[64*word+:64],
+           check.expected[64*word+:64]);
+  endfunction
+
+  task automatic take_retirement(core.retire_event_t event_record);
+    int    mapping[32];
+    bit    check_areg[32];
+    int    first;
+    int    insn = event_record.insn;
+
+    for (int areg = 0; areg < 32; areg++) begin
+      mapping[areg]    = probe.committed_preg(areg);
+      check_areg[areg] = mapping[areg] != committed_map[areg];
+    end
+    foreach (write_checks[index])
+    if (check_areg[write_checks[index].areg]) write_checks[index].replaced = 1'b1;
+    foreach (settling[index]) if (check_areg[settling[index].areg]) settling[index].replaced = 1'b1;
+
+    // a trap leaves Spike's partial writes unlogged
+    if (event_record.trapped) begin
+      for (int areg = 0; areg < 32; areg++) if (check_areg[areg]) spike_known[areg] = 1'b0;
+    end else begin
+      first = core.insns[insn].write_first;
+      for (int write = first; write < first + core.insns[insn].write_count; write++) begin
+        spike_vreg[core.vreg_writes[write].vreg]  = core.vreg_writes[write].value;
+        spike_known[core.vreg_writes[write].vreg] = 1'b1;
+        check_areg[core.vreg_writes[write].vreg]  = 1'b1;
+      end
+      for (int areg = 0; areg < 32; areg++)
+      if (check_areg[areg] && spike_known[areg])
+        write_checks.push_back('{
+                               insn: insn,
+                               retire_index: retires_taken,
+                               areg: areg,
+                               preg: mapping[areg],
+                               expected: spike_vreg[areg],
+                               matched: 1'b0,
+                               replaced: 1'b0,
+                               due: 0
+                               });
+    end
+    committed_map = mapping;
+    retires_taken++;
+  endtask
+
+  task automatic take_done_checks();
+    while (write_checks.size() > 0 && write_checks[0].retire_index == dones_taken) begin
+      write_check_t check = write_checks.pop_front();
+      check.due = cycle + (strict_done ? 0 : DONE_SETTLE);
+      settling.push_back(check);
+    end
+    dones_taken++;
+  endtask
+
+  task automatic finish_write_checks();
+    bit [1023:0] seen;
+    while (settling.size() > 0 && settling[0].due <= cycle) begin
+      write_check_t check = settling.pop_front();
+      seen = probe.physical_register(check.preg);
+      registers_checked++;
+      if (!check.replaced) begin
+        if (seen !== check.expected) write_error(check, seen, "after its done report");
+      end else begin
+        registers_replaced++;
+        if (!check.matched) write_error(check, seen, "never matched before it was replaced");
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst) begin
+      write_checks.delete();
+      settling.delete();
+      retires_taken = 0;
+      dones_taken   = 0;
+      for (int areg = 0; areg < 32; areg++) begin
+        spike_vreg[areg]    = '0;
+        spike_known[areg]   = 1'b1;
+        committed_map[areg] = probe.committed_preg(areg);
+      end
+    end else begin
+      if (core.retire_events.size() > 1)
+        $error("tb: cycle %0d: %0d retirements in one cycle", cycle, core.retire_events.size());
+      while (core.retire_events.size() > 0) take_retirement(core.retire_events.pop_front());
+      foreach (write_checks[index])
+      if (!write_checks[index].matched &&
+          probe.physical_register(write_checks[index].preg) === write_checks[index].expected)
+        write_checks[index].matched = 1'b1;
+      foreach (settling[index])
+      if (!settling[index].matched &&
+          probe.physical_register(settling[index].preg) === settling[index].expected)
+        settling[index].matched = 1'b1;
+      while (dones_taken < core.done_events) take_done_checks();
+      finish_write_checks();
+    end
+  end
+
   // FINISH
   function automatic int check_registers();
     bit [1023:0] seen;
@@ -428,24 +566,36 @@ module tb_top;
     int memory_mismatches;
     int events_missing;
     repeat (4) @(posedge clk);
+    foreach (settling[index]) settling[index].due = cycle;
+    finish_write_checks();
+    if (write_checks.size() > 0)
+      $error("tb: %0d register writes of retired instructions were never checked",
+             write_checks.size());
     register_mismatches = check_registers();
     memory_mismatches   = core.check_memory();
     events_missing      = check_events();
     if (memory_mismatches == 0) $display("tb: memory image matches Spike");
+    if (write_errors > 0)
+      $error("tb: %0d of %0d register writes differ from Spike", write_errors, registers_checked);
+    else
+      $display("tb: %0d register writes match Spike, %0d of them replaced before the check",
+               registers_checked, registers_replaced);
     core.report();
     l2.report();
     walker.report();
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
-        memory_mismatches == 0 && events_missing == 0)
+        memory_mismatches == 0 && events_missing == 0 && write_errors == 0 &&
+        write_checks.size() == 0)
       $display("PASS %s", program_path);
     else
       $display(
-          "FAIL %s: %0d core errors, %0d reference model violations",
+          "FAIL %s: %0d core errors, %0d reference model violations, %0d register write errors",
           program_path,
           core.errors,
-          tlm.violations
+          tlm.violations,
+          write_errors
       );
     $finish;
   endtask
