@@ -19,6 +19,7 @@ EXCEPTION = re.compile(r"^core\s+\d+: exception (\w+), epc 0x([0-9a-f]+)")
 TVAL = re.compile(r"^core\s+\d+:\s+tval 0x([0-9a-f]+)")
 
 VLEN_HEX = 256
+IMAGE_BASE = 0x80000000
 
 
 def is_vector(bits, length):
@@ -60,15 +61,33 @@ def is_fault_only_first(bits):
     return (bits & 0x7F) == 0x07 and ((bits >> 26) & 3) == 0 and ((bits >> 20) & 0x1F) == 0x10
 
 
+def scalar_load_bytes(bits, length):
+    """Access size of a scalar integer or FP load, or 0 for any other instruction."""
+    if length == 4:
+        quadrant = bits & 3
+        funct3 = bits >> 13
+        if quadrant in (0, 2) and funct3 in (1, 2, 3):
+            return {1: 8, 2: 4, 3: 8}[funct3]
+        return 0
+    opcode = bits & 0x7F
+    funct3 = (bits >> 12) & 7
+    if opcode == 0x03 and funct3 != 7:
+        return {0: 1, 1: 2, 2: 4, 3: 8, 4: 1, 5: 2, 6: 4}[funct3]
+    if opcode == 0x07 and funct3 in (1, 2, 3):
+        return 1 << funct3
+    return 0
+
+
 def is_sfence(bits):
     return (bits & 0xFE007FFF) == 0x12000073
 
 
 def parse_writes(text):
-    """Key and value pairs of a commit line, with stores as (addr, value, bytes)."""
+    """Key and value pairs of a commit line, stores as (addr, value, bytes), load addresses."""
     tokens = text.split()
     writes = []
     stores = []
+    loads = []
     position = 0
     while position < len(tokens):
         key = tokens[position]
@@ -79,6 +98,7 @@ def parse_writes(text):
                 stores.append((address, int(value_text, 16), (len(value_text) - 2) // 2))
                 position += 3
             else:
+                loads.append(address)
                 position += 2
             continue
         if re.fullmatch(r"[xfv]\d+|c\d+_\w+", key) and position + 1 < len(tokens):
@@ -86,7 +106,7 @@ def parse_writes(text):
             position += 2
             continue
         position += 1
-    return writes, stores
+    return writes, stores, loads
 
 
 class Machine:
@@ -193,6 +213,7 @@ def finish_record(record, machine, writes):
 #     result_vtype fflags_before fflags_after vxsat_before vxsat_after writes
 #   W vreg value        register written by the V record above
 #   S addr bytes data   scalar store
+#   L addr bytes data   scalar load and the value Spike read
 #   F satp              sfence.vma or satp write
 #   R vreg value        final register
 #   E
@@ -294,7 +315,7 @@ def main():
                 pc = int(match.group(2), 16)
                 bits_text = match.group(3)
                 bits = int(bits_text, 16)
-                writes, stores = parse_writes(match.group(4))
+                writes, stores, loads = parse_writes(match.group(4))
                 vector = is_vector(bits, len(bits_text))
                 if vector:
                     pending = new_record(machine, sequence, pc, bits, priv)
@@ -308,6 +329,14 @@ def main():
                         image[address + offset] = (value >> (8 * offset)) & 0xFF
                     if not vector:
                         output.append("S %x %x %x" % (address, size, value))
+                # a load outside the program image reads Spike's boot ROM
+                size = 0 if vector else scalar_load_bytes(bits, len(bits_text))
+                values = [value for key, value in writes if key[0] in "xf" and key != "x0"]
+                if size and len(loads) == 1 and values:
+                    address = physical(machine, image, priv, loads[0])
+                    if address >= IMAGE_BASE:
+                        value = int(values[0], 16) & ((1 << (8 * size)) - 1)
+                        output.append("L %x %x %x" % (address, size, value))
                 if vector:
                     finish_record(pending, machine, writes)
                 elif is_sfence(bits) or any(key == "c384_satp" for key, _ in writes):

@@ -110,6 +110,7 @@ module bv_core_model #(
   typedef enum {
     REC_INSN,
     REC_STORE,
+    REC_LOAD,
     REC_FLUSH
   } record_kind_t;
 
@@ -178,6 +179,9 @@ module bv_core_model #(
   int done_count;
   int trap_count;
   int scalar_then_load;  // vector loads sent right after a scalar store to their line
+  int scalar_loads;
+  int load_after_store;  // scalar loads that waited for a vector store's done report
+  bit load_blocked;
   int wrong_record;  // next record to send down the wrong path
   int wrong_sent;
   int wrong_offer_record;
@@ -288,6 +292,13 @@ module bv_core_model #(
           void'($fscanf(fd, "%h %h %h", store.addr, store.bytes, store.data));
           records.push_back(store);
         end
+        "L": begin
+          record_t load;
+          load.kind  = REC_LOAD;
+          load.index = 0;
+          void'($fscanf(fd, "%h %h %h", load.addr, load.bytes, load.data));
+          records.push_back(load);
+        end
         "F": begin
           record_t flush;
           flush.kind  = REC_FLUSH;
@@ -367,6 +378,12 @@ module bv_core_model #(
 
   function automatic bit memory_not_done();
     foreach (retired[i]) if (insns[retired[i].insn].mem != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit store_not_done();
+    foreach (retired[i]) if (insns[retired[i].insn].mem == 2) return 1'b1;
+    foreach (unretired[i]) if (insns[unretired[i].insn].mem == 2) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -602,12 +619,34 @@ module bv_core_model #(
 
   // Scalar stores and fences wait until every older vector instruction has
   // retired, and stores also for the done of older vector memory accesses, so
-  // nothing killed later can be older than them.
+  // nothing killed later can be older than them. A scalar load goes as early
+  // as the interface allows, right after the done of every older vector
+  // store, and must read what Spike read. A kill can send it again.
   task automatic apply_scalar_records();
-    while (next_record < records.size() && records[next_record].kind == REC_STORE &&
-           unretired.size() == 0 && !memory_not_done()) begin
-      bv_mem_pkg::mem_write64(records[next_record].addr, records[next_record].data,
-                              records[next_record].bytes);
+    bit [63:0] seen;
+    while (next_record < records.size()) begin
+      if (records[next_record].kind == REC_STORE && unretired.size() == 0 && !memory_not_done())
+        bv_mem_pkg::mem_write64(records[next_record].addr, records[next_record].data,
+                                records[next_record].bytes);
+      else if (records[next_record].kind == REC_LOAD && !store_not_done()) begin
+        seen = bv_mem_pkg::mem_read64(records[next_record].addr);
+        if (records[next_record].bytes < 8)
+          seen &= (64'd1 << (8 * records[next_record].bytes)) - 1;
+        scalar_loads++;
+        if (load_blocked) load_after_store++;
+        load_blocked = 1'b0;
+        if (seen != records[next_record].data)
+          fail($sformatf(
+               "scalar load of %0d bytes at %h reads %h, Spike read %h",
+               records[next_record].bytes,
+               records[next_record].addr,
+               seen,
+               records[next_record].data
+               ));
+      end else begin
+        if (records[next_record].kind == REC_LOAD) load_blocked = 1'b1;
+        break;
+      end
       next_record++;
       last_progress = cycle;
     end
@@ -871,6 +910,7 @@ module bv_core_model #(
   task automatic report();
     $display("core: %0d sent records, %0d retired, %0d traps, %0d kills, %0d results, %0d done",
              next_record, retire_count, trap_count, kill_count, result_count, done_count);
+    $display("core: %0d scalar loads checked", scalar_loads);
     if (wrong_path_max > 0)
       $display("core: %0d instructions sent on the wrong path", wrong_path_count);
   endtask
