@@ -57,15 +57,40 @@ PROGRAM_DIR    = build/programs
 PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fixtures/link.ld
 PROGRAM_NAMES  = $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
 
-.PHONY: programs
+# Random programs: rand_N holds what the unit implements, randx_N adds the
+# instructions still trapped by dispatch. The tests name the CI seeds, and
+# RANDOM_SEEDS picks further ones for make random.
+RANDOM_DIR     = build/random
+RANDOM_LENGTH ?= 300
+RANDOM_SEEDS  ?= 101 102 103 104 105 106 107 108
+RANDOM_ARGS   ?= +kill_permille=15 +wrong_path=4 +l2_lat_min=1 +l2_lat_max=60 +l2_stall=25
+RANDOM_TESTED  = $(sort $(filter rand_% randx_%,$(notdir $(shell sed -n 's/.*+program=\([^ ]*\).*/\1/p' dv/*/tests.txt))))
+
+.PHONY: programs random
 .SECONDARY:
 
-programs: $(PROGRAM_NAMES:%=$(PROGRAM_DIR)/%.trace)
+programs: $(PROGRAM_NAMES:%=$(PROGRAM_DIR)/%.trace) $(RANDOM_TESTED:%=$(PROGRAM_DIR)/%.trace)
 
 $(PROGRAM_DIR)/%.elf: dv/tests/cases/%.S $(PROGRAM_SRC)
 	@mkdir -p $(PROGRAM_DIR)
 	$(RISCV_PREFIX)gcc $(RISCV_CFLAGS) -Idv/tests/fixtures -T dv/tests/fixtures/link.ld \
 		dv/tests/fixtures/crt.S $< -o $@
+
+$(PROGRAM_DIR)/%.elf: $(RANDOM_DIR)/%.S $(PROGRAM_SRC)
+	@mkdir -p $(PROGRAM_DIR)
+	$(RISCV_PREFIX)gcc $(RISCV_CFLAGS) -Idv/tests/fixtures -T dv/tests/fixtures/link.ld \
+		dv/tests/fixtures/crt.S $< -o $@
+
+$(RANDOM_DIR)/rand_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(RANDOM_DIR)
+	python3 dv/scripts/gen_random.py --seed $* --length $(RANDOM_LENGTH) -o $@
+
+$(RANDOM_DIR)/randx_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(RANDOM_DIR)
+	python3 dv/scripts/gen_random.py --seed $* --length $(RANDOM_LENGTH) --future -o $@
+
+random: $(RANDOM_SEEDS:%=$(PROGRAM_DIR)/rand_%.trace)
+	SEEDS="$(RANDOM_SEEDS)" ARGS="$(RANDOM_ARGS)" bash dv/scripts/run_seeds.sh
 
 $(PROGRAM_DIR)/%.init.hex: $(PROGRAM_DIR)/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog $< $@
