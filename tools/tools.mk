@@ -17,3 +17,9 @@ ELAB_MACROS = --ours syn/asap7_macros.v --empty-blackboxes
 SYNTH_SCRIPT = $(SYNTH) tools/synth.tcl
 
 export SIM_RUN SIM_RANDOM_START SIM_BUILD_ERROR ELAB_CHECK
+
+# Verilator build and run of one test, kept beside the simulator so that
+# coverage can be measured from the same testbench.
+VERILATOR_RUN = bash $(CURDIR)/dv/scripts/verilator_run.sh @LIST@ @TOP@ @SEED@
+
+export VERILATOR_RUN
