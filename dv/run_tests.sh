@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs every test listed in dv/*/tests.txt, several at a time, and prints one closing count line.
-# A line reads: NAME FILELIST TOP SEED STATUS [PLUSARGS...] [random_start=MODULE]
+# A line reads: NAME FILELIST TOP SEED STATUS [PLUSARGS...] [random_start=MODULE] [build=verilator]
 # STATUS is "gate" for a test that must pass, or "known" for a listed known issue.
+# build=verilator runs the test in a Verilator build instead of the simulator.
 set -u
 root=${BV_ROOT:-$(cd "$(dirname "$0")/.." && pwd)}
 export BV_ROOT=$root
@@ -21,7 +22,11 @@ run_one() {
   local log=$dir/sim.log
   local command extra word module rc
   mkdir -p "$dir"
-  command=${SIM_RUN//@LIST@/$root/$flist}
+  command=$SIM_RUN
+  case " $* " in
+    *" build=verilator "*) command=${VERILATOR_RUN:?VERILATOR_RUN is not set} ;;
+  esac
+  command=${command//@LIST@/$root/$flist}
   command=${command//@TOP@/$top}
   command=${command//@SEED@/$seed}
   extra=""
@@ -32,6 +37,7 @@ run_one() {
         word=${SIM_RANDOM_START//@SEED@/$seed}
         word=${word//@MODULE@/$module}
         ;;
+      build=verilator) continue ;;
     esac
     extra="$extra $word"
   done

@@ -449,11 +449,10 @@ module tb_top;
            check.expected[64*word+:64]);
   endfunction
 
-  task automatic take_retirement(core.retire_event_t event_record);
+  task automatic take_retirement(int insn, bit trapped);
     int    mapping[32];
     bit    check_areg[32];
     int    first;
-    int    insn = event_record.insn;
 
     for (int areg = 0; areg < 32; areg++) begin
       mapping[areg]    = probe.committed_preg(areg);
@@ -464,7 +463,7 @@ module tb_top;
     foreach (settling[index]) if (check_areg[settling[index].areg]) settling[index].replaced = 1'b1;
 
     // a trap leaves Spike's partial writes unlogged
-    if (event_record.trapped) begin
+    if (trapped) begin
       for (int areg = 0; areg < 32; areg++) if (check_areg[areg]) spike_known[areg] = 1'b0;
     end else begin
       first = core.insns[insn].write_first;
@@ -528,7 +527,10 @@ module tb_top;
     end else begin
       if (core.retire_events.size() > 1)
         $error("tb: cycle %0d: %0d retirements in one cycle", cycle, core.retire_events.size());
-      while (core.retire_events.size() > 0) take_retirement(core.retire_events.pop_front());
+      while (core.retire_events.size() > 0) begin
+        take_retirement(core.retire_events[0].insn, core.retire_events[0].trapped);
+        void'(core.retire_events.pop_front());
+      end
       foreach (write_checks[index])
       if (!write_checks[index].matched &&
           probe.physical_register(write_checks[index].preg) === write_checks[index].expected)
