@@ -54,7 +54,8 @@ RISCV_CFLAGS  ?= -march=rv64gcv_zvfh -mabi=lp64d -mcmodel=medany -nostdlib -nost
 SPIKE         ?= $(shell python3 -c 'import os, riscv; print(os.path.dirname(riscv.__file__))')/data/bin/spike
 SPIKE_ISA     ?= rv64gcv_zvfh_zvl1024b
 PROGRAM_DIR    = build/programs
-PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fixtures/link.ld
+PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fixtures/link.ld \
+                 $(wildcard dv/tests/fixtures/*.inc dv/tests/cases/*.inc)
 PROGRAM_NAMES  = $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
 
 # Random programs: rand_N holds what the unit implements, randx_N adds the

@@ -78,6 +78,10 @@ def scalar_load_bytes(bits, length):
     return 0
 
 
+def is_unordered_scatter(bits):
+    return (bits & 0x7F) == 0x27 and ((bits >> 26) & 3) == 1
+
+
 def is_sfence(bits):
     return (bits & 0xFE007FFF) == 0x12000073
 
@@ -215,6 +219,8 @@ def finish_record(record, machine, writes):
 #   S addr bytes data   scalar store
 #   L addr bytes data   scalar load and the value Spike read
 #   F satp              sfence.vma or satp write
+#   A addr values       final byte that an unordered scatter wrote twice, and
+#                       the 256-bit set of values it may hold
 #   R vreg value        final register
 #   E
 # mem is 1 for a vector load and 2 for a store. result is 1 for x[rd], 2 for
@@ -298,6 +304,7 @@ def main():
     fetched = (None, None)
     sequence = 0
     next_priv = 3
+    ambiguous = {}
 
     def flush_pending():
         nonlocal pending
@@ -323,12 +330,21 @@ def main():
                 for key, value_text in writes:
                     machine.apply(key, value_text)
                 # Spike logs virtual addresses, the image and the core model want physical
+                written = {}
                 for address, value, size in stores:
                     address = physical(machine, image, priv, address)
                     for offset in range(size):
-                        image[address + offset] = (value >> (8 * offset)) & 0xFF
+                        byte = (value >> (8 * offset)) & 0xFF
+                        image[address + offset] = byte
+                        written.setdefault(address + offset, set()).add(byte)
+                        ambiguous.pop(address + offset, None)
                     if not vector:
                         output.append("S %x %x %x" % (address, size, value))
+                # bytes that two elements of one unordered scatter write may keep either value
+                if vector and is_unordered_scatter(bits):
+                    for address, values in written.items():
+                        if len(values) > 1:
+                            ambiguous[address] = values
                 # a load outside the program image reads Spike's boot ROM
                 size = 0 if vector else scalar_load_bytes(bits, len(bits_text))
                 values = [value for key, value in writes if key[0] in "xf" and key != "x0"]
@@ -380,6 +396,8 @@ def main():
                 continue
     flush_pending()
 
+    for address in sorted(ambiguous):
+        output.append("A %x %064x" % (address, sum(1 << value for value in ambiguous[address])))
     for register in range(32):
         output.append("R %x %0*x" % (register, VLEN_HEX, machine.v[register]))
     output.append("E")

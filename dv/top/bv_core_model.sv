@@ -145,6 +145,7 @@ module bv_core_model #(
   retire_event_t retire_events[$];
   int done_events;
   bit [1023:0] final_vreg[32];
+  bit [255:0] ambiguous_bytes[longint unsigned];  // values an unordered scatter may leave
   int final_count;
 
   flight_t unretired[$];
@@ -180,6 +181,7 @@ module bv_core_model #(
   int trap_count;
   int scalar_then_load;  // vector loads sent right after a scalar store to their line
   int scalar_loads;
+  int ambiguous_taken;
   int load_after_store;  // scalar loads that waited for a vector store's done report
   bit load_blocked;
   int wrong_record;  // next record to send down the wrong path
@@ -311,6 +313,12 @@ module bv_core_model #(
           void'($fscanf(fd, "%h %h", vreg, value));
           final_vreg[vreg] = value;
           final_count++;
+        end
+        "A": begin
+          longint unsigned addr;
+          bit [255:0] values;
+          void'($fscanf(fd, "%h %h", addr, values));
+          ambiguous_bytes[addr] = values;
         end
         "E": ;
         default: fail($sformatf("unknown trace record %s", kind));
@@ -875,7 +883,9 @@ module bv_core_model #(
         expect_byte = 8'(parse_hex(token));
         seen = bv_mem_pkg::mem_read_byte(addr);
         expected_addr[addr] = 1'b1;
-        if (seen != expect_byte) begin
+        if (seen != expect_byte && ambiguous_bytes.exists(addr) && ambiguous_bytes[addr][seen])
+          ambiguous_taken++;
+        else if (seen != expect_byte) begin
           if (mismatches < 16)
             fail($sformatf("memory %h is %h, Spike has %h", addr, seen, expect_byte));
           mismatches++;
@@ -896,6 +906,9 @@ module bv_core_model #(
           addr
       ));
     if (mismatches > 0) fail($sformatf("%0d memory bytes differ from Spike", mismatches));
+    if (ambiguous_bytes.size() > 0)
+      $display("core: %0d bytes written twice by unordered scatters, %0d hold another element's value",
+               ambiguous_bytes.size(), ambiguous_taken);
     return mismatches;
   endfunction
 
