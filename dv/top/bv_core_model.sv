@@ -625,6 +625,20 @@ module bv_core_model #(
     return 1'b1;
   endfunction
 
+  function automatic void perform_load(int record);
+    bit [63:0] seen = bv_mem_pkg::mem_read64(records[record].addr);
+    if (records[record].bytes < 8) seen &= (64'd1 << (8 * records[record].bytes)) - 1;
+    scalar_loads++;
+    if (seen != records[record].data)
+      fail($sformatf(
+           "scalar load of %0d bytes at %h reads %h, Spike read %h",
+           records[record].bytes,
+           records[record].addr,
+           seen,
+           records[record].data
+           ));
+  endfunction
+
   // Scalar stores and fences wait until every older vector instruction has
   // retired, and stores also for the done of older vector memory accesses, so
   // nothing killed later can be older than them. A scalar load goes as early
@@ -637,20 +651,9 @@ module bv_core_model #(
         bv_mem_pkg::mem_write64(records[next_record].addr, records[next_record].data,
                                 records[next_record].bytes);
       else if (records[next_record].kind == REC_LOAD && !store_not_done()) begin
-        seen = bv_mem_pkg::mem_read64(records[next_record].addr);
-        if (records[next_record].bytes < 8)
-          seen &= (64'd1 << (8 * records[next_record].bytes)) - 1;
-        scalar_loads++;
         if (load_blocked) load_after_store++;
         load_blocked = 1'b0;
-        if (seen != records[next_record].data)
-          fail($sformatf(
-               "scalar load of %0d bytes at %h reads %h, Spike read %h",
-               records[next_record].bytes,
-               records[next_record].addr,
-               seen,
-               records[next_record].data
-               ));
+        perform_load(next_record);
       end else begin
         if (records[next_record].kind == REC_LOAD) load_blocked = 1'b1;
         break;
@@ -767,23 +770,34 @@ module bv_core_model #(
     m_flush_valid  <= 1'b0;
     s_status_ready <= 1'b0;
 
-    // offer the first instruction at once, so it meets the first cycle after reset
-    m_insn_valid   <= records.size() > 0 && records[0].kind == REC_INSN;
-    if (records.size() > 0 && records[0].kind == REC_INSN) begin
-      m_insn_bits   <= insns[0].bits;
+    // Scalar loads of the start-up code go at once, and the first instruction
+    // is offered so that it meets the first cycle after reset.
+    while (next_record < records.size() && records[next_record].kind == REC_LOAD) begin
+      perform_load(next_record);
+      next_record++;
+    end
+    m_insn_valid <= first_offer_due();
+    if (first_offer_due()) begin
+      m_insn_bits   <= insns[records[next_record].index].bits;
       m_insn_tag    <= '0;
-      m_insn_rs1    <= insns[0].rs1;
-      m_insn_rs2    <= insns[0].rs2;
-      m_insn_frs1   <= insns[0].frs1;
-      m_insn_frm    <= insns[0].frm;
-      m_insn_vxrm   <= insns[0].vxrm;
-      m_insn_vstart <= insns[0].vstart;
-      m_insn_priv   <= insns[0].priv;
-      m_insn_sum    <= insns[0].sum;
-      m_insn_mxr    <= insns[0].mxr;
-      insn_mask     <= insns[0].mask;
+      m_insn_rs1    <= insns[records[next_record].index].rs1;
+      m_insn_rs2    <= insns[records[next_record].index].rs2;
+      m_insn_frs1   <= insns[records[next_record].index].frs1;
+      m_insn_frm    <= insns[records[next_record].index].frm;
+      m_insn_vxrm   <= insns[records[next_record].index].vxrm;
+      m_insn_vstart <= insns[records[next_record].index].vstart;
+      m_insn_priv   <= insns[records[next_record].index].priv;
+      m_insn_sum    <= insns[records[next_record].index].sum;
+      m_insn_mxr    <= insns[records[next_record].index].mxr;
+      insn_mask     <= insns[records[next_record].index].mask;
     end
   endtask
+
+  function automatic bit first_offer_due();
+    int record = 0;
+    while (record < records.size() && records[record].kind == REC_LOAD) record++;
+    return record < records.size() && records[record].kind == REC_INSN;
+  endfunction
 
   // CYCLE
   always @(posedge clk) begin

@@ -400,8 +400,10 @@ module tb_top;
   always @(posedge clk) begin
     rst_last <= rst;
     if (rst_last && !rst && !s_insn_valid && core.records.size() > 0 &&
-        core.records[0].kind == core.REC_INSN)
+        core.first_offer_due())
       $error("tb: no instruction offered in the first cycle after reset");
+    if (rst_last && !rst && s_insn_valid) count("first_cycle_offer");
+    if (rst && !rst_last && !idle) count("reset_busy");
   end
 
   // REGISTER WRITE CHECK
