@@ -103,8 +103,9 @@ module bv_core_model #(
 
   // Retirement in the order the unit took it, for the register write check
   typedef struct {
-    int insn;
-    bit trapped;
+    int     insn;
+    bit     trapped;
+    longint sent_cycle;
   } retire_event_t;
 
   typedef enum {
@@ -559,7 +560,7 @@ module bv_core_model #(
     retire_count++;
     if (entry.trapped) trap_retired = 1'b1;
     retired.push_back(entry);
-    retire_events.push_back('{insn: entry.insn, trapped: entry.trapped});
+    retire_events.push_back('{insn: entry.insn, trapped: entry.trapped, sent_cycle: entry.sent_cycle});
   endtask
 
   task automatic apply_kill();

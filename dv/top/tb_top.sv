@@ -352,6 +352,14 @@ module tb_top;
 
   bv_probe probe ();
 
+  bv_measure measure (
+      .clk        (clk),
+      .rst        (rst),
+      .cycle      (cycle),
+      .read_issued(m_axi_arvalid && m_axi_arready),
+      .beat_taken (m_axi_rvalid && m_axi_rready)
+  );
+
   always @(satp) walker.set_satp(satp);
 
   // The reference model takes v0 while the instruction is still on offer
@@ -451,7 +459,7 @@ module tb_top;
            check.expected[64*word+:64]);
   endfunction
 
-  task automatic take_retirement(int insn, bit trapped);
+  task automatic take_retirement(int insn, bit trapped, longint sent_cycle);
     int    mapping[32];
     bit    check_areg[32];
     int    first;
@@ -460,6 +468,7 @@ module tb_top;
       mapping[areg]    = probe.committed_preg(areg);
       check_areg[areg] = mapping[areg] != committed_map[areg];
     end
+    measure.note_retirement(insn, sent_cycle, mapping, check_areg);
     foreach (write_checks[index])
     if (check_areg[write_checks[index].areg]) write_checks[index].replaced = 1'b1;
     foreach (settling[index]) if (check_areg[settling[index].areg]) settling[index].replaced = 1'b1;
@@ -497,6 +506,7 @@ module tb_top;
       check.due = cycle + (strict_done ? 0 : DONE_SETTLE);
       settling.push_back(check);
     end
+    measure.note_done(dones_taken);
     dones_taken++;
   endtask
 
@@ -530,7 +540,8 @@ module tb_top;
       if (core.retire_events.size() > 1)
         $error("tb: cycle %0d: %0d retirements in one cycle", cycle, core.retire_events.size());
       while (core.retire_events.size() > 0) begin
-        take_retirement(core.retire_events[0].insn, core.retire_events[0].trapped);
+        take_retirement(core.retire_events[0].insn, core.retire_events[0].trapped,
+                        core.retire_events[0].sent_cycle);
         void'(core.retire_events.pop_front());
       end
       foreach (write_checks[index])
@@ -569,6 +580,7 @@ module tb_top;
     int register_mismatches;
     int memory_mismatches;
     int events_missing;
+    int measures_missing;
     repeat (4) @(posedge clk);
     foreach (settling[index]) settling[index].due = cycle;
     finish_write_checks();
@@ -589,8 +601,10 @@ module tb_top;
     walker.report();
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
+    measures_missing = measure.report();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
         memory_mismatches == 0 && events_missing == 0 && write_errors == 0 &&
+        measures_missing == 0 &&
         write_checks.size() == 0)
       $display("PASS %s", program_path);
     else
