@@ -14,6 +14,9 @@ ${BV_ROOT}/rtl/bv_seq_place.v
 ${BV_ROOT}/rtl/bv_seq_xlane.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/rtl/bv_alu.v
+${BV_ROOT}/rtl/bv_mul_csa.v
+${BV_ROOT}/rtl/bv_mul.v
+${BV_ROOT}/rtl/bv_div.v
 ${BV_ROOT}/rtl/bv_muldiv.v
 ${BV_ROOT}/rtl/bv_fpu_fma.v
 ${BV_ROOT}/rtl/bv_fpu_misc.v

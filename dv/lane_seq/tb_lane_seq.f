@@ -1,6 +1,9 @@
 +incdir+${BV_ROOT}/rtl
 ${BV_ROOT}/rtl/bv_ram_1r1w.v
 ${BV_ROOT}/rtl/bv_alu.v
+${BV_ROOT}/rtl/bv_mul_csa.v
+${BV_ROOT}/rtl/bv_mul.v
+${BV_ROOT}/rtl/bv_div.v
 ${BV_ROOT}/rtl/bv_muldiv.v
 ${BV_ROOT}/rtl/bv_fpu_fma.v
 ${BV_ROOT}/rtl/bv_fpu_misc.v
