@@ -96,6 +96,20 @@ module bv_div (
     end
   endfunction
 
+  // as spread, with the SEW one-hot
+  function [7:0] spread_hot;
+    input [7:0] at_top;
+    input [3:0] hot;
+    integer n;
+    begin
+      spread_hot = 8'd0;
+      for (n = 0; n < 8; n = n + 1) begin
+        spread_hot[n] = (hot[0] & at_top[n]) | (hot[1] & at_top[n|1]) | (hot[2] & at_top[n|3]) |
+            (hot[3] & at_top[7]);
+      end
+    end
+  endfunction
+
   // byte flag to its eight bits
   function [63:0] bytes;
     input [7:0] flags;
@@ -195,40 +209,33 @@ module bv_div (
 
   reg  [7:0] top_bit_a;
   reg  [7:0] top_bit_b;
-  reg  [7:0] byte_zero;
-  reg  [7:0] byte_one;
-  reg  [7:0] byte_ones;
+  reg  [7:0] byte_zero_a;
+  reg  [7:0] low_zero_a;  // bits 5:0 of the byte
+  reg  [7:0] byte_zero_b;
   always @(*) begin : p_bytes
     integer n;
     for (n = 0; n < 8; n = n + 1) begin
-      top_bit_a[n] = s_dividend[n*8+7];
-      top_bit_b[n] = s_divisor[n*8+7];
-      byte_zero[n] = s_divisor[n*8+:8] == 8'h00;
-      byte_one[n]  = s_divisor[n*8+:8] == 8'h01;
-      byte_ones[n] = s_divisor[n*8+:8] == 8'hff;
+      top_bit_a[n]   = s_dividend[n*8+7];
+      top_bit_b[n]   = s_divisor[n*8+7];
+      byte_zero_a[n] = s_dividend[n*8+:8] == 8'h00;
+      low_zero_a[n]  = s_dividend[n*8+:6] == 6'd0;
+      byte_zero_b[n] = s_divisor[n*8+:8] == 8'h00;
     end
   end
 
   wire [7:0] sign_a = spread(top_bit_a, s_sew) & {8{s_signed}};
   wire [7:0] sign_b = spread(top_bit_b, s_sew) & {8{s_signed}};
-
-  // divisor zero, or of magnitude one
-  wire [7:0] divisor_zero = every(byte_zero, s_sew);
-  wire [7:0] divisor_unit = (every(
-      byte_zero | start_first, s_sew
-  ) & every(
-      byte_one | ~start_first, s_sew
-  )) | (every(
-      byte_ones, s_sew
-  ) & {8{s_signed}});
+  wire [7:0] divisor_zero = every(byte_zero_b, s_sew);
 
   // Absolute values: (v ^ sign) + sign, the sign entering at each element's first slot.
+  wire [63:0] flipped_a = s_dividend ^ bytes(sign_a);
+  wire [63:0] flipped_b = s_divisor ^ bytes(sign_b);
   wire [SUM_W-2:0] negate_a = slots(
-      (start_first & sign_a) | ~start_first, s_dividend ^ bytes(sign_a), pairs(not_top_start)
+      (start_first & sign_a) | ~start_first, flipped_a, pairs(not_top_start)
   );
   wire [SUM_W-2:0] negate_a_carry = slots(start_first & sign_a, 64'd0, 16'd0);
   wire [SUM_W-2:0] negate_b = slots(
-      (start_first & sign_b) | ~start_first, s_divisor ^ bytes(sign_b), pairs(not_top_start)
+      (start_first & sign_b) | ~start_first, flipped_b, pairs(not_top_start)
   );
   wire [SUM_W-2:0] negate_b_carry = slots(start_first & sign_b, 64'd0, 16'd0);
 
@@ -247,16 +254,44 @@ module bv_div (
     end
   end
 
-  // The three-times multiple is not ready for the first step. There the partial remainder is at
-  // most 3, so it stands in as 3|b| for |b| <= 1 and as 4, which is never reached, otherwise.
-  reg [63:0] triple_first;
-  always @(*) begin : p_triple_first
+  // Three times the divisor, from the raw operand: with u = b ^ sign, 3|b| = u + 2u + 3 sign.
+  // One carry-save level brings the three rows to two for a single add.
+  wire [63:0] double_u = {flipped_b[62:0], 1'b0} & ~low_bits(start_first, 2'b01);
+  wire [63:0] three_sign = low_bits(start_first & sign_b, 2'b11);
+  wire [63:0] triple_sum_bits = flipped_b ^ double_u ^ three_sign;
+  wire [63:0] triple_carry_bits = (flipped_b & double_u) | (flipped_b & three_sign) |
+      (double_u & three_sign);
+  reg [15:0] triple_sum_extra;
+  reg [15:0] triple_carry_extra;
+  always @(*) begin : p_triple_extra
     integer n;
     for (n = 0; n < 8; n = n + 1) begin
-      triple_first[n*8+:8] = 8'd0;
-      if (start_first[n]) begin
-        triple_first[n*8+:8] = divisor_zero[n] ? 8'd0 : divisor_unit[n] ? 8'd3 : 8'd4;
-      end
+      triple_sum_extra[n*2+:2]   = start_top[n] ? {1'b0, flipped_b[n*8+7]} : 2'b11;
+      triple_carry_extra[n*2+:2] = start_top[n] ? {1'b0, triple_carry_bits[n*8+7]} : 2'b00;
+    end
+  end
+
+  wire [SUM_W-2:0] triple_a = slots(~start_first, triple_sum_bits, triple_sum_extra);
+  wire [SUM_W-2:0] triple_b = slots(
+      8'd0, {triple_carry_bits[62:0], 1'b0} & ~low_bits(start_first, 2'b01), triple_carry_extra
+  );
+  wire [SUM_W-1:0] triple_sum = {1'b0, triple_a} + {1'b0, triple_b};
+
+  // First dividend pair of each element, taken from the raw operand: the top pair of |a| is the
+  // top pair of ~a plus one when every lower bit of a is zero.
+  wire [7:0] lower_zero_a = every(byte_zero_a | start_top, s_sew) & spread(low_zero_a, s_sew);
+  reg [15:0] first_pair;
+  always @(*) begin : p_first_pair
+    integer n;
+    reg [1:0] raw;
+    for (n = 0; n < 8; n = n + 1) begin
+      case (s_sew)
+        2'd0: raw = s_dividend[n*8+6+:2];
+        2'd1: raw = s_dividend[(n|1)*8+6+:2];
+        2'd2: raw = s_dividend[(n|3)*8+6+:2];
+        default: raw = s_dividend[62+:2];
+      endcase
+      first_pair[n*2+:2] = sign_a[n] ? (~raw + {1'b0, lower_zero_a[n]}) : raw;
     end
   end
 
@@ -265,23 +300,26 @@ module bv_div (
   // ================================================================
 
   reg         busy_reg;
-  reg         first_reg;
   reg  [ 5:0] steps_reg;  // steps left
-  reg  [ 1:0] sew_reg;
-  reg         remainder_reg;
   reg  [ 7:0] sign_a_reg;
   reg  [ 7:0] negate_quotient_reg;
   reg  [63:0] vd_reg;
-  reg  [ 7:0] active_reg;
+  reg  [ 7:0] active_reg;  // active bytes
   reg  [63:0] partial_reg;  // partial remainder
   reg  [63:0] quotient_reg;  // dividend bits still to use above the quotient bits found
+  reg  [15:0] pair_reg;  // dividend pair of this step, per slot
   reg  [79:0] minus1_reg;  // complements of |b|, 2|b|, 3|b| as slot data and extra bits
   reg  [79:0] minus2_reg;
   reg  [79:0] minus3_reg;
   reg  [63:0] data_reg;
 
-  wire [ 7:0] first = first_slots(sew_reg);
-  wire [ 7:0] top = top_slots(sew_reg);
+  // SEW held decoded, to keep each register's fanout small on the step path
+  reg  [ 3:0] sew_hot_reg;
+  reg  [ 7:0] first_reg_slots;
+  reg  [ 7:0] top_reg_slots;
+  reg  [ 7:0] remainder_slots_reg;
+  wire [ 7:0] first = first_reg_slots;
+  wire [ 7:0] top = top_reg_slots;
 
   function [79:0] pack;
     input [63:0] data;
@@ -310,18 +348,18 @@ module bv_div (
   // STEP
   // ================================================================
 
-  // Shifted remainder: 4r plus the next two dividend bits of each element.
+  // Shifted remainder: 4r plus the next two dividend bits of each element. The pair of the
+  // following step is picked from the element's top byte here, off the adder path.
   reg [63:0] next_bits;
+  reg [15:0] pair_next;
   always @(*) begin : p_next
     integer n;
     for (n = 0; n < 8; n = n + 1) begin
-      next_bits[n*8+:8] = 8'd0;
-      case (sew_reg)
-        2'd0: next_bits[n*8+:2] = quotient_reg[n*8+6+:2];
-        2'd1: next_bits[n*8+:2] = quotient_reg[(n|1)*8+6+:2];
-        2'd2: next_bits[n*8+:2] = quotient_reg[(n|3)*8+6+:2];
-        default: next_bits[n*8+:2] = quotient_reg[62+:2];
-      endcase
+      next_bits[n*8+:8] = {6'd0, pair_reg[n*2+:2]};
+      pair_next[n*2+:2] = ({2{sew_hot_reg[0]}} & quotient_reg[n*8+4+:2]) |
+          ({2{sew_hot_reg[1]}} & quotient_reg[(n|1)*8+4+:2]) |
+          ({2{sew_hot_reg[2]}} & quotient_reg[(n|3)*8+4+:2]) |
+          ({2{sew_hot_reg[3]}} & quotient_reg[60+:2]);
     end
   end
 
@@ -333,17 +371,44 @@ module bv_div (
   wire [SUM_W-2:0] minus1 = unpack(first, minus1_reg);
   wire [SUM_W-2:0] minus2 = unpack(first, minus2_reg);
   wire [SUM_W-2:0] minus3 = unpack(first, minus3_reg);
-  wire [SUM_W-1:0] less1 = {1'b0, trial} + {1'b0, minus1};
-  wire [SUM_W-1:0] less2 = {1'b0, trial} + {1'b0, minus2};
-  wire [SUM_W-1:0] less3 = {1'b0, trial} + {1'b0, minus3};
+  wire [SUM_W-1:0] less1;
+
+  bv_muldiv_add #(
+      .WIDTH(SUM_W)
+  ) u_less1 (
+      .s_a  ({1'b0, trial}),
+      .s_b  ({1'b0, minus1}),
+      .m_sum(less1)
+  );
+
+  wire [SUM_W-1:0] less2;
+
+  bv_muldiv_add #(
+      .WIDTH(SUM_W)
+  ) u_less2 (
+      .s_a  ({1'b0, trial}),
+      .s_b  ({1'b0, minus2}),
+      .m_sum(less2)
+  );
+
+  wire [SUM_W-1:0] less3;
+
+  bv_muldiv_add #(
+      .WIDTH(SUM_W)
+  ) u_less3 (
+      .s_a  ({1'b0, trial}),
+      .s_b  ({1'b0, minus3}),
+      .m_sum(less3)
+  );
+
 
   // no borrow: the shifted remainder reaches that multiple
-  wire [7:0] reach1 = spread(slot_carry(less1, trial, minus1), sew_reg);
-  wire [7:0] reach2 = spread(slot_carry(less2, trial, minus2), sew_reg);
-  wire [7:0] reach3 = spread(slot_carry(less3, trial, minus3), sew_reg);
+  wire [ 7:0] reach1 = spread_hot(slot_carry(less1, trial, minus1), sew_hot_reg);
+  wire [ 7:0] reach2 = spread_hot(slot_carry(less2, trial, minus2), sew_hot_reg);
+  wire [ 7:0] reach3 = spread_hot(slot_carry(less3, trial, minus3), sew_hot_reg);
 
-  reg [63:0] partial_next;
-  reg [63:0] digits;
+  reg  [63:0] partial_next;
+  reg  [63:0] digits;
   always @(*) begin : p_select
     integer n;
     for (n = 0; n < 8; n = n + 1) begin
@@ -365,25 +430,47 @@ module bv_div (
 
   wire [63:0] quotient_next = ({quotient_reg[61:0], 2'b00} & ~first_low) | (digits & first_low);
 
-  // 3|b| = |b| + 2|b|, formed during the first step
-  wire [SUM_W-2:0] triple_a = unpack(~first, ~minus1_reg) & ~slots(8'd0, 64'd0, pairs(top));
-  wire [SUM_W-2:0] triple_b = unpack(8'd0, ~minus2_reg) & ~slots(8'd0, 64'd0, pairs(~top));
-  wire [SUM_W-1:0] triple_sum = {1'b0, triple_a} + {1'b0, triple_b};
-  wire [79:0] triple = pack(slot_data(triple_sum), slot_extra(triple_sum) & pairs(top));
-
   // ================================================================
   // FINISH: SIGNS, MERGE
   // ================================================================
 
-  wire [63:0] unsigned_result = remainder_reg ? partial_reg : quotient_reg;
-  wire [7:0] negate_result = remainder_reg ? sign_a_reg : negate_quotient_reg;
-  wire [SUM_W-2:0] finish_a = slots(
-      (first & negate_result) | ~first, unsigned_result ^ bytes(negate_result), pairs(~top)
+  // Quotient and remainder each have their own negating adder, so the choice between them is made
+  // after the carry chains and its wide fanout stays off them.
+  wire [SUM_W-2:0] quotient_a = slots(
+      (first & negate_quotient_reg) | ~first, quotient_reg ^ bytes(negate_quotient_reg), pairs(~top)
   );
-  wire [SUM_W-2:0] finish_carry = slots(first & negate_result, 64'd0, 16'd0);
-  wire [SUM_W-1:0] finish_sum = {1'b0, finish_a} + {1'b0, finish_carry};
-  wire [63:0] keep_new = bytes(element_bytes(active_reg, sew_reg));
-  wire [63:0] merged = (slot_data(finish_sum) & keep_new) | (vd_reg & ~keep_new);
+  wire [SUM_W-2:0] quotient_carry = slots(first & negate_quotient_reg, 64'd0, 16'd0);
+  wire [SUM_W-2:0] remainder_a = slots(
+      (first & sign_a_reg) | ~first, partial_reg ^ bytes(sign_a_reg), pairs(~top)
+  );
+  wire [SUM_W-2:0] remainder_carry = slots(first & sign_a_reg, 64'd0, 16'd0);
+  wire [SUM_W-1:0] quotient_sum;
+  wire [SUM_W-1:0] remainder_sum;
+
+  bv_muldiv_add #(
+      .WIDTH(SUM_W)
+  ) u_quotient_sum (
+      .s_a  ({1'b0, quotient_a}),
+      .s_b  ({1'b0, quotient_carry}),
+      .m_sum(quotient_sum)
+  );
+
+  bv_muldiv_add #(
+      .WIDTH(SUM_W)
+  ) u_remainder_sum (
+      .s_a  ({1'b0, remainder_a}),
+      .s_b  ({1'b0, remainder_carry}),
+      .m_sum(remainder_sum)
+  );
+
+  wire [63:0] remainder_bits = bytes(remainder_slots_reg);
+  wire [63:0] result = (slot_data(
+      remainder_sum
+  ) & remainder_bits) | (slot_data(
+      quotient_sum
+  ) & ~remainder_bits);
+  wire [63:0] keep_new = bytes(active_reg);
+  wire [63:0] merged = (result & keep_new) | (vd_reg & ~keep_new);
 
   // ================================================================
   // REGISTERS
@@ -395,14 +482,11 @@ module bv_div (
   always @(posedge clk) begin
     if (rst) begin
       busy_reg  <= 1'b0;
-      first_reg <= 1'b0;
       steps_reg <= 6'd0;
     end else if (s_valid) begin
       busy_reg  <= 1'b1;
-      first_reg <= 1'b1;
       steps_reg <= 6'd4 << s_sew;
     end else begin
-      first_reg <= 1'b0;
       if (stepping) begin
         steps_reg <= steps_reg - 6'd1;
       end
@@ -414,28 +498,33 @@ module bv_div (
 
   always @(posedge clk) begin
     if (s_valid) begin
-      sew_reg <= s_sew;
-      remainder_reg <= s_remainder;
+      sew_hot_reg <= 4'd1 << s_sew;
+      first_reg_slots <= start_first;
+      top_reg_slots <= start_top;
+      remainder_slots_reg <= {8{s_remainder}};
       sign_a_reg <= sign_a;
       negate_quotient_reg <= (sign_a ^ sign_b) & ~spread(divisor_zero, s_sew);
       vd_reg <= s_vd;
-      active_reg <= s_active;
+      active_reg <= element_bytes(s_active, s_sew);
       partial_reg <= 64'd0;
       quotient_reg <= magnitude_a;
       minus1_reg <= ~pack(magnitude_b, 16'd0) & ~pack(64'd0, pairs(~start_top));
       minus2_reg <= ~pack(double_data, double_extra) & ~pack(64'd0, pairs(~start_top));
-      minus3_reg <= ~pack(triple_first, 16'd0) & ~pack(64'd0, pairs(~start_top));
+      minus3_reg <= ~pack(
+          slot_data(triple_sum), slot_extra(triple_sum)
+      ) & ~pack(
+          64'd0, pairs(~start_top)
+      );
+      pair_reg <= first_pair;
     end else if (stepping) begin
       partial_reg  <= partial_next;
       quotient_reg <= quotient_next;
-      if (first_reg) begin
-        minus3_reg <= ~triple & ~pack(64'd0, pairs(~top));
-      end
+      pair_reg     <= pair_next;
     end
   end
 
   always @(posedge clk) begin
-    if (finishing & !s_valid) begin
+    if (finishing) begin
       data_reg <= merged;
     end
   end

@@ -34,9 +34,9 @@ module bv_mul (
   // 32 Booth rows, the negation bits, the unsigned correction, the addend and a constant.
   localparam WIDTH = 128;
   localparam ROWS = 36;
-  localparam LEVELS_FIRST = 4;
-  localparam ROWS_MID = 8;
-  localparam LEVELS_SECOND = 4;
+  localparam LEVELS_FIRST = 3;
+  localparam ROWS_MID = 11;
+  localparam LEVELS_SECOND = 5;
 
   // HELPERS
 
@@ -258,7 +258,6 @@ module bv_mul (
 
   wire [7:0] saturate = (s_kind == KIND_SMUL) ? saturate_all[s_sew*8+:8] : 8'd0;
 
-  wire keep_first_unused;
   wire [WIDTH-1:0] keep_first = keep_all[s_sew*WIDTH+:WIDTH];
   wire [ROWS_MID*WIDTH-1:0] rows_mid;
 
@@ -293,13 +292,11 @@ module bv_mul (
   end
 
   always @(posedge clk) begin
-    if (s_valid) begin
-      sew1_reg      <= s_sew;
-      kind1_reg     <= s_kind;
-      vxrm1_reg     <= s_vxrm;
-      saturate1_reg <= saturate;
-      rows1_reg     <= rows_mid;
-    end
+    sew1_reg      <= s_sew;
+    kind1_reg     <= s_kind;
+    vxrm1_reg     <= s_vxrm;
+    saturate1_reg <= saturate;
+    rows1_reg     <= rows_mid;
   end
 
   // ================================================================
@@ -320,15 +317,89 @@ module bv_mul (
       .m_rows      (rows_final)
   );
 
+  // LOW HALF OF THE FINAL ADD
+  // A spacer bit below each 16-bit chunk passes the carry inside a field and stops it at the
+  // start of the next field. Only SEW 64 carries from the low half into the high half.
+  wire [WIDTH-1:0] sum_rows = rows_final[WIDTH-1:0];
+  wire [WIDTH-1:0] carry_rows = rows_final[2*WIDTH-1:WIDTH];
+  reg  [     67:0] low_a;
+  reg  [     67:0] low_b;
+  always @(*) begin : p_low
+    integer c;
+    for (c = 0; c < 4; c = c + 1) begin
+      low_a[c*17] = keep_second[c*16];
+      low_b[c*17] = 1'b0;
+      low_a[c*17+1+:16] = sum_rows[c*16+:16];
+      low_b[c*17+1+:16] = carry_rows[c*16+:16];
+    end
+  end
+
+  wire [68:0] low_sum;
+
+  bv_muldiv_add #(
+      .WIDTH(69)
+  ) u_low_sum (
+      .s_a  ({1'b0, low_a}),
+      .s_b  ({1'b0, low_b}),
+      .m_sum(low_sum)
+  );
+
+
+  reg [63:0] product_low;
+  always @(*) begin : p_product_low
+    integer c;
+    for (c = 0; c < 4; c = c + 1) begin
+      product_low[c*16+:16] = low_sum[c*17+1+:16];
+    end
+  end
+
+  wire carry_middle = low_sum[68] & (sew1_reg == 2'd3);
+
+  // LOW-BIT ZERO DETECT
+  // The w-1 bits that vsmul shifts out are zero when sum + carry is zero there, which is found
+  // from the two rows directly: each sum bit must equal the carry the lower bits produce.
+  reg [WIDTH-1:0] differs;
+  always @(*) begin : p_differs
+    integer p;
+    differs[0] = sum_rows[0] ^ carry_rows[0];
+    for (p = 1; p < WIDTH; p = p + 1) begin
+      differs[p] = sum_rows[p] ^ carry_rows[p] ^ ((sum_rows[p-1] | carry_rows[p-1]) & keep_second[p]);
+    end
+  end
+
+  reg [7:0] low_zero;
+  always @(*) begin : p_low_zero
+    integer k;
+    low_zero = 8'd0;
+    case (sew1_reg)
+      2'd0: begin
+        for (k = 0; k < 8; k = k + 1) low_zero[k] = ~|differs[k*16+:7];
+      end
+      2'd1: begin
+        for (k = 0; k < 4; k = k + 1) low_zero[k] = ~|differs[k*32+:15];
+      end
+      2'd2: begin
+        for (k = 0; k < 2; k = k + 1) low_zero[k] = ~|differs[k*64+:31];
+      end
+      default: low_zero[0] = ~|differs[62:0];
+    endcase
+  end
+
+  wire        smul1 = kind1_reg == KIND_SMUL;
+
   // STAGE 2 REGISTERS
-  reg             valid2_reg;
-  reg             vxsat2_reg;
-  reg [      1:0] sew2_reg;
-  reg [      1:0] kind2_reg;
-  reg [      1:0] vxrm2_reg;
-  reg [      7:0] saturate2_reg;
-  reg [WIDTH-1:0] sum2_reg;
-  reg [WIDTH-1:0] carry2_reg;
+  reg         valid2_reg;
+  reg         vxsat2_reg;
+  reg  [ 3:0] sew_hot2_reg;
+  reg  [ 3:0] kind_hot2_reg;
+  reg  [ 3:0] high_keep2_reg;
+  reg  [ 7:0] saturate2_reg;
+  reg  [ 7:0] lsb_clear2_reg;
+  reg  [ 7:0] lsb_set2_reg;
+  reg  [63:0] product_low2_reg;
+  reg         carry_middle2_reg;
+  reg  [63:0] sum_high2_reg;
+  reg  [63:0] carry_high2_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -341,75 +412,53 @@ module bv_mul (
   end
 
   always @(posedge clk) begin
-    if (valid1_reg) begin
-      sew2_reg      <= sew1_reg;
-      kind2_reg     <= kind1_reg;
-      vxrm2_reg     <= vxrm1_reg;
-      saturate2_reg <= saturate1_reg;
-      sum2_reg      <= rows_final[WIDTH-1:0];
-      carry2_reg    <= rows_final[2*WIDTH-1:WIDTH];
-    end
+    sew_hot2_reg      <= 4'd1 << sew1_reg;
+    kind_hot2_reg     <= 4'd1 << kind1_reg;
+    high_keep2_reg    <= {keep_second[112], keep_second[96], keep_second[80], 1'b0};
+    saturate2_reg     <= saturate1_reg;
+    lsb_clear2_reg    <= {8{smul1 & (vxrm1_reg == VXRM_RNE)}} & low_zero;
+    lsb_set2_reg      <= {8{smul1 & (vxrm1_reg == VXRM_ROD)}} & ~low_zero;
+    product_low2_reg  <= product_low;
+    carry_middle2_reg <= carry_middle;
+    sum_high2_reg     <= sum_rows[WIDTH-1:64];
+    carry_high2_reg   <= carry_rows[WIDTH-1:64];
   end
 
   // ================================================================
-  // STAGE 3: FINAL ADD AND RESULT SELECTION
+  // STAGE 3: HIGH HALF OF THE FINAL ADD AND RESULT SELECTION
   // ================================================================
 
-  // FINAL ADD
-  // A spacer bit below each 16-bit chunk passes the carry inside a field and stops it at the
-  // start of the next field.
-  wire [WIDTH-1:0] keep_third = keep_all[sew2_reg*WIDTH+:WIDTH];
-  reg  [    135:0] spaced_a;
-  reg  [    135:0] spaced_b;
-  always @(*) begin : p_spaced
+  // The carry from the low half enters through the first spacer.
+  reg [67:0] high_a;
+  reg [67:0] high_b;
+  always @(*) begin : p_high
     integer c;
-    for (c = 0; c < 8; c = c + 1) begin
-      spaced_a[c*17] = keep_third[c*16];
-      spaced_b[c*17] = 1'b0;
-      spaced_a[c*17+1+:16] = sum2_reg[c*16+:16];
-      spaced_b[c*17+1+:16] = carry2_reg[c*16+:16];
+    for (c = 0; c < 4; c = c + 1) begin
+      high_a[c*17] = (c == 0) ? carry_middle2_reg : high_keep2_reg[c];
+      high_b[c*17] = (c == 0) & carry_middle2_reg;
+      high_a[c*17+1+:16] = sum_high2_reg[c*16+:16];
+      high_b[c*17+1+:16] = carry_high2_reg[c*16+:16];
     end
   end
 
-  wire [135:0] spaced_sum = spaced_a + spaced_b;
+  wire [67:0] high_sum;
+
+  bv_muldiv_add #(
+      .WIDTH(68)
+  ) u_high_sum (
+      .s_a  (high_a),
+      .s_b  (high_b),
+      .m_sum(high_sum)
+  );
+
 
   reg [WIDTH-1:0] product;
   always @(*) begin : p_product
     integer c;
-    for (c = 0; c < 8; c = c + 1) begin
-      product[c*16+:16] = spaced_sum[c*17+1+:16];
+    product[63:0] = product_low2_reg;
+    for (c = 0; c < 4; c = c + 1) begin
+      product[64+c*16+:16] = high_sum[c*17+1+:16];
     end
-  end
-
-  // LOW-BIT ZERO DETECT
-  // The w-1 bits that vsmul shifts out are zero when sum + carry is zero there, which is found
-  // from the two rows directly: each sum bit must equal the carry the lower bits produce.
-  reg [WIDTH-1:0] differs;
-  always @(*) begin : p_differs
-    integer p;
-    differs[0] = sum2_reg[0] ^ carry2_reg[0];
-    for (p = 1; p < WIDTH; p = p + 1) begin
-      differs[p] = sum2_reg[p] ^ carry2_reg[p] ^
-          ((sum2_reg[p-1] | carry2_reg[p-1]) & keep_third[p]);
-    end
-  end
-
-  reg [7:0] low_zero;
-  always @(*) begin : p_low_zero
-    integer k;
-    low_zero = 8'd0;
-    case (sew2_reg)
-      2'd0: begin
-        for (k = 0; k < 8; k = k + 1) low_zero[k] = ~|differs[k*16+:7];
-      end
-      2'd1: begin
-        for (k = 0; k < 4; k = k + 1) low_zero[k] = ~|differs[k*32+:15];
-      end
-      2'd2: begin
-        for (k = 0; k < 2; k = k + 1) low_zero[k] = ~|differs[k*64+:31];
-      end
-      default: low_zero[0] = ~|differs[62:0];
-    endcase
   end
 
   // RESULT SELECTION
@@ -429,32 +478,27 @@ module bv_mul (
         integer k;
         for (n = 0; n < 64; n = n + 1) begin
           k = element_low(n, s);
-          case (kind2_reg)
-            KIND_LOW:  selected[n] = product[n+k];
-            KIND_HIGH: selected[n] = product[n+k+W];
-            KIND_WIDE: selected[n] = product[n];
-            default:   selected[n] = product[n+k+W-1];
-          endcase
+          selected[n] = (kind_hot2_reg[KIND_LOW] & product[n+k]) |
+              (kind_hot2_reg[KIND_HIGH] & product[n+k+W]) | (kind_hot2_reg[KIND_WIDE] & product[n]) |
+              (kind_hot2_reg[KIND_SMUL] & product[n+k+W-1]);
         end
-        if (kind2_reg == KIND_SMUL) begin
-          for (k = 0; k < COUNT; k = k + 1) begin
-            if ((vxrm2_reg == VXRM_RNE) & low_zero[k]) selected[k*W] = 1'b0;
-            if ((vxrm2_reg == VXRM_ROD) & !low_zero[k]) selected[k*W] = 1'b1;
-            if (saturate2_reg[k]) selected[k*W+:W] = {1'b0, {(W - 1) {1'b1}}};
-          end
+        for (k = 0; k < COUNT; k = k + 1) begin
+          selected[k*W] = (selected[k*W] & !lsb_clear2_reg[k]) | lsb_set2_reg[k];
+          if (saturate2_reg[k]) selected[k*W+:W] = {1'b0, {(W - 1) {1'b1}}};
         end
       end
 
-      assign result_all[s*64+:64] = selected;
+      assign result_all[s*64+:64] = selected & {64{sew_hot2_reg[s]}};
     end
   endgenerate
 
-  wire [63:0] result = result_all[sew2_reg*64+:64];
+  wire [63:0] result = result_all[63:0] | result_all[127:64] | result_all[191:128] |
+      result_all[255:192];
 
   // OUTPUT REGISTERS
-  reg         valid3_reg;
-  reg         vxsat3_reg;
-  reg  [63:0] data3_reg;
+  reg valid3_reg;
+  reg vxsat3_reg;
+  reg [63:0] data3_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -467,9 +511,7 @@ module bv_mul (
   end
 
   always @(posedge clk) begin
-    if (valid2_reg) begin
-      data3_reg <= result;
-    end
+    data3_reg <= result;
   end
 
   assign m_valid = valid3_reg;

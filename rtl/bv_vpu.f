@@ -14,6 +14,7 @@ ${BV_ROOT}/rtl/bv_seq_place.v
 ${BV_ROOT}/rtl/bv_seq_xlane.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/rtl/bv_alu.v
+${BV_ROOT}/rtl/bv_muldiv_add.v
 ${BV_ROOT}/rtl/bv_mul_csa.v
 ${BV_ROOT}/rtl/bv_mul.v
 ${BV_ROOT}/rtl/bv_div.v

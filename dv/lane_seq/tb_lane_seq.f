@@ -1,6 +1,7 @@
 +incdir+${BV_ROOT}/rtl
 ${BV_ROOT}/rtl/bv_ram_1r1w.v
 ${BV_ROOT}/rtl/bv_alu.v
+${BV_ROOT}/rtl/bv_muldiv_add.v
 ${BV_ROOT}/rtl/bv_mul_csa.v
 ${BV_ROOT}/rtl/bv_mul.v
 ${BV_ROOT}/rtl/bv_div.v
