@@ -328,6 +328,159 @@ instruction. Status reports are withheld while retired-unreleased entries plus
 reported-unretired entries would exceed 24, or the registers awaiting release
 plus those the reported entries will release would exceed 24.
 
+Multiply-divide unit
+--------------------
+
+Each lane holds one ``bv_muldiv``. It takes one lane word a cycle from the
+lane's multiply-divide start field, decodes funct3 and funct6 itself, and
+passes the word either to the pipelined multiplier (``bv_mul``) or to the
+iterative divider (``bv_div``). The multiplier keeps taking a word every cycle
+while a divide runs. ``s_ready`` is always high.
+
+The operands follow the integer ALU's conventions:
+
+* ``s_sew`` is the vtype SEW. The widening forms get their SEW-wide sources
+  in the low 32 bits of ``s_vs1`` and ``s_vs2`` and the 2 x SEW accumulator
+  in ``s_vd``.
+* A .vx form uses the low SEW bits of ``s_scalar`` in every element.
+* ``s_active`` already holds the mask, so ``s_mask`` is not used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Multiplicand
+     - Booth-coded multiplier
+     - Addend
+   * - vmul, vmulh, vmulhu, vmulhsu, vsmul, vwmul, vwmulu, vwmulsu
+     - vs2
+     - vs1 or rs1
+     - none
+   * - vmacc, vnmsac
+     - vs2
+     - vs1 or rs1
+     - vd
+   * - vmadd, vnmsub
+     - vd
+     - vs1 or rs1
+     - vs2
+   * - vwmaccu, vwmacc, vwmaccsu, vwmaccus
+     - vs2
+     - vs1 or rs1
+     - vd (2 x SEW)
+
+Multiplier
+~~~~~~~~~~
+
+One radix-4 Booth array serves every SEW. The product of element k at SEW w
+is formed in bits 2kw to 2kw+2w-1 of a 128-bit field word, so one 64 x 64,
+two 32 x 32, four 16 x 16 or eight 8 x 8 products come out of the same 32
+rows. Row i holds the multiple of the element of x that owns multiplier bits
+2i-1 to 2i+1, placed at bit 2i + kw and w+2 bits wide. At an element start
+bit 2i-1 reads as zero. The row's sign bit is inverted, and one constant row
+per SEW adds the sign extension of every row. Four more rows hold the
+negation bits of negative digits, the correction x * 2^w of an unsigned
+multiplier whose top bit is set, the addend and that constant. Every carry
+into the first bit of a field is dropped, in the counter tree and in the
+final add, so each field stays modulo 2^2w.
+
+The negated multiply-adds invert every digit's sign. Their low half does not
+depend on signedness, so they and vmul are coded as signed and need no
+unsigned correction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1 (start cycle)
+     - operand select, Booth digits, 36 rows, three levels of 3:2 counters
+       to 11 rows
+   * - 2
+     - five counter levels to two rows, low 64 bits of the final add, zero
+       test of the bits vsmul shifts out
+   * - 3
+     - high 64 bits of the final add, result selection, vsmul rounding and
+       saturation
+
+``m_valid`` rises exactly ``BV_LAT_MUL`` (3) cycles after each multiply word,
+and ``m_data`` and ``m_vxsat`` are valid in that cycle only. A divide word
+gives no ``m_valid``. ``m_data`` is the raw result, and the lane merges the
+inactive elements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Bits of field k taken into element k
+   * - vmul and the multiply-adds
+     - 0 to w-1
+   * - vmulh, vmulhu, vmulhsu
+     - w to 2w-1
+   * - widening forms
+     - 0 to 2w-1, for the 32/w elements of the low half
+   * - vsmul
+     - w-1 to 2w-2, after rounding
+
+For vsmul the constant row also adds 2^(w-2) under rnu and rne, so the kept
+bits are rounded up at a half. Under rne a tie clears the kept LSB, and a tie
+shows as all-zero bits below it. Under rod the LSB is set when any bit below
+it is one. rdn truncates. Only (-2^(w-1)) x (-2^(w-1)) overflows, and it
+gives 2^(w-1)-1. ``m_vxsat`` is set when that happens in an active element.
+
+Divider
+~~~~~~~
+
+The divider works on magnitudes with restoring radix-4 steps. Each step
+shifts two dividend bits into the partial remainder r and compares 4r + d
+with ``|b|``, ``2|b|`` and ``3|b|`` in three subtractors, all elements of the
+word at once. The subtractors use a slot layout of 11 bits per byte: a bit that
+injects or passes the carry, the data byte, and two bits above it. At the top
+byte of an element these hold its bits w and w+1. Inside an element they pass
+the carry.
+
+The start cycle forms ``|a|``, ``|b|``, ``2|b|`` and ``3|b|``. The last is
+u + 2u + 3s (u = b xor its sign s), formed by one carry-save level and one
+add. It also captures the
+signs, zero divisors, ``s_vd``, the active elements and the first dividend
+pair of each element. The w/2 steps follow, and a final cycle negates the
+quotient or remainder where needed and merges the inactive elements from the
+captured ``s_vd``. The rules of the specification then hold without special
+cases:
+
+* Division by zero gives all ones as quotient (every step takes digit 3) and
+  the dividend as remainder. The quotient is not negated in that case.
+* The most negative value divided by -1 gives quotient 2^(w-1), which is the
+  dividend modulo 2^w, and remainder 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SEW
+     - Run (``BV_DIV_RUN_E*``)
+     - Elements per run and lane
+   * - 8
+     - 6
+     - 8
+   * - 16
+     - 10
+     - 4
+   * - 32
+     - 18
+     - 2
+   * - 64
+     - 34
+     - 1
+
+A run started at t holds its merged result on ``m_div_data`` from t + run
+(w/2 + 2 cycles) until the next run's result replaces it. A start abandons a
+run that has not reached its last cycle, t + run - 1. A start in that last
+cycle does not, and the result still appears at t + run. Divides can
+therefore follow each other every run - 1 cycles in a lane without losing a
+result, which gives the four lanes one 256-bit group every run - 1 cycles.
+The ``muldiv`` tests check the run lengths, the held results and abandoned
+runs, but not a start in the last cycle of a run.
+
 Permute unit
 ------------
 
