@@ -22,7 +22,7 @@ module bv_div (
   localparam SLOT = 11;
   localparam SUM_W = 8 * SLOT + 1;
 
-  // FIELD HELPERS
+  // HELPERS
 
   // slots that start and end an element
   function [7:0] first_slots;
@@ -199,9 +199,7 @@ module bv_div (
     end
   endfunction
 
-  // ================================================================
-  // START: MAGNITUDES AND DIVISOR MULTIPLES
-  // ================================================================
+  // START
 
   wire [7:0] start_first = first_slots(s_sew);
   wire [7:0] start_top = top_slots(s_sew);
@@ -295,9 +293,7 @@ module bv_div (
     end
   end
 
-  // ================================================================
   // RUN STATE
-  // ================================================================
 
   reg         busy_reg;
   reg  [ 5:0] steps_reg;  // steps left
@@ -344,9 +340,7 @@ module bv_div (
     end
   endfunction
 
-  // ================================================================
   // STEP
-  // ================================================================
 
   // Shifted remainder: 4r plus the next two dividend bits of each element. The pair of the
   // following step is picked from the element's top byte here, off the adder path.
@@ -430,9 +424,7 @@ module bv_div (
 
   wire [63:0] quotient_next = ({quotient_reg[61:0], 2'b00} & ~first_low) | (digits & first_low);
 
-  // ================================================================
-  // FINISH: SIGNS, MERGE
-  // ================================================================
+  // FINISH
 
   // Quotient and remainder each have their own negating adder, so the choice between them is made
   // after the carry chains and its wide fanout stays off them.
@@ -472,9 +464,7 @@ module bv_div (
   wire [63:0] keep_new = bytes(active_reg);
   wire [63:0] merged = (result & keep_new) | (vd_reg & ~keep_new);
 
-  // ================================================================
   // REGISTERS
-  // ================================================================
 
   wire stepping = busy_reg & (steps_reg != 6'd0);
   wire finishing = busy_reg & (steps_reg == 6'd0);

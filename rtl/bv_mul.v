@@ -97,9 +97,7 @@ module bv_mul (
   localparam [WIDTH-1:0] ROUNDED_E32 = constant_row(2, 1);
   localparam [WIDTH-1:0] ROUNDED_E64 = constant_row(3, 1);
 
-  // ================================================================
-  // STAGE 1: BOOTH ROWS AND FIRST REDUCTION
-  // ================================================================
+  // STAGE 1
 
   // BOOTH DIGITS
   // Digit i looks at y bits 2i+1, 2i and 2i-1. At an element start bit 2i-1 belongs to the
@@ -299,9 +297,7 @@ module bv_mul (
     rows1_reg     <= rows_mid;
   end
 
-  // ================================================================
-  // STAGE 2: SECOND REDUCTION
-  // ================================================================
+  // STAGE 2
 
   wire [  WIDTH-1:0] keep_second = keep_all[sew1_reg*WIDTH+:WIDTH];
   wire [2*WIDTH-1:0] rows_final;
@@ -424,9 +420,7 @@ module bv_mul (
     carry_high2_reg   <= carry_rows[WIDTH-1:64];
   end
 
-  // ================================================================
-  // STAGE 3: HIGH HALF OF THE FINAL ADD AND RESULT SELECTION
-  // ================================================================
+  // STAGE 3
 
   // The carry from the low half enters through the first spacer.
   reg [67:0] high_a;
