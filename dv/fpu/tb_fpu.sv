@@ -280,7 +280,7 @@ module tb_fpu;
   initial begin
     int seed;
     string path;
-    int issued = 0;
+    automatic int issued = 0;
     int reset_at;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("vectors=%s", path)) begin
@@ -289,6 +289,7 @@ module tb_fpu;
     end
     void'($urandom(seed));
     load_vectors(path);
+    $display("tb_fpu: %0d vectors from %s", vectors.size(), path);
     if (vectors.size() == 0) begin
       $display("FAIL tb_fpu %s holds no vectors", path);
       $fatal(1, "no vectors");
@@ -312,7 +313,7 @@ module tb_fpu;
     repeat (2) idle();
 
     while (work.size() != 0) begin
-      int index = work.pop_front();
+      automatic int index = work.pop_front();
       if ($urandom % 6 == 0) idle();
 
       // a divide waits for the running one, or sometimes abandons it
@@ -334,7 +335,7 @@ module tb_fpu;
     repeat (`BV_FDIV_RUN_D + `BV_LAT_FMA + 4) idle();
 
     begin
-      int missing = 0;
+      automatic int missing = 0;
       foreach (done[i]) if (!done[i]) missing++;
       $display("tb_fpu: %s vectors=%0d checks=%0d held=%0d under_divide=%0d abandoned=%0d",
                path, vectors.size(), checked, held_checks, pipe_under_divide, abandoned);
