@@ -83,7 +83,7 @@ test: programs
 FPU_VECTOR_DIR = build/fpu
 FPU_VECTORS    = $(addprefix $(FPU_VECTOR_DIR)/,$(shell sed -n 's/.*+vectors=[./]*fpu\/\([^ ]*\).*/\1/p' dv/fpu/tests.txt))
 
-.PHONY: fpu_vectors
+.PHONY: fpu_vectors fpu_spike_check
 
 fpu_vectors: $(FPU_VECTORS)
 
@@ -91,6 +91,10 @@ $(FPU_VECTOR_DIR)/%.vec: dv/fpu/fpu_vectors.py
 	python3 dv/fpu/fpu_vectors.py $@
 
 test: fpu_vectors
+
+# Runs every vector of seed 1 that Spike can express, and a random sample, in Spike (outside CI).
+fpu_spike_check:
+	python3 dv/fpu/spike_check.py $(SPIKE) $(FPU_VECTOR_DIR)/spike 3000
 
 MODEL_DIR := build/model
 MODELS := msg pipe

@@ -622,6 +622,7 @@ def mnemonic(op, form):
 
 def make_vector(rng, source, op, form, sew, rm, masked, operands=None):
     v = Vector()
+    v.op = op
     src = Source(rng) if source is None else source
     wide = is_widening(op) or is_narrowing(op)
     count = 64 // (2 * sew) if wide else 64 // sew
