@@ -770,29 +770,34 @@ def special_pairs(w):
     return [(a, b) for a in values for b in values]
 
 
+ROUNDED = ("vfadd", "vfsub", "vfrsub", "vfmul", "vfrec7")
+
+
 def directed(rng, op, sew):
-    """Every pair of special operands, packed into words, rounding mode rotating."""
+    """Every pair of special operands, packed into words, under every rounding mode that matters."""
     vectors = []
-    if op.kind in ("cmp", "bin", "fma", "div", "wbin", "wbinw", "wfma", "merge", "mv", "unary", "sqrt"):
-        w = sew
-        a_w, b_w, d_w = source_widths(op, sew)
-        values_a = specials(a_w)
-        values_b = specials(b_w)
-        pairs = [(x, y) for x in values_a for y in values_b]
-        if op.kind in ("unary", "sqrt"):
-            pairs = [(x, 0) for x in values_a]
-        wide = is_widening(op)
-        count = 64 // (2 * sew) if wide else 64 // sew
-        forms = op.forms.split()
+    a_w, b_w, d_w = source_widths(op, sew)
+    pairs = [(x, y) for x in specials(a_w) for y in specials(b_w)]
+    if op.kind in ("unary", "sqrt"):
+        pairs = [(x, 0) for x in specials(a_w)]
+    count = 64 // (2 * sew) if is_widening(op) else 64 // sew
+    forms = op.forms.split()
+    rounded = op.name in ROUNDED or op.kind in ("fma", "wbin", "wbinw", "wfma", "div", "sqrt")
+    values_a = specials(a_w)
+    chunks = []
+    if "vv" in forms or "v" in forms:
         for start in range(0, len(pairs), count):
-            chunk = pairs[start:start + count]
+            chunks.append((forms[0] if "v" in forms else "vv", pairs[start:start + count]))
+    if "vf" in forms:
+        for y in specials(b_w):
+            for start in range(0, len(values_a), count):
+                chunks.append(("vf", [(x, y) for x in values_a[start:start + count]]))
+    for rm in range(5) if rounded else (None,):
+        for number, (form, chunk) in enumerate(chunks):
             triples = [(x, y, rng.choice(specials(d_w)) if rng.random() < 0.5 else Source(rng).fp(d_w))
                        for x, y in chunk]
-            form = forms[(start // count) % len(forms)]
-            if form == "vf":
-                triples = triples[:1]
-            rm = (start // count) % 5
-            vectors.append(make_vector(rng, None, op, form, sew, rm, False, triples))
+            mode = number % 5 if rm is None else rm
+            vectors.append(make_vector(rng, None, op, form, sew, mode, False, triples))
     return vectors
 
 
@@ -810,7 +815,7 @@ def build(group, seed):
     # directed special operands
     for op in ops:
         for sew in op.sews:
-            if sew >= 16 and op.kind != "cvt":
+            if op.kind != "cvt":
                 vectors += directed(rng, op, sew)
 
     # boundary cases under every rounding mode
