@@ -96,6 +96,19 @@ test: fpu_vectors
 fpu_spike_check:
 	python3 dv/fpu/spike_check.py $(SPIKE) $(FPU_VECTOR_DIR)/spike 3000
 
+# Runs the multiply-divide testbench's operations in Spike, as a check of its reference model (outside CI).
+# The unit's own verdict in that run does not matter here, only the operations it dumps.
+MULDIV_SPIKE_DIR = build/muldiv_spike
+MULDIV_SPIKE_SIM = $(subst @SEED@,1,$(subst @TOP@,tb_muldiv,$(subst @LIST@,$(CURDIR)/dv/muldiv/tb_muldiv.f,$(SIM_RUN))))
+
+.PHONY: muldiv_spike_check
+
+muldiv_spike_check:
+	rm -rf $(MULDIV_SPIKE_DIR)
+	mkdir -p $(MULDIV_SPIKE_DIR)
+	-cd $(MULDIV_SPIKE_DIR) && $(MULDIV_SPIKE_SIM) +seed=1 +dump=ops.txt > sim.log 2>&1
+	python3 dv/muldiv/spike_check.py $(SPIKE) $(MULDIV_SPIKE_DIR)
+
 MODEL_DIR := build/model
 MODELS := msg pipe
 

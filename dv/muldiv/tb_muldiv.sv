@@ -356,6 +356,7 @@ module tb_muldiv;
   int divides_done = 0;
   bit next_rst = 1;
   bit rst_seen = 1;
+  int dump = 0;  // issued operations and expected results, for the comparison with Spike
   slot_t pipe[$];
 
   bit div_busy = 0;
@@ -438,6 +439,13 @@ module tb_muldiv;
     s_vd = t.vd;
     s_mask = t.mask;
     s_active = t.active;
+
+    if (valid && !rst && dump != 0) begin
+      expect_t want = model(t);
+      $fdisplay(dump, "%h %0d %0d %h %h %h %h %h %h %h %h %0d %s", t.insn, t.sew, t.vxrm, t.scalar,
+                t.vs1, t.vs2, t.vd, t.mask, t.active, want.data, want.care, want.vxsat,
+                ops[t.op].name);
+    end
 
     slot.txn = t;
     slot.label = label;
@@ -621,6 +629,10 @@ module tb_muldiv;
     if (!$value$plusargs("random=%d", total)) total = 20000;
     void'($urandom(seed));
     build_ops();
+    begin
+      string path;
+      if ($value$plusargs("dump=%s", path)) dump = $fopen(path, "w");
+    end
 
     s_valid = 0;
     s_insn = 0;
