@@ -1,3 +1,2 @@
-+incdir+${BV_ROOT}/rtl
-${BV_ROOT}/rtl/bv_muldiv.v
+-f ${BV_ROOT}/rtl/bv_vpu.f
 ${BV_ROOT}/dv/muldiv/tb_muldiv.sv
