@@ -15,6 +15,9 @@ ${BV_ROOT}/rtl/bv_seq_xlane.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/rtl/bv_alu.v
 ${BV_ROOT}/rtl/bv_muldiv.v
+${BV_ROOT}/rtl/bv_fpu_fma_lzc.v
+${BV_ROOT}/rtl/bv_fpu_fma_path.v
+${BV_ROOT}/rtl/bv_fpu_fma_mul.v
 ${BV_ROOT}/rtl/bv_fpu_fma.v
 ${BV_ROOT}/rtl/bv_fpu_misc.v
 ${BV_ROOT}/rtl/bv_fpu_cvt.v

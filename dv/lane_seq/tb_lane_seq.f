@@ -2,6 +2,9 @@
 ${BV_ROOT}/rtl/bv_ram_1r1w.v
 ${BV_ROOT}/rtl/bv_alu.v
 ${BV_ROOT}/rtl/bv_muldiv.v
+${BV_ROOT}/rtl/bv_fpu_fma_lzc.v
+${BV_ROOT}/rtl/bv_fpu_fma_path.v
+${BV_ROOT}/rtl/bv_fpu_fma_mul.v
 ${BV_ROOT}/rtl/bv_fpu_fma.v
 ${BV_ROOT}/rtl/bv_fpu_misc.v
 ${BV_ROOT}/rtl/bv_fpu_cvt.v
