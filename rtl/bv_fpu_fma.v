@@ -67,7 +67,8 @@ module bv_fpu_fma (
   wire y_narrow = widen;
   wire a_narrow = a_from_y ? y_narrow : x_narrow;
   wire b_narrow = !b_one & !b_from_d & (b_from_y ? y_narrow : x_narrow);
-  wire c_narrow = (c_from_y & y_narrow) | (c_from_x & x_narrow);
+  // A narrow addend is always Y.
+  wire c_narrow = c_from_y & y_narrow;
 
   // A narrower value that is not NaN-boxed reads as the canonical NaN.
   function [63:0] scalar_word;
@@ -113,7 +114,8 @@ module bv_fpu_fma (
       .s_frm           (s_frm),
       .s_a             (a_narrow ? {32'd0, word_a[31:0]} : word_a),
       .s_b             (b_narrow ? {32'd0, word_b[31:0]} : word_b),
-      .s_c             (c_narrow ? {32'd0, word_c[31:0]} : word_c),
+      .s_c             (word_c),
+      .s_c_narrow_value(word_y[31:0]),
       .s_a_narrow      (a_narrow),
       .s_b_narrow      (b_narrow),
       .s_c_narrow      (c_narrow),
@@ -141,7 +143,8 @@ module bv_fpu_fma (
           .s_frm           (s_frm),
           .s_a             (a_narrow ? {16'd0, word_a[k*16+:16]} : word_a[k*32+:32]),
           .s_b             (b_narrow ? {16'd0, word_b[k*16+:16]} : word_b[k*32+:32]),
-          .s_c             (c_narrow ? {16'd0, word_c[k*16+:16]} : word_c[k*32+:32]),
+          .s_c             (word_c[k*32+:32]),
+          .s_c_narrow_value(word_y[k*16+:16]),
           .s_a_narrow      (a_narrow),
           .s_b_narrow      (b_narrow),
           .s_c_narrow      (c_narrow),
@@ -170,6 +173,7 @@ module bv_fpu_fma (
           .s_a             (word_a[k*16+:16]),
           .s_b             (word_b[k*16+:16]),
           .s_c             (word_c[k*16+:16]),
+          .s_c_narrow_value(word_c[k*16+:16]),
           .s_a_narrow      (1'b0),
           .s_b_narrow      (1'b0),
           .s_c_narrow      (1'b0),

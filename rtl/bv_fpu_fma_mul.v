@@ -50,8 +50,12 @@ module bv_fpu_fma_mul (
     end
   endfunction
 
+  // The tree is cut where four rows are left; the last two levels run beside the carry-propagate add.
   localparam integer LEVELS = level_count(2);
-  localparam integer TREE_ROWS = row_offset(LEVELS + 1);
+  localparam integer CUT = level_count(4);
+  localparam integer CUT_ROWS = rows_at(CUT);
+  localparam integer EARLY_ROWS = row_offset(CUT + 1);
+  localparam integer LATE_ROWS = row_offset(LEVELS + 1) - row_offset(CUT);
 
   // Element blocks: FP32 fields start at bits 0 and 24, FP16 fields at 0, 11, 22 and 33.
   function same_block;
@@ -67,7 +71,10 @@ module bv_fpu_fma_mul (
 
   // PARTIAL PRODUCTS
   // Bits from different elements are never summed, so each product lands in its own field.
-  wire [TREE_ROWS*PROD_W-1:0] tree;
+  wire [EARLY_ROWS*PROD_W-1:0] early;
+  wire [ LATE_ROWS*PROD_W-1:0] late;
+  reg  [  CUT_ROWS*PROD_W-1:0] rows_reg;
+  reg  [            PROD_W-1:0] product_reg;
 
   genvar i;
   genvar j;
@@ -83,42 +90,55 @@ module bv_fpu_fma_mul (
         wire enable = s_fp16 ? enable_fp16 : s_fp32 ? enable_fp32 : enable_fp64;
         assign row[j] = s_a[j] & s_b[i] & enable;
       end
-      assign tree[i*PROD_W+:PROD_W] = {{(PROD_W - IN_W) {1'b0}}, row} << i;
+      assign early[i*PROD_W+:PROD_W] = {{(PROD_W - IN_W) {1'b0}}, row} << i;
     end
 
     // COMPRESSION TREE
     for (l = 0; l < LEVELS; l = l + 1) begin : g_level
       localparam integer COUNT = rows_at(l);
-      localparam integer FROM = row_offset(l);
-      localparam integer TO = row_offset(l + 1);
+      localparam integer FROM = row_offset(l) - ((l < CUT) ? 0 : row_offset(CUT));
+      localparam integer TO = row_offset(l + 1) - ((l < CUT) ? 0 : row_offset(CUT));
       for (g = 0; g < COUNT / 3; g = g + 1) begin : g_csa
-        wire [PROD_W-1:0] x = tree[(FROM+3*g)*PROD_W+:PROD_W];
-        wire [PROD_W-1:0] y = tree[(FROM+3*g+1)*PROD_W+:PROD_W];
-        wire [PROD_W-1:0] z = tree[(FROM+3*g+2)*PROD_W+:PROD_W];
+        wire [PROD_W-1:0] x;
+        wire [PROD_W-1:0] y;
+        wire [PROD_W-1:0] z;
+        wire [PROD_W-1:0] sum = x ^ y ^ z;
         wire [PROD_W-1:0] majority = (x & y) | (x & z) | (y & z);
-        assign tree[(TO+2*g)*PROD_W+:PROD_W]   = x ^ y ^ z;
-        assign tree[(TO+2*g+1)*PROD_W+:PROD_W] = {majority[PROD_W-2:0], 1'b0};
+        if (l < CUT) begin : g_early
+          assign x = early[(FROM+3*g)*PROD_W+:PROD_W];
+          assign y = early[(FROM+3*g+1)*PROD_W+:PROD_W];
+          assign z = early[(FROM+3*g+2)*PROD_W+:PROD_W];
+          assign early[(TO+2*g)*PROD_W+:PROD_W] = sum;
+          assign early[(TO+2*g+1)*PROD_W+:PROD_W] = {majority[PROD_W-2:0], 1'b0};
+        end else begin : g_late
+          assign x = late[(FROM+3*g)*PROD_W+:PROD_W];
+          assign y = late[(FROM+3*g+1)*PROD_W+:PROD_W];
+          assign z = late[(FROM+3*g+2)*PROD_W+:PROD_W];
+          assign late[(TO+2*g)*PROD_W+:PROD_W] = sum;
+          assign late[(TO+2*g+1)*PROD_W+:PROD_W] = {majority[PROD_W-2:0], 1'b0};
+        end
       end
       for (g = 0; g < COUNT % 3; g = g + 1) begin : g_pass
-        assign tree[(TO+2*(COUNT/3)+g)*PROD_W+:PROD_W] = tree[(FROM+3*(COUNT/3)+g)*PROD_W+:PROD_W];
+        if (l < CUT) begin : g_early
+          assign early[(TO+2*(COUNT/3)+g)*PROD_W+:PROD_W] = early[(FROM+3*(COUNT/3)+g)*PROD_W+:PROD_W];
+        end else begin : g_late
+          assign late[(TO+2*(COUNT/3)+g)*PROD_W+:PROD_W] = late[(FROM+3*(COUNT/3)+g)*PROD_W+:PROD_W];
+        end
       end
     end
   endgenerate
 
-  // CARRY-SAVE REGISTER
-  reg [PROD_W-1:0] sum_reg;
-  reg [PROD_W-1:0] carry_reg;
-  reg [PROD_W-1:0] product_reg;
-
+  // STAGE REGISTERS
   always @(posedge clk) begin
-    sum_reg   <= tree[row_offset(LEVELS)*PROD_W+:PROD_W];
-    carry_reg <= tree[(row_offset(LEVELS)+1)*PROD_W+:PROD_W];
+    rows_reg <= early[row_offset(CUT)*PROD_W+:CUT_ROWS*PROD_W];
   end
+
+  assign late[0+:CUT_ROWS*PROD_W] = rows_reg;
 
   // CARRY-PROPAGATE ADD
   // The fields are resolved together, because a carry-save pair may carry across a field edge.
   always @(posedge clk) begin
-    product_reg <= sum_reg + carry_reg;
+    product_reg <= late[(LATE_ROWS-2)*PROD_W+:PROD_W] + late[(LATE_ROWS-1)*PROD_W+:PROD_W];
   end
 
   assign m_product = product_reg;

@@ -6,13 +6,15 @@ module bv_fpu_fma_path #(
     parameter SIG_W        = 53,
     parameter WIDTH        = EXP_W + SIG_W,
     parameter NARROW_EXP_W = 8,              // source format of the widening forms
-    parameter NARROW_SIG_W = 24
+    parameter NARROW_SIG_W = 24,
+    parameter NARROW_W     = NARROW_EXP_W + NARROW_SIG_W
 ) (
     input  wire               clk,
     input  wire [        2:0] s_frm,
     input  wire [  WIDTH-1:0] s_a,
     input  wire [  WIDTH-1:0] s_b,
     input  wire [  WIDTH-1:0] s_c,
+    input  wire [NARROW_W-1:0] s_c_narrow_value,  // a narrow addend, apart to keep it off the role select
     input  wire               s_a_narrow,
     input  wire               s_b_narrow,
     input  wire               s_c_narrow,
@@ -29,7 +31,6 @@ module bv_fpu_fma_path #(
 
   localparam integer BIAS = (1 << (EXP_W - 1)) - 1;
   localparam integer NARROW_BIAS = (1 << (NARROW_EXP_W - 1)) - 1;
-  localparam integer NARROW_W = NARROW_EXP_W + NARROW_SIG_W;
   localparam integer NARROW_FRAC_W = NARROW_SIG_W - 1;
   localparam integer FRAC_W = SIG_W - 1;
   localparam integer XW = EXP_W + 2;  // signed exponents
@@ -106,40 +107,23 @@ module bv_fpu_fma_path #(
 
   // A narrow multiplicand keeps its leading zeros; the product window has room for them.
   function [REC_W-1:0] unpack_narrow;
-    input [WIDTH-1:0] raw;
-    input normalize;
+    input [NARROW_W-1:0] raw;
     reg [NARROW_EXP_W-1:0] exp_field;
     reg [NARROW_FRAC_W-1:0] frac;
-    reg [NARROW_FRAC_W-1:0] shifted;
     reg [SIG_W-1:0] sig;
     reg [XW-1:0] exponent;
-    reg [XW-1:0] zeros;
     reg exp_zero;
     reg exp_ones;
     reg frac_zero;
-    reg found;
-    integer k;
     begin
       exp_field = raw[NARROW_W-2-:NARROW_EXP_W];
       frac = raw[NARROW_FRAC_W-1:0];
       exp_zero = ~|exp_field;
       exp_ones = &exp_field;
       frac_zero = ~|frac;
-      zeros = {XW{1'b0}};
-      found = 1'b0;
-      for (k = NARROW_FRAC_W - 1; k >= 0; k = k - 1) begin
-        if (frac[k]) found = 1'b1;
-        if (!found) zeros = zeros + ONE_X;
-      end
       sig = {SIG_W{1'b0}};
-      if (normalize && exp_zero && !frac_zero) begin
-        shifted = frac << (zeros + ONE_X);
-        sig[SIG_W-1-:NARROW_SIG_W] = {1'b1, shifted};
-        exponent = WIDEN_OFFSET - zeros;
-      end else begin
-        sig[SIG_W-1-:NARROW_SIG_W] = {!exp_zero, frac};
-        exponent = (exp_zero ? ONE_X : {{(XW - NARROW_EXP_W) {1'b0}}, exp_field}) + WIDEN_OFFSET;
-      end
+      sig[SIG_W-1-:NARROW_SIG_W] = {!exp_zero, frac};
+      exponent = (exp_zero ? ONE_X : {{(XW - NARROW_EXP_W) {1'b0}}, exp_field}) + WIDEN_OFFSET;
       unpack_narrow = {
         exp_ones & !frac_zero & !frac[NARROW_FRAC_W-1],
         exp_ones & !frac_zero,
@@ -156,9 +140,37 @@ module bv_fpu_fma_path #(
   localparam [REC_W-1:0] REC_ONE = {5'b00000, BIAS_FIELD, 1'b1, {FRAC_W{1'b0}}};
   localparam [REC_W-1:0] REC_ZERO = {5'b00010, {(EXP_W - 1) {1'b0}}, 1'b1, {SIG_W{1'b0}}};
 
-  wire [REC_W-1:0] rec_a = s_a_narrow ? unpack_narrow(s_a, 1'b0) : unpack(s_a);
-  wire [REC_W-1:0] rec_b = s_b_one ? REC_ONE : s_b_narrow ? unpack_narrow(s_b, 1'b0) : unpack(s_b);
-  wire [REC_W-1:0] rec_c = s_c_none ? REC_ZERO : s_c_narrow ? unpack_narrow(s_c, 1'b1) : unpack(s_c);
+  wire [REC_W-1:0] rec_a = s_a_narrow ? unpack_narrow(s_a[NARROW_W-1:0]) : unpack(s_a);
+  wire [REC_W-1:0] rec_b = s_b_one ? REC_ONE : s_b_narrow ? unpack_narrow(s_b[NARROW_W-1:0]) : unpack(s_b);
+  // A narrow addend is normalized, because the alignment takes its exponent as that of its
+  // leading one.
+  localparam integer NARROW_LZ_W = clog2(NARROW_FRAC_W + 1);
+  wire [REC_W-1:0] narrow_c = unpack_narrow(s_c_narrow_value);
+  wire [NARROW_FRAC_W-1:0] narrow_c_frac = s_c_narrow_value[NARROW_FRAC_W-1:0];
+  wire [NARROW_LZ_W-1:0] narrow_c_zeros;
+
+  bv_fpu_fma_lzc #(
+      .WIDTH  (NARROW_FRAC_W),
+      .COUNT_W(NARROW_LZ_W)
+  ) u_narrow_lzc (
+      .s_value(narrow_c_frac),
+      .m_count(narrow_c_zeros)
+  );
+
+  wire [NARROW_FRAC_W:0] narrow_c_shifted = {narrow_c_frac, 1'b0} << narrow_c_zeros;
+  wire [XW-1:0] narrow_c_exp = WIDEN_OFFSET - {{(XW - NARROW_LZ_W) {1'b0}}, narrow_c_zeros};
+  wire narrow_c_subnormal = ~|s_c_narrow_value[NARROW_W-2-:NARROW_EXP_W] & |narrow_c_frac;
+  reg [REC_W-1:0] narrow_c_normal;
+
+  always @(*) begin
+    narrow_c_normal = narrow_c;
+    if (narrow_c_subnormal) begin
+      narrow_c_normal[R_EXP+:EXP_W] = narrow_c_exp[EXP_W-1:0];
+      narrow_c_normal[SIG_W-1-:NARROW_SIG_W] = narrow_c_shifted;
+    end
+  end
+
+  wire [REC_W-1:0] rec_c = s_c_none ? REC_ZERO : s_c_narrow ? narrow_c_normal : unpack(s_c);
 
   assign m_mul_a = rec_a[SIG_W-1:0];
   assign m_mul_b = rec_b[SIG_W-1:0];
@@ -340,17 +352,23 @@ module bv_fpu_fma_path #(
     endcase
   end
 
+  // Both roundings are built in full, so the sticky OR only drives the last select.
   wire [SIG_W:0] incremented = {1'b0, kept} + {{SIG_W{1'b0}}, 1'b1};
-  wire [SIG_W:0] rounded = round_up ? incremented : {1'b0, kept};
-  wire carry = rounded[SIG_W];
-
+  wire carry = incremented[SIG_W];
   wire over_plain = $signed(exp4_reg) >= $signed(MAX_EXP_X);
   wire over_carry = $signed(exp4_reg) >= $signed(MAX_EXP_X - ONE_X);
-  wire overflow = is_normal & (carry ? over_carry : over_plain);
-  wire [XW-1:0] exp_rounded = exp4_reg + {{(XW - 1) {1'b0}}, carry};
-  wire [EXP_W-1:0] exp_out = is_normal ? exp_rounded[EXP_W-1:0] : {{(EXP_W - 1) {1'b0}}, rounded[SIG_W-1]};
+  wire overflow_kept = is_normal & over_plain;
+  wire overflow_up = is_normal & (carry ? over_carry : over_plain);
+  wire [EXP_W-1:0] exp_kept = is_normal ? exp4_reg[EXP_W-1:0] : {EXP_W{1'b0}};
+  wire [EXP_W-1:0] exp_up = is_normal ? exp4_reg[EXP_W-1:0] + {{(EXP_W - 1) {1'b0}}, carry} :
+      {{(EXP_W - 1) {1'b0}}, incremented[SIG_W-1]};
   wire overflow_to_inf = (frm4_reg == RM_RNE) | (frm4_reg == RM_RMM) | ((frm4_reg == RM_RUP) & !sign) |
       ((frm4_reg == RM_RDN) & sign);
+  wire [WIDTH-1:0] overflowed = overflow_to_inf ? {sign, ONES_EXP, {FRAC_W{1'b0}}} :
+      {sign, ONES_EXP - {{(EXP_W - 1) {1'b0}}, 1'b1}, {FRAC_W{1'b1}}};
+  wire [WIDTH-1:0] result_kept = overflow_kept ? overflowed : {sign, exp_kept, kept[FRAC_W-1:0]};
+  wire [WIDTH-1:0] result_up = overflow_up ? overflowed : {sign, exp_up, incremented[FRAC_W-1:0]};
+  wire overflow = round_up ? overflow_up : overflow_kept;
 
   // Tininess is judged after rounding: a value just under the minimum normal that would round
   // up to it with an unbounded exponent is not tiny.
@@ -378,13 +396,9 @@ module bv_fpu_fma_path #(
     end else if (zero4_reg) begin
       m_result = {subtract4_reg ? (frm4_reg == RM_RDN) : sign, {(WIDTH - 1) {1'b0}}};
       m_fflags = 5'b00000;
-    end else if (overflow) begin
-      m_result = overflow_to_inf ? {sign, ONES_EXP, {FRAC_W{1'b0}}} :
-          {sign, ONES_EXP - {{(EXP_W - 1) {1'b0}}, 1'b1}, {FRAC_W{1'b1}}};
-      m_fflags = 5'b00101;
     end else begin
-      m_result = {sign, exp_out, rounded[FRAC_W-1:0]};
-      m_fflags = {3'b000, tiny & inexact, inexact};
+      m_result = round_up ? result_up : result_kept;
+      m_fflags = {2'b00, overflow, tiny & inexact, inexact | overflow};
     end
   end
 
