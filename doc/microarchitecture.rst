@@ -328,6 +328,127 @@ instruction. Status reports are withheld while retired-unreleased entries plus
 reported-unretired entries would exceed 24, or the registers awaiting release
 plus those the reported entries will release would exceed 24.
 
+Floating-point unit
+-------------------
+
+Each lane holds one ``bv_fpu``. It hands every FP-class group-op to three
+fixed-latency pipelines and to the iterative divider. A pipeline claims only
+its own instructions and drives zeros for every other one, and ``bv_fpu`` ORs
+the three results. Every pipeline result leaves ``BV_LAT_FMA`` (5) cycles
+after the start. ``m_fflags`` is the OR of the flags of the active elements.
+
+Fused multiply-add
+~~~~~~~~~~~~~~~~~~
+
+``bv_fpu_fma`` computes every element as a x b + c with a single rounding. It
+takes one group-op a cycle, which is one FP64, two FP32 or four FP16
+operations per lane. Below, X is the vs2 element, Y the vs1 element or the
+scalar, and D the old destination. A negated form flips the sign of the
+product or of the addend before the add, as Spike does, which decides the sign
+of an exact zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - a
+     - b
+     - c
+   * - vfadd, vfsub
+     - X
+     - 1.0
+     - Y, negated for vfsub
+   * - vfrsub
+     - X, negated
+     - 1.0
+     - Y
+   * - vfmul, vfwmul
+     - X
+     - Y
+     - none
+   * - vfmacc, vfnmacc, vfmsac, vfnmsac and the vfw forms
+     - Y
+     - X
+     - D
+   * - vfmadd, vfnmadd, vfmsub, vfnmsub
+     - Y
+     - D
+     - X
+   * - vfwadd, vfwsub
+     - X
+     - 1.0
+     - Y, negated for vfwsub
+   * - vfwadd.w, vfwsub.w
+     - Y, negated for vfwsub.w
+     - 1.0
+     - X
+
+An add therefore reaches the adder with its first operand exact, so values
+and flags equal those of a plain add. A multiply has no addend, and an exact
+zero product keeps its own sign. The scalar of a .vf form is checked for
+NaN boxing at the source SEW and replaced by the canonical NaN when the upper
+bits are not all ones.
+
+The unit holds one significand multiplier and seven element paths (one FP64,
+two FP32 and four FP16), each a copy of ``bv_fpu_fma_path`` for its format. A
+widening instruction runs on the path of its result format. Its narrow
+sources arrive in the low half of the word, as for the integer unit, and are
+converted exactly on entry. The multiplier is a 53 x 53 AND array whose
+partial products are masked to the diagonal blocks of the format: one 53-bit
+field, two 24-bit fields at bits 0 and 24, or four 11-bit fields at bits 0,
+11, 22 and 33. The products then land in separate fields of the 106-bit sum,
+at bits 0 and 48 or 0, 22, 44 and 66. A carry-save pair can carry across a
+field edge, so the fields are split only after the carry-propagate add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1 multiply
+     - operand roles, unpacking, partial products and the tree down to four
+       rows; window exponent, alignment distance and special cases
+   * - 2 align
+     - last two tree levels and the 106-bit add; addend shifted into the
+       window; normalization limits
+   * - 3 add
+     - sum, or both differences with the positive one kept
+   * - 4 normalize
+     - leading-zero count and left shift, or the right shift of a result
+       below the normal range
+   * - 5 round
+     - both roundings built and one selected, overflow, tininess, flags,
+       special results, format select and the output register
+
+For precision p the window is 3p + 5 bits wide. The product sits at bits 3 to
+2p + 2, and the addend starts at the top and moves right by
+ea + eb - ec + p + 3. Bits that leave the window are ORed into its last bit.
+When that distance is not positive, or the product is zero, the addend stays
+at the top and the product lies at least two bits below its last bit, where
+it only counts as sticky. The three bits below the product keep the guard
+and sticky positions apart when one multiplicand is subnormal. A narrow
+multiplicand keeps its leading zeros, but a narrow addend (vs1 of vfwadd and
+vfwsub) is normalized in stage 1, because the alignment treats its exponent as
+that of its leading one.
+
+Normalization ORs a marker bit into the sum where the exponent would reach
+the minimum, so the leading-zero count stops there and a subnormal result
+needs no second shift. When even the top of the window lies below the
+minimum exponent (a product of two small normal numbers with no addend), the
+sum is shifted right instead and the lost bits join the sticky bit.
+
+Flags follow softfloat for a fused operation:
+
+* NV for any signaling NaN operand, for infinity times zero (also when c is
+  a quiet NaN) and for a sum of infinities of opposite sign. A NaN result is
+  always the canonical NaN.
+* OF and NX when the rounded exponent exceeds the format. The result is then
+  infinity or the largest finite number, by rounding mode and sign.
+* UF when the result is tiny and inexact. Tininess is judged after rounding,
+  so a value that would round up to the smallest normal number with an
+  unbounded exponent is not tiny.
+* DZ is never raised.
+
 Permute unit
 ------------
 
