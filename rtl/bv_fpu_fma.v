@@ -83,26 +83,26 @@ module bv_fpu_fma (
     end
   endfunction
 
-  wire [63:0] word_y = vf ? scalar_word(s_scalar, s_sew) : s_vs1;
-  wire [63:0] word_a = a_from_y ? word_y : s_vs2;
-  wire [63:0] word_b = b_from_y ? word_y : b_from_d ? s_vd : s_vs2;
-  wire [63:0] word_c = c_from_y ? word_y : c_from_x ? s_vs2 : s_vd;
+  wire [ 63:0] word_y = vf ? scalar_word(s_scalar, s_sew) : s_vs1;
+  wire [ 63:0] word_a = a_from_y ? word_y : s_vs2;
+  wire [ 63:0] word_b = b_from_y ? word_y : b_from_d ? s_vd : s_vs2;
+  wire [ 63:0] word_c = c_from_y ? word_y : c_from_x ? s_vs2 : s_vd;
 
   // ELEMENT PATHS
   // Narrow sources sit in the low half of the word, one per wide element.
   wire [105:0] product;
-  wire [52:0] mul_a64;
-  wire [52:0] mul_b64;
-  wire [47:0] mul_a32;
-  wire [47:0] mul_b32;
-  wire [43:0] mul_a16;
-  wire [43:0] mul_b16;
-  wire [63:0] result64;
-  wire [63:0] result32;
-  wire [63:0] result16;
-  wire [4:0] flags64;
-  wire [9:0] flags32;
-  wire [19:0] flags16;
+  wire [ 52:0] mul_a64;
+  wire [ 52:0] mul_b64;
+  wire [ 47:0] mul_a32;
+  wire [ 47:0] mul_b32;
+  wire [ 43:0] mul_a16;
+  wire [ 43:0] mul_b16;
+  wire [ 63:0] result64;
+  wire [ 63:0] result32;
+  wire [ 63:0] result16;
+  wire [  4:0] flags64;
+  wire [  9:0] flags32;
+  wire [ 19:0] flags16;
 
   bv_fpu_fma_path #(
       .EXP_W       (11),
@@ -201,7 +201,7 @@ module bv_fpu_fma (
   );
 
   // CONTROL PIPELINE
-  reg [STAGES-1:0] claim_reg;
+  reg [  STAGES-1:0] claim_reg;
   reg [STAGES*2-1:0] format_reg;  // 2'b11 FP64, 2'b10 FP32, 2'b01 FP16
   reg [STAGES*4-1:0] active_reg;
 
@@ -224,7 +224,7 @@ module bv_fpu_fma (
 
   // RESULT
   reg [63:0] result;
-  reg [ 4:0] flags;
+  reg [4:0] flags;
   always @(*) begin
     case (last_format)
       2'b11: begin

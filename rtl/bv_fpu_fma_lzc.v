@@ -22,8 +22,8 @@ module bv_fpu_fma_lzc #(
     end
   endfunction
 
-  wire [ PADDED-1:0] padded = {s_value, 1'b1, {(PADDED - WIDTH - 1) {1'b0}}};
-  wire [  NODES-1:0] zero;
+  wire [PADDED-1:0] padded = {s_value, 1'b1, {(PADDED - WIDTH - 1) {1'b0}}};
+  wire [NODES-1:0] zero;
   wire [NODES*COUNT_W-1:0] count;
 
   genvar k;

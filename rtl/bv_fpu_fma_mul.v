@@ -2,11 +2,11 @@
 `include "bv_defs.vh"
 
 module bv_fpu_fma_mul (
-    input  wire          clk,
-    input  wire [  52:0] s_a,
-    input  wire [  52:0] s_b,
-    input  wire          s_fp32,
-    input  wire          s_fp16,
+    input  wire         clk,
+    input  wire [ 52:0] s_a,
+    input  wire [ 52:0] s_b,
+    input  wire         s_fp32,
+    input  wire         s_fp16,
     output wire [105:0] m_product
 );
 
@@ -41,10 +41,13 @@ module bv_fpu_fma_mul (
   function integer level_count;
     input integer final_rows;
     integer k;
+    integer n;
     begin
       k = 0;
-      while (rows_at(k) > final_rows) begin
+      n = rows_at(0);
+      while (n > final_rows) begin
         k = k + 1;
+        n = rows_at(k);
       end
       level_count = k;
     end
@@ -74,7 +77,7 @@ module bv_fpu_fma_mul (
   wire [EARLY_ROWS*PROD_W-1:0] early;
   wire [ LATE_ROWS*PROD_W-1:0] late;
   reg  [  CUT_ROWS*PROD_W-1:0] rows_reg;
-  reg  [            PROD_W-1:0] product_reg;
+  reg  [           PROD_W-1:0] product_reg;
 
   genvar i;
   genvar j;

@@ -5,28 +5,29 @@ module bv_fpu_fma_path #(
     parameter EXP_W        = 11,
     parameter SIG_W        = 53,
     parameter WIDTH        = EXP_W + SIG_W,
-    parameter NARROW_EXP_W = 8,              // source format of the widening forms
+    // source format of the widening forms
+    parameter NARROW_EXP_W = 8,
     parameter NARROW_SIG_W = 24,
     parameter NARROW_W     = NARROW_EXP_W + NARROW_SIG_W
 ) (
-    input  wire               clk,
-    input  wire [        2:0] s_frm,
-    input  wire [  WIDTH-1:0] s_a,
-    input  wire [  WIDTH-1:0] s_b,
-    input  wire [  WIDTH-1:0] s_c,
-    input  wire [NARROW_W-1:0] s_c_narrow_value,  // a narrow addend, apart to keep it off the role select
-    input  wire               s_a_narrow,
-    input  wire               s_b_narrow,
-    input  wire               s_c_narrow,
-    input  wire               s_b_one,
-    input  wire               s_c_none,
-    input  wire               s_negate_product,
-    input  wire               s_negate_addend,
-    output wire [  SIG_W-1:0] m_mul_a,
-    output wire [  SIG_W-1:0] m_mul_b,
-    input  wire [2*SIG_W-1:0] s_product,         // two cycles after the operands
-    output reg  [  WIDTH-1:0] m_result,          // four cycles after the operands, unregistered
-    output reg  [        4:0] m_fflags
+    input  wire                clk,
+    input  wire [         2:0] s_frm,
+    input  wire [   WIDTH-1:0] s_a,
+    input  wire [   WIDTH-1:0] s_b,
+    input  wire [   WIDTH-1:0] s_c,
+    input  wire [NARROW_W-1:0] s_c_narrow_value,  // kept off the role select
+    input  wire                s_a_narrow,
+    input  wire                s_b_narrow,
+    input  wire                s_c_narrow,
+    input  wire                s_b_one,
+    input  wire                s_c_none,
+    input  wire                s_negate_product,
+    input  wire                s_negate_addend,
+    output wire [   SIG_W-1:0] m_mul_a,
+    output wire [   SIG_W-1:0] m_mul_b,
+    input  wire [ 2*SIG_W-1:0] s_product,         // two cycles after the operands
+    output reg  [   WIDTH-1:0] m_result,          // four cycles after the operands, unregistered
+    output reg  [         4:0] m_fflags
 );
 
   localparam integer BIAS = (1 << (EXP_W - 1)) - 1;
@@ -141,7 +142,8 @@ module bv_fpu_fma_path #(
   localparam [REC_W-1:0] REC_ZERO = {5'b00010, {(EXP_W - 1) {1'b0}}, 1'b1, {SIG_W{1'b0}}};
 
   wire [REC_W-1:0] rec_a = s_a_narrow ? unpack_narrow(s_a[NARROW_W-1:0]) : unpack(s_a);
-  wire [REC_W-1:0] rec_b = s_b_one ? REC_ONE : s_b_narrow ? unpack_narrow(s_b[NARROW_W-1:0]) : unpack(s_b);
+  wire [REC_W-1:0] rec_b_value = s_b_narrow ? unpack_narrow(s_b[NARROW_W-1:0]) : unpack(s_b);
+  wire [REC_W-1:0] rec_b = s_b_one ? REC_ONE : rec_b_value;
   // A narrow addend is normalized, because the alignment takes its exponent as that of its
   // leading one.
   localparam integer NARROW_LZ_W = clog2(NARROW_FRAC_W + 1);
@@ -222,9 +224,10 @@ module bv_fpu_fma_path #(
   // It stays at the top when it dominates or the product is zero; the product is then
   // two bits or more below its last bit and only counts as sticky.
   wire [XW-1:0] shift_full = top_product1_reg - exp_addend1_reg;
-  wire clamp = !addend_zero1_reg & (product_zero1_reg | shift_full[XW-1] | (shift_full == {XW{1'b0}}));
-  wire [SH_W-1:0] shift = clamp ? {SH_W{1'b0}} :
-      ($signed(shift_full) >= $signed(WIN_X)) ? WIN_SH : shift_full[SH_W-1:0];
+  wire shift_past = $signed(shift_full) >= $signed(WIN_X);
+  wire shift_none = shift_full[XW-1] | (shift_full == {XW{1'b0}});
+  wire clamp = !addend_zero1_reg & (product_zero1_reg | shift_none);
+  wire [SH_W-1:0] shift = clamp ? {SH_W{1'b0}} : shift_past ? WIN_SH : shift_full[SH_W-1:0];
   wire [XW-1:0] top = clamp ? exp_addend1_reg : top_product1_reg;
 
   wire [WIN+SIG_W-1:0] aligned = {sig_addend1_reg, {WIN{1'b0}}} >> shift;
@@ -234,8 +237,8 @@ module bv_fpu_fma_path #(
   // A top exponent below the minimum needs a right shift instead of normalization.
   wire denormal = top[XW-1] | (top == {XW{1'b0}});
   wire [XW-1:0] right_full = ONE_X - top;
-  wire [SH_W-1:0] right_shift = !denormal ? {SH_W{1'b0}} :
-      ($signed(right_full) >= $signed(WIN_X)) ? WIN_SH : right_full[SH_W-1:0];
+  wire right_past = $signed(right_full) >= $signed(WIN_X);
+  wire [SH_W-1:0] right_shift = !denormal ? {SH_W{1'b0}} : right_past ? WIN_SH : right_full[SH_W-1:0];
 
   // A marker bit caps the normalization shift where the exponent reaches the minimum.
   wire [XW-1:0] left_limit = top - ONE_X;
