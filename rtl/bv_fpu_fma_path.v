@@ -234,6 +234,8 @@ module bv_fpu_fma_path #(
   wire addend_sticky = |aligned[SIG_W-1:0];
   wire [WIN-1:0] addend = {aligned[WIN+SIG_W-1:SIG_W+1], aligned[SIG_W] | addend_sticky};
 
+  wire subtract = sign_product1_reg ^ sign_addend1_reg;
+
   // A top exponent below the minimum needs a right shift instead of normalization.
   wire denormal = top[XW-1] | (top == {XW{1'b0}});
   wire [XW-1:0] right_full = ONE_X - top;
@@ -249,6 +251,7 @@ module bv_fpu_fma_path #(
   reg [2:0] frm2_reg;
   reg sign_product2_reg;
   reg sign_addend2_reg;
+  reg subtract2_reg;
   reg [WIN-1:0] addend2_reg;
   reg [XW-1:0] top2_reg;
   reg denormal2_reg;
@@ -260,7 +263,8 @@ module bv_fpu_fma_path #(
     frm2_reg <= frm1_reg;
     sign_product2_reg <= sign_product1_reg;
     sign_addend2_reg <= sign_addend1_reg;
-    addend2_reg <= addend;
+    subtract2_reg <= subtract;
+    addend2_reg <= addend ^ {WIN{subtract}};
     top2_reg <= top;
     denormal2_reg <= denormal;
     right_shift2_reg <= right_shift;
@@ -270,11 +274,13 @@ module bv_fpu_fma_path #(
 
   // STAGE 3: ADD
   wire [WIN-1:0] product = {{(WIN - 2 * SIG_W - EXTRA) {1'b0}}, s_product, {EXTRA{1'b0}}};
-  wire subtract = sign_product2_reg ^ sign_addend2_reg;
-  wire [WIN:0] forward = {1'b0, product} + {1'b0, addend2_reg ^ {WIN{subtract}}} + {{WIN{1'b0}}, subtract};
-  wire [WIN-1:0] backward = addend2_reg - product;
-  wire negative = subtract & !forward[WIN];
-  wire [WIN-1:0] magnitude = negative ? backward : forward[WIN-1:0];
+
+  // The addend comes complemented for a subtraction. P + ~A carries out when P > A, and the
+  // difference is then that sum plus one; otherwise A - P is the complement of the sum.
+  wire [WIN:0] total = {1'b0, product} + {1'b0, addend2_reg};
+  wire [WIN-1:0] total_plus = product + addend2_reg + {{(WIN - 1) {1'b0}}, 1'b1};
+  wire negative = subtract2_reg & !total[WIN];
+  wire [WIN-1:0] magnitude = !subtract2_reg ? total[WIN-1:0] : negative ? ~total[WIN-1:0] : total_plus;
   wire sign_sum = negative ? sign_addend2_reg : sign_product2_reg;
 
   reg [2:0] frm3_reg;
@@ -289,7 +295,7 @@ module bv_fpu_fma_path #(
 
   always @(posedge clk) begin
     frm3_reg <= frm2_reg;
-    subtract3_reg <= subtract;
+    subtract3_reg <= subtract2_reg;
     sign3_reg <= sign_sum;
     magnitude3_reg <= magnitude;
     top3_reg <= top2_reg;
