@@ -47,6 +47,11 @@ module bv_fpu_fma (
   wire fp32 = widen ? sew16 : sew32;
   wire fp16 = !widen & sew16;
 
+  // Register fields, the mask and the active bits past four elements are not needed.
+  wire unused_inputs = ^{
+    s_insn[`BV_VM], s_insn[`BV_VS2], s_insn[`BV_VS1], s_insn[`BV_VD], s_mask, s_active[7:4]
+  };
+
   wire claim = s_valid & opf & (fp64 | fp32 | fp16) &
       (op_add | op_rsub | op_mul | op_madd | op_macc | widen);
 

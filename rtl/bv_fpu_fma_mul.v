@@ -53,7 +53,7 @@ module bv_fpu_fma_mul (
     end
   endfunction
 
-  // The tree is cut where four rows are left; the last two levels run beside the carry-propagate add.
+  // The tree is cut at four rows, and the last two levels run beside the carry-propagate add.
   localparam integer LEVELS = level_count(2);
   localparam integer CUT = level_count(4);
   localparam integer CUT_ROWS = rows_at(CUT);
@@ -106,19 +106,20 @@ module bv_fpu_fma_mul (
         wire [PROD_W-1:0] y;
         wire [PROD_W-1:0] z;
         wire [PROD_W-1:0] sum = x ^ y ^ z;
-        wire [PROD_W-1:0] majority = (x & y) | (x & z) | (y & z);
+        wire [PROD_W-2:0] majority = (x[PROD_W-2:0] & y[PROD_W-2:0]) | (x[PROD_W-2:0] & z[PROD_W-2:0]) |
+            (y[PROD_W-2:0] & z[PROD_W-2:0]);
         if (l < CUT) begin : g_early
           assign x = early[(FROM+3*g)*PROD_W+:PROD_W];
           assign y = early[(FROM+3*g+1)*PROD_W+:PROD_W];
           assign z = early[(FROM+3*g+2)*PROD_W+:PROD_W];
           assign early[(TO+2*g)*PROD_W+:PROD_W] = sum;
-          assign early[(TO+2*g+1)*PROD_W+:PROD_W] = {majority[PROD_W-2:0], 1'b0};
+          assign early[(TO+2*g+1)*PROD_W+:PROD_W] = {majority, 1'b0};
         end else begin : g_late
           assign x = late[(FROM+3*g)*PROD_W+:PROD_W];
           assign y = late[(FROM+3*g+1)*PROD_W+:PROD_W];
           assign z = late[(FROM+3*g+2)*PROD_W+:PROD_W];
           assign late[(TO+2*g)*PROD_W+:PROD_W] = sum;
-          assign late[(TO+2*g+1)*PROD_W+:PROD_W] = {majority[PROD_W-2:0], 1'b0};
+          assign late[(TO+2*g+1)*PROD_W+:PROD_W] = {majority, 1'b0};
         end
       end
       for (g = 0; g < COUNT % 3; g = g + 1) begin : g_pass

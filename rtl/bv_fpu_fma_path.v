@@ -44,7 +44,8 @@ module bv_fpu_fma_path #(
   localparam integer WIDEN_OFFSET_VALUE = BIAS - NARROW_BIAS;
   localparam integer MAX_EXP_VALUE = (1 << EXP_W) - 1;
   localparam [XW-1:0] TOP_OFFSET = TOP_OFFSET_VALUE[XW-1:0];
-  localparam [XW-1:0] WIDEN_OFFSET = WIDEN_OFFSET_VALUE[XW-1:0];
+  localparam [EXP_W-1:0] WIDEN_OFFSET_E = WIDEN_OFFSET_VALUE[EXP_W-1:0];
+  localparam [EXP_W-1:0] ONE_E = {{(EXP_W - 1) {1'b0}}, 1'b1};
   localparam [XW-1:0] WIN_X = WIN[XW-1:0];
   localparam [XW-1:0] ONE_X = {{(XW - 1) {1'b0}}, 1'b1};
   localparam [SH_W-1:0] WIN_SH = WIN[SH_W-1:0];
@@ -112,7 +113,7 @@ module bv_fpu_fma_path #(
     reg [NARROW_EXP_W-1:0] exp_field;
     reg [NARROW_FRAC_W-1:0] frac;
     reg [SIG_W-1:0] sig;
-    reg [XW-1:0] exponent;
+    reg [EXP_W-1:0] exponent;
     reg exp_zero;
     reg exp_ones;
     reg frac_zero;
@@ -124,14 +125,14 @@ module bv_fpu_fma_path #(
       frac_zero = ~|frac;
       sig = {SIG_W{1'b0}};
       sig[SIG_W-1-:NARROW_SIG_W] = {!exp_zero, frac};
-      exponent = (exp_zero ? ONE_X : {{(XW - NARROW_EXP_W) {1'b0}}, exp_field}) + WIDEN_OFFSET;
+      exponent = (exp_zero ? ONE_E : {{(EXP_W - NARROW_EXP_W) {1'b0}}, exp_field}) + WIDEN_OFFSET_E;
       unpack_narrow = {
         exp_ones & !frac_zero & !frac[NARROW_FRAC_W-1],
         exp_ones & !frac_zero,
         exp_ones & frac_zero,
         exp_zero & frac_zero,
         raw[NARROW_W-1],
-        exponent[EXP_W-1:0],
+        exponent,
         sig
       };
     end
@@ -160,14 +161,14 @@ module bv_fpu_fma_path #(
   );
 
   wire [NARROW_FRAC_W:0] narrow_c_shifted = {narrow_c_frac, 1'b0} << narrow_c_zeros;
-  wire [XW-1:0] narrow_c_exp = WIDEN_OFFSET - {{(XW - NARROW_LZ_W) {1'b0}}, narrow_c_zeros};
+  wire [EXP_W-1:0] narrow_c_exp = WIDEN_OFFSET_E - {{(EXP_W - NARROW_LZ_W) {1'b0}}, narrow_c_zeros};
   wire narrow_c_subnormal = ~|s_c_narrow_value[NARROW_W-2-:NARROW_EXP_W] & |narrow_c_frac;
   reg [REC_W-1:0] narrow_c_normal;
 
   always @(*) begin
     narrow_c_normal = narrow_c;
     if (narrow_c_subnormal) begin
-      narrow_c_normal[R_EXP+:EXP_W] = narrow_c_exp[EXP_W-1:0];
+      narrow_c_normal[R_EXP+:EXP_W] = narrow_c_exp;
       narrow_c_normal[SIG_W-1-:NARROW_SIG_W] = narrow_c_shifted;
     end
   end
