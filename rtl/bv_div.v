@@ -401,24 +401,18 @@ module bv_div (
   wire [ 7:0] reach2 = spread_hot(slot_carry(less2, trial, minus2), sew_hot_reg);
   wire [ 7:0] reach3 = spread_hot(slot_carry(less3, trial, minus3), sew_hot_reg);
 
+  // Reaching 3|b| implies reaching 2|b| and |b|, so two levels of choice are enough.
   reg  [63:0] partial_next;
   reg  [63:0] digits;
   always @(*) begin : p_select
     integer n;
+    reg [7:0] upper;
+    reg [7:0] lower;
     for (n = 0; n < 8; n = n + 1) begin
-      digits[n*8+:8] = 8'd0;
-      if (reach3[n]) begin
-        digits[n*8+:2] = 2'd3;
-        partial_next[n*8+:8] = less3[n*SLOT+1+:8];
-      end else if (reach2[n]) begin
-        digits[n*8+:2] = 2'd2;
-        partial_next[n*8+:8] = less2[n*SLOT+1+:8];
-      end else if (reach1[n]) begin
-        digits[n*8+:2] = 2'd1;
-        partial_next[n*8+:8] = less1[n*SLOT+1+:8];
-      end else begin
-        partial_next[n*8+:8] = shifted_data[n*8+:8];
-      end
+      upper = reach3[n] ? less3[n*SLOT+1+:8] : less2[n*SLOT+1+:8];
+      lower = reach1[n] ? less1[n*SLOT+1+:8] : shifted_data[n*8+:8];
+      partial_next[n*8+:8] = reach2[n] ? upper : lower;
+      digits[n*8+:8] = {6'd0, reach2[n], reach2[n] ? reach3[n] : reach1[n]};
     end
   end
 
