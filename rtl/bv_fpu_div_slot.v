@@ -229,7 +229,8 @@ module bv_fpu_div_slot #(
   wire [R-1:0] one_half = {{(R - 1) {1'b0}}, 1'b1} << (F - 1);
   wire [R-1:0] radicand_residual = radicand_half - one_half;
 
-  wire [EXP_W-1:0] quotient_exp = a_exp_reg - b_exp_reg - {{(EXP_W - 1) {1'b0}}, ~a_not_below};
+  wire [EXP_W-1:0] exp_difference = a_exp_reg - b_exp_reg;
+  wire [EXP_W-1:0] quotient_exp = a_not_below ? exp_difference : exp_difference - 13'd1;
   wire [EXP_W-1:0] root_exp = {a_exp_reg[EXP_W-1], a_exp_reg[EXP_W-1:1]};
 
   // ITERATION
@@ -387,15 +388,20 @@ module bv_fpu_div_slot #(
   // The exponent is fixed from the setup on, so the tiny shift is ready before the last digit.
   wire [EXP_W-1:0] below_min = emin - exp_reg;
   wire tiny = $signed(exp_reg) < $signed(emin);
+  wire [EXP_W-1:0] exp_base = (tiny ? emin : exp_reg) + bias - 13'd1;
   reg [5:0] shift_reg;
   reg [EXP_W-1:0] exp_base_reg;
+  reg [2:0] exp_over_reg;  // exponent field with 0, 1 or 2 added reaches all ones
   reg tiny_reg;
   reg edge_reg;  // one below the normal range
 
   always @(posedge clk) begin
     if (s_iterate) begin
       shift_reg <= !tiny ? 6'd0 : (below_min > 13'd63) ? 6'd63 : below_min[5:0];
-      exp_base_reg <= (tiny ? emin : exp_reg) + bias - 13'd1;
+      exp_base_reg <= exp_base;
+      exp_over_reg <= {
+        exp_base + 13'd2 >= exp_ones_reg, exp_base + 13'd1 >= exp_ones_reg, exp_base >= exp_ones_reg
+      };
       tiny_reg <= tiny;
       edge_reg <= exp_reg == emin - 13'd1;
     end
@@ -428,8 +434,22 @@ module bv_fpu_div_slot #(
     |(root_minus_reg[F-1:0] & sticky_positions)
   };
 
+  // rounding bits at the format's precision: lowest kept bit, round bit, bits below
+  wire [2:0] root_bits = {
+    |(shifted_root[F:1] & unit),
+    |(shifted_root[F:1] & round_position),
+    |(shifted_root[F:1] & sticky_positions) | shifted_root[0]
+  };
+  wire [2:0] root_minus_bits = {
+    |(shifted_root_minus[F:1] & unit),
+    |(shifted_root_minus[F:1] & round_position),
+    |(shifted_root_minus[F:1] & sticky_positions) | shifted_root_minus[0]
+  };
+
   reg [F-1:0] frac_reg;
-  reg shift_sticky_reg;
+  reg lsb_reg;
+  reg round_reg;
+  reg low_reg;
   reg remainder_nonzero_reg;
   reg ones_reg;
   reg round_full_reg;
@@ -437,7 +457,8 @@ module bv_fpu_div_slot #(
 
   always @(posedge clk) begin
     if (s_finish) begin
-      {frac_reg, shift_sticky_reg} <= negative ? shifted_root_minus : shifted_root;
+      frac_reg <= negative ? shifted_root_minus[F:1] : shifted_root[F:1];
+      {lsb_reg, round_reg, low_reg} <= negative ? root_minus_bits : root_bits;
       {ones_reg, round_full_reg, low_full_reg} <= negative ? root_minus_full : root_full;
       remainder_nonzero_reg <= remainder_nonzero;
     end
@@ -461,10 +482,9 @@ module bv_fpu_div_slot #(
     end
   endfunction
 
-  wire round_bit = |(frac_reg & round_position);
-  wire sticky = shift_sticky_reg | remainder_nonzero_reg | |(frac_reg & sticky_positions);
-  wire inexact = round_bit | sticky;
-  wire increment = round_up(s_rm, sign_reg, |(frac_reg & unit), round_bit, sticky);
+  wire sticky = low_reg | remainder_nonzero_reg;
+  wire inexact = round_reg | sticky;
+  wire increment = round_up(s_rm, sign_reg, lsb_reg, round_reg, sticky);
 
   // Both roundings are formed from the data alone and picked by the late increment. Ones below
   // the kept bits carry the added unit up to the lowest kept bit.
@@ -481,8 +501,9 @@ module bv_fpu_div_slot #(
   );
 
   wire [F:0] rounded = increment ? {plus_carry, plus_low & kept_mask} : {1'b0, frac_reg & kept_mask};
-  wire [EXP_W-1:0] exp_field = exp_base_reg + {{(EXP_W - 2) {1'b0}}, rounded[F:F-1]};
-  wire overflow = ~exp_field[EXP_W-1] & (exp_field >= exp_ones_reg);
+  wire [10:0] exp_field = exp_base_reg[10:0] + {9'd0, rounded[F:F-1]};
+  wire unused_exp_top = ^exp_base_reg[EXP_W-1:11];
+  wire overflow = exp_over_reg[rounded[F:F-1]];
   wire carry_full = ones_reg & round_up(
       s_rm, sign_reg, 1'b1, round_full_reg, low_full_reg | remainder_nonzero_reg
   );
