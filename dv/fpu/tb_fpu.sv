@@ -329,7 +329,7 @@ module tb_fpu;
         idle();
         if (work.size() != 0) step(1, work.pop_front());
         next_rst = 0;
-        idle();
+        if (work.size() != 0) step(1, work.pop_front());
       end
     end
     repeat (`BV_FDIV_RUN_D + `BV_LAT_FMA + 4) idle();
