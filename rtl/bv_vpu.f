@@ -14,10 +14,21 @@ ${BV_ROOT}/rtl/bv_seq_place.v
 ${BV_ROOT}/rtl/bv_seq_xlane.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/rtl/bv_alu.v
+${BV_ROOT}/rtl/bv_muldiv_add.v
+${BV_ROOT}/rtl/bv_mul_csa.v
+${BV_ROOT}/rtl/bv_mul.v
+${BV_ROOT}/rtl/bv_div.v
 ${BV_ROOT}/rtl/bv_muldiv.v
+${BV_ROOT}/rtl/bv_fpu_scalar.v
+${BV_ROOT}/rtl/bv_fpu_fma_lzc.v
+${BV_ROOT}/rtl/bv_fpu_fma_path.v
+${BV_ROOT}/rtl/bv_fpu_fma_mul.v
 ${BV_ROOT}/rtl/bv_fpu_fma.v
 ${BV_ROOT}/rtl/bv_fpu_misc.v
+${BV_ROOT}/rtl/bv_fpu_est_table.v
+${BV_ROOT}/rtl/bv_fpu_cvt_slot.v
 ${BV_ROOT}/rtl/bv_fpu_cvt.v
+${BV_ROOT}/rtl/bv_fpu_div_slot.v
 ${BV_ROOT}/rtl/bv_fpu_div.v
 ${BV_ROOT}/rtl/bv_fpu.v
 ${BV_ROOT}/rtl/bv_lane.v
