@@ -318,7 +318,7 @@ module tb_fpu;
 
       // a divide waits for the running one, or sometimes abandons it
       if (vectors[index].divide && div_busy && !div_checked && $urandom % 6 != 0) begin
-        while (div_busy && cycle < div_due) idle();
+        while (div_busy && cycle < div_due - 1) idle();
         repeat ($urandom % 3) idle();
       end
       step(1, index);
