@@ -2,7 +2,7 @@
 """Writes the FPU testbench's vector file for one test group and seed.
 
 Usage: fpu_vectors.py OUT, where OUT is named GROUP_sSEED.vec (for example
-build/fpu/fma_s1.vec). Expected results come from softfloatpy (Berkeley
+build/fpu/fma_s1.vec), or GROUP_long_sSEED.vec for 40,000 more random vectors. Expected results come from softfloatpy (Berkeley
 SoftFloat with the RISC-V NaN rules) and, where SoftFloat has no operation,
 from the RISC-V "V" Vector Extension 1.0 and the F extension's definitions.
 """
@@ -773,17 +773,46 @@ def special_pairs(w):
 ROUNDED = ("vfadd", "vfsub", "vfrsub", "vfmul", "vfrec7")
 
 
+def convert_edges(op, width):
+    """Conversion sources: FP specials and values at the integer limits, or integer limits."""
+    if op.name.split(".")[-1] in ("x", "xu"):
+        values = [0, 1, 2, 3, mask(width), mask(width) - 1, 1 << (width - 1), mask(width - 1),
+                  (1 << (width - 1)) + 1]
+        for p in (11, 12, 24, 25, 53, 54):
+            if p < width - 1:
+                values += [(1 << p) - 1, (1 << p) + 1, (1 << p) + 3, ((1 << p) + 1) << 2]
+                values += [(-((1 << p) + 1)) & mask(width)]
+        return values
+    e, m = WIDTHS[width]
+    b = bias(width)
+    values = list(specials(width))
+    for bits in (8, 16, 32, 64):
+        exp = b + bits - 1
+        if exp >= mask(e):
+            continue
+        limit = exp << m
+        values += [limit, limit - 1, limit + 1, limit | sign_bit(width), (limit - 1) | sign_bit(width),
+                   ((exp - 1) << m) | mask(m), (exp + 1) << m]
+    half = (b - 1) << m
+    values += [half, half | sign_bit(width), half + 1, (b << m) | (1 << (m - 1)),
+               ((b + 1) << m) | (1 << (m - 2)), ((b + 1) << m) | (1 << (m - 2)) | sign_bit(width)]
+    return values
+
+
 def directed(rng, op, sew):
     """Every pair of special operands, packed into words, under every rounding mode that matters."""
     vectors = []
     a_w, b_w, d_w = source_widths(op, sew)
-    pairs = [(x, y) for x in specials(a_w) for y in specials(b_w)]
-    if op.kind in ("unary", "sqrt"):
+    if op.kind == "cvt":
+        pairs = [(x, 0) for x in convert_edges(op, a_w)]
+    elif op.kind in ("unary", "sqrt"):
         pairs = [(x, 0) for x in specials(a_w)]
+    else:
+        pairs = [(x, y) for x in specials(a_w) for y in specials(b_w)]
     count = 64 // (2 * sew) if is_widening(op) else 64 // sew
     forms = op.forms.split()
-    rounded = op.name in ROUNDED or op.kind in ("fma", "wbin", "wbinw", "wfma", "div", "sqrt")
-    values_a = specials(a_w)
+    rounded = op.name in ROUNDED or op.kind in ("fma", "wbin", "wbinw", "wfma", "div", "sqrt", "cvt")
+    values_a = [x for x, _ in pairs] if op.kind == "cvt" else specials(a_w)
     chunks = []
     if "vv" in forms or "v" in forms:
         for start in range(0, len(pairs), count):
@@ -794,7 +823,8 @@ def directed(rng, op, sew):
                 chunks.append(("vf", [(x, y) for x in values_a[start:start + count]]))
     for rm in range(5) if rounded else (None,):
         for number, (form, chunk) in enumerate(chunks):
-            triples = [(x, y, rng.choice(specials(d_w)) if rng.random() < 0.5 else Source(rng).fp(d_w))
+            triples = [(x, y, rng.getrandbits(d_w) if d_w < 16 else
+                        rng.choice(specials(d_w)) if rng.random() < 0.5 else Source(rng).fp(d_w))
                        for x, y in chunk]
             mode = number % 5 if rm is None else rm
             vectors.append(make_vector(rng, None, op, form, sew, mode, False, triples))
@@ -802,7 +832,7 @@ def directed(rng, op, sew):
 
 
 # GROUPS
-def build(group, seed):
+def build(group, seed, extra=0):
     rng = random.Random(seed * 7919 + sum(map(ord, group)))
     fillers = []
     if group == "divmix":
@@ -815,8 +845,7 @@ def build(group, seed):
     # directed special operands
     for op in ops:
         for sew in op.sews:
-            if op.kind != "cvt":
-                vectors += directed(rng, op, sew)
+            vectors += directed(rng, op, sew)
 
     # boundary cases under every rounding mode
     for op in ops:
@@ -844,7 +873,7 @@ def build(group, seed):
                             vectors.append(make_vector(rng, None, op, form, sew, rm, masked))
 
     # random mix
-    for _ in range(600 if group != "divmix" else 150):
+    for _ in range((600 if group != "divmix" else 150) + extra):
         op = rng.choice(ops)
         vectors.append(make_vector(rng, None, op, rng.choice(op.forms.split()), rng.choice(op.sews),
                                    rng.randrange(5), rng.getrandbits(1)))
@@ -882,12 +911,13 @@ def main():
     if len(sys.argv) != 2:
         sys.exit("usage: fpu_vectors.py OUT/GROUP_sSEED.vec")
     out = sys.argv[1]
-    match = re.fullmatch(r"(fma|misc|cvt|div|divmix)_s(\d+)\.vec", os.path.basename(out))
+    match = re.fullmatch(r"(fma|misc|cvt|div|divmix)(_long)?_s(\d+)\.vec", os.path.basename(out))
     if not match:
         sys.exit("fpu_vectors: cannot read group and seed from %s" % out)
-    group, seed = match.group(1), int(match.group(2))
+    group, seed = match.group(1), int(match.group(3))
+    extra = 40000 if match.group(2) else 0
     self_check()
-    vectors = build(group, seed)
+    vectors = build(group, seed, extra)
     os.makedirs(os.path.dirname(out) or ".", exist_ok=True)
     temporary = out + ".tmp"
     with open(temporary, "w") as handle:
