@@ -290,6 +290,33 @@ module tb_muldiv;
             ((divisor & low_mask(sew_bits)) << (i * sew_bits));
       end
     end
+
+    // dividends built from a quotient and a remainder at its limits
+    if (op.kind == KIND_DIV && $urandom % 3 == 0) begin
+      for (int i = 0; i < 64 / sew_bits; i++) begin
+        logic [63:0] divisor = vx ? t.scalar & low_mask(sew_bits) : field(t.vs1, i, sew_bits);
+        logic [63:0] quotient;
+        logic [63:0] remainder;
+        logic [63:0] dividend;
+        if (divisor == 0) continue;
+        case ($urandom % 4)
+          0: quotient = $urandom % 4;
+          1: quotient = 64'd1 << ($urandom % sew_bits);
+          2: quotient = {$urandom, $urandom} >> ($urandom % 64);
+          default: quotient = {$urandom, $urandom};
+        endcase
+        case ($urandom % 4)
+          0: remainder = 0;
+          1: remainder = divisor - 1;
+          2: remainder = divisor >> 1;
+          default: remainder = {$urandom, $urandom} % divisor;
+        endcase
+        if (op.name inside {"vdiv", "vrem"} && $urandom % 2) remainder = -remainder;
+        dividend = quotient * divisor + remainder;
+        t.vs2 = t.vs2 & ~(low_mask(sew_bits) << (i * sew_bits)) |
+            ((dividend & low_mask(sew_bits)) << (i * sew_bits));
+      end
+    end
     return t;
   endfunction
 
