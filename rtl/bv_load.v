@@ -1,4 +1,4 @@
-// Load unit for unit-stride, whole-register and mask loads.
+// Load unit: the line engine for unit-stride accesses and the gather engine for the rest.
 `include "bv_defs.vh"
 
 module bv_load #(
@@ -69,752 +69,269 @@ module bv_load #(
     output wire                 m_idle
 );
 
-  localparam PPN_W = PA_W - 12;
-  localparam LINE_W = PA_W - 6;
-  localparam RING = 4;
+  // ROUTING
+  // The two engines never hold a load at the same time, so each port is driven by one of them.
+  wire [31:0] insn = s_uop[`BV_UOP_INSN];
+  wire [4:0] lumop = insn[`BV_LUMOP];
+  wire unit_mop = (insn[`BV_MOP] == `BV_MOP_UNIT);
+  wire plain_form = (lumop == `BV_LUMOP_PLAIN) | (lumop == `BV_LUMOP_FF);
+  wire to_gather = ~unit_mop | (plain_form & (insn[`BV_NF] != 3'd0));
+  wire line_idle;
+  wire gather_idle;
+  wire line_ready;
+  wire gather_ready;
+  wire line_uop_valid = s_uop_valid & ~to_gather & gather_idle;
+  wire gather_uop_valid = s_uop_valid & to_gather & line_idle;
+  wire line_beat_valid = s_rd_valid & gather_idle;
+  wire gather_beat_valid = s_rd_valid & ~gather_idle;
 
-  localparam ST_IDLE = 2'd0;
-  localparam ST_MASK = 2'd1;
-  localparam ST_RUN = 2'd2;
-  localparam ST_SETUP = 2'd3;
+  // LINE ENGINE
+  wire line_tlb_valid;
+  wire [26:0] line_tlb_vpn;
+  wire [1:0] line_tlb_priv;
+  wire line_tlb_sum;
+  wire line_tlb_mxr;
+  wire line_rd_valid;
+  wire [PA_W-1:0] line_rd_addr;
+  wire line_rd_two;
+  wire [4:0] line_rd_rob;
+  wire line_rd_ready;
+  wire line_rf_rd_valid;
+  wire [5:0] line_rf_rd_preg;
+  wire [1:0] line_rf_rd_group;
+  wire line_rf_rd_zero;
+  wire line_rf_wr_valid;
+  wire [5:0] line_rf_wr_preg;
+  wire [1:0] line_rf_wr_group;
+  wire [255:0] line_rf_wr_data;
+  wire [31:0] line_rf_wr_strb;
+  wire line_rf_wr_final;
+  wire line_status_valid;
+  wire [4:0] line_status_rob;
+  wire line_status_trap;
+  wire [4:0] line_status_cause;
+  wire [63:0] line_status_tval;
+  wire [10:0] line_status_vstart;
+  wire line_status_vl_valid;
+  wire [10:0] line_status_vl;
+  wire line_rdone_valid;
+  wire [4:0] line_rdone_rob;
+  wire line_done_valid;
+  wire [4:0] line_done_rob;
+  wire [PA_W-6-1:0] line_ldchk_line;
+  wire [4:0] line_ldchk_rob;
+  wire line_stchk_block;
 
-  localparam ENT_PEND = 3'd0;  // lookup sent, answer next cycle
-  localparam ENT_WAIT = 3'd1;  // missed, waiting for a walk to end
-  localparam ENT_RETRY = 3'd2;
-  localparam ENT_HIT = 3'd3;
-  localparam ENT_FAULT = 3'd4;
+  // GATHER ENGINE
+  wire gather_tlb_valid;
+  wire [26:0] gather_tlb_vpn;
+  wire [1:0] gather_tlb_priv;
+  wire gather_tlb_sum;
+  wire gather_tlb_mxr;
+  wire gather_rd_valid;
+  wire [PA_W-1:0] gather_rd_addr;
+  wire gather_rd_two;
+  wire [4:0] gather_rd_rob;
+  wire gather_rd_ready;
+  wire gather_rf_rd_valid;
+  wire [5:0] gather_rf_rd_preg;
+  wire [1:0] gather_rf_rd_group;
+  wire gather_rf_rd_zero;
+  wire gather_rf_wr_valid;
+  wire [5:0] gather_rf_wr_preg;
+  wire [1:0] gather_rf_wr_group;
+  wire [255:0] gather_rf_wr_data;
+  wire [31:0] gather_rf_wr_strb;
+  wire gather_rf_wr_final;
+  wire gather_status_valid;
+  wire [4:0] gather_status_rob;
+  wire gather_status_trap;
+  wire [4:0] gather_status_cause;
+  wire [63:0] gather_status_tval;
+  wire [10:0] gather_status_vstart;
+  wire gather_status_vl_valid;
+  wire [10:0] gather_status_vl;
+  wire gather_rdone_valid;
+  wire [4:0] gather_rdone_rob;
+  wire gather_done_valid;
+  wire [4:0] gather_done_rob;
+  wire [PA_W-6-1:0] gather_ldchk_line;
+  wire [4:0] gather_ldchk_rob;
+  wire gather_stchk_block;
 
-  localparam CAUSE_PAGE = 2'd0;
-  localparam CAUSE_ACCESS = 2'd1;
-  localparam CAUSE_MISALIGN = 2'd2;
-
-  integer i;
-
-  // LOAD STATE
-  reg [1:0] state_reg;
-  reg rst_hold_reg;
-  reg [4:0] rob_reg;
-  reg [63:0] base_reg;
-  reg [1:0] eew_log_reg;
-  reg [1:0] priv_reg;
-  reg sum_reg;
-  reg mxr_reg;
-  reg [47:0] pd_reg;
-  reg [47:0] pold_reg;
-  reg [7:0] zold_reg;
-  reg [5:0] pm_reg;
-  reg [10:0] start_reg;  // first byte of the destination image to load
-  reg [10:0] end_reg;  // byte after the last one
-  reg [5:0] groups_reg;
-  reg [4:0] last_line_reg;
-  reg misaligned_reg;
-  reg [1023:0] byte_mask_reg;  // one bit per destination byte, from v0
-  reg [2:0] mask_sent_reg;
-  reg [2:0] mask_groups_reg;
-  reg mask_reads_reg;
-
-  // TRANSLATION STATE
-  reg [4:0] line_ptr_reg;
-  reg line_done_reg;
-  reg [1:0] ring_head_reg;
-  reg [1:0] ring_tail_reg;
-  reg [2:0] ring_count_reg;
-  reg [2:0] ent_state_reg[0:RING-1];
-  reg [4:0] ent_line_reg[0:RING-1];
-  reg [26:0] ent_vpn_reg[0:RING-1];
-  reg [5:0] ent_first_reg[0:RING-1];
-  reg [RING-1:0] ent_two_reg;
-  reg [RING-1:0] ent_half_reg;
-  reg [1:0] ent_cause_reg[0:RING-1];
-  reg [PPN_W-1:0] ent_ppn_reg[0:RING-1];
-  reg answer_due_reg;
-  reg answer_done_seen_reg;  // a walk ended while the lookup was accepted
-  reg [1:0] answer_index_reg;
-  reg fault_reg;
-  reg [1:0] fault_cause_reg;
-  reg [10:0] fault_byte_reg;
-  reg status_sent_reg;
-  reg [LINE_W-1:0] hull_low_reg;
-  reg [LINE_W-1:0] hull_high_reg;
-  reg hull_valid_reg;
-
-  // WRITE SIDE
-  // The write side finishes the older of two loads (old values, beats, group writes,
-  // reads-done and done) while the issue side translates and reads for the next one.
-  reg back_active_reg;
-  reg back_same_reg;  // the issue side still works on the same load
-  reg front_in_back_reg;  // the issue side's load has been handed to the write side
-  reg [1:0] front_gen_reg;
-  reg [1:0] back_gen_reg;
-  reg [4:0] back_rob_reg;
-  reg [4:0] back_rotate_reg;
-  reg [47:0] back_pd_reg;
-  reg [47:0] back_pold_reg;
-  reg [7:0] back_zold_reg;
-  reg [10:0] back_start_reg;
-  reg [10:0] back_end_reg;
-  reg [5:0] back_groups_reg;
-  reg [1023:0] back_mask_reg;
-  reg back_translated_reg;
-  reg back_fault_reg;
-  reg [10:0] back_fault_byte_reg;
-  reg [LINE_W-1:0] back_hull_low_reg;
-  reg [LINE_W-1:0] back_hull_high_reg;
-  reg back_hull_valid_reg;
-
-  // REGISTER READ AND WRITE STATE
-  reg [5:0] old_ptr_reg;
-  reg [31:0] old_valid_reg;
-  reg old_fresh_reg;
-  reg rdone_sent_reg;
-  reg [5:0] write_ptr_reg;
-  reg carry_valid_reg;
-  reg [5:0] carry_tag_reg;
-  reg [255:0] carry_data_reg;
-  reg beat_second_reg;
-
-  wire accept_ok = ~rst & ~rst_hold_reg;
-  wire active = (state_reg != ST_IDLE);
-  wire kill_front = s_kill & s_kill_mask[rob_reg] & active;
-  wire kill_back = s_kill & s_kill_mask[back_rob_reg] & back_active_reg;
-  wire quiet = rst | kill_front;
-  wire back_quiet = rst | kill_back;
-
-  // DECODE
-  wire [4:0] uop_lumop = s_uop[`BV_UOP_INSN_LSB+20+:5];
-  wire [2:0] uop_width = s_uop[`BV_UOP_INSN_LSB+12+:3];
-  wire is_whole = (uop_lumop == `BV_LUMOP_WHOLE);
-  wire is_mask_load = (uop_lumop == `BV_LUMOP_MASK);
-  wire is_masked = ~is_whole & ~is_mask_load & ~s_uop[`BV_UOP_INSN_LSB+`BV_VM];
-  wire [3:0] uop_nreg = (s_uop[`BV_UOP_NREG] == 4'd0) ? 4'd1 : s_uop[`BV_UOP_NREG];
-  wire [10:0] uop_vl = s_uop[`BV_UOP_VL];
-  wire [10:0] uop_vstart = s_uop[`BV_UOP_VSTART];
-  wire [63:0] uop_base = s_uop[`BV_UOP_SCALAR];
-  reg [1:0] uop_eew_log;
-  reg [13:0] uop_start;
-  reg [13:0] uop_end;
-  wire [13:0] uop_total = {3'd0, uop_nreg, 7'd0};
-
-  always @* begin
-    case (uop_width)
-      `BV_WIDTH_E16: uop_eew_log = 2'd1;
-      `BV_WIDTH_E32: uop_eew_log = 2'd2;
-      `BV_WIDTH_E64: uop_eew_log = 2'd3;
-      default: uop_eew_log = 2'd0;
-    endcase
-    if (is_mask_load) begin
-      uop_eew_log = 2'd0;
-    end
-    uop_start = {3'd0, uop_vstart} << uop_eew_log;
-    if (is_whole) begin
-      uop_end = uop_total;
-    end else if (is_mask_load) begin
-      uop_end = ({3'd0, uop_vl} + 14'd7) >> 3;
-    end else begin
-      uop_end = {3'd0, uop_vl} << uop_eew_log;
-    end
-    if (uop_end > uop_total) begin
-      uop_end = uop_total;
-    end
-    if (uop_start > uop_end) begin
-      uop_start = uop_end;
-    end
-  end
-
-  wire [10:0] first_offset = start_reg + {5'd0, base_reg[5:0]};
-  wire [10:0] last_offset = end_reg + {5'd0, base_reg[5:0]} - 11'd1;
-  wire uop_fire = s_uop_valid & s_uop_ready;
-  wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
-  wire uop_mask_reads = is_masked & ~s_uop[`BV_UOP_ZM];
-
-  wire mask_read = (state_reg == ST_MASK) & (mask_sent_reg != mask_groups_reg);
-
-  // REGISTER READ TAGS
-  // Every read answer comes back in order a fixed time later, so one tag per read is kept.
-  wire tag_push;
-  wire tag_ready;
-  wire tag_valid;
-  wire [6:0] tag_head;
-  wire [3:0] tag_count;
-  wire tag_is_old = tag_head[6];
-  wire [5:0] tag_index = tag_head[5:0];
-
-  bv_fifo #(
-      .WIDTH  (7),
-      .DEPTH  (8),
-      .DEPTH_W(3)
-  ) u_tags (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(tag_push),
-      .s_ready(tag_ready),
-      .s_data ({~mask_read, mask_read ? {3'd0, mask_sent_reg} : old_ptr_reg}),
-      .m_valid(tag_valid),
-      .m_ready(s_rf_rd_valid),
-      .m_data (tag_head),
-      .m_count(tag_count)
+  bv_load_line #(
+      .PA_W(PA_W)
+  ) u_line (
+      .clk              (clk),
+      .rst              (rst),
+      .s_uop_valid      (line_uop_valid),
+      .s_uop_ready      (line_ready),
+      .s_uop            (s_uop),
+      .s_kill           (s_kill),
+      .s_kill_mask      (s_kill_mask),
+      .s_rob_head       (s_rob_head),
+      .m_tlb_valid      (line_tlb_valid),
+      .m_tlb_ready      (m_tlb_ready),
+      .m_tlb_vpn        (line_tlb_vpn),
+      .m_tlb_priv       (line_tlb_priv),
+      .m_tlb_sum        (line_tlb_sum),
+      .m_tlb_mxr        (line_tlb_mxr),
+      .s_tlb_valid      (s_tlb_valid),
+      .s_tlb_result     (s_tlb_result),
+      .s_tlb_access     (s_tlb_access),
+      .s_tlb_ppn        (s_tlb_ppn),
+      .s_tlb_mega       (s_tlb_mega),
+      .s_tlb_walk_done  (s_tlb_walk_done),
+      .m_rd_valid       (line_rd_valid),
+      .m_rd_ready       (m_rd_ready),
+      .m_rd_addr        (line_rd_addr),
+      .m_rd_two         (line_rd_two),
+      .m_rd_rob         (line_rd_rob),
+      .s_rd_valid       (line_beat_valid),
+      .s_rd_ready       (line_rd_ready),
+      .s_rd_data        (s_rd_data),
+      .m_rf_rd_valid    (line_rf_rd_valid),
+      .m_rf_rd_ready    (m_rf_rd_ready),
+      .m_rf_rd_preg     (line_rf_rd_preg),
+      .m_rf_rd_group    (line_rf_rd_group),
+      .m_rf_rd_zero     (line_rf_rd_zero),
+      .s_rf_rd_valid    (s_rf_rd_valid),
+      .s_rf_rd_data     (s_rf_rd_data),
+      .m_rf_wr_valid    (line_rf_wr_valid),
+      .m_rf_wr_ready    (m_rf_wr_ready),
+      .m_rf_wr_preg     (line_rf_wr_preg),
+      .m_rf_wr_group    (line_rf_wr_group),
+      .m_rf_wr_data     (line_rf_wr_data),
+      .m_rf_wr_strb     (line_rf_wr_strb),
+      .m_rf_wr_final    (line_rf_wr_final),
+      .m_status_valid   (line_status_valid),
+      .m_status_rob     (line_status_rob),
+      .m_status_trap    (line_status_trap),
+      .m_status_cause   (line_status_cause),
+      .m_status_tval    (line_status_tval),
+      .m_status_vstart  (line_status_vstart),
+      .m_status_vl_valid(line_status_vl_valid),
+      .m_status_vl      (line_status_vl),
+      .m_rdone_valid    (line_rdone_valid),
+      .m_rdone_rob      (line_rdone_rob),
+      .m_done_valid     (line_done_valid),
+      .m_done_rob       (line_done_rob),
+      .s_stq_valid      (s_stq_valid),
+      .s_stq_rob        (s_stq_rob),
+      .m_ldchk_line     (line_ldchk_line),
+      .m_ldchk_rob      (line_ldchk_rob),
+      .s_ldchk_block    (s_ldchk_block),
+      .s_stchk_line     (s_stchk_line),
+      .s_stchk_rob      (s_stchk_rob),
+      .m_stchk_block    (line_stchk_block),
+      .m_idle           (line_idle)
   );
 
-  // LINE WINDOW
-  wire [5:0] base_line_offset = base_reg[5:0];
-  wire [57:0] line_number = base_reg[63:6] + {53'd0, line_ptr_reg};
-  wire signed [12:0] line_first_byte = {2'b00, line_ptr_reg, 6'd0} - {7'd0, base_line_offset};
-  wire [2175:0] mask_padded = {1088'd0, byte_mask_reg, 64'd0};
-  wire [127:0] mask_pair = mask_padded[{1'b0, line_ptr_reg, 6'd0}+:128];
-  wire [127:0] mask_shifted = mask_pair >> (7'd64 - {1'b0, base_line_offset});
-  reg [63:0] line_active;
-  reg [5:0] line_first;
-  reg signed [13:0] byte_pos;
-
-  always @* begin
-    for (i = 0; i < 64; i = i + 1) begin
-      byte_pos = {line_first_byte[12], line_first_byte} + {8'd0, i[5:0]};
-      line_active[i] = mask_shifted[i] & (byte_pos >= $signed({3'd0, start_reg})) &
-          (byte_pos < $signed({3'd0, end_reg}));
-    end
-    line_first = 6'd0;
-    for (i = 63; i >= 0; i = i - 1) begin
-      if (line_active[i]) begin
-        line_first = i[5:0];
-      end
-    end
-  end
-
-  wire line_any = |line_active;
-  wire line_low = |line_active[31:0];
-  wire line_high = |line_active[63:32];
-  wire line_canonical = (line_number[57:32] == {26{line_number[32]}});
-
-  // LOOKUP CHOICE
-  reg [RING-1:0] retry_vec;
-  reg [RING-1:0] hit_vec;
-  reg [RING-1:0] fault_vec;
-  reg [RING-1:0] live_vec;
-  reg retry_found;
-  reg [1:0] retry_index;
-  reg [1:0] position;
-  reg [1:0] slot;
-
-  always @* begin
-    for (i = 0; i < RING; i = i + 1) begin
-      position = i[1:0] - ring_head_reg;
-      live_vec[i] = {1'b0, position} < ring_count_reg;
-      retry_vec[i] = live_vec[i] & (ent_state_reg[i] == ENT_RETRY);
-      hit_vec[i] = live_vec[i] & (ent_state_reg[i] == ENT_HIT);
-      fault_vec[i] = live_vec[i] & (ent_state_reg[i] == ENT_FAULT);
-    end
-    retry_found = 1'b0;
-    retry_index = ring_head_reg;
-    for (i = RING - 1; i >= 0; i = i - 1) begin
-      slot = ring_head_reg + i[1:0];
-      if (retry_vec[slot]) begin
-        retry_found = 1'b1;
-        retry_index = slot;
-      end
-    end
-  end
-
-  wire running = (state_reg == ST_RUN) & ~fault_reg;
-  wire new_lines = running & ~line_done_reg & ~(|fault_vec);
-  wire ring_full = (ring_count_reg == RING);
-  wire line_fault = line_any & (misaligned_reg | ~line_canonical);
-  wire new_lookup = new_lines & ~ring_full & line_any & ~line_fault & ~retry_found;
-  wire new_fault = new_lines & ~ring_full & line_fault & ~retry_found;
-  wire line_skip = new_lines & ~line_any;
-  wire retry_lookup = running & retry_found;
-
-  assign m_tlb_valid = (retry_lookup | new_lookup) & ~quiet;
-  assign m_tlb_vpn   = retry_found ? ent_vpn_reg[retry_index] : line_number[32:6];
-  assign m_tlb_priv  = priv_reg;
-  assign m_tlb_sum   = sum_reg;
-  assign m_tlb_mxr   = mxr_reg;
-
-  wire tlb_fire = m_tlb_valid & m_tlb_ready;
-  wire line_step = (new_lookup & tlb_fire) | new_fault | line_skip;
-  wire ring_push = (new_lookup & tlb_fire) | new_fault;
-
-  // READ ISSUE
-  wire [2:0] head_state = ent_state_reg[ring_head_reg];
-  wire head_live = (ring_count_reg != 3'd0);
-  wire head_hit = head_live & (head_state == ENT_HIT);
-  wire head_fault = head_live & (head_state == ENT_FAULT);
-  wire [4:0] head_line = ent_line_reg[ring_head_reg];
-  wire [5:0] head_line_pa = base_reg[11:6] + {1'b0, head_line};
-  wire [LINE_W-1:0] head_pa_line = {ent_ppn_reg[ring_head_reg], head_line_pa};
-  wire [4:0] stq_age = s_stq_rob - s_rob_head;
-  wire [4:0] load_age = rob_reg - s_rob_head;
-  wire older_store = s_stq_valid & (stq_age < load_age);
-  wire track_ready;
-  wire track_valid;
-  wire [6:0] track_head;
-  wire [5:0] track_count;
-  wire issue = running & head_hit & ~s_ldchk_block & ~older_store & track_ready;
-  wire issue_fire = m_rd_valid & m_rd_ready;
-  wire [5:0] first_beat = {head_line, ent_half_reg[ring_head_reg]} - {5'd0, base_reg[5]};
-
-  assign m_rd_valid = issue & ~quiet;
-  assign m_rd_addr = {
-    head_pa_line, ~ent_two_reg[ring_head_reg] & ent_half_reg[ring_head_reg], 5'd0
-  };
-  assign m_rd_two = ent_two_reg[ring_head_reg];
-  assign m_rd_rob = rob_reg;
-  assign m_ldchk_line = head_pa_line;
-  assign m_ldchk_rob = rob_reg;
-
-  wire ring_pop = issue_fire | (running & head_fault);
-  wire lines_translated = line_done_reg & (hit_vec == live_vec);
-  wire translated = (state_reg == ST_RUN) & (fault_reg | lines_translated);
-
-  // RING AND TRANSLATION UPDATE
-  wire answer_hit = (state_reg == ST_RUN) & answer_due_reg & s_tlb_valid &
-      (s_tlb_result == `BV_TLB_HIT);
-  wire [5:0] answer_line_pa = base_reg[11:6] + {1'b0, ent_line_reg[answer_index_reg]};
-  wire [LINE_W-1:0] answer_pa_line = {s_tlb_ppn, answer_line_pa};
-
-  always @(posedge clk) begin
-    if (rst | kill_front | (state_reg == ST_SETUP)) begin
-      ring_head_reg <= 2'd0;
-      ring_tail_reg <= 2'd0;
-      ring_count_reg <= 3'd0;
-      answer_due_reg <= 1'b0;
-      fault_reg <= 1'b0;
-      hull_valid_reg <= 1'b0;
-      line_ptr_reg <= first_offset[10:6];
-      line_done_reg <= (start_reg == end_reg);
-      last_line_reg <= last_offset[10:6];
-    end else if (state_reg == ST_RUN) begin
-      answer_due_reg <= tlb_fire;
-      answer_done_seen_reg <= s_tlb_walk_done;
-      answer_index_reg <= retry_found ? retry_index : ring_tail_reg;
-
-      if (line_step) begin
-        line_ptr_reg  <= line_ptr_reg + 5'd1;
-        line_done_reg <= (line_ptr_reg == last_line_reg);
-      end
-
-      for (i = 0; i < RING; i = i + 1) begin
-        if (s_tlb_walk_done && ent_state_reg[i] == ENT_WAIT) begin
-          ent_state_reg[i] <= ENT_RETRY;
-        end
-      end
-      if (answer_due_reg & s_tlb_valid) begin
-        case (s_tlb_result)
-          `BV_TLB_HIT: ent_state_reg[answer_index_reg] <= ENT_HIT;
-          `BV_TLB_MISS:
-          ent_state_reg[answer_index_reg] <=
-              (s_tlb_walk_done | answer_done_seen_reg) ? ENT_RETRY : ENT_WAIT;
-          default: ent_state_reg[answer_index_reg] <= ENT_FAULT;
-        endcase
-        ent_ppn_reg[answer_index_reg]   <= s_tlb_ppn;
-        ent_cause_reg[answer_index_reg] <= s_tlb_access ? CAUSE_ACCESS : CAUSE_PAGE;
-      end
-      if (retry_lookup & tlb_fire) begin
-        ent_state_reg[retry_index] <= ENT_PEND;
-      end
-
-      if (ring_push) begin
-        ent_state_reg[ring_tail_reg] <= new_fault ? ENT_FAULT : ENT_PEND;
-        ent_cause_reg[ring_tail_reg] <= misaligned_reg ? CAUSE_MISALIGN : CAUSE_PAGE;
-        ent_line_reg[ring_tail_reg] <= line_ptr_reg;
-        ent_vpn_reg[ring_tail_reg] <= line_number[32:6];
-        ent_first_reg[ring_tail_reg] <= line_first;
-        ent_two_reg[ring_tail_reg] <= line_low & line_high;
-        ent_half_reg[ring_tail_reg] <= ~line_low;
-        ring_tail_reg <= ring_tail_reg + 2'd1;
-      end
-      if (ring_pop) begin
-        ring_head_reg <= ring_head_reg + 2'd1;
-      end
-      ring_count_reg <= ring_count_reg + {2'd0, ring_push} - {2'd0, ring_pop};
-
-      // The oldest entry holds the lowest unread element, so its fault is the precise one.
-      if (running & head_fault) begin
-        fault_reg <= 1'b1;
-        fault_cause_reg <= ent_cause_reg[ring_head_reg];
-        fault_byte_reg <= {head_line, ent_first_reg[ring_head_reg]} - {5'd0, base_line_offset};
-        ring_count_reg <= 3'd0;
-      end
-
-      // The hull grows with every translated line, not with every read sent, because a
-      // younger store must not write a line whose read is still held back.
-      if (answer_hit) begin
-        if (~hull_valid_reg || answer_pa_line < hull_low_reg) begin
-          hull_low_reg <= answer_pa_line;
-        end
-        if (~hull_valid_reg || answer_pa_line > hull_high_reg) begin
-          hull_high_reg <= answer_pa_line;
-        end
-        hull_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  // ISSUED READS
-  // Reads of both loads share one queue in issue order. An entry of a load killed on the issue
-  // side alone is dropped when it reaches the head, because the memory port drops its beats.
-  wire beat_accept = s_rd_valid & s_rd_ready;
-  wire beat_last = ~track_head[0] | beat_second_reg;
-  wire [1:0] track_gen;
-  wire track_mine = track_valid & back_active_reg & (track_gen == back_gen_reg);
-  wire track_dead = track_valid & ~track_mine & ~(active & (track_gen == front_gen_reg));
-
-  bv_fifo #(
-      .WIDTH  (9),
-      .DEPTH  (32),
-      .DEPTH_W(5)
-  ) u_track (
-      .clk    (clk),
-      .rst    (rst | kill_back),
-      .s_valid(issue_fire),
-      .s_ready(track_ready),
-      .s_data ({front_gen_reg, first_beat, ent_two_reg[ring_head_reg]}),
-      .m_valid(track_valid),
-      .m_ready((beat_accept & beat_last) | track_dead),
-      .m_data ({track_gen, track_head}),
-      .m_count(track_count)
+  bv_load_gather #(
+      .PA_W(PA_W)
+  ) u_gather (
+      .clk              (clk),
+      .rst              (rst),
+      .s_uop_valid      (gather_uop_valid),
+      .s_uop_ready      (gather_ready),
+      .s_uop            (s_uop),
+      .s_kill           (s_kill),
+      .s_kill_mask      (s_kill_mask),
+      .s_rob_head       (s_rob_head),
+      .m_tlb_valid      (gather_tlb_valid),
+      .m_tlb_ready      (m_tlb_ready),
+      .m_tlb_vpn        (gather_tlb_vpn),
+      .m_tlb_priv       (gather_tlb_priv),
+      .m_tlb_sum        (gather_tlb_sum),
+      .m_tlb_mxr        (gather_tlb_mxr),
+      .s_tlb_valid      (s_tlb_valid),
+      .s_tlb_result     (s_tlb_result),
+      .s_tlb_access     (s_tlb_access),
+      .s_tlb_ppn        (s_tlb_ppn),
+      .s_tlb_mega       (s_tlb_mega),
+      .s_tlb_walk_done  (s_tlb_walk_done),
+      .m_rd_valid       (gather_rd_valid),
+      .m_rd_ready       (m_rd_ready),
+      .m_rd_addr        (gather_rd_addr),
+      .m_rd_two         (gather_rd_two),
+      .m_rd_rob         (gather_rd_rob),
+      .s_rd_valid       (gather_beat_valid),
+      .s_rd_ready       (gather_rd_ready),
+      .s_rd_data        (s_rd_data),
+      .m_rf_rd_valid    (gather_rf_rd_valid),
+      .m_rf_rd_ready    (m_rf_rd_ready),
+      .m_rf_rd_preg     (gather_rf_rd_preg),
+      .m_rf_rd_group    (gather_rf_rd_group),
+      .m_rf_rd_zero     (gather_rf_rd_zero),
+      .s_rf_rd_valid    (s_rf_rd_valid),
+      .s_rf_rd_data     (s_rf_rd_data),
+      .m_rf_wr_valid    (gather_rf_wr_valid),
+      .m_rf_wr_ready    (m_rf_wr_ready),
+      .m_rf_wr_preg     (gather_rf_wr_preg),
+      .m_rf_wr_group    (gather_rf_wr_group),
+      .m_rf_wr_data     (gather_rf_wr_data),
+      .m_rf_wr_strb     (gather_rf_wr_strb),
+      .m_rf_wr_final    (gather_rf_wr_final),
+      .m_status_valid   (gather_status_valid),
+      .m_status_rob     (gather_status_rob),
+      .m_status_trap    (gather_status_trap),
+      .m_status_cause   (gather_status_cause),
+      .m_status_tval    (gather_status_tval),
+      .m_status_vstart  (gather_status_vstart),
+      .m_status_vl_valid(gather_status_vl_valid),
+      .m_status_vl      (gather_status_vl),
+      .m_rdone_valid    (gather_rdone_valid),
+      .m_rdone_rob      (gather_rdone_rob),
+      .m_done_valid     (gather_done_valid),
+      .m_done_rob       (gather_done_rob),
+      .s_stq_valid      (s_stq_valid),
+      .s_stq_rob        (s_stq_rob),
+      .m_ldchk_line     (gather_ldchk_line),
+      .m_ldchk_rob      (gather_ldchk_rob),
+      .s_ldchk_block    (s_ldchk_block),
+      .s_stchk_line     (s_stchk_line),
+      .s_stchk_rob      (s_stchk_rob),
+      .m_stchk_block    (gather_stchk_block),
+      .m_idle           (gather_idle)
   );
 
-  always @(posedge clk) begin
-    if (rst | kill_back) begin
-      beat_second_reg <= 1'b0;
-    end else if (beat_accept) begin
-      beat_second_reg <= ~beat_last;
-    end
-  end
-
-  // BEAT ALIGNMENT
-  // Beats are rotated so that byte j of a group sits at byte j of the rotated beat.
-  wire [4:0] rotate = back_rotate_reg;
-  wire [511:0] beat_twice = {s_rd_data, s_rd_data};
-  wire [255:0] beat_rotated = beat_twice[{1'b0, rotate, 3'd0}+:256];
-  wire [5:0] beat_tag = track_head[6:1] + {5'd0, beat_second_reg};
-  wire beat_valid;
-  wire beat_ready;
-  wire [261:0] beat_out;
-  wire slice_ready;
-
-  bv_skid #(
-      .WIDTH(262)
-  ) u_beats (
-      .clk    (clk),
-      .rst    (rst | kill_back),
-      .s_valid(s_rd_valid & track_mine),
-      .s_ready(slice_ready),
-      .s_data ({beat_tag, beat_rotated}),
-      .m_valid(beat_valid),
-      .m_ready(beat_ready),
-      .m_data (beat_out)
-  );
-
-  assign s_rd_ready = slice_ready & track_mine;
-
-  // WRITE SIDE VIEW
-  // The write side sees the translation state of its load one cycle late, to keep the select
-  // off the group-write path. Both flags only rise while the load is in flight.
-  wire back_translated = back_translated_reg;
-  wire back_fault = back_fault_reg;
-  wire [10:0] back_fault_byte = back_fault_byte_reg;
-
-  // OLD VALUE READS
-  wire [2:0] old_reg_index = old_ptr_reg[4:2];
-  wire old_zero = back_zold_reg[old_reg_index];
-  wire [31:0] old_group_mask = back_mask_reg[{old_ptr_reg[4:0], 5'd0}+:32];
-  wire [10:0] old_group_start = {1'b0, old_ptr_reg[4:0], 5'd0};
-  wire old_full = (&old_group_mask) & (old_group_start >= back_start_reg) &
-      ({1'b0, old_group_start} + 12'd32 <= {1'b0, back_end_reg});
-  wire old_after_fault = back_fault & ({1'b0, back_fault_byte} < {1'b0, old_group_start} + 12'd32);
-  wire old_pending = back_active_reg & (old_ptr_reg != back_groups_reg);
-  wire old_wait = old_full & ~back_translated;
-  wire old_need = ~old_zero & (~old_full | old_after_fault);
-  wire old_read = old_pending & ~old_wait & old_need;
-  wire old_skip = old_pending & ~old_wait & ~old_need;
-
-  assign m_rf_rd_valid = mask_read ? tag_ready & ~quiet : old_read & tag_ready & ~back_quiet;
-  assign m_rf_rd_preg = mask_read ? pm_reg : back_pold_reg[old_reg_index*6+:6];
-  assign m_rf_rd_group = mask_read ? mask_sent_reg[1:0] : old_ptr_reg[1:0];
-  assign m_rf_rd_zero = 1'b0;
-  assign tag_push = m_rf_rd_valid & m_rf_rd_ready;
-
-  wire old_answer = s_rf_rd_valid & tag_is_old & back_active_reg;
-  wire mask_answer = s_rf_rd_valid & ~tag_is_old & (state_reg == ST_MASK);
-
-  // OLD VALUE BUFFER
-  wire [5:0] write_next;
-  wire [255:0] old_data;
-
-  bv_ram_1r1w #(
-      .DEPTH (64),
-      .WIDTH (256),
-      .ADDR_W(6)
-  ) u_old (
-      .clk      (clk),
-      .s_wr_en  (old_answer),
-      .s_wr_addr(tag_index),
-      .s_wr_data(s_rf_rd_data),
-      .s_wr_mask({256{1'b1}}),
-      .s_rd_en  (1'b1),
-      .s_rd_addr(write_next),
-      .m_rd_data(old_data)
-  );
-
-  // GROUP WRITER
-  wire [4:0] group = write_ptr_reg[4:0];
-  wire [2:0] group_reg_index = group[4:2];
-  wire [10:0] group_start = {1'b0, group, 5'd0};
-  wire [10:0] fill_end = (back_fault && back_fault_byte < back_end_reg) ?
-      back_fault_byte : back_end_reg;
-  wire [31:0] group_mask = back_mask_reg[{group, 5'd0}+:32];
-  wire [5:0] low_limit = 6'd32 - {1'b0, rotate};
-  reg [31:0] from_memory;
-  reg [31:0] low_part;
-  reg [11:0] byte_index;
-
-  always @* begin
-    for (i = 0; i < 32; i = i + 1) begin
-      byte_index = {1'b0, group_start} + {7'd0, i[4:0]};
-      from_memory[i] = group_mask[i] & (byte_index >= {1'b0, back_start_reg}) &
-          (byte_index < {1'b0, fill_end});
-      low_part[i] = ({1'b0, i[4:0]} < low_limit);
-    end
-  end
-
-  wire [5:0] in_tag = beat_out[261:256];
-  wire [255:0] in_data = beat_out[255:0];
-  wire need_low = |(from_memory & low_part);
-  wire need_high = |(from_memory & ~low_part);
-  wire need_old = ~(&from_memory);
-  wire in_is_group = beat_valid & (in_tag == write_ptr_reg);
-  wire in_is_next = beat_valid & (in_tag == write_ptr_reg + 6'd1);
-  wire have_group = carry_valid_reg & (carry_tag_reg == write_ptr_reg);
-  wire low_ok = ~need_low | have_group | (in_is_group & ~need_high);
-  wire high_ok = ~need_high | (in_is_next & (have_group | ~need_low));
-  wire old_ok = ~need_old | back_zold_reg[group_reg_index] | old_fresh_reg;
-  wire writing = back_active_reg & (write_ptr_reg != back_groups_reg);
-  wire write_valid = writing & low_ok & high_ok & old_ok;
-  wire write_fire = m_rf_wr_valid & m_rf_wr_ready;
-  wire [255:0] low_data = have_group ? carry_data_reg : in_data;
-  wire [255:0] old_value = back_zold_reg[group_reg_index] ? 256'd0 : old_data;
-  reg [255:0] merged;
-
-  always @* begin
-    for (i = 0; i < 32; i = i + 1) begin
-      if (~from_memory[i]) begin
-        merged[i*8+:8] = old_value[i*8+:8];
-      end else if (low_part[i]) begin
-        merged[i*8+:8] = low_data[i*8+:8];
-      end else begin
-        merged[i*8+:8] = in_data[i*8+:8];
-      end
-    end
-  end
-
-  assign beat_ready = (in_is_group & need_low & ~have_group) | (write_fire & need_high);
-  assign write_next = write_fire ? write_ptr_reg + 6'd1 : write_ptr_reg;
-
-  assign m_rf_wr_valid = write_valid & ~back_quiet;
-  assign m_rf_wr_preg = back_pd_reg[group_reg_index*6+:6];
-  assign m_rf_wr_group = group[1:0];
-  assign m_rf_wr_data = merged;
-  assign m_rf_wr_strb = {32{1'b1}};
-  assign m_rf_wr_final = 1'b1;
-
-  // COMPLETION
-  wire rdone_now = back_active_reg & ~rdone_sent_reg & back_translated &
-      (old_ptr_reg == back_groups_reg) & (tag_count == 4'd0);
-  wire status_now = translated & ~status_sent_reg;
-  wire done_now = back_active_reg & (write_ptr_reg == back_groups_reg) &
-      (rdone_sent_reg | rdone_now) & (~back_same_reg | status_sent_reg | status_now);
-
-  assign m_status_valid = status_now & ~quiet;
-  assign m_status_rob = rob_reg;
-  assign m_status_trap = fault_reg;
-  assign m_status_cause = ~fault_reg ? 5'd0 :
-      (fault_cause_reg == CAUSE_MISALIGN) ? `BV_CAUSE_LD_MISALIGN :
-      (fault_cause_reg == CAUSE_ACCESS) ? `BV_CAUSE_LD_ACCESS : `BV_CAUSE_LD_PAGE;
-  assign m_status_tval = fault_reg ? base_reg + {53'd0, fault_byte_reg} : 64'd0;
-  assign m_status_vstart = fault_reg ? fault_byte_reg >> eew_log_reg : 11'd0;
-  assign m_status_vl_valid = 1'b0;
-  assign m_status_vl = 11'd0;
-  assign m_rdone_valid = rdone_now & ~back_quiet;
-  assign m_rdone_rob = back_rob_reg;
-  assign m_done_valid = done_now & ~back_quiet;
-  assign m_done_rob = back_rob_reg;
-
-  // STORE CHECK
-  wire [4:0] store_age = s_stchk_rob - s_rob_head;
-  wire reads_open = ~translated | (|hit_vec) | (track_count != 6'd0) | beat_valid;
-  wire in_hull = hull_valid_reg & (s_stchk_line >= hull_low_reg) & (s_stchk_line <= hull_high_reg);
-  wire front_block = active & (load_age < store_age) & reads_open & (~translated | in_hull);
-  wire [4:0] back_age = back_rob_reg - s_rob_head;
-  wire back_open = (track_valid & ~track_dead) | beat_valid;
-  wire back_in_hull = back_hull_valid_reg & (s_stchk_line >= back_hull_low_reg) &
-      (s_stchk_line <= back_hull_high_reg);
-  wire back_block = back_active_reg & ~back_same_reg & (back_age < store_age) & back_open &
-      back_in_hull;
-  assign m_stchk_block = front_block | back_block;
-
-  // Fields of other load modes, and the page size, which the merged PPN already covers.
-  wire unused_inputs = &{s_uop[502:479], s_uop[464:321], s_uop[220:152], s_uop[87:81],
-                         s_uop[76:37], s_uop[31:26], s_uop[19:15], s_uop[11:0], s_tlb_mega,
-                         tag_valid, first_offset[5:0], last_offset[5:0], line_number[5:0]};
-
-  assign s_uop_ready = accept_ok & ~active & (tag_count == 4'd0);
-  assign m_idle = ~active & ~back_active_reg & (tag_count == 4'd0);
-
-  // CONTROL
-  wire mask_done = (state_reg == ST_MASK) & (mask_sent_reg == mask_groups_reg) &
-      (tag_count == 4'd0);
-  wire enter_run = ((state_reg == ST_SETUP) & ~mask_reads_reg) | mask_done;
-  wire issue_finished = fault_reg | (line_done_reg & (ring_count_reg == 3'd0));
-  wire front_release = (state_reg == ST_RUN) & back_same_reg & issue_finished & status_sent_reg;
-  wire back_load = (enter_run | (state_reg == ST_RUN)) & ~front_in_back_reg & ~back_active_reg &
-      ~kill_front;
-
-  always @(posedge clk) begin
-    rst_hold_reg <= rst;
-    if (rst | kill_front) begin
-      state_reg <= ST_IDLE;
-    end else if (uop_take) begin
-      state_reg <= ST_SETUP;
-    end else if (state_reg == ST_SETUP) begin
-      state_reg <= mask_reads_reg ? ST_MASK : ST_RUN;
-    end else if (mask_done) begin
-      state_reg <= ST_RUN;
-    end else if (front_release | (done_now & back_same_reg)) begin
-      state_reg <= ST_IDLE;
-    end
-  end
-
-  // HANDOFF
-  always @(posedge clk) begin
-    if (rst) begin
-      back_active_reg <= 1'b0;
-      back_same_reg <= 1'b0;
-      front_in_back_reg <= 1'b0;
-      front_gen_reg <= 2'd0;
-    end else begin
-      if (uop_take) begin
-        front_in_back_reg <= 1'b0;
-        front_gen_reg <= front_gen_reg + 2'd1;
-      end
-      if (front_release) begin
-        back_same_reg <= 1'b0;
-      end
-      if (back_load) begin
-        back_active_reg <= 1'b1;
-        back_same_reg <= 1'b1;
-        front_in_back_reg <= 1'b1;
-      end
-      if (done_now | kill_back) begin
-        back_active_reg <= 1'b0;
-        back_same_reg   <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (back_load) begin
-      back_gen_reg <= front_gen_reg;
-      back_rob_reg <= rob_reg;
-      back_rotate_reg <= base_reg[4:0];
-      back_pd_reg <= pd_reg;
-      back_pold_reg <= pold_reg;
-      back_zold_reg <= zold_reg;
-      back_start_reg <= start_reg;
-      back_end_reg <= end_reg;
-      back_groups_reg <= groups_reg;
-      back_mask_reg <= byte_mask_reg;
-    end
-    if (back_load | back_same_reg) begin
-      back_translated_reg <= (state_reg == ST_RUN) & translated;
-      back_fault_reg <= (state_reg == ST_RUN) & fault_reg;
-      back_fault_byte_reg <= fault_byte_reg;
-    end
-    if (front_release) begin
-      back_hull_low_reg   <= hull_low_reg;
-      back_hull_high_reg  <= hull_high_reg;
-      back_hull_valid_reg <= hull_valid_reg;
-    end
-  end
-
-  // The fields are taken on every handshake, killed or not, to keep the kill off this path.
-  always @(posedge clk) begin
-    if (uop_fire) begin
-      rob_reg <= s_uop[`BV_UOP_ROB];
-      base_reg <= uop_base;
-      eew_log_reg <= uop_eew_log;
-      priv_reg <= s_uop[`BV_UOP_PRIV];
-      sum_reg <= s_uop[`BV_UOP_SUM];
-      mxr_reg <= s_uop[`BV_UOP_MXR];
-      pd_reg <= s_uop[`BV_UOP_PD];
-      pold_reg <= s_uop[`BV_UOP_POLD];
-      zold_reg <= s_uop[`BV_UOP_ZOLD];
-      pm_reg <= s_uop[`BV_UOP_PM];
-      start_reg <= uop_start[10:0];
-      end_reg <= uop_end[10:0];
-      groups_reg <= {uop_nreg, 2'd0};
-      mask_reads_reg <= uop_mask_reads;
-      misaligned_reg <= |(uop_base[2:0] & ~(3'b111 << uop_eew_log));
-      mask_groups_reg <= (uop_eew_log == 2'd0) ? 3'd4 : (uop_eew_log == 2'd1) ? 3'd2 : 3'd1;
-      byte_mask_reg <= {1024{~is_masked}};
-    end else if (mask_answer) begin
-      for (i = 0; i < 1024; i = i + 1) begin
-        case (eew_log_reg)
-          2'd0: if (tag_index[1:0] == i[9:8]) byte_mask_reg[i] <= s_rf_rd_data[i[7:0]];
-          2'd1: if (tag_index[0] == i[9]) byte_mask_reg[i] <= s_rf_rd_data[i[8:1]];
-          2'd2: byte_mask_reg[i] <= s_rf_rd_data[i[9:2]];
-          default: byte_mask_reg[i] <= s_rf_rd_data[{1'b0, i[9:3]}];
-        endcase
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst | kill_front | (state_reg == ST_SETUP)) begin
-      mask_sent_reg   <= 3'd0;
-      status_sent_reg <= 1'b0;
-    end else begin
-      if (mask_read & tag_push) begin
-        mask_sent_reg <= mask_sent_reg + 3'd1;
-      end
-      if (status_now) begin
-        status_sent_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst | kill_back | back_load) begin
-      old_ptr_reg <= 6'd0;
-      old_valid_reg <= 32'd0;
-      old_fresh_reg <= 1'b0;
-      rdone_sent_reg <= 1'b0;
-      write_ptr_reg <= 6'd0;
-      carry_valid_reg <= 1'b0;
-    end else begin
-      if (old_skip | (old_read & ~mask_read & tag_push)) begin
-        old_ptr_reg <= old_ptr_reg + 6'd1;
-      end
-      if (old_answer) begin
-        old_valid_reg[tag_index[4:0]] <= 1'b1;
-      end
-
-      // The buffer answers a cycle after the address, and a word written in that
-      // cycle is read stale, so the flag is sampled with the address.
-      old_fresh_reg <= old_valid_reg[write_next[4:0]];
-
-      if (rdone_now) begin
-        rdone_sent_reg <= 1'b1;
-      end
-      if (write_fire) begin
-        write_ptr_reg <= write_ptr_reg + 6'd1;
-      end
-      if (beat_ready) begin
-        carry_valid_reg <= 1'b1;
-        carry_tag_reg   <= in_tag;
-        carry_data_reg  <= in_data;
-      end
-    end
-  end
+  // OUTPUTS
+  assign s_uop_ready = to_gather ? gather_ready & line_idle : line_ready & gather_idle;
+  assign m_tlb_valid = line_tlb_valid | gather_tlb_valid;
+  assign m_tlb_vpn = gather_tlb_valid ? gather_tlb_vpn : line_tlb_vpn;
+  assign m_tlb_priv = gather_tlb_valid ? gather_tlb_priv : line_tlb_priv;
+  assign m_tlb_sum = gather_tlb_valid ? gather_tlb_sum : line_tlb_sum;
+  assign m_tlb_mxr = gather_tlb_valid ? gather_tlb_mxr : line_tlb_mxr;
+  assign m_rd_valid = line_rd_valid | gather_rd_valid;
+  assign m_rd_addr = gather_rd_valid ? gather_rd_addr : line_rd_addr;
+  assign m_rd_two = gather_rd_valid ? gather_rd_two : line_rd_two;
+  assign m_rd_rob = gather_rd_valid ? gather_rd_rob : line_rd_rob;
+  assign s_rd_ready = gather_idle ? line_rd_ready : gather_rd_ready;
+  assign m_rf_rd_valid = line_rf_rd_valid | gather_rf_rd_valid;
+  assign m_rf_rd_preg = gather_rf_rd_valid ? gather_rf_rd_preg : line_rf_rd_preg;
+  assign m_rf_rd_group = gather_rf_rd_valid ? gather_rf_rd_group : line_rf_rd_group;
+  assign m_rf_rd_zero = gather_rf_rd_valid ? gather_rf_rd_zero : line_rf_rd_zero;
+  assign m_rf_wr_valid = line_rf_wr_valid | gather_rf_wr_valid;
+  assign m_rf_wr_preg = gather_rf_wr_valid ? gather_rf_wr_preg : line_rf_wr_preg;
+  assign m_rf_wr_group = gather_rf_wr_valid ? gather_rf_wr_group : line_rf_wr_group;
+  assign m_rf_wr_data = gather_rf_wr_valid ? gather_rf_wr_data : line_rf_wr_data;
+  assign m_rf_wr_strb = gather_rf_wr_valid ? gather_rf_wr_strb : line_rf_wr_strb;
+  assign m_rf_wr_final = gather_rf_wr_valid ? gather_rf_wr_final : line_rf_wr_final;
+  assign m_status_valid = line_status_valid | gather_status_valid;
+  assign m_status_rob = gather_status_valid ? gather_status_rob : line_status_rob;
+  assign m_status_trap = gather_status_valid ? gather_status_trap : line_status_trap;
+  assign m_status_cause = gather_status_valid ? gather_status_cause : line_status_cause;
+  assign m_status_tval = gather_status_valid ? gather_status_tval : line_status_tval;
+  assign m_status_vstart = gather_status_valid ? gather_status_vstart : line_status_vstart;
+  assign m_status_vl_valid = gather_status_valid ? gather_status_vl_valid : line_status_vl_valid;
+  assign m_status_vl = gather_status_valid ? gather_status_vl : line_status_vl;
+  assign m_rdone_valid = line_rdone_valid | gather_rdone_valid;
+  assign m_rdone_rob = gather_rdone_valid ? gather_rdone_rob : line_rdone_rob;
+  assign m_done_valid = line_done_valid | gather_done_valid;
+  assign m_done_rob = gather_done_valid ? gather_done_rob : line_done_rob;
+  assign m_ldchk_line = ~gather_idle ? gather_ldchk_line : line_ldchk_line;
+  assign m_ldchk_rob = ~gather_idle ? gather_ldchk_rob : line_ldchk_rob;
+  assign m_stchk_block = line_stchk_block | gather_stchk_block;
+  assign m_idle = line_idle & gather_idle;
 
 endmodule

@@ -23,6 +23,10 @@ ${BV_ROOT}/rtl/bv_fpu.v
 ${BV_ROOT}/rtl/bv_lane.v
 ${BV_ROOT}/rtl/bv_perm_fold.v
 ${BV_ROOT}/rtl/bv_perm.v
+${BV_ROOT}/rtl/bv_load_line.v
+${BV_ROOT}/rtl/bv_load_pass.v
+${BV_ROOT}/rtl/bv_load_steer.v
+${BV_ROOT}/rtl/bv_load_gather.v
 ${BV_ROOT}/rtl/bv_load.v
 ${BV_ROOT}/rtl/bv_store.v
 ${BV_ROOT}/rtl/bv_tlb.v

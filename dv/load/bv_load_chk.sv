@@ -48,4 +48,8 @@ module bv_load_chk (
 
 endmodule
 
-bind bv_load bv_load_chk u_bv_load_chk (.*);
+bind bv_load_line bv_load_chk u_bv_load_chk (.*);
+bind bv_load_gather bv_load_chk u_bv_load_chk (
+    .kill_back(kill_now),
+    .*
+);

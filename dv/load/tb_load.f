@@ -3,6 +3,10 @@ ${BV_ROOT}/rtl/bv_fifo.v
 ${BV_ROOT}/rtl/bv_skid.v
 ${BV_ROOT}/rtl/bv_ram_1r1w.v
 ${BV_ROOT}/rtl/bv_tlb.v
+${BV_ROOT}/rtl/bv_load_line.v
+${BV_ROOT}/rtl/bv_load_pass.v
+${BV_ROOT}/rtl/bv_load_steer.v
+${BV_ROOT}/rtl/bv_load_gather.v
 ${BV_ROOT}/rtl/bv_load.v
 ${BV_ROOT}/rtl/bv_axi.v
 ${BV_ROOT}/dv/models/bv_mem_pkg.sv

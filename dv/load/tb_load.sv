@@ -271,7 +271,7 @@ module tb_load;
         for (int b = 0; b < 4096; b += 8) mem_write64(pa + b, {$urandom, $urandom});
       end
     end
-    for (int b = 0; b < 16384; b += 8) mem_write64(MEGA_PA + b, {$urandom, $urandom});
+    for (int b = 0; b < 262144; b += 8) mem_write64(MEGA_PA + b, {$urandom, $urandom});
   endtask
 
   // REFERENCE TRANSLATION
@@ -311,19 +311,13 @@ module tb_load;
   int rf_ready_percent = 80;
 
   always @(posedge clk) begin
-    if (rf_rd_valid && rf_rd_ready) begin
-      if (rf_rd_zero) begin
-        $error("register read with the zero tag");
-        errors++;
-      end
-    end
     for (int s = RF_LATENCY - 1; s > 0; s--) begin
       rd_pipe_valid[s] = rd_pipe_valid[s-1];
       rd_pipe_data[s]  = rd_pipe_data[s-1];
     end
     rd_pipe_valid[0] = rf_rd_valid && rf_rd_ready && !rst;
     if (rst) for (int s = 0; s < RF_LATENCY; s++) rd_pipe_valid[s] = 1'b0;
-    rd_pipe_data[0] = rf_data[rf_rd_preg][rf_rd_group];
+    rd_pipe_data[0] = rf_rd_zero ? 256'd0 : rf_data[rf_rd_preg][rf_rd_group];
     rf_resp_valid <= rd_pipe_valid[RF_LATENCY-1];
     rf_resp_data  <= rd_pipe_data[RF_LATENCY-1];
     if (rf_wr_valid && rf_wr_ready && !rst) begin
@@ -694,6 +688,8 @@ module tb_load;
   int rob_cause[32];
   longint unsigned rob_tval[32];
   int rob_vstart[32];
+  bit rob_vl_valid[32];
+  int rob_vl[32];
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -703,6 +699,8 @@ module tb_load;
         rob_cause[status_rob]  = status_cause;
         rob_tval[status_rob]   = status_tval;
         rob_vstart[status_rob] = status_vstart;
+        rob_vl_valid[status_rob] = status_vl_valid;
+        rob_vl[status_rob] = status_vl;
       end
       if (rdone_valid) rob_rdone[rdone_rob]++;
       if (done_valid) begin
@@ -733,9 +731,24 @@ module tb_load;
   end
 
   // LOAD STIMULUS
+  localparam int KIND_UNIT = 0;
+  localparam int KIND_WHOLE = 1;
+  localparam int KIND_MASK = 2;
+  localparam int KIND_STRIDED = 3;
+  localparam int KIND_UNORDERED = 4;
+  localparam int KIND_ORDERED = 5;
+  localparam int KIND_SEGMENT = 6;
+
   typedef struct {
-    int kind;  // 0 unit-stride, 1 whole register, 2 mask
-    int eew_log;
+    int kind;  // one of KIND_*; segments of every mode have nf > 1
+    int eew_log;  // data EEW
+    int idx_eew_log;
+    int nf;
+    int emul_log;
+    longint stride;
+    bit ff;
+    int nidx;
+    bit [7:0] zidx;
     int nreg;
     int vl;
     int vstart;
@@ -755,16 +768,55 @@ module tb_load;
   int stat_front_kills = 0;  // kills of the next load alone while the last one is written
 
   always @(posedge clk) begin
-    if (!rst && u_dut.back_active_reg && !u_dut.back_same_reg && u_dut.active) begin
+    if (!rst && u_dut.u_line.back_active_reg && !u_dut.u_line.back_same_reg && u_dut.u_line.active) begin
       stat_overlap++;
-      if (u_dut.kill_front && !u_dut.kill_back) stat_front_kills++;
+      if (u_dut.u_line.kill_front && !u_dut.u_line.kill_back) stat_front_kills++;
     end
   end
   int stat_bytes = 0;
+  int stat_trims = 0;
+
+  function automatic bit [2:0] width_code(int eew_log);
+    case (eew_log)
+      0: return 3'b000;
+      1: return 3'b101;
+      2: return 3'b110;
+      default: return 3'b111;
+    endcase
+  endfunction
+
+  function automatic bit indexed(load_t ld);
+    return ld.kind == KIND_UNORDERED || ld.kind == KIND_ORDERED;
+  endfunction
+
+  function automatic bit general(load_t ld);
+    return ld.kind >= KIND_STRIDED || ld.ff;
+  endfunction
+
+  function automatic int fields(load_t ld);
+    return ld.nf < 1 ? 1 : ld.nf;
+  endfunction
+
+  function automatic int field_regs(load_t ld);
+    return ld.emul_log <= 0 ? 1 : 1 << ld.emul_log;
+  endfunction
 
   function automatic bit [31:0] encode(load_t ld);
     bit [31:0] insn;
     bit [ 2:0] width;
+    if (general(ld)) begin
+      insn = 0;
+      insn[6:0] = 7'b0000111;
+      insn[11:7] = 5'd8;
+      insn[14:12] = width_code(indexed(ld) ? ld.idx_eew_log : ld.eew_log);
+      insn[19:15] = 5'd10;
+      insn[24:20] = indexed(ld) ? 5'd12 : ld.kind == KIND_STRIDED ? 5'd11 : ld.ff ? 5'b10000 : 5'd0;
+      insn[25] = !ld.masked;
+      insn[27:26] = ld.kind == KIND_STRIDED ? 2'b10 : ld.kind == KIND_UNORDERED ? 2'b01 :
+          ld.kind == KIND_ORDERED ? 2'b11 : 2'b00;
+      insn[31:29] = 3'(fields(ld) - 1);
+      return insn;
+    end
     case (ld.eew_log)
       0: width = 3'b000;
       1: width = 3'b101;
@@ -805,20 +857,53 @@ module tb_load;
       word[273+6*k+:6] = 6'(32 * ld.bank + 8 + k);
     end
     word[`BV_UOP_ZOLD] = ld.zold;
-    word[`BV_UOP_PM]   = 6'd16;
+    word[`BV_UOP_PM]   = 6'(32 * ld.bank + 16);
     word[`BV_UOP_ZM]   = ld.zm;
+    if (general(ld)) begin
+      word[`BV_UOP_SEW] = 3'(ld.eew_log);
+      word[`BV_UOP_LMUL] = 3'(ld.emul_log);
+      word[`BV_UOP_NIDX] = 4'(ld.nidx);
+      word[`BV_UOP_RS2] = ld.stride;
+      for (int k = 0; k < ld.nidx; k++) word[369+6*k+:6] = 6'(32 * ld.bank + 17 + k);
+      word[`BV_UOP_Z2] = ld.zidx;
+    end
     return word;
   endfunction
 
   function automatic bit mask_bit(load_t ld, int element);
     if (!ld.masked) return 1'b1;
     if (ld.zm) return 1'b0;
-    return rf_data[16][element/256][element%256];
+    return rf_data[32*ld.bank+16][element/256][element%256];
+  endfunction
+
+  // Index of element i, read from the index register image (zero for a never-written register).
+  function automatic longint unsigned index_of(load_t ld, int element);
+    int ib = 1 << ld.idx_eew_log;
+    int byte_at = element * ib;
+    int r = byte_at / 128;
+    longint unsigned value = 0;
+    if (ld.zidx[r]) return 0;
+    for (int k = 0; k < ib; k++) begin
+      int d = byte_at + k;
+      value |= longint'(rf_data[32*ld.bank+17+d/128][(d/32)%4][8*(d%32)+:8]) << (8 * k);
+    end
+    return value;
+  endfunction
+
+  // Virtual address of field f of segment (or element) i.
+  function automatic longint unsigned field_va(load_t ld, int element, int f);
+    longint unsigned eb = 1 << ld.eew_log;
+    case (ld.kind)
+      KIND_STRIDED: return ld.base + longint'(element) * ld.stride + f * eb;
+      KIND_UNORDERED, KIND_ORDERED: return ld.base + index_of(ld, element) + f * eb;
+      default: return ld.base + (longint'(element) * fields(ld) + f) * eb;
+    endcase
   endfunction
 
   task automatic random_load(output load_t ld, input int kind);
     int emul_log;
     int page;
+    ld = '{default: 0};
     ld.bank = 0;
     ld.kind = kind;
     ld.eew_log = $urandom_range(0, 3);
@@ -829,6 +914,7 @@ module tb_load;
     if (kind == 0) begin
       emul_log = $urandom_range(0, 6) - 3;
       ld.nreg = emul_log < 0 ? 1 : 1 << emul_log;
+      ld.emul_log = emul_log;
       ld.vl = (128 >> ld.eew_log) * ld.nreg;
       if (emul_log < 0) ld.vl = ld.vl >> -emul_log;
       if ($urandom_range(0, 2) != 0) ld.vl = $urandom_range(0, ld.vl);
@@ -848,8 +934,171 @@ module tb_load;
     if ($urandom_range(0, 19) != 0) ld.base &= ~((64'd1 << ld.eew_log) - 1);
   endtask
 
+  // Strided, indexed and segment loads, and fault-only-first forms. Addresses mostly fall in
+  // the mapped pages or the 2 MiB page, with strides and indices that cross lines and pages,
+  // alias lines, run backwards or stand still, and now and then leave the mapped range.
+  task automatic random_general(output load_t ld, input int kind);
+    int vlmax;
+    int page;
+    int nreg;
+    ld = '{default: 0};
+    ld.kind = kind;
+    ld.rob = $urandom_range(0, 31);
+    ld.eew_log = $urandom_range(0, 3);
+    ld.nf = kind == KIND_SEGMENT ? $urandom_range(2, 8) : ($urandom_range(0, 2) == 0 ? $urandom_range(2, 8) : 1);
+    ld.ff = kind == KIND_SEGMENT && $urandom_range(0, 2) == 0;
+    do begin
+      ld.emul_log = $urandom_range(0, 6) - 3;
+      if (indexed(ld)) begin
+        ld.idx_eew_log = $urandom_range(0, 3);
+        nreg = ld.idx_eew_log - ld.eew_log + ld.emul_log;
+      end else nreg = 0;
+    end while (fields(ld) * field_regs(ld) > 8 || nreg > 3 || nreg < -3);
+    ld.nidx = indexed(ld) ? (nreg <= 0 ? 1 : 1 << nreg) : 0;
+    ld.nreg = fields(ld) * field_regs(ld);
+    vlmax = (128 >> ld.eew_log) * field_regs(ld);
+    if (ld.emul_log < 0) vlmax = vlmax >> -ld.emul_log;
+    ld.vl = $urandom_range(0, 3) == 0 ? vlmax : $urandom_range(0, vlmax);
+    ld.vstart = $urandom_range(0, 3) == 0 ? $urandom_range(0, ld.vl) : 0;
+    ld.masked = $urandom_range(0, 2) == 0;
+    ld.zold = $urandom_range(0, 9) == 0 ? 8'($urandom) : 8'd0;
+    ld.zm = $urandom_range(0, 19) == 0;
+    ld.zidx = $urandom_range(0, 19) == 0 ? 8'($urandom) : 8'd0;
+    page = $urandom_range(0, PAGES - 2);
+    if ($urandom_range(0, 4) == 0) ld.base = MEGA_VA + $urandom_range(0, 8191);
+    else ld.base = PAGES_VA + 4096 * page + $urandom_range(0, 4095);
+    if ($urandom_range(0, 29) != 0) ld.base &= ~((64'd1 << ld.eew_log) - 1);
+    case ($urandom_range(0, 5))
+      0: ld.stride = 0;
+      1: ld.stride = -(longint'($urandom_range(1, 600)) << ld.eew_log);
+      2: ld.stride = longint'($urandom_range(1, 40)) << ld.eew_log;
+      3: ld.stride = longint'($urandom_range(1, 3000)) << ld.eew_log;
+      4: ld.stride = 64 * $urandom_range(1, 80);
+      default: ld.stride = fields(ld) << ld.eew_log;
+    endcase
+    if ($urandom_range(0, 29) == 0) ld.stride += 1;
+  endtask
+
+  // Random indices for the index registers of an indexed load, written before it is sent.
+  task automatic fill_indices(load_t ld);
+    int ib = 1 << ld.idx_eew_log;
+    longint unsigned span = ld.base >= MEGA_VA && ld.base < MEGA_VA + 64'h20_0000 ? 16384 : 4096 * 8;
+    int mode = $urandom_range(0, 3);
+    if (!indexed(ld)) return;
+    if (gather_fill > 0) begin
+      mode = 1;
+      span = gather_fill;
+    end
+    for (int i = 0; i < ld.nidx * 128 / ib; i++) begin
+      longint unsigned value;
+      case (mode)
+        0: value = $urandom_range(0, 3) * 8;  // aliasing a few lines
+        1: value = $urandom_range(0, int'(span) - 1);
+        2: value = 4096 - 32 + $urandom_range(0, 63);  // around a page boundary
+        default: value = $urandom_range(0, 4095);
+      endcase
+      if (gather_fill > 0 || $urandom_range(0, 29) != 0) value &= ~((64'd1 << ld.eew_log) - 1);
+      if (gather_fill < 0 && $urandom_range(0, 199) == 0) value = {$urandom, $urandom};
+      if (ib < 8) value &= (64'd1 << (8 * ib)) - 1;
+      for (int k = 0; k < ib; k++) begin
+        int d = i * ib + k;
+        rf_data[32*ld.bank+17+d/128][(d/32)%4][8*(d%32)+:8] = value[8*k+:8];
+      end
+    end
+  endtask
+
   // REFERENCE AND CHECK
+  // The reference walks segments in order and fields within each: the first faulting field
+  // ends the load at its segment, whose fields are all left old.
+  task automatic check_general(load_t ld);
+    int eb = 1 << ld.eew_log;
+    int fregs = field_regs(ld);
+    int fault_seg = -1;
+    int cause = 0;
+    longint unsigned fault_va = 0;
+    int fill_end;
+    bit trim;
+    for (int i = ld.vstart; i < ld.vl && fault_seg < 0; i++) begin
+      if (!mask_bit(ld, i)) continue;
+      for (int f = 0; f < fields(ld); f++) begin
+        longint unsigned pa;
+        longint unsigned va = field_va(ld, i, f);
+        int field_cause = va % eb != 0 ? 4 : translate(va, pa);
+        if (field_cause != 0) begin
+          fault_seg = i;
+          cause = field_cause;
+          fault_va = va;
+          break;
+        end
+      end
+    end
+    trim = ld.ff && fault_seg > 0;
+    fill_end = fault_seg >= 0 ? fault_seg : ld.vl;
+
+    if (rob_status[ld.rob] != 1 || rob_rdone[ld.rob] != 1 || rob_done[ld.rob] != 1) begin
+      $error("load rob %0d: %0d status, %0d reads-done, %0d done reports", ld.rob,
+             rob_status[ld.rob], rob_rdone[ld.rob], rob_done[ld.rob]);
+      errors++;
+    end
+    if (rob_trap[ld.rob] != (fault_seg >= 0 && !trim) || rob_vl_valid[ld.rob] != trim ||
+        (trim && rob_vl[ld.rob] != fault_seg) ||
+        (fault_seg >= 0 && !trim && (rob_cause[ld.rob] != cause ||
+                                      rob_vstart[ld.rob] != fault_seg ||
+                                      rob_tval[ld.rob] != fault_va))) begin
+      $error(
+          "load kind %0d base %h eew %0d nf %0d stride %0d vl %0d vstart %0d ff %0d: expected trap %0d cause %0d vstart %0d tval %h trim %0d, seen trap %0d cause %0d vstart %0d tval %h vl_valid %0d vl %0d",
+          ld.kind, ld.base, 8 << ld.eew_log, fields(ld), ld.stride, ld.vl, ld.vstart, ld.ff,
+          fault_seg >= 0 && !trim, cause, fault_seg, fault_va, trim, rob_trap[ld.rob],
+          rob_cause[ld.rob], rob_vstart[ld.rob], rob_tval[ld.rob], rob_vl_valid[ld.rob],
+          rob_vl[ld.rob]);
+      errors++;
+    end
+    if (fault_seg >= 0 && !trim) stat_traps++;
+    if (trim) stat_trims++;
+
+    for (int k = 0; k < ld.nreg; k++) begin
+      for (int g = 0; g < 4; g++) begin
+        if (rf_writes[32*ld.bank+k][g] != 1) begin
+          $error("load rob %0d: destination %0d group %0d written %0d times", ld.rob, k, g,
+                 rf_writes[32*ld.bank+k][g]);
+          errors++;
+        end
+      end
+    end
+    for (int f = 0; f < fields(ld); f++) begin
+      for (int d = 0; d < fregs * 128; d++) begin
+        int r = f * fregs + d / 128;
+        int i = d / eb;
+        bit [7:0] expected;
+        bit [7:0] seen = rf_data[32*ld.bank+r][(d/32)%4][8*(d%32)+:8];
+        expected = ld.zold[r] ? 8'd0 : old_image[ld.bank][r][(d/32)%4][8*(d%32)+:8];
+        if (i >= ld.vstart && i < fill_end && mask_bit(ld, i)) begin
+          longint unsigned pa;
+          void'(translate(field_va(ld, i, f) + d % eb, pa));
+          expected = mem_read_byte(pa);
+          stat_bytes++;
+        end
+        if (seen !== expected) begin
+          $error(
+              "load kind %0d base %h eew %0d nf %0d emul %0d stride %0d vl %0d vstart %0d masked %0d: field %0d byte %0d expected %h seen %h",
+              ld.kind, ld.base, 8 << ld.eew_log, fields(ld), ld.emul_log, ld.stride, ld.vl,
+              ld.vstart, ld.masked, f, d, expected, seen);
+          errors++;
+          return;
+        end
+      end
+    end
+  endtask
+
   task automatic check_load(load_t ld);
+    if (general(ld)) begin
+      check_general(ld);
+      return;
+    end
+    check_load_unit(ld);
+  endtask
+
+  task automatic check_load_unit(load_t ld);
     int eb = 1 << ld.eew_log;
     int evl;
     int total = ld.nreg * 128;
@@ -937,6 +1186,20 @@ module tb_load;
     int total = ld.nreg * 128;
     int evl = ld.kind == 1 ? total / eb : ld.kind == 2 ? (ld.vl + 7) / 8 : ld.vl;
     held_lines.delete();
+    if (general(ld)) begin
+      for (int i = ld.vstart; i < ld.vl; i++) begin
+        if (!mask_bit(ld, i)) continue;
+        for (int f = 0; f < fields(ld); f++) begin
+          longint unsigned pa;
+          longint unsigned va = field_va(ld, i, f);
+          bit known = 1'b0;
+          if (va % (1 << ld.eew_log) != 0 || translate(va, pa) != 0) return;
+          foreach (held_lines[q]) if (held_lines[q] == pa[PA_W-1:6]) known = 1'b1;
+          if (!known) held_lines.push_back(pa[PA_W-1:6]);
+        end
+      end
+      return;
+    end
     for (int e = ld.vstart; e < evl; e++) begin
       longint unsigned pa;
       bit known = 1'b0;
@@ -952,7 +1215,10 @@ module tb_load;
   endfunction
 
   // The event counts are cleared at acceptance, after any report of the previous load.
+  bit keep_indices = 1'b0;
+
   task automatic send(load_t ld);
+    if (!keep_indices) fill_indices(ld);
     uop <= make_uop(ld);
     uop_valid <= 1'b1;
     do @(posedge clk); while (!uop_ready);
@@ -1038,7 +1304,7 @@ module tb_load;
       // the younger alone is killed mostly while the older is still written
       if (kill_which == 1)
         while (guard++ < 300 && rob_done[second.rob] == 0 &&
-               !(u_dut.back_active_reg && !u_dut.back_same_reg && u_dut.active))
+               !(u_dut.u_line.back_active_reg && !u_dut.u_line.back_same_reg && u_dut.u_line.active))
           @(posedge clk);
       guard = 0;
       repeat ($urandom_range(0, kill_which == 1 ? 12 : 60)) @(posedge clk);
@@ -1151,6 +1417,61 @@ module tb_load;
     block_percent = 20;
   endtask
 
+  // GATHER RATE
+  // vluxei64.v at e64 and m8 with random aligned indices into a 256 KiB table inside the
+  // 2 MiB page, 40-cycle memory and no backpressure: one gather alone, then a run of eight.
+  int gather_fill = -1;
+
+  task automatic measure_gather();
+    load_t ld;
+    longint unsigned start_cycle;
+    int done_before;
+    int reads_before;
+    memory_fixed(40);
+    rf_ready_percent = 100;
+    block_percent = 0;
+    ld = '{default: 0};
+    ld.kind = KIND_UNORDERED;
+    ld.eew_log = 3;
+    ld.idx_eew_log = 3;
+    ld.emul_log = 3;
+    ld.nreg = 8;
+    ld.nidx = 8;
+    ld.vl = 128;
+    ld.rob = 3;
+    ld.base = MEGA_VA;
+    gather_fill = 262144;
+    prepare_registers();
+    run_load(ld);
+    reads_before = reads_issued;
+    prepare_registers();
+    start_cycle = cycle;
+    run_load(ld);
+    $display(
+        "MEASURE gather_one%s elements=128 reads=%0d cycles=%0d elements_per_cycle=%.2f memory_latency=40",
+        use_axi ? "_axi" : "", reads_issued - reads_before, done_cycle - accept_cycle,
+        128.0 / real'(done_cycle - accept_cycle));
+    prepare_registers();
+    fill_indices(ld);
+    keep_indices = 1'b1;
+    start_cycle = cycle;
+    done_before = done_total;
+    for (int n = 0; n < 8; n++) begin
+      ld.rob = 3 + n;
+      send(ld);
+    end
+    while (done_total - done_before < 8) @(posedge clk);
+    $display(
+        "MEASURE gather_run%s gathers=8 elements=1024 cycles=%0d elements_per_cycle=%.2f memory_latency=40",
+        use_axi ? "_axi" : "", cycle - start_cycle, 1024.0 / real'(cycle - start_cycle));
+    gather_fill = -1;
+    keep_indices = 1'b0;
+    repeat (RF_LATENCY + 2) @(posedge clk);
+    memory_random();
+    rf_ready_percent = 80;
+    block_percent = 20;
+  endtask
+
   // MAIN
   initial begin
     load_t ld;
@@ -1165,6 +1486,7 @@ module tb_load;
 
     for (int e = 0; e < 4; e++) measure(e);
     measure_stream();
+    measure_gather();
 
     $display("vle32 at m8 faulting at element 100");
     ld.kind = 0;
@@ -1198,12 +1520,68 @@ module tb_load;
       random_load(ld, 1 + n % 2);
       run_load(ld);
     end
+    $display("fault-only-first unit-stride loads");
+    ld = '{default: 0};
+    ld.kind = KIND_UNIT;
+    ld.ff = 1;
+    ld.eew_log = 2;
+    ld.emul_log = 3;
+    ld.nreg = 8;
+    ld.vl = 256;
+    ld.rob = 6;
+    ld.base = PAGES_VA + 4096 * 7;
+    run_load(ld);
+    if (!seen_trap || seen_vstart != 0) begin
+      $error("vle32ff faulting at element 0 must trap");
+      errors++;
+    end
+    ld.base = PAGES_VA + 4096 * 7 - 400;
+    run_load(ld);
+    if (seen_trap || !rob_vl_valid[ld.rob] || rob_vl[ld.rob] != 100) begin
+      $error("vle32ff faulting at element 100 must trim vl to 100");
+      errors++;
+    end
+    for (int n = 0; n < 60; n++) begin
+      random_load(ld, KIND_UNIT);
+      ld.ff = 1;
+      run_load(ld);
+    end
+    $display("strided loads");
+    for (int n = 0; n < 150; n++) begin
+      random_general(ld, KIND_STRIDED);
+      run_load(ld);
+    end
+    $display("indexed loads");
+    for (int n = 0; n < 150; n++) begin
+      random_general(ld, n % 2 ? KIND_ORDERED : KIND_UNORDERED);
+      run_load(ld);
+    end
+    $display("segment loads");
+    for (int n = 0; n < 100; n++) begin
+      random_general(ld, KIND_SEGMENT);
+      run_load(ld);
+    end
     $display("kills");
     for (int n = 0; n < 30; n++) begin
       random_load(ld, n % 3);
       run_killed(ld);
       random_load(ld, 0);
       run_load(ld);
+    end
+    $display("kills of strided, indexed and segment loads");
+    for (int n = 0; n < 30; n++) begin
+      random_general(ld, KIND_STRIDED + n % 4);
+      run_killed(ld);
+      random_general(ld, KIND_STRIDED + (n / 4) % 4);
+      run_load(ld);
+    end
+    $display("mixed loads back to back");
+    for (int n = 0; n < 40; n++) begin
+      load_t second;
+      if (n % 2) random_general(ld, KIND_STRIDED + n % 4);
+      else random_load(ld, KIND_UNIT);
+      random_general(second, KIND_STRIDED + (n / 2) % 4);
+      run_pair(ld, second, n % 5 == 3 ? 1 : (n % 5 == 4 ? 2 : 0));
     end
     $display("loads back to back");
     for (int n = 0; n < 90; n++) begin
@@ -1213,16 +1591,19 @@ module tb_load;
       run_pair(ld, second, n % 5 == 3 ? 1 : (n % 5 == 4 ? 2 : 0));
     end
     $display("reset in mid-traffic");
-    for (int n = 0; n < 10; n++) begin
-      random_load(ld, 0);
+    for (int n = 0; n < 16; n++) begin
+      if (n % 2) random_general(ld, KIND_STRIDED + n % 4);
+      else random_load(ld, 0);
       prepare_registers();
       send(ld);
       repeat ($urandom_range(0, 40)) @(posedge clk);
       rst <= 1'b1;
       repeat (2) @(posedge clk);
       rst <= 1'b0;
-      random_load(ld, 0);
+      if (n % 4 == 1) random_general(ld, KIND_UNORDERED);
+      else random_load(ld, 0);
       prepare_registers();
+      fill_indices(ld);
       status_count = 0;
       rdone_count  = 0;
       done_count   = 0;

@@ -1,0 +1,744 @@
+// Strided, indexed and segment loads: register reads, translation pass, coalesced line requests.
+`include "bv_defs.vh"
+
+module bv_load_gather #(
+    parameter PA_W = 48
+) (
+    input  wire                 clk,
+    input  wire                 rst,
+    input  wire                 s_uop_valid,
+    output wire                 s_uop_ready,
+    input  wire [`BV_UOP_W-1:0] s_uop,
+    input  wire                 s_kill,
+    input  wire [         31:0] s_kill_mask,
+    input  wire [          4:0] s_rob_head,
+    output wire                 m_tlb_valid,
+    input  wire                 m_tlb_ready,
+    output wire [         26:0] m_tlb_vpn,
+    output wire [          1:0] m_tlb_priv,
+    output wire                 m_tlb_sum,
+    output wire                 m_tlb_mxr,
+    input  wire                 s_tlb_valid,
+    input  wire [          1:0] s_tlb_result,
+    input  wire                 s_tlb_access,
+    input  wire [  PA_W-12-1:0] s_tlb_ppn,
+    input  wire                 s_tlb_mega,
+    input  wire                 s_tlb_walk_done,
+    output wire                 m_rd_valid,
+    input  wire                 m_rd_ready,
+    output wire [     PA_W-1:0] m_rd_addr,
+    output wire                 m_rd_two,
+    output wire [          4:0] m_rd_rob,
+    input  wire                 s_rd_valid,
+    output wire                 s_rd_ready,
+    input  wire [        255:0] s_rd_data,
+    output wire                 m_rf_rd_valid,
+    input  wire                 m_rf_rd_ready,
+    output wire [          5:0] m_rf_rd_preg,
+    output wire [          1:0] m_rf_rd_group,
+    output wire                 m_rf_rd_zero,
+    input  wire                 s_rf_rd_valid,
+    input  wire [        255:0] s_rf_rd_data,
+    output wire                 m_rf_wr_valid,
+    input  wire                 m_rf_wr_ready,
+    output wire [          5:0] m_rf_wr_preg,
+    output wire [          1:0] m_rf_wr_group,
+    output wire [        255:0] m_rf_wr_data,
+    output wire [         31:0] m_rf_wr_strb,
+    output wire                 m_rf_wr_final,
+    output wire                 m_status_valid,
+    output wire [          4:0] m_status_rob,
+    output wire                 m_status_trap,
+    output wire [          4:0] m_status_cause,
+    output wire [         63:0] m_status_tval,
+    output wire [         10:0] m_status_vstart,
+    output wire                 m_status_vl_valid,
+    output wire [         10:0] m_status_vl,
+    output wire                 m_rdone_valid,
+    output wire [          4:0] m_rdone_rob,
+    output wire                 m_done_valid,
+    output wire [          4:0] m_done_rob,
+    input  wire                 s_stq_valid,
+    input  wire [          4:0] s_stq_rob,
+    output wire [   PA_W-6-1:0] m_ldchk_line,
+    output wire [          4:0] m_ldchk_rob,
+    input  wire                 s_ldchk_block,
+    input  wire [   PA_W-6-1:0] s_stchk_line,
+    input  wire [          4:0] s_stchk_rob,
+    output wire                 m_stchk_block,
+    output wire                 m_idle
+);
+
+  localparam PPN_W = PA_W - 12;
+  localparam LINE_W = PA_W - 6;
+  localparam ENTRIES = 4;
+  localparam ELEM_W = 20;
+  localparam REQ_W = LINE_W + 2;
+
+  localparam ST_IDLE = 2'd0;
+  localparam ST_SETUP = 2'd1;
+  localparam ST_RUN = 2'd2;
+
+  localparam TAG_MASK = 2'd0;
+  localparam TAG_INDEX = 2'd1;
+  localparam TAG_OLD = 2'd2;
+
+  localparam CAUSE_PAGE = 2'd0;
+  localparam CAUSE_ACCESS = 2'd1;
+  localparam CAUSE_MISALIGN = 2'd2;
+
+  integer e;
+
+  // LOAD STATE
+  reg [1:0] state_reg;
+  reg rst_hold_reg;
+  reg [4:0] rob_reg;
+  reg indexed_reg;
+  reg ff_reg;
+  reg [63:0] base_reg;
+  reg [63:0] stride_reg;
+  reg [1:0] eew_log_reg;
+  reg [1:0] idx_eew_log_reg;
+  reg [2:0] fields_reg;  // fields minus one
+  reg [1:0] field_log_reg;  // registers per field, log 2
+  reg [5:0] span_reg;
+  reg [10:0] vstart_reg;
+  reg [10:0] vl_reg;
+  reg [1:0] priv_reg;
+  reg sum_reg;
+  reg mxr_reg;
+  reg [47:0] pd_reg;
+  reg [47:0] pold_reg;
+  reg [7:0] zold_reg;
+  reg [47:0] pidx_reg;
+  reg [7:0] zidx_reg;
+  reg [5:0] pm_reg;
+  reg [5:0] groups_reg;
+  reg mask_reads_reg;
+  reg [1023:0] mask_reg;
+
+  // SETUP
+  reg [3:0] mul_left_reg;
+  reg [63:0] product_reg;
+  reg [63:0] acc_reg;
+  reg [63:0] stride3_reg;
+  reg [2:0] mask_sent_reg;
+  reg [2:0] mask_got_reg;
+  reg started_reg;
+
+  // REGISTER READS
+  reg [5:0] idx_group_reg;
+  reg [5:0] idx_last_reg;
+  reg [2:0] idx_flight_reg;
+  reg [5:0] old_ptr_reg;
+  reg status_sent_reg;
+  reg rdone_sent_reg;
+
+  // REQUEST STAGES
+  reg [10:0] g_unit_reg;
+  reg [63:0] g_acc_reg;
+  reg u_valid_reg;
+  reg [10:0] u_unit_reg;
+  reg [63:0] u_base_reg;
+  reg [2:0] u_field_reg;
+  reg rb_valid_reg;
+  reg [10:0] rb_unit_reg;
+  reg [2:0] rb_field_reg;
+  reg [63:0] rb_va_reg;
+  reg rc_valid_reg;
+  reg [10:0] rc_unit_reg;
+  reg [2:0] rc_field_reg;
+  reg [LINE_W-1:0] rc_line_reg;
+  reg [5:0] rc_offset_reg;
+  reg open_valid_reg;
+  reg [LINE_W-1:0] open_line_reg;
+  reg open_low_reg;
+  reg open_high_reg;
+
+  wire active = (state_reg != ST_IDLE);
+  wire kill_now = s_kill & s_kill_mask[rob_reg] & active;
+  wire quiet = rst | kill_now;
+  wire running = (state_reg == ST_RUN);
+
+  // DECODE
+  wire [31:0] insn = s_uop[`BV_UOP_INSN];
+  wire [1:0] uop_mop = insn[`BV_MOP];
+  wire [2:0] uop_nf = insn[`BV_NF];
+  wire uop_indexed = uop_mop[0];
+  wire uop_strided = (uop_mop == `BV_MOP_STRIDED);
+  wire uop_ff = (uop_mop == `BV_MOP_UNIT) & (insn[`BV_LUMOP] == `BV_LUMOP_FF);
+  wire [2:0] uop_lmul = s_uop[`BV_UOP_LMUL];
+  reg [1:0] width_log;
+
+  always @* begin
+    case (insn[14:12])
+      `BV_WIDTH_E16: width_log = 2'd1;
+      `BV_WIDTH_E32: width_log = 2'd2;
+      `BV_WIDTH_E64: width_log = 2'd3;
+      default: width_log = 2'd0;
+    endcase
+  end
+
+  wire [2:0] uop_sew = s_uop[`BV_UOP_SEW];
+  wire [1:0] uop_eew_log = uop_indexed ? uop_sew[1:0] : width_log;
+  wire [6:0] uop_seg_bytes = {3'd0, {1'b0, uop_nf} + 4'd1} << uop_eew_log;
+  wire [3:0] uop_nreg = (s_uop[`BV_UOP_NREG] == 4'd0) ? 4'd1 : s_uop[`BV_UOP_NREG];
+  wire [10:0] uop_vstart = s_uop[`BV_UOP_VSTART];
+  wire [10:0] uop_first = uop_vstart & ~11'd3;
+  wire uop_fire = s_uop_valid & s_uop_ready;
+  wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  wire uop_masked = ~insn[`BV_VM];
+  wire [10:0] uop_vl = s_uop[`BV_UOP_VL];
+  wire [13:0] uop_first_byte = {3'd0, uop_first} << width_log;
+  wire [13:0] uop_last_byte = ({3'd0, uop_vl} - 14'd1) << width_log;
+
+  // REGISTER READ TAGS
+  wire tag_push;
+  wire tag_ready;
+  wire tag_valid;
+  wire [6:0] tag_head;
+  wire [3:0] tag_count;
+  wire [1:0] tag_kind = tag_head[6:5];
+  wire [4:0] tag_index = tag_head[4:0];
+  reg [6:0] tag_in;
+
+  bv_fifo #(
+      .WIDTH  (7),
+      .DEPTH  (8),
+      .DEPTH_W(3)
+  ) u_tags (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(tag_push),
+      .s_ready(tag_ready),
+      .s_data (tag_in),
+      .m_valid(tag_valid),
+      .m_ready(s_rf_rd_valid),
+      .m_data (tag_head),
+      .m_count(tag_count)
+  );
+
+  // PASS
+  wire [2:0] idx_count;
+  wire [3:0] tab_valid;
+  wire [4*27-1:0] tab_vpn;
+  wire [4*PPN_W-1:0] tab_ppn;
+  wire [3:0] tab_mega;
+  wire [10:0] pass_front;
+  wire pass_done;
+  wire pass_fault;
+  wire [10:0] fault_unit;
+  wire [1:0] fault_cause;
+  wire [63:0] fault_tval;
+  wire [LINE_W-1:0] hull_low;
+  wire [LINE_W-1:0] hull_high;
+  wire hull_valid;
+  wire [10:0] r_front;
+  wire pass_tlb_valid;
+  wire answer_index = s_rf_rd_valid & (tag_kind == TAG_INDEX) & active;
+  wire start = (state_reg == ST_SETUP) & (mul_left_reg == 4'd0) & (mask_got_reg == mask_sent_reg) &
+      (~mask_reads_reg | (mask_sent_reg == 3'd4)) & ~started_reg;
+
+  bv_load_pass #(
+      .PA_W(PA_W)
+  ) u_pass (
+      .clk            (clk),
+      .rst            (rst),
+      .s_clear        (kill_now | uop_take),
+      .s_start        (start & ~kill_now),
+      .s_indexed      (indexed_reg),
+      .s_base         (base_reg),
+      .s_acc          (acc_reg),
+      .s_stride       (stride_reg),
+      .s_stride3      (stride3_reg),
+      .s_eew_log      (eew_log_reg),
+      .s_idx_eew_log  (idx_eew_log_reg),
+      .s_span         (span_reg),
+      .s_vstart       (vstart_reg),
+      .s_vl           (vl_reg),
+      .s_mask         (mask_reg),
+      .s_priv         (priv_reg),
+      .s_sum          (sum_reg),
+      .s_mxr          (mxr_reg),
+      .s_idx_valid    (answer_index),
+      .s_idx_data     (s_rf_rd_data),
+      .m_idx_count    (idx_count),
+      .m_tlb_valid    (pass_tlb_valid),
+      .m_tlb_ready    (m_tlb_ready),
+      .m_tlb_vpn      (m_tlb_vpn),
+      .m_tlb_priv     (m_tlb_priv),
+      .m_tlb_sum      (m_tlb_sum),
+      .m_tlb_mxr      (m_tlb_mxr),
+      .s_tlb_valid    (s_tlb_valid),
+      .s_tlb_result   (s_tlb_result),
+      .s_tlb_access   (s_tlb_access),
+      .s_tlb_ppn      (s_tlb_ppn),
+      .s_tlb_mega     (s_tlb_mega),
+      .s_tlb_walk_done(s_tlb_walk_done),
+      .s_r_front      (r_front),
+      .m_tab_valid    (tab_valid),
+      .m_tab_vpn      (tab_vpn),
+      .m_tab_ppn      (tab_ppn),
+      .m_tab_mega     (tab_mega),
+      .m_front        (pass_front),
+      .m_done         (pass_done),
+      .m_fault        (pass_fault),
+      .m_fault_unit   (fault_unit),
+      .m_fault_cause  (fault_cause),
+      .m_fault_tval   (fault_tval),
+      .m_hull_low     (hull_low),
+      .m_hull_high    (hull_high),
+      .m_hull_valid   (hull_valid)
+  );
+
+  assign m_tlb_valid = pass_tlb_valid & ~quiet;
+
+  // REGISTER READS
+  // v0 comes first, then index groups as the pass has room for them, and old values between.
+  wire mask_read = (state_reg == ST_SETUP) & mask_reads_reg & (mask_sent_reg != 3'd4);
+  wire idx_read = running & indexed_reg & ~pass_done & (idx_group_reg <= idx_last_reg) &
+      ({1'b0, idx_count} + {1'b0, idx_flight_reg} < 4'd4);
+  wire [2:0] old_reg_index = old_ptr_reg[4:2];
+  wire old_pending = running & (old_ptr_reg != groups_reg);
+  wire old_skip = old_pending & zold_reg[old_reg_index];
+  wire old_read = old_pending & ~zold_reg[old_reg_index] & ~idx_read;
+  wire [2:0] idx_reg_index = idx_group_reg[4:2];
+
+  assign m_rf_rd_valid = (mask_read | idx_read | old_read) & tag_ready & ~quiet;
+  assign m_rf_rd_preg = mask_read ? pm_reg : idx_read ? pidx_reg[idx_reg_index*6+:6] :
+      pold_reg[old_reg_index*6+:6];
+  assign m_rf_rd_group = mask_read ? mask_sent_reg[1:0] : idx_read ? idx_group_reg[1:0] :
+      old_ptr_reg[1:0];
+  assign m_rf_rd_zero = idx_read & ~mask_read & zidx_reg[idx_reg_index];
+  assign tag_push = m_rf_rd_valid & m_rf_rd_ready;
+
+  always @* begin
+    if (mask_read) begin
+      tag_in = {TAG_MASK, 3'd0, mask_sent_reg[1:0]};
+    end else if (idx_read) begin
+      tag_in = {TAG_INDEX, idx_group_reg[4:0]};
+    end else begin
+      tag_in = {TAG_OLD, old_ptr_reg[4:0]};
+    end
+  end
+
+  wire answer_mask = s_rf_rd_valid & (tag_kind == TAG_MASK) & active;
+  wire answer_old = s_rf_rd_valid & (tag_kind == TAG_OLD) & active;
+
+  // INDEX COPY
+  // The request stages read the indices again after the pass, so every group is kept.
+  wire [10:0] g_next;
+  wire [12:0] g_next_byte = {2'd0, g_next} << idx_eew_log_reg;
+  wire [255:0] idx_ram_data;
+
+  bv_ram_1r1w #(
+      .DEPTH (64),
+      .WIDTH (256),
+      .ADDR_W(6)
+  ) u_index (
+      .clk      (clk),
+      .s_wr_en  (answer_index),
+      .s_wr_addr({1'b0, tag_index}),
+      .s_wr_data(s_rf_rd_data),
+      .s_wr_mask({256{1'b1}}),
+      .s_rd_en  (1'b1),
+      .s_rd_addr({1'b0, g_next_byte[9:5]}),
+      .m_rd_data(idx_ram_data)
+  );
+
+  // UNIT GENERATOR
+  wire [4:0] g_byte = g_unit_reg[4:0] << idx_eew_log_reg;
+  wire [319:0] idx_padded = {64'd0, idx_ram_data};
+  wire [63:0] idx_raw = idx_padded[{1'b0, g_byte, 3'd0}+:64];
+  reg [63:0] idx_value;
+
+  always @* begin
+    case (idx_eew_log_reg)
+      2'd0: idx_value = {56'd0, idx_raw[7:0]};
+      2'd1: idx_value = {48'd0, idx_raw[15:0]};
+      2'd2: idx_value = {32'd0, idx_raw[31:0]};
+      default: idx_value = idx_raw;
+    endcase
+  end
+
+  wire u_free;
+  wire g_avail = running & (g_unit_reg < pass_front) & (g_unit_reg < vl_reg);
+  wire g_active = (g_unit_reg >= vstart_reg) & mask_reg[g_unit_reg[9:0]];
+  wire g_load = g_avail & g_active & u_free;
+  wire g_step = g_load | (g_avail & ~g_active);
+  assign g_next = g_step ? g_unit_reg + 11'd1 : g_unit_reg;
+
+  // FIELD EMITTER
+  wire rb_free;
+  wire u_emit = u_valid_reg & rb_free;
+  wire u_last = (u_field_reg == fields_reg);
+  assign u_free = ~u_valid_reg | (u_emit & u_last);
+
+  // PAGE TABLE LOOKUP
+  reg [PPN_W-1:0] rb_ppn;
+  reg [26:0] entry_vpn;
+  reg [PPN_W-1:0] entry_ppn;
+
+  always @* begin
+    rb_ppn = {PPN_W{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      entry_vpn = tab_vpn[e*27+:27];
+      entry_ppn = tab_ppn[e*PPN_W+:PPN_W];
+      if (tab_valid[e] && (entry_vpn[26:9] == rb_va_reg[38:21]) &&
+          (tab_mega[e] || (entry_vpn[8:0] == rb_va_reg[20:12]))) begin
+        rb_ppn = rb_ppn | (tab_mega[e] ? {entry_ppn[PPN_W-1:9], rb_va_reg[20:12]} : entry_ppn);
+      end
+    end
+  end
+
+  wire rc_free;
+  wire rb_move = rb_valid_reg & rc_free;
+  assign rb_free = ~rb_valid_reg | rb_move;
+  assign r_front = rb_valid_reg ? rb_unit_reg : u_valid_reg ? u_unit_reg : g_unit_reg;
+
+  // COALESCING
+  // Consecutive elements on one line share a request. A request closes in the first cycle
+  // that adds no element to it, so a full element queue never holds back its own beats.
+  wire elem_ready;
+  wire req_ready;
+  wire rc_same = open_valid_reg & (rc_line_reg == open_line_reg);
+  wire rc_join = rc_valid_reg & rc_same & elem_ready;
+  wire rc_open = rc_valid_reg & ~rc_same & elem_ready & (~open_valid_reg | req_ready);
+  wire open_close = open_valid_reg & ~rc_join & req_ready;
+  wire rc_move = rc_join | rc_open;
+  assign rc_free = ~rc_valid_reg | rc_move;
+  wire [12:0] rc_dest = {2'd0, rc_unit_reg} << eew_log_reg;
+  wire [ELEM_W-1:0] elem_in = {rc_open, rc_offset_reg, rc_dest[9:5], rc_dest[4:0], rc_field_reg};
+  wire [REQ_W-1:0] req_in = {open_line_reg, open_low_reg & open_high_reg, ~open_low_reg};
+
+  wire elem_valid;
+  wire elem_pop;
+  wire [ELEM_W-1:0] elem_head;
+  wire [6:0] elem_count;
+
+  bv_fifo #(
+      .WIDTH  (ELEM_W),
+      .DEPTH  (64),
+      .DEPTH_W(6)
+  ) u_elems (
+      .clk    (clk),
+      .rst    (rst | kill_now),
+      .s_valid(rc_move),
+      .s_ready(elem_ready),
+      .s_data (elem_in),
+      .m_valid(elem_valid),
+      .m_ready(elem_pop),
+      .m_data (elem_head),
+      .m_count(elem_count)
+  );
+
+  wire req_valid;
+  wire [REQ_W-1:0] req_head;
+  wire [2:0] req_count;
+
+  bv_fifo #(
+      .WIDTH  (REQ_W),
+      .DEPTH  (4),
+      .DEPTH_W(2)
+  ) u_reqs (
+      .clk    (clk),
+      .rst    (rst | kill_now),
+      .s_valid(open_close),
+      .s_ready(req_ready),
+      .s_data (req_in),
+      .m_valid(req_valid),
+      .m_ready(m_rd_valid & m_rd_ready),
+      .m_data (req_head),
+      .m_count(req_count)
+  );
+
+  // READ ISSUE
+  wire [LINE_W-1:0] req_line = req_head[REQ_W-1:2];
+  wire req_two = req_head[1];
+  wire req_half = req_head[0];
+  wire [4:0] stq_age = s_stq_rob - s_rob_head;
+  wire [4:0] load_age = rob_reg - s_rob_head;
+  wire older_store = s_stq_valid & (stq_age < load_age);
+  wire track_ready;
+  wire track_valid;
+  wire track_pop;
+  wire [1:0] track_head;
+  wire [6:0] track_count;
+
+  assign m_rd_valid = req_valid & ~s_ldchk_block & ~older_store & track_ready & ~quiet;
+  assign m_rd_addr = {req_line, ~req_two & req_half, 5'd0};
+  assign m_rd_two = req_two;
+  assign m_rd_rob = rob_reg;
+  assign m_ldchk_line = req_line;
+  assign m_ldchk_rob = rob_reg;
+
+  bv_fifo #(
+      .WIDTH  (2),
+      .DEPTH  (64),
+      .DEPTH_W(6)
+  ) u_track (
+      .clk    (clk),
+      .rst    (rst | kill_now),
+      .s_valid(m_rd_valid & m_rd_ready),
+      .s_ready(track_ready),
+      .s_data ({req_two, req_half}),
+      .m_valid(track_valid),
+      .m_ready(track_pop),
+      .m_data (track_head),
+      .m_count(track_count)
+  );
+
+  // REQUEST PROGRESS
+  wire r_quiet = ~u_valid_reg & ~rb_valid_reg & ~rc_valid_reg;
+  wire r_finished = pass_done & r_quiet & ((g_unit_reg >= vl_reg) |
+                                           (pass_fault & (g_unit_reg >= fault_unit)));
+  wire [12:0] g_dest = {2'd0, g_unit_reg} << eew_log_reg;
+
+  // WRITE SIDE
+  wire steer_done;
+
+  bv_load_steer u_steer (
+      .clk          (clk),
+      .rst          (rst),
+      .s_clear      (kill_now | uop_take),
+      .s_fields     (fields_reg),
+      .s_field_log  (field_log_reg),
+      .s_eew_log    (eew_log_reg),
+      .s_pd         (pd_reg),
+      .s_zold       (zold_reg),
+      .s_elem_valid (elem_valid & running),
+      .s_elem_ready (elem_pop),
+      .s_elem       (elem_head),
+      .s_track_valid(track_valid),
+      .s_track_ready(track_pop),
+      .s_track_two  (track_head[1]),
+      .s_track_half (track_head[0]),
+      .s_rd_valid   (s_rd_valid & active),
+      .s_rd_ready   (s_rd_ready),
+      .s_rd_data    (s_rd_data),
+      .s_old_valid  (answer_old),
+      .s_old_group  (tag_index),
+      .s_old_data   (s_rf_rd_data),
+      .s_r_quiet    (r_quiet & running),
+      .s_r_finished (r_finished & running),
+      .s_r_k        (g_dest[12:5]),
+      .s_quiet      (quiet),
+      .m_rf_wr_valid(m_rf_wr_valid),
+      .m_rf_wr_ready(m_rf_wr_ready),
+      .m_rf_wr_preg (m_rf_wr_preg),
+      .m_rf_wr_group(m_rf_wr_group),
+      .m_rf_wr_data (m_rf_wr_data),
+      .m_rf_wr_strb (m_rf_wr_strb),
+      .m_rf_wr_final(m_rf_wr_final),
+      .m_done       (steer_done)
+  );
+
+  // COMPLETION
+  // A fault-only-first segment load trims vl at a fault past segment 0 instead of trapping.
+  wire trim = ff_reg & pass_fault & (fault_unit != 11'd0);
+  wire status_now = running & pass_done & ~status_sent_reg;
+  wire reads_finished = running & pass_done & (old_ptr_reg == groups_reg) & (tag_count == 4'd0) &
+      (idx_flight_reg == 3'd0);
+  wire rdone_now = reads_finished & ~rdone_sent_reg;
+  wire done_now = running & steer_done & r_finished & (rdone_sent_reg | rdone_now) &
+      (status_sent_reg | status_now);
+
+  assign m_status_valid = status_now & ~quiet;
+  assign m_status_rob = rob_reg;
+  assign m_status_trap = pass_fault & ~trim;
+  assign m_status_cause = ~pass_fault ? 5'd0 :
+      (fault_cause == CAUSE_MISALIGN) ? `BV_CAUSE_LD_MISALIGN :
+      (fault_cause == CAUSE_ACCESS) ? `BV_CAUSE_LD_ACCESS : `BV_CAUSE_LD_PAGE;
+  assign m_status_tval = (pass_fault & ~trim) ? fault_tval : 64'd0;
+  assign m_status_vstart = (pass_fault & ~trim) ? fault_unit : 11'd0;
+  assign m_status_vl_valid = trim;
+  assign m_status_vl = trim ? fault_unit : 11'd0;
+  assign m_rdone_valid = rdone_now & ~quiet;
+  assign m_rdone_rob = rob_reg;
+  assign m_done_valid = done_now & ~quiet;
+  assign m_done_rob = rob_reg;
+
+  // STORE CHECK
+  wire [4:0] store_age = s_stchk_rob - s_rob_head;
+  wire translated = running & pass_done;
+  wire reads_open = ~translated | ~r_finished | open_valid_reg | req_valid | track_valid;
+  wire in_hull = hull_valid & (s_stchk_line >= hull_low) & (s_stchk_line <= hull_high);
+  assign m_stchk_block = active & (load_age < store_age) & reads_open & (~translated | in_hull);
+
+  assign s_uop_ready = ~rst & ~rst_hold_reg & ~active & (tag_count == 4'd0);
+  assign m_idle = ~active & (tag_count == 4'd0);
+
+  // CONTROL
+  always @(posedge clk) begin
+    rst_hold_reg <= rst;
+    if (rst | kill_now) begin
+      state_reg <= ST_IDLE;
+    end else if (uop_take) begin
+      state_reg <= ST_SETUP;
+    end else if (start) begin
+      state_reg <= ST_RUN;
+    end else if (done_now) begin
+      state_reg <= ST_IDLE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst | kill_now | uop_take) begin
+      mask_sent_reg <= 3'd0;
+      mask_got_reg <= 3'd0;
+      started_reg <= 1'b0;
+      idx_flight_reg <= 3'd0;
+      old_ptr_reg <= 6'd0;
+      status_sent_reg <= 1'b0;
+      rdone_sent_reg <= 1'b0;
+      u_valid_reg <= 1'b0;
+      rb_valid_reg <= 1'b0;
+      rc_valid_reg <= 1'b0;
+      open_valid_reg <= 1'b0;
+    end else begin
+      if (mask_read & tag_push) begin
+        mask_sent_reg <= mask_sent_reg + 3'd1;
+      end
+      if (answer_mask) begin
+        mask_got_reg <= mask_got_reg + 3'd1;
+      end
+      if (start) begin
+        started_reg <= 1'b1;
+      end
+      idx_flight_reg <= idx_flight_reg + {2'd0, idx_read & tag_push} - {2'd0, answer_index};
+      if (old_skip | (old_read & tag_push)) begin
+        old_ptr_reg <= old_ptr_reg + 6'd1;
+      end
+      if (status_now) begin
+        status_sent_reg <= 1'b1;
+      end
+      if (rdone_now) begin
+        rdone_sent_reg <= 1'b1;
+      end
+
+      if (g_load) begin
+        u_valid_reg <= 1'b1;
+      end else if (u_emit & u_last) begin
+        u_valid_reg <= 1'b0;
+      end
+      if (u_emit) begin
+        rb_valid_reg <= 1'b1;
+      end else if (rb_move) begin
+        rb_valid_reg <= 1'b0;
+      end
+      if (rb_move) begin
+        rc_valid_reg <= 1'b1;
+      end else if (rc_move) begin
+        rc_valid_reg <= 1'b0;
+      end
+      if (rc_open) begin
+        open_valid_reg <= 1'b1;
+      end else if (open_close) begin
+        open_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // DATAPATH
+  always @(posedge clk) begin
+    if (uop_fire) begin
+      g_unit_reg <= uop_first;
+      idx_group_reg <= {1'b0, uop_first_byte[9:5]};
+    end else begin
+      if (g_step) begin
+        g_unit_reg <= g_unit_reg + 11'd1;
+        g_acc_reg  <= g_acc_reg + stride_reg;
+      end
+      if (idx_read & tag_push) begin
+        idx_group_reg <= idx_group_reg + 6'd1;
+      end
+    end
+    if (start) begin
+      g_acc_reg <= acc_reg;
+    end
+    if (g_load) begin
+      u_unit_reg  <= g_unit_reg;
+      u_base_reg  <= indexed_reg ? base_reg + idx_value : g_acc_reg;
+      u_field_reg <= 3'd0;
+    end else if (u_emit) begin
+      u_field_reg <= u_field_reg + 3'd1;
+    end
+    if (u_emit) begin
+      rb_unit_reg  <= u_unit_reg;
+      rb_field_reg <= u_field_reg;
+      rb_va_reg    <= u_base_reg + ({61'd0, u_field_reg} << eew_log_reg);
+    end
+    if (rb_move) begin
+      rc_unit_reg   <= rb_unit_reg;
+      rc_field_reg  <= rb_field_reg;
+      rc_line_reg   <= {rb_ppn, rb_va_reg[11:6]};
+      rc_offset_reg <= rb_va_reg[5:0];
+    end
+    if (rc_open) begin
+      open_line_reg <= rc_line_reg;
+      open_low_reg  <= ~rc_offset_reg[5];
+      open_high_reg <= rc_offset_reg[5];
+    end else if (rc_join) begin
+      open_low_reg  <= open_low_reg | ~rc_offset_reg[5];
+      open_high_reg <= open_high_reg | rc_offset_reg[5];
+    end
+  end
+
+  // SETUP
+  wire [10:0] first_unit = vstart_reg & ~11'd3;
+
+  // The first strided address, base + first x stride, is multiplied out one bit a cycle.
+  always @(posedge clk) begin
+    if (uop_fire) begin
+      product_reg  <= 64'd0;
+      mul_left_reg <= (uop_indexed | (uop_first == 11'd0)) ? 4'd1 : 4'd12;
+    end else if (mul_left_reg != 4'd0) begin
+      mul_left_reg <= mul_left_reg - 4'd1;
+      if (mul_left_reg == 4'd1) begin
+        acc_reg <= base_reg + product_reg;
+        stride3_reg <= stride_reg + {stride_reg[62:0], 1'b0};
+      end else begin
+        product_reg <= {product_reg[62:0], 1'b0} +
+            (first_unit[mul_left_reg-4'd2] ? stride_reg : 64'd0);
+      end
+    end
+  end
+
+  // The fields are taken on every handshake, killed or not, to keep the kill off this path.
+  always @(posedge clk) begin
+    if (uop_fire) begin
+      rob_reg <= s_uop[`BV_UOP_ROB];
+      indexed_reg <= uop_indexed;
+      ff_reg <= uop_ff;
+      base_reg <= s_uop[`BV_UOP_SCALAR];
+      stride_reg <= uop_strided ? s_uop[`BV_UOP_RS2] : {57'd0, uop_seg_bytes};
+      eew_log_reg <= uop_eew_log;
+      idx_eew_log_reg <= width_log;
+      fields_reg <= uop_nf;
+      field_log_reg <= uop_lmul[2] ? 2'd0 : uop_lmul[1:0];
+      span_reg <= uop_seg_bytes[5:0] - 6'd1;
+      vstart_reg <= uop_vstart;
+      vl_reg <= s_uop[`BV_UOP_VL];
+      priv_reg <= s_uop[`BV_UOP_PRIV];
+      sum_reg <= s_uop[`BV_UOP_SUM];
+      mxr_reg <= s_uop[`BV_UOP_MXR];
+      pd_reg <= s_uop[`BV_UOP_PD];
+      pold_reg <= s_uop[`BV_UOP_POLD];
+      zold_reg <= s_uop[`BV_UOP_ZOLD];
+      pidx_reg <= s_uop[`BV_UOP_P2];
+      zidx_reg <= s_uop[`BV_UOP_Z2];
+      pm_reg <= s_uop[`BV_UOP_PM];
+      groups_reg <= {uop_nreg, 2'd0};
+      mask_reads_reg <= uop_masked & ~s_uop[`BV_UOP_ZM];
+      idx_last_reg <= {1'b0, uop_last_byte[9:5]};
+      mask_reg <= {1024{~uop_masked}};
+    end else if (answer_mask) begin
+      mask_reg[{tag_index[1:0], 8'd0}+:256] <= s_rf_rd_data;
+    end
+  end
+
+  wire unused = &{s_uop[502:479], s_uop[464:417], s_uop[368:321], s_uop[220:216], s_uop[84:74],
+                  tag_valid, elem_count, req_count, track_count, g_next_byte[12:10],
+                  g_next_byte[4:0], rc_dest[12:10], g_dest[4:0], 1'b0};
+
+endmodule

@@ -1,0 +1,436 @@
+// Translation pass of a strided, indexed or segment load, four segments a cycle against a page table.
+`include "bv_defs.vh"
+
+module bv_load_pass #(
+    parameter PA_W = 48
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   s_clear,
+    input  wire                   s_start,
+    input  wire                   s_indexed,
+    input  wire [           63:0] s_base,
+    input  wire [           63:0] s_acc,
+    input  wire [           63:0] s_stride,
+    input  wire [           63:0] s_stride3,
+    input  wire [            1:0] s_eew_log,
+    input  wire [            1:0] s_idx_eew_log,
+    input  wire [            5:0] s_span,
+    input  wire [           10:0] s_vstart,
+    input  wire [           10:0] s_vl,
+    input  wire [         1023:0] s_mask,
+    input  wire [            1:0] s_priv,
+    input  wire                   s_sum,
+    input  wire                   s_mxr,
+    input  wire                   s_idx_valid,
+    input  wire [          255:0] s_idx_data,
+    output wire [            2:0] m_idx_count,
+    output wire                   m_tlb_valid,
+    input  wire                   m_tlb_ready,
+    output wire [           26:0] m_tlb_vpn,
+    output wire [            1:0] m_tlb_priv,
+    output wire                   m_tlb_sum,
+    output wire                   m_tlb_mxr,
+    input  wire                   s_tlb_valid,
+    input  wire [            1:0] s_tlb_result,
+    input  wire                   s_tlb_access,
+    input  wire [   PA_W-12-1:0]  s_tlb_ppn,
+    input  wire                   s_tlb_mega,
+    input  wire                   s_tlb_walk_done,
+    input  wire [           10:0] s_r_front,
+    output wire [            3:0] m_tab_valid,
+    output wire [         4*27-1:0] m_tab_vpn,
+    output wire [4*(PA_W-12)-1:0] m_tab_ppn,
+    output wire [            3:0] m_tab_mega,
+    output wire [           10:0] m_front,
+    output wire                   m_done,
+    output wire                   m_fault,
+    output wire [           10:0] m_fault_unit,
+    output wire [            1:0] m_fault_cause,
+    output wire [           63:0] m_fault_tval,
+    output wire [   PA_W-6-1:0]   m_hull_low,
+    output wire [   PA_W-6-1:0]   m_hull_high,
+    output wire                   m_hull_valid
+);
+
+  localparam PPN_W = PA_W - 12;
+  localparam LINE_W = PA_W - 6;
+  localparam ENTRIES = 4;
+
+  localparam CAUSE_PAGE = 2'd0;
+  localparam CAUSE_ACCESS = 2'd1;
+  localparam CAUSE_MISALIGN = 2'd2;
+
+  localparam LK_IDLE = 2'd0;
+  localparam LK_SEND = 2'd1;
+  localparam LK_PEND = 2'd2;
+  localparam LK_WAIT = 2'd3;
+
+  integer j;
+  integer e;
+
+  // CONFIGURATION
+  reg indexed_reg;
+  reg [63:0] base_reg;
+  reg [63:0] stride_reg;
+  reg [63:0] stride3_reg;
+  reg [1:0] eew_log_reg;
+  reg [1:0] idx_eew_log_reg;
+  reg [5:0] span_reg;
+  reg [10:0] vstart_reg;
+  reg [10:0] vl_reg;
+  reg [1:0] priv_reg;
+  reg sum_reg;
+  reg mxr_reg;
+  reg running_reg;
+
+  // PAGE TABLE
+  reg [ENTRIES-1:0] tab_valid_reg;
+  reg [26:0] tab_vpn_reg[0:ENTRIES-1];
+  reg [PPN_W-1:0] tab_ppn_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] tab_mega_reg;
+  reg [10:0] tab_last_reg[0:ENTRIES-1];
+
+  // INDEX GROUPS
+  reg [255:0] idx_data_reg[0:3];
+  reg [1:0] idx_head_reg;
+  reg [1:0] idx_tail_reg;
+  reg [2:0] idx_count_reg;
+
+  // QUAD STAGES
+  reg [10:0] q1_unit_reg;  // first unit of the next quad to address
+  reg [63:0] q1_acc_reg;
+  reg q2_valid_reg;
+  reg [10:0] q2_unit_reg;
+  reg [63:0] q2_va_reg[0:3];
+  reg [3:0] q2_left_reg;  // active units still to check
+  reg [10:0] front_reg;
+  reg done_reg;
+  reg fault_reg;
+  reg [10:0] fault_unit_reg;
+  reg [1:0] fault_cause_reg;
+  reg [63:0] fault_tval_reg;
+
+  // LOOKUP
+  reg [1:0] lk_state_reg;
+  reg [26:0] lk_vpn_reg;
+  reg [1:0] lk_slot_reg;
+  reg [10:0] lk_unit_reg;
+  reg [63:0] lk_tval_reg;
+  reg lk_done_seen_reg;
+
+  reg [LINE_W-1:0] hull_low_reg;
+  reg [LINE_W-1:0] hull_high_reg;
+  reg hull_valid_reg;
+
+  // QUAD ADDRESSES
+  wire [10:0] quad_last = (vl_reg == 11'd0) ? 11'd0 : ((vl_reg - 11'd1) & ~11'd3);
+  wire quads_left = running_reg & ~done_reg & ~fault_reg & (q1_unit_reg <= quad_last) &
+      (vl_reg > vstart_reg);
+  wire [4:0] quad_byte = q1_unit_reg[4:0] << idx_eew_log_reg;
+  wire [319:0] idx_group = {64'd0, idx_data_reg[idx_head_reg]};
+  wire idx_ready = ~indexed_reg | (idx_count_reg != 3'd0);
+  wire q2_free;
+  wire q1_take = quads_left & idx_ready & q2_free;
+  wire [5:0] quad_end = {1'b0, quad_byte} + (6'd4 << idx_eew_log_reg);
+  wire idx_pop = q1_take & indexed_reg & quad_end[5];
+  reg [63:0] quad_va[0:3];
+  reg [3:0] quad_active;
+  reg [63:0] index_value;
+  reg [4:0] index_byte;
+  reg [10:0] unit;
+
+  always @* begin
+    for (j = 0; j < 4; j = j + 1) begin
+      index_byte = quad_byte + (j[4:0] << idx_eew_log_reg);
+      index_value = idx_group[{1'b0, index_byte, 3'd0}+:64];
+      case (idx_eew_log_reg)
+        2'd0: index_value = {56'd0, index_value[7:0]};
+        2'd1: index_value = {48'd0, index_value[15:0]};
+        2'd2: index_value = {32'd0, index_value[31:0]};
+        default: index_value = index_value;
+      endcase
+      case (j)
+        0: quad_va[j] = indexed_reg ? base_reg + index_value : q1_acc_reg;
+        1: quad_va[j] = indexed_reg ? base_reg + index_value : q1_acc_reg + stride_reg;
+        2: quad_va[j] = indexed_reg ? base_reg + index_value : q1_acc_reg + {stride_reg[62:0], 1'b0};
+        default: quad_va[j] = indexed_reg ? base_reg + index_value : q1_acc_reg + stride3_reg;
+      endcase
+      unit = q1_unit_reg + j[10:0];
+      quad_active[j] = (unit >= vstart_reg) & (unit < vl_reg) & s_mask[unit[9:0]];
+    end
+  end
+
+  // CHECK AGAINST THE TABLE
+  reg [3:0] misaligned;
+  reg [3:0] canon_lo;
+  reg [3:0] canon_hi;
+  reg [3:0] crosses;
+  reg [3:0] ok;
+  reg [ENTRIES-1:0] hit_lo[0:3];
+  reg [ENTRIES-1:0] hit_hi[0:3];
+  reg [51:0] hi_page[0:3];
+  reg [12:0] page_end;
+  reg [2:0] align_mask;
+
+  always @* begin
+    align_mask = ~(3'b111 << eew_log_reg);
+    for (j = 0; j < 4; j = j + 1) begin
+      misaligned[j] = |(q2_va_reg[j][2:0] & align_mask);
+      canon_lo[j] = (q2_va_reg[j][63:38] == {26{q2_va_reg[j][38]}});
+      page_end = {1'b0, q2_va_reg[j][11:0]} + {7'd0, span_reg};
+      crosses[j] = page_end[12];
+      hi_page[j] = q2_va_reg[j][63:12] + 52'd1;
+      canon_hi[j] = (hi_page[j][51:26] == {26{hi_page[j][26]}});
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        hit_lo[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][26:9] == q2_va_reg[j][38:21]) &
+            (tab_mega_reg[e] | (tab_vpn_reg[e][8:0] == q2_va_reg[j][20:12]));
+        hit_hi[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][26:9] == hi_page[j][26:9]) &
+            (tab_mega_reg[e] | (tab_vpn_reg[e][8:0] == hi_page[j][8:0]));
+      end
+      ok[j] = ~q2_left_reg[j] | (~misaligned[j] & canon_lo[j] & (|hit_lo[j]) &
+                                 (~crosses[j] | (canon_hi[j] & (|hit_hi[j]))));
+    end
+  end
+
+  reg [3:0] passed;  // units below the first one that fails
+  reg bad_found;
+  reg [1:0] bad;
+
+  always @* begin
+    bad_found = 1'b0;
+    bad = 2'd0;
+    for (j = 3; j >= 0; j = j - 1) begin
+      if (~ok[j]) begin
+        bad_found = 1'b1;
+        bad = j[1:0];
+      end
+    end
+    for (j = 0; j < 4; j = j + 1) begin
+      passed[j] = ~bad_found | (j[1:0] < bad);
+    end
+  end
+
+  wire checking = q2_valid_reg & ~fault_reg & (lk_state_reg == LK_IDLE);
+  wire [63:0] bad_va = q2_va_reg[bad];
+  wire bad_mis = misaligned[bad];
+  wire bad_canon_lo = canon_lo[bad];
+  wire bad_lo_miss = ~(|hit_lo[bad]);
+  wire [51:0] bad_hi_page = hi_page[bad];
+  wire bad_hi_fault = ~canon_hi[bad];
+  wire [10:0] bad_unit = q2_unit_reg + {9'd0, bad};
+  wire found_fault = checking & bad_found & (bad_mis | ~bad_canon_lo | (~bad_lo_miss & bad_hi_fault));
+  wire found_miss = checking & bad_found & ~found_fault;
+  wire quad_through = checking & ~bad_found;
+  assign q2_free = ~q2_valid_reg | quad_through;
+
+  // FREE ENTRIES
+  // An entry is free once the request stage has passed every unit that uses it. Entries
+  // hit in this cycle are kept, because their use is recorded only at the clock edge.
+  reg [ENTRIES-1:0] used_now;
+  reg [ENTRIES-1:0] free_vec;
+  reg free_found;
+  reg [1:0] free_slot;
+  reg [1:0] last_hit[0:ENTRIES-1];
+  reg [ENTRIES-1:0] hit_any;
+
+  always @* begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      used_now[e] = 1'b0;
+      last_hit[e] = 2'd0;
+      for (j = 0; j < 4; j = j + 1) begin
+        if (checking & passed[j] & q2_left_reg[j] &
+            (hit_lo[j][e] | (crosses[j] & hit_hi[j][e]))) begin
+          used_now[e] = 1'b1;
+          last_hit[e] = j[1:0];
+        end
+      end
+      hit_any[e] = used_now[e];
+      free_vec[e] = ~tab_valid_reg[e] | ((tab_last_reg[e] < s_r_front) & ~used_now[e]);
+    end
+    free_found = 1'b0;
+    free_slot = 2'd0;
+    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
+      if (free_vec[e]) begin
+        free_found = 1'b1;
+        free_slot = e[1:0];
+      end
+    end
+  end
+
+  wire lookup_start = found_miss & free_found;
+  wire tlb_fire = m_tlb_valid & m_tlb_ready;
+  wire answer = (lk_state_reg == LK_PEND) & s_tlb_valid;
+  wire answer_hit = answer & (s_tlb_result == `BV_TLB_HIT);
+  wire answer_miss = answer & (s_tlb_result == `BV_TLB_MISS);
+  wire answer_fault = answer & ~answer_hit & ~answer_miss;
+
+  assign m_tlb_valid = (lk_state_reg == LK_SEND);
+  assign m_tlb_vpn   = lk_vpn_reg;
+  assign m_tlb_priv  = priv_reg;
+  assign m_tlb_sum   = sum_reg;
+  assign m_tlb_mxr   = mxr_reg;
+
+  // INSTALLED PAGE RANGE
+  wire [PPN_W-1:0] install_first = s_tlb_mega ? {s_tlb_ppn[PPN_W-1:9], 9'd0} : s_tlb_ppn;
+  wire [PPN_W-1:0] install_last = s_tlb_mega ? {s_tlb_ppn[PPN_W-1:9], 9'h1ff} : s_tlb_ppn;
+  wire [LINE_W-1:0] install_low = {install_first, 6'd0};
+  wire [LINE_W-1:0] install_high = {install_last, 6'h3f};
+
+  // STATE
+  always @(posedge clk) begin
+    if (rst | s_clear) begin
+      running_reg <= 1'b0;
+      tab_valid_reg <= {ENTRIES{1'b0}};
+      idx_head_reg <= 2'd0;
+      idx_tail_reg <= 2'd0;
+      idx_count_reg <= 3'd0;
+      q2_valid_reg <= 1'b0;
+      done_reg <= 1'b0;
+      fault_reg <= 1'b0;
+      lk_state_reg <= LK_IDLE;
+      hull_valid_reg <= 1'b0;
+    end else if (s_start) begin
+      running_reg <= 1'b1;
+      done_reg <= (s_vl <= s_vstart);
+      front_reg <= s_vstart;
+      q1_unit_reg <= s_vstart & ~11'd3;
+      q1_acc_reg <= s_acc;
+    end else begin
+      // index groups arrive in order; a quad never spans two of them
+      if (s_idx_valid) begin
+        idx_data_reg[idx_tail_reg] <= s_idx_data;
+        idx_tail_reg <= idx_tail_reg + 2'd1;
+      end
+      if (idx_pop) begin
+        idx_head_reg <= idx_head_reg + 2'd1;
+      end
+      idx_count_reg <= idx_count_reg + {2'd0, s_idx_valid} - {2'd0, idx_pop};
+
+      if (q1_take) begin
+        q1_unit_reg <= q1_unit_reg + 11'd4;
+        q1_acc_reg <= q1_acc_reg + {stride_reg[61:0], 2'd0};
+        q2_valid_reg <= 1'b1;
+        q2_unit_reg <= q1_unit_reg;
+        q2_left_reg <= quad_active;
+        for (j = 0; j < 4; j = j + 1) begin
+          q2_va_reg[j] <= quad_va[j];
+        end
+      end else if (quad_through) begin
+        q2_valid_reg <= 1'b0;
+      end
+
+      if (checking & bad_found) begin
+        q2_left_reg <= q2_left_reg & ~passed;
+      end
+      if (checking) begin
+        front_reg <= bad_found ? bad_unit : q2_unit_reg + 11'd4;
+        if (~bad_found && (q2_unit_reg == quad_last)) begin
+          done_reg <= 1'b1;
+        end
+      end
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (hit_any[e]) begin
+          tab_last_reg[e] <= q2_unit_reg + {9'd0, last_hit[e]};
+        end
+      end
+
+      if (found_fault) begin
+        fault_reg <= 1'b1;
+        fault_unit_reg <= bad_unit;
+        fault_cause_reg <= bad_mis ? CAUSE_MISALIGN : CAUSE_PAGE;
+        fault_tval_reg <= (bad_mis | ~bad_canon_lo) ? bad_va : {bad_hi_page, 12'd0};
+      end
+
+      // LOOKUP
+      lk_done_seen_reg <= s_tlb_walk_done;
+      case (lk_state_reg)
+        LK_IDLE: begin
+          if (lookup_start) begin
+            lk_state_reg <= LK_SEND;
+            lk_vpn_reg <= bad_lo_miss ? bad_va[38:12] : bad_hi_page[26:0];
+            lk_slot_reg <= free_slot;
+            lk_unit_reg <= bad_unit;
+            lk_tval_reg <= bad_lo_miss ? bad_va : {bad_hi_page, 12'd0};
+          end
+        end
+        LK_SEND: begin
+          if (tlb_fire) begin
+            lk_state_reg <= LK_PEND;
+          end
+        end
+        LK_PEND: begin
+          if (answer_hit) begin
+            lk_state_reg <= LK_IDLE;
+            tab_valid_reg[lk_slot_reg] <= 1'b1;
+            tab_vpn_reg[lk_slot_reg] <= lk_vpn_reg;
+            tab_ppn_reg[lk_slot_reg] <= s_tlb_ppn;
+            tab_mega_reg[lk_slot_reg] <= s_tlb_mega;
+            tab_last_reg[lk_slot_reg] <= lk_unit_reg;
+            if (~hull_valid_reg || install_low < hull_low_reg) begin
+              hull_low_reg <= install_low;
+            end
+            if (~hull_valid_reg || install_high > hull_high_reg) begin
+              hull_high_reg <= install_high;
+            end
+            hull_valid_reg <= 1'b1;
+          end else if (answer_miss) begin
+            lk_state_reg <= (s_tlb_walk_done | lk_done_seen_reg) ? LK_SEND : LK_WAIT;
+          end else if (answer_fault) begin
+            lk_state_reg <= LK_IDLE;
+            fault_reg <= 1'b1;
+            fault_unit_reg <= lk_unit_reg;
+            fault_cause_reg <= s_tlb_access ? CAUSE_ACCESS : CAUSE_PAGE;
+            fault_tval_reg <= lk_tval_reg;
+          end
+        end
+        default: begin
+          if (s_tlb_walk_done) begin
+            lk_state_reg <= LK_SEND;
+          end
+        end
+      endcase
+    end
+  end
+
+  // The configuration is taken on every start, killed or not.
+  always @(posedge clk) begin
+    if (s_start) begin
+      indexed_reg <= s_indexed;
+      base_reg <= s_base;
+      stride_reg <= s_stride;
+      stride3_reg <= s_stride3;
+      eew_log_reg <= s_eew_log;
+      idx_eew_log_reg <= s_idx_eew_log;
+      span_reg <= s_span;
+      vstart_reg <= s_vstart;
+      vl_reg <= s_vl;
+      priv_reg <= s_priv;
+      sum_reg <= s_sum;
+      mxr_reg <= s_mxr;
+    end
+  end
+
+  // OUTPUTS
+  genvar t;
+  generate
+    for (t = 0; t < ENTRIES; t = t + 1) begin : g_tab
+      assign m_tab_vpn[t*27+:27] = tab_vpn_reg[t];
+      assign m_tab_ppn[t*PPN_W+:PPN_W] = tab_ppn_reg[t];
+    end
+  endgenerate
+
+  assign m_idx_count = idx_count_reg;
+  assign m_tab_valid = tab_valid_reg;
+  assign m_tab_mega = tab_mega_reg;
+  assign m_front = front_reg;
+  assign m_done = running_reg & (done_reg | fault_reg);
+  assign m_fault = fault_reg;
+  assign m_fault_unit = fault_unit_reg;
+  assign m_fault_cause = fault_cause_reg;
+  assign m_fault_tval = fault_tval_reg;
+  assign m_hull_low = hull_low_reg;
+  assign m_hull_high = hull_high_reg;
+  assign m_hull_valid = hull_valid_reg;
+
+endmodule
