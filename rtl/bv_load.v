@@ -84,6 +84,7 @@ module bv_load #(
   wire gather_uop_valid = s_uop_valid & to_gather & line_idle;
   wire line_beat_valid = s_rd_valid & gather_idle;
   wire gather_beat_valid = s_rd_valid & ~gather_idle;
+  wire unused = &{insn[28], insn[25], insn[19:0], 1'b0};
 
   // LINE ENGINE
   wire line_tlb_valid;

@@ -72,7 +72,7 @@ module bv_load_gather #(
   localparam PPN_W = PA_W - 12;
   localparam LINE_W = PA_W - 6;
   localparam ENTRIES = 4;
-  localparam ELEM_W = 20;
+  localparam ELEM_W = 22;
   localparam REQ_W = LINE_W + 2;
 
   localparam ST_IDLE = 2'd0;
@@ -83,7 +83,6 @@ module bv_load_gather #(
   localparam TAG_INDEX = 2'd1;
   localparam TAG_OLD = 2'd2;
 
-  localparam CAUSE_PAGE = 2'd0;
   localparam CAUSE_ACCESS = 2'd1;
   localparam CAUSE_MISALIGN = 2'd2;
 
@@ -132,6 +131,7 @@ module bv_load_gather #(
   reg [2:0] idx_flight_reg;
   reg [5:0] old_ptr_reg;
   reg status_sent_reg;
+  reg issued_reg;
   reg rdone_sent_reg;
 
   // REQUEST STAGES
@@ -150,14 +150,35 @@ module bv_load_gather #(
   reg [2:0] rc_field_reg;
   reg [LINE_W-1:0] rc_line_reg;
   reg [5:0] rc_offset_reg;
-  reg open_valid_reg;
+  reg open_valid_reg;  // the last request sent, which later elements may join
   reg [LINE_W-1:0] open_line_reg;
-  reg open_low_reg;
-  reg open_high_reg;
+  reg open_half_reg;
+
+  // WRITE SIDE
+  // The write side finishes the older of two loads (beats, group writes and done) while the
+  // front reads, translates and requests the next one. Records carry the front's generation.
+  reg [1:0] front_gen_reg;
+  reg front_slot_reg;  // half of the old-value buffer
+  reg front_in_back_reg;
+  reg back_active_reg;
+  reg back_same_reg;
+  reg [1:0] back_gen_reg;
+  reg back_slot_reg;
+  reg [4:0] back_rob_reg;
+  reg [2:0] back_fields_reg;
+  reg [1:0] back_field_log_reg;
+  reg [1:0] back_eew_log_reg;
+  reg [47:0] back_pd_reg;
+  reg [7:0] back_zold_reg;
+  reg [LINE_W-1:0] back_hull_low_reg;
+  reg [LINE_W-1:0] back_hull_high_reg;
+  reg back_hull_valid_reg;
 
   wire active = (state_reg != ST_IDLE);
   wire kill_now = s_kill & s_kill_mask[rob_reg] & active;
+  wire kill_back = s_kill & s_kill_mask[back_rob_reg] & back_active_reg;
   wire quiet = rst | kill_now;
+  wire back_quiet = rst | kill_back;
   wire running = (state_reg == ST_RUN);
 
   // DECODE
@@ -196,14 +217,15 @@ module bv_load_gather #(
   wire tag_push;
   wire tag_ready;
   wire tag_valid;
-  wire [6:0] tag_head;
+  wire [7:0] tag_head;
   wire [3:0] tag_count;
-  wire [1:0] tag_kind = tag_head[6:5];
+  wire [1:0] tag_kind = tag_head[7:6];
+  wire tag_slot = tag_head[5];
   wire [4:0] tag_index = tag_head[4:0];
-  reg [6:0] tag_in;
+  reg [7:0] tag_in;
 
   bv_fifo #(
-      .WIDTH  (7),
+      .WIDTH  (8),
       .DEPTH  (8),
       .DEPTH_W(3)
   ) u_tags (
@@ -314,16 +336,16 @@ module bv_load_gather #(
 
   always @* begin
     if (mask_read) begin
-      tag_in = {TAG_MASK, 3'd0, mask_sent_reg[1:0]};
+      tag_in = {TAG_MASK, front_slot_reg, 3'd0, mask_sent_reg[1:0]};
     end else if (idx_read) begin
-      tag_in = {TAG_INDEX, idx_group_reg[4:0]};
+      tag_in = {TAG_INDEX, front_slot_reg, idx_group_reg[4:0]};
     end else begin
-      tag_in = {TAG_OLD, old_ptr_reg[4:0]};
+      tag_in = {TAG_OLD, front_slot_reg, old_ptr_reg[4:0]};
     end
   end
 
   wire answer_mask = s_rf_rd_valid & (tag_kind == TAG_MASK) & active;
-  wire answer_old = s_rf_rd_valid & (tag_kind == TAG_OLD) & active;
+  wire answer_old = s_rf_rd_valid & (tag_kind == TAG_OLD);
 
   // INDEX COPY
   // The request stages read the indices again after the pass, so every group is kept.
@@ -397,19 +419,23 @@ module bv_load_gather #(
   assign r_front = rb_valid_reg ? rb_unit_reg : u_valid_reg ? u_unit_reg : g_unit_reg;
 
   // COALESCING
-  // Consecutive elements on one line share a request. A request closes in the first cycle
-  // that adds no element to it, so a full element queue never holds back its own beats.
+  // A request for one beat is queued with its first element, and consecutive elements in the
+  // same half line join it for as long as they come. Joining needs no change to the request,
+  // and the write side keeps the beat until the next request's first element, so a run of
+  // any length costs one read and the element queue never waits on its own beats.
   wire elem_ready;
   wire req_ready;
-  wire rc_same = open_valid_reg & (rc_line_reg == open_line_reg);
+  wire rc_same = open_valid_reg & (rc_line_reg == open_line_reg) &
+      (rc_offset_reg[5] == open_half_reg);
   wire rc_join = rc_valid_reg & rc_same & elem_ready;
-  wire rc_open = rc_valid_reg & ~rc_same & elem_ready & (~open_valid_reg | req_ready);
-  wire open_close = open_valid_reg & ~rc_join & req_ready;
+  wire rc_open = rc_valid_reg & ~rc_same & elem_ready & req_ready;
   wire rc_move = rc_join | rc_open;
   assign rc_free = ~rc_valid_reg | rc_move;
   wire [12:0] rc_dest = {2'd0, rc_unit_reg} << eew_log_reg;
-  wire [ELEM_W-1:0] elem_in = {rc_open, rc_offset_reg, rc_dest[9:5], rc_dest[4:0], rc_field_reg};
-  wire [REQ_W-1:0] req_in = {open_line_reg, open_low_reg & open_high_reg, ~open_low_reg};
+  wire [ELEM_W-1:0] elem_in = {
+    front_gen_reg, rc_open, rc_offset_reg, rc_dest[9:5], rc_dest[4:0], rc_field_reg
+  };
+  wire [REQ_W-1:0] req_in = {rc_line_reg, 1'b0, rc_offset_reg[5]};
 
   wire elem_valid;
   wire elem_pop;
@@ -422,7 +448,7 @@ module bv_load_gather #(
       .DEPTH_W(6)
   ) u_elems (
       .clk    (clk),
-      .rst    (rst | kill_now),
+      .rst    (rst | kill_back),
       .s_valid(rc_move),
       .s_ready(elem_ready),
       .s_data (elem_in),
@@ -443,7 +469,7 @@ module bv_load_gather #(
   ) u_reqs (
       .clk    (clk),
       .rst    (rst | kill_now),
-      .s_valid(open_close),
+      .s_valid(rc_open),
       .s_ready(req_ready),
       .s_data (req_in),
       .m_valid(req_valid),
@@ -462,7 +488,7 @@ module bv_load_gather #(
   wire track_ready;
   wire track_valid;
   wire track_pop;
-  wire [1:0] track_head;
+  wire [3:0] track_head;
   wire [6:0] track_count;
 
   assign m_rd_valid = req_valid & ~s_ldchk_block & ~older_store & track_ready & ~quiet;
@@ -473,15 +499,15 @@ module bv_load_gather #(
   assign m_ldchk_rob = rob_reg;
 
   bv_fifo #(
-      .WIDTH  (2),
+      .WIDTH  (4),
       .DEPTH  (64),
       .DEPTH_W(6)
   ) u_track (
       .clk    (clk),
-      .rst    (rst | kill_now),
+      .rst    (rst | kill_back),
       .s_valid(m_rd_valid & m_rd_ready),
       .s_ready(track_ready),
-      .s_data ({req_two, req_half}),
+      .s_data ({front_gen_reg, req_two, req_half}),
       .m_valid(track_valid),
       .m_ready(track_pop),
       .m_data (track_head),
@@ -494,43 +520,66 @@ module bv_load_gather #(
                                            (pass_fault & (g_unit_reg >= fault_unit)));
   wire [12:0] g_dest = {2'd0, g_unit_reg} << eew_log_reg;
 
+  // RECORDS OF THE WRITE SIDE
+  // Records of a load killed on the front alone are dropped when they reach the head, because
+  // the memory port drops its beats.
+  wire [1:0] elem_gen = elem_head[21:20];
+  wire [1:0] track_gen = track_head[3:2];
+  wire elem_mine = elem_valid & back_active_reg & (elem_gen == back_gen_reg);
+  wire track_mine = track_valid & back_active_reg & (track_gen == back_gen_reg);
+  wire elem_dead = elem_valid & ~elem_mine & ~(active & (elem_gen == front_gen_reg));
+  wire track_dead = track_valid & ~track_mine & ~(active & (track_gen == front_gen_reg));
+  wire elem_apply;
+  wire track_apply;
+  assign elem_pop = elem_apply | elem_dead;
+  assign track_pop = track_apply | track_dead;
+
   // WRITE SIDE
   wire steer_done;
+  wire back_load;
+  wire next_slot = back_active_reg ? ~back_slot_reg : 1'b0;
+  wire back_r_quiet = ~back_same_reg | (r_quiet & running);
+  wire back_r_finished = ~back_same_reg | (r_finished & running);
 
   bv_load_steer u_steer (
-      .clk          (clk),
-      .rst          (rst),
-      .s_clear      (kill_now | uop_take),
-      .s_fields     (fields_reg),
-      .s_field_log  (field_log_reg),
-      .s_eew_log    (eew_log_reg),
-      .s_pd         (pd_reg),
-      .s_zold       (zold_reg),
-      .s_elem_valid (elem_valid & running),
-      .s_elem_ready (elem_pop),
-      .s_elem       (elem_head),
-      .s_track_valid(track_valid),
-      .s_track_ready(track_pop),
-      .s_track_two  (track_head[1]),
-      .s_track_half (track_head[0]),
-      .s_rd_valid   (s_rd_valid & active),
-      .s_rd_ready   (s_rd_ready),
-      .s_rd_data    (s_rd_data),
-      .s_old_valid  (answer_old),
-      .s_old_group  (tag_index),
-      .s_old_data   (s_rf_rd_data),
-      .s_r_quiet    (r_quiet & running),
-      .s_r_finished (r_finished & running),
-      .s_r_k        (g_dest[12:5]),
-      .s_quiet      (quiet),
-      .m_rf_wr_valid(m_rf_wr_valid),
-      .m_rf_wr_ready(m_rf_wr_ready),
-      .m_rf_wr_preg (m_rf_wr_preg),
-      .m_rf_wr_group(m_rf_wr_group),
-      .m_rf_wr_data (m_rf_wr_data),
-      .m_rf_wr_strb (m_rf_wr_strb),
-      .m_rf_wr_final(m_rf_wr_final),
-      .m_done       (steer_done)
+      .clk             (clk),
+      .rst             (rst),
+      .s_clear         (kill_back | back_load),
+      .s_active        (back_active_reg),
+      .s_fields        (back_fields_reg),
+      .s_field_log     (back_field_log_reg),
+      .s_eew_log       (back_eew_log_reg),
+      .s_pd            (back_pd_reg),
+      .s_zold          (back_zold_reg),
+      .s_slot          (back_slot_reg),
+      .s_elem_valid    (elem_mine),
+      .s_elem_ready    (elem_apply),
+      .s_elem          (elem_head[19:0]),
+      .s_track_valid   (track_mine),
+      .s_track_ready   (track_apply),
+      .s_track_two     (track_head[1]),
+      .s_track_half    (track_head[0]),
+      .s_rd_valid      (s_rd_valid & back_active_reg),
+      .s_rd_ready      (s_rd_ready),
+      .s_rd_data       (s_rd_data),
+      .s_old_clear     (uop_take),
+      .s_old_clear_slot(next_slot),
+      .s_old_valid     (answer_old),
+      .s_old_slot      (tag_slot),
+      .s_old_group     (tag_index),
+      .s_old_data      (s_rf_rd_data),
+      .s_r_quiet       (back_r_quiet),
+      .s_r_finished    (back_r_finished),
+      .s_r_k           (back_same_reg ? g_dest[12:5] : 8'hff),
+      .s_quiet         (back_quiet),
+      .m_rf_wr_valid   (m_rf_wr_valid),
+      .m_rf_wr_ready   (m_rf_wr_ready),
+      .m_rf_wr_preg    (m_rf_wr_preg),
+      .m_rf_wr_group   (m_rf_wr_group),
+      .m_rf_wr_data    (m_rf_wr_data),
+      .m_rf_wr_strb    (m_rf_wr_strb),
+      .m_rf_wr_final   (m_rf_wr_final),
+      .m_done          (steer_done)
   );
 
   // COMPLETION
@@ -540,8 +589,11 @@ module bv_load_gather #(
   wire reads_finished = running & pass_done & (old_ptr_reg == groups_reg) & (tag_count == 4'd0) &
       (idx_flight_reg == 3'd0);
   wire rdone_now = reads_finished & ~rdone_sent_reg;
-  wire done_now = running & steer_done & r_finished & (rdone_sent_reg | rdone_now) &
-      (status_sent_reg | status_now);
+  wire front_finished = running & r_finished & ~req_valid &
+      (rdone_sent_reg | rdone_now) & (status_sent_reg | status_now);
+  wire done_now = back_active_reg & steer_done & (~back_same_reg | front_finished);
+  wire front_release = back_same_reg & front_finished & ~done_now;
+  assign back_load = active & ~front_in_back_reg & ~back_active_reg & ~kill_now;
 
   assign m_status_valid = status_now & ~quiet;
   assign m_status_rob = rob_reg;
@@ -555,18 +607,26 @@ module bv_load_gather #(
   assign m_status_vl = trim ? fault_unit : 11'd0;
   assign m_rdone_valid = rdone_now & ~quiet;
   assign m_rdone_rob = rob_reg;
-  assign m_done_valid = done_now & ~quiet;
-  assign m_done_rob = rob_reg;
+  assign m_done_valid = done_now & ~back_quiet;
+  assign m_done_rob = back_rob_reg;
 
   // STORE CHECK
   wire [4:0] store_age = s_stchk_rob - s_rob_head;
   wire translated = running & pass_done;
-  wire reads_open = ~translated | ~r_finished | open_valid_reg | req_valid | track_valid;
+  // Until the write side takes the load over, every read it has issued is still unanswered.
+  wire reads_open = ~translated | ~r_finished | req_valid |
+      (back_same_reg ? ~steer_done : issued_reg);
   wire in_hull = hull_valid & (s_stchk_line >= hull_low) & (s_stchk_line <= hull_high);
-  assign m_stchk_block = active & (load_age < store_age) & reads_open & (~translated | in_hull);
+  wire front_block = active & (load_age < store_age) & reads_open & (~translated | in_hull);
+  wire [4:0] back_age = back_rob_reg - s_rob_head;
+  wire back_in_hull = back_hull_valid_reg & (s_stchk_line >= back_hull_low_reg) &
+      (s_stchk_line <= back_hull_high_reg);
+  wire back_block = back_active_reg & ~back_same_reg & (back_age < store_age) & ~steer_done &
+      back_in_hull;
+  assign m_stchk_block = front_block | back_block;
 
   assign s_uop_ready = ~rst & ~rst_hold_reg & ~active & (tag_count == 4'd0);
-  assign m_idle = ~active & (tag_count == 4'd0);
+  assign m_idle = ~active & ~back_active_reg & (tag_count == 4'd0);
 
   // CONTROL
   always @(posedge clk) begin
@@ -577,8 +637,55 @@ module bv_load_gather #(
       state_reg <= ST_SETUP;
     end else if (start) begin
       state_reg <= ST_RUN;
-    end else if (done_now) begin
+    end else if (front_release | (done_now & back_same_reg)) begin
       state_reg <= ST_IDLE;
+    end
+  end
+
+  // HANDOFF
+  always @(posedge clk) begin
+    if (rst) begin
+      back_active_reg <= 1'b0;
+      back_same_reg <= 1'b0;
+      front_in_back_reg <= 1'b0;
+      front_gen_reg <= 2'd0;
+      front_slot_reg <= 1'b0;
+    end else begin
+      if (uop_take) begin
+        front_in_back_reg <= 1'b0;
+        front_gen_reg <= front_gen_reg + 2'd1;
+        front_slot_reg <= next_slot;
+      end
+      if (front_release) begin
+        back_same_reg <= 1'b0;
+      end
+      if (back_load) begin
+        back_active_reg <= 1'b1;
+        back_same_reg <= 1'b1;
+        front_in_back_reg <= 1'b1;
+      end
+      if (done_now | kill_back) begin
+        back_active_reg <= 1'b0;
+        back_same_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (back_load) begin
+      back_gen_reg <= front_gen_reg;
+      back_slot_reg <= front_slot_reg;
+      back_rob_reg <= rob_reg;
+      back_fields_reg <= fields_reg;
+      back_field_log_reg <= field_log_reg;
+      back_eew_log_reg <= eew_log_reg;
+      back_pd_reg <= pd_reg;
+      back_zold_reg <= zold_reg;
+    end
+    if (front_release) begin
+      back_hull_low_reg <= hull_low;
+      back_hull_high_reg <= hull_high;
+      back_hull_valid_reg <= hull_valid;
     end
   end
 
@@ -591,6 +698,7 @@ module bv_load_gather #(
       old_ptr_reg <= 6'd0;
       status_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
+      issued_reg <= 1'b0;
       u_valid_reg <= 1'b0;
       rb_valid_reg <= 1'b0;
       rc_valid_reg <= 1'b0;
@@ -611,6 +719,9 @@ module bv_load_gather #(
       end
       if (status_now) begin
         status_sent_reg <= 1'b1;
+      end
+      if (m_rd_valid & m_rd_ready) begin
+        issued_reg <= 1'b1;
       end
       if (rdone_now) begin
         rdone_sent_reg <= 1'b1;
@@ -633,8 +744,6 @@ module bv_load_gather #(
       end
       if (rc_open) begin
         open_valid_reg <= 1'b1;
-      end else if (open_close) begin
-        open_valid_reg <= 1'b0;
       end
     end
   end
@@ -676,11 +785,7 @@ module bv_load_gather #(
     end
     if (rc_open) begin
       open_line_reg <= rc_line_reg;
-      open_low_reg  <= ~rc_offset_reg[5];
-      open_high_reg <= rc_offset_reg[5];
-    end else if (rc_join) begin
-      open_low_reg  <= open_low_reg | ~rc_offset_reg[5];
-      open_high_reg <= open_high_reg | rc_offset_reg[5];
+      open_half_reg <= rc_offset_reg[5];
     end
   end
 
@@ -737,8 +842,11 @@ module bv_load_gather #(
     end
   end
 
-  wire unused = &{s_uop[502:479], s_uop[464:417], s_uop[368:321], s_uop[220:216], s_uop[84:74],
-                  tag_valid, elem_count, req_count, track_count, g_next_byte[12:10],
-                  g_next_byte[4:0], rc_dest[12:10], g_dest[4:0], 1'b0};
+  // Fields of other modes, and address bits that the page table or field already cover.
+  wire unused = &{s_uop[502:479], s_uop[464:417], s_uop[368:321], s_uop[220:216], s_uop[87:74],
+                  s_uop[48:37], insn[28], insn[19:15], insn[11:0], uop_sew[2], rb_va_reg[63:39],
+                  uop_first_byte[13:10], uop_first_byte[4:0], uop_last_byte[13:10],
+                  uop_last_byte[4:0], tag_valid, elem_count, req_count, track_count,
+                  g_next_byte[12:10], g_next_byte[4:0], rc_dest[12:10], g_dest[4:0], 1'b0};
 
 endmodule

@@ -411,6 +411,8 @@ module bv_load_pass #(
     end
   end
 
+  wire unused = &{quad_end[4:0], page_end[11:0], 1'b0};
+
   // OUTPUTS
   genvar t;
   generate

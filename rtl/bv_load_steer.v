@@ -5,11 +5,13 @@ module bv_load_steer (
     input  wire         clk,
     input  wire         rst,
     input  wire         s_clear,
+    input  wire         s_active,
     input  wire [  2:0] s_fields,
     input  wire [  1:0] s_field_log,
     input  wire [  1:0] s_eew_log,
     input  wire [ 47:0] s_pd,
     input  wire [  7:0] s_zold,
+    input  wire         s_slot,
     input  wire         s_elem_valid,
     output wire         s_elem_ready,
     input  wire [ 19:0] s_elem,
@@ -20,7 +22,10 @@ module bv_load_steer (
     input  wire         s_rd_valid,
     output wire         s_rd_ready,
     input  wire [255:0] s_rd_data,
+    input  wire         s_old_clear,
+    input  wire         s_old_clear_slot,
     input  wire         s_old_valid,
+    input  wire         s_old_slot,
     input  wire [  4:0] s_old_group,
     input  wire [255:0] s_old_data,
     input  wire         s_r_quiet,
@@ -60,29 +65,18 @@ module bv_load_steer (
   reg [3:0] wb_count_reg;
   reg [2:0] wb_field_reg;
   reg [4:0] wb_k_reg;
-  reg [31:0] old_valid_reg;
+  reg [63:0] old_valid_reg;
   reg old_fresh_reg;
   reg [4:0] old_addr_reg;
 
   wire [5:0] groups_per_field = 6'd4 << s_field_log;
 
   // BEATS
-  wire beat_valid;
+  // Beats are taken only as elements use them, so a beat of a younger load never waits
+  // here and nothing is left to drop when that load is killed.
+  wire beat_valid = s_rd_valid;
   wire beat_take;
-  wire [255:0] beat_data;
-
-  bv_skid #(
-      .WIDTH(256)
-  ) u_beats (
-      .clk    (clk),
-      .rst    (rst | s_clear),
-      .s_valid(s_rd_valid),
-      .s_ready(s_rd_ready),
-      .s_data (s_rd_data),
-      .m_valid(beat_valid),
-      .m_ready(beat_take),
-      .m_data (beat_data)
-  );
+  wire [255:0] beat_data = s_rd_data;
 
   // ELEMENT APPLY
   // The first element of a request takes the request's beats. A single beat is used at once,
@@ -132,7 +126,7 @@ module bv_load_steer (
   // A group is complete once the element stream has moved past it.
   wire passed = (s_elem_valid & (elem_k != cur_k_reg[4:0])) |
       (~s_elem_valid & s_r_quiet & (s_r_finished | (s_r_k > {2'd0, cur_k_reg})));
-  assign flush = (cur_k_reg != groups_per_field) & (wb_count_reg == 4'd0) & passed;
+  assign flush = s_active & (cur_k_reg != groups_per_field) & (wb_count_reg == 4'd0) & passed;
 
   // GROUP WRITER
   wire [4:0] wb_abs = ({2'd0, wb_field_reg} << (2 + s_field_log)) | wb_k_reg;
@@ -152,11 +146,11 @@ module bv_load_steer (
   ) u_old (
       .clk      (clk),
       .s_wr_en  (s_old_valid),
-      .s_wr_addr({1'b0, s_old_group}),
+      .s_wr_addr({s_old_slot, s_old_group}),
       .s_wr_data(s_old_data),
       .s_wr_mask({256{1'b1}}),
       .s_rd_en  (1'b1),
-      .s_rd_addr({1'b0, ram_addr}),
+      .s_rd_addr({s_slot, ram_addr}),
       .m_rd_data(old_data)
   );
 
@@ -180,6 +174,7 @@ module bv_load_steer (
   assign s_elem_ready = apply;
   assign s_track_ready = apply & elem_new;
   assign beat_take = take_first | (apply & elem_new);
+  assign s_rd_ready = beat_take;
   assign m_done = (cur_k_reg == groups_per_field) & ~writing;
 
   // STATE UPDATE
@@ -188,7 +183,6 @@ module bv_load_steer (
       cur_k_reg <= 6'd0;
       have_first_reg <= 1'b0;
       wb_count_reg <= 4'd0;
-      old_valid_reg <= 32'd0;
       old_fresh_reg <= 1'b0;
       for (f = 0; f < FIELDS; f = f + 1) begin
         asm_mask_reg[f] <= 32'd0;
@@ -211,13 +205,25 @@ module bv_load_steer (
       if (apply) begin
         asm_mask_reg[elem_field] <= (flush ? 32'd0 : asm_mask_reg[elem_field]) | insert_mask;
       end
-      if (s_old_valid) begin
-        old_valid_reg[s_old_group] <= 1'b1;
-      end
 
       // The buffer answers a cycle after the address, and a word written in that cycle is
       // read stale, so the flag is sampled with the address.
-      old_fresh_reg <= old_valid_reg[ram_addr];
+      old_fresh_reg <= old_valid_reg[{s_slot, ram_addr}];
+    end
+  end
+
+  // OLD VALUES
+  // Each of the two loads in flight keeps its old values in one half of the buffer.
+  always @(posedge clk) begin
+    if (rst) begin
+      old_valid_reg <= 64'd0;
+    end else begin
+      if (s_old_clear) begin
+        old_valid_reg[{s_old_clear_slot, 5'd0}+:32] <= 32'd0;
+      end
+      if (s_old_valid) begin
+        old_valid_reg[{s_old_slot, s_old_group}] <= 1'b1;
+      end
     end
   end
 

@@ -49,7 +49,4 @@ module bv_load_chk (
 endmodule
 
 bind bv_load_line bv_load_chk u_bv_load_chk (.*);
-bind bv_load_gather bv_load_chk u_bv_load_chk (
-    .kill_back(kill_now),
-    .*
-);
+bind bv_load_gather bv_load_chk u_bv_load_chk (.*);

@@ -775,6 +775,16 @@ module tb_load;
   end
   int stat_bytes = 0;
   int stat_trims = 0;
+  int stat_gather_overlap = 0;  // cycles with a gather written while the next one issues
+  int stat_gather_front_kills = 0;
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.u_gather.back_active_reg && !u_dut.u_gather.back_same_reg &&
+        u_dut.u_gather.active) begin
+      stat_gather_overlap++;
+      if (u_dut.u_gather.kill_now && !u_dut.u_gather.kill_back) stat_gather_front_kills++;
+    end
+  end
 
   function automatic bit [2:0] width_code(int eew_log);
     case (eew_log)
@@ -1188,14 +1198,19 @@ module tb_load;
     held_lines.delete();
     if (general(ld)) begin
       for (int i = ld.vstart; i < ld.vl; i++) begin
+        bit [PA_W-7:0] segment_lines[$];
         if (!mask_bit(ld, i)) continue;
+        // no field of a faulting segment is read
         for (int f = 0; f < fields(ld); f++) begin
           longint unsigned pa;
           longint unsigned va = field_va(ld, i, f);
-          bit known = 1'b0;
           if (va % (1 << ld.eew_log) != 0 || translate(va, pa) != 0) return;
-          foreach (held_lines[q]) if (held_lines[q] == pa[PA_W-1:6]) known = 1'b1;
-          if (!known) held_lines.push_back(pa[PA_W-1:6]);
+          segment_lines.push_back(pa[PA_W-1:6]);
+        end
+        foreach (segment_lines[n]) begin
+          bit known = 1'b0;
+          foreach (held_lines[q]) if (held_lines[q] == segment_lines[n]) known = 1'b1;
+          if (!known) held_lines.push_back(segment_lines[n]);
         end
       end
       return;
@@ -1454,6 +1469,7 @@ module tb_load;
     prepare_registers();
     fill_indices(ld);
     keep_indices = 1'b1;
+    pair_running = 1'b1;
     start_cycle = cycle;
     done_before = done_total;
     for (int n = 0; n < 8; n++) begin
@@ -1466,6 +1482,7 @@ module tb_load;
         use_axi ? "_axi" : "", cycle - start_cycle, 1024.0 / real'(cycle - start_cycle));
     gather_fill = -1;
     keep_indices = 1'b0;
+    pair_running = 1'b0;
     repeat (RF_LATENCY + 2) @(posedge clk);
     memory_random();
     rf_ready_percent = 80;
@@ -1636,6 +1653,8 @@ module tb_load;
     $display("two loads in flight for %0d cycles, %0d kills of the younger alone", stat_overlap,
              stat_front_kills);
     $display("store queries blocked on a translated line not yet read: %0d", stchk_held_blocked);
+    $display("two gathers in flight for %0d cycles, %0d kills of the younger alone, %0d vl trims",
+             stat_gather_overlap, stat_gather_front_kills, stat_trims);
     if (stat_overlap < 500 || stat_front_kills == 0) begin
       $error("too little overlap of two loads to judge");
       errors++;
