@@ -190,7 +190,7 @@ module bv_tlm
 
   // The memory modes built in this release. Instructions of other modes must
   // be reported illegal until their address generation is added below.
-  localparam bit BUILT_STRIDED = 1'b0;
+  localparam bit BUILT_STRIDED = 1'b1;
   localparam bit BUILT_INDEXED = 1'b0;
   localparam bit BUILT_SEGMENT = 1'b0;
   localparam bit BUILT_FAULT_FIRST = 1'b0;
@@ -489,7 +489,7 @@ module bv_tlm
       insn.legal  = memory_legal(insn);
       insn.evl    = insn.legal ? element_count(insn) : 0;
       insn.limit  = insn.evl;
-      insn.masked = !s_insn_bits[25] && insn.mode == MODE_UNIT;
+      insn.masked = !s_insn_bits[25];
       if (insn.masked && pending_masks.exists(insn.tag)) begin
         insn.mask_known = 1'b1;
         insn.mask = pending_masks[insn.tag];
