@@ -473,6 +473,10 @@ Rules:
 
 * A read ID is not reused until the last beat of its burst has been
   received. The L2 may answer different IDs in any order.
+* Each element of a load takes its data from exactly one read. Strided,
+  indexed and segment loads use single-beat reads only. One read serves
+  every consecutive element in its half line, however many there are, and a
+  line is read again when elements of other lines come between.
 * A write ID is not reused until its B response has been received.
   ``m_axi_awvalid`` and ``m_axi_wvalid`` of a write are asserted in the same
   cycle, and ``m_axi_wvalid`` is never asserted first. The L2 may accept the
@@ -556,6 +560,13 @@ bits 63 to 38 are not all equal raises a page fault, in every mode. A fault-only
 at element 0 traps. One that faults at element i > 0 does not trap, reports
 ``m_status_vl_valid`` with vl = i, and writes elements below i.
 
+A segment access that faults in segment i writes no field of segment i, and
+reports vstart = i with the address of the first faulting field as tval.
+Spike writes the fields of segment i below the faulting one before it traps.
+Those bytes are rewritten when the access resumes at vstart = i, so the
+comparison with Spike takes either Spike's value or the value before the
+instruction for them, and requires Spike's value for every other byte.
+
 Instructions
 ------------
 
@@ -570,5 +581,5 @@ are always left undisturbed, whatever vta and vma say.
 Features not built in this release also raise an illegal-instruction trap, so
 that no program can hang on them. These are every FP arithmetic instruction,
 every integer multiply and divide, vsmul, slides, vrgather, vcompress, viota,
-FP reductions, and strided, indexed, segment and fault-only-first memory
-accesses. The known-issues list in the README tracks them.
+FP reductions, strided stores, and indexed, segment and fault-only-first
+memory accesses. The known-issues list in the README tracks them.

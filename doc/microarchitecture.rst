@@ -269,7 +269,12 @@ Dispatch fills the micro-op fields as follows:
   store units derive the effective length of mask and whole-register accesses
   themselves. For vmv<nr>r it carries NREG x VLEN / SEW.
 * ``NREG`` is 1 for an arithmetic micro-op that writes a register, 0 for a
-  scalar result, and the data register count for memory.
+  scalar result, and the data register count for memory (fields x EMUL
+  registers for segment accesses, field f in registers f x EMUL upward).
+* For indexed loads, ``SEW`` gives the data EEW and the width field the index
+  EEW, ``LMUL`` is the data EMUL, and ``P2`` lists the ``NIDX`` index
+  registers with their tags in ``Z2``. ``RS2`` carries the stride of strided
+  accesses.
 * Unused list entries and their tags are zero. ``PM`` is the mapping of v0
   before the instruction renames anything.
 
@@ -351,18 +356,76 @@ a slot that holds a fault can be reused when no slot is free.
 
 An M-mode lookup is answered as an identity hit and never walks or installs.
 
-The load unit holds two loads, one issuing and one finishing its writes. It
-takes the next load once the previous one has sent every read and reported its
-status, and it answers the store check for both. A load's line range grows as
-each line is translated and blocks younger stores until its last beat has been
-taken.
-Each load runs through setup, v0 reads and the run. Lines are looked up in
-order with a window of four, so walks for later pages
-run ahead, and reads leave only from the oldest translated line. Each
-destination group is written once with full strobes, merging memory bytes
-with the old value kept in a 64 x 256 buffer. The store unit translates one
-store at a time, keeps the physical page of every request, and sends writes
-in program order after retirement.
+The store unit translates one store at a time, keeps the physical page of
+every request, and sends writes in program order after retirement.
+
+Load unit
+~~~~~~~~~
+
+The load unit has two engines behind one set of ports. The line engine
+(``bv_load_line``) takes unit-stride, fault-only-first, whole-register and
+mask loads. The gather engine (``bv_load_gather`` with ``bv_load_pass`` and
+``bv_load_steer``) takes strided, indexed and segment loads. A load waits at
+the port until the other engine is idle, so the two never hold loads at the
+same time and every port has one driver.
+
+Each engine holds two loads, one issuing and one finishing its writes. It
+takes the next load once the previous one has sent every read and reported
+its status, and it answers the store check for both.
+
+The line engine runs each load through setup, v0 reads and the run. Lines are
+looked up in order with a window of four, so walks for later pages run ahead,
+and reads leave only from the oldest translated line. Each destination group
+is written once with full strobes, merging memory bytes with the old value
+kept in a 64 x 256 buffer. A load's line range grows as each line is
+translated and blocks younger stores until its last beat has been taken. A
+fault-only-first load that faults past element 0 reports the trimmed vl
+instead of a trap and fills the elements from the fault upward with old
+values.
+
+Gather engine
+~~~~~~~~~~~~~
+
+The gather engine works on units, where a unit is an element, or a whole
+segment for segment accesses. It runs in four parts:
+
+* Setup multiplies the first strided address (base + first unit x stride)
+  out one bit a cycle, 12 cycles for a nonzero vstart, and reads v0 when the
+  load is masked. A unit-stride segment load is a strided one whose stride is
+  the segment size.
+* The translation pass (``bv_load_pass``) checks four units a cycle against a
+  4-entry page table of the load (virtual page, physical page, page size). A
+  unit is checked at its first byte and, when it runs into the next page, at
+  that page as well. A new page goes to the TLB, one lookup at a time, and is
+  installed in an entry that the request stages have passed. The first
+  misaligned, non-canonical or faulting unit ends the pass, and the status
+  goes out when the pass ends. Index registers are read one group at a time
+  into a 4-group queue for the pass and are copied into a 32-group index
+  buffer for the request stages. Old destination groups are read in the
+  cycles the index reads leave free.
+* The request stages take one field a cycle in unit order, only below the
+  pass and below a fault: unit generator, field address, page-table lookup
+  and coalescing. A single-beat read is queued with the first element of a
+  half line, and consecutive elements in the same half line join it without
+  limit. Each element leaves a 22-bit record (generation, first of its read, line offset,
+  destination group and byte, field) in a 64-entry queue.
+* The write side (``bv_load_steer``) takes the returned beats in request
+  order as the records consume them, steers each element into an assembly
+  group per field, and writes a group once the records have moved past it,
+  merged with the old value from its half of a 64 x 256 buffer. The first
+  element of the next group is taken in the cycle the last one is flushed.
+
+Records, read tracking and old values carry the load's generation or buffer
+half, so the write side finishes one load while the front translates and
+requests the next. Records of a load killed on the front alone are dropped
+when they reach the head, and the memory port drops their beats. The load's
+hull for the store check is the union of the pages in its table, and it
+blocks younger stores until the write side has taken every beat of the load.
+
+Dispatch does not yet send indexed, segment or fault-only-first loads (it
+decodes neither the index register group nor the segment register count, and
+it does not hold younger instructions for a trimmed vl), so those paths run
+in the load unit testbench only.
 
 The memory port gives each read a free ID, which is also its read-buffer
 slot. A write waits only while an earlier write to the same 32-byte beat

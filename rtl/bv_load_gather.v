@@ -88,6 +88,22 @@ module bv_load_gather #(
 
   integer e;
 
+  // A 64-bit add as two 32-bit halves with the upper half selected by the carry, to keep
+  // address adds inside one cycle.
+  function [63:0] add64;
+    input [63:0] a;
+    input [63:0] b;
+    reg [32:0] low;
+    reg [31:0] high0;
+    reg [31:0] high1;
+    begin
+      low = {1'b0, a[31:0]} + {1'b0, b[31:0]};
+      high0 = a[63:32] + b[63:32];
+      high1 = a[63:32] + b[63:32] + 32'd1;
+      add64 = {low[32] ? high1 : high0, low[31:0]};
+    end
+  endfunction
+
   // LOAD STATE
   reg [1:0] state_reg;
   reg rst_hold_reg;
@@ -117,8 +133,15 @@ module bv_load_gather #(
   reg [1023:0] mask_reg;
 
   // SETUP
-  reg [3:0] mul_left_reg;
+  reg [4:0] mul_left_reg;
+  reg [31:0] half_low_reg;
+  reg half_carry_reg;
+  reg [31:0] acc_half_reg;
+  reg acc_carry_reg;
+  reg [31:0] half_low2_reg;
+  reg half_carry2_reg;
   reg [63:0] product_reg;
+  reg [10:0] mul_bits_reg;
   reg [63:0] acc_reg;
   reg [63:0] stride3_reg;
   reg [2:0] mask_sent_reg;
@@ -136,7 +159,19 @@ module bv_load_gather #(
 
   // REQUEST STAGES
   reg [10:0] g_unit_reg;
-  reg [63:0] g_acc_reg;
+  reg [31:0] g_low_reg;  // strided address {g_high + g_carry, g_low}
+  reg [31:0] g_high_reg;
+  reg g_carry_reg;
+  reg x_valid_reg;
+  reg [10:0] x_unit_reg;
+  reg [63:0] x_value_reg;  // index, or {g_high, g_low} of a strided unit
+  reg x_carry_reg;
+  reg h_valid_reg;
+  reg [10:0] h_unit_reg;
+  reg [31:0] h_low_reg;  // unit address {h_high + h_add + h_carry, h_low}
+  reg [31:0] h_high_reg;
+  reg [31:0] h_add_reg;
+  reg h_carry_reg;
   reg u_valid_reg;
   reg [10:0] u_unit_reg;
   reg [63:0] u_base_reg;
@@ -258,7 +293,7 @@ module bv_load_gather #(
   wire [10:0] r_front;
   wire pass_tlb_valid;
   wire answer_index = s_rf_rd_valid & (tag_kind == TAG_INDEX) & active;
-  wire start = (state_reg == ST_SETUP) & (mul_left_reg == 4'd0) & (mask_got_reg == mask_sent_reg) &
+  wire start = (state_reg == ST_SETUP) & (mul_left_reg == 5'd0) & (mask_got_reg == mask_sent_reg) &
       (~mask_reads_reg | (mask_sent_reg == 3'd4)) & ~started_reg;
 
   bv_load_pass #(
@@ -384,9 +419,11 @@ module bv_load_gather #(
   end
 
   wire u_free;
+  wire h_free;
+  wire x_free;
   wire g_avail = running & (g_unit_reg < pass_front) & (g_unit_reg < vl_reg);
   wire g_active = (g_unit_reg >= vstart_reg) & mask_reg[g_unit_reg[9:0]];
-  wire g_load = g_avail & g_active & u_free;
+  wire g_load = g_avail & g_active & x_free;
   wire g_step = g_load | (g_avail & ~g_active);
   assign g_next = g_step ? g_unit_reg + 11'd1 : g_unit_reg;
 
@@ -395,6 +432,10 @@ module bv_load_gather #(
   wire u_emit = u_valid_reg & rb_free;
   wire u_last = (u_field_reg == fields_reg);
   assign u_free = ~u_valid_reg | (u_emit & u_last);
+  wire h_move = h_valid_reg & u_free;
+  assign h_free = ~h_valid_reg | h_move;
+  wire x_move = x_valid_reg & h_free;
+  assign x_free = ~x_valid_reg | x_move;
 
   // PAGE TABLE LOOKUP
   reg [PPN_W-1:0] rb_ppn;
@@ -416,7 +457,8 @@ module bv_load_gather #(
   wire rc_free;
   wire rb_move = rb_valid_reg & rc_free;
   assign rb_free = ~rb_valid_reg | rb_move;
-  assign r_front = rb_valid_reg ? rb_unit_reg : u_valid_reg ? u_unit_reg : g_unit_reg;
+  assign r_front = rb_valid_reg ? rb_unit_reg : u_valid_reg ? u_unit_reg :
+      h_valid_reg ? h_unit_reg : x_valid_reg ? x_unit_reg : g_unit_reg;
 
   // COALESCING
   // A request for one beat is queued with its first element, and consecutive elements in the
@@ -515,7 +557,7 @@ module bv_load_gather #(
   );
 
   // REQUEST PROGRESS
-  wire r_quiet = ~u_valid_reg & ~rb_valid_reg & ~rc_valid_reg;
+  wire r_quiet = ~x_valid_reg & ~h_valid_reg & ~u_valid_reg & ~rb_valid_reg & ~rc_valid_reg;
   wire r_finished = pass_done & r_quiet & ((g_unit_reg >= vl_reg) |
                                            (pass_fault & (g_unit_reg >= fault_unit)));
   wire [12:0] g_dest = {2'd0, g_unit_reg} << eew_log_reg;
@@ -699,6 +741,8 @@ module bv_load_gather #(
       status_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
       issued_reg <= 1'b0;
+      x_valid_reg <= 1'b0;
+      h_valid_reg <= 1'b0;
       u_valid_reg <= 1'b0;
       rb_valid_reg <= 1'b0;
       rc_valid_reg <= 1'b0;
@@ -728,6 +772,16 @@ module bv_load_gather #(
       end
 
       if (g_load) begin
+        x_valid_reg <= 1'b1;
+      end else if (x_move) begin
+        x_valid_reg <= 1'b0;
+      end
+      if (x_move) begin
+        h_valid_reg <= 1'b1;
+      end else if (h_move) begin
+        h_valid_reg <= 1'b0;
+      end
+      if (h_move) begin
         u_valid_reg <= 1'b1;
       end else if (u_emit & u_last) begin
         u_valid_reg <= 1'b0;
@@ -756,18 +810,33 @@ module bv_load_gather #(
     end else begin
       if (g_step) begin
         g_unit_reg <= g_unit_reg + 11'd1;
-        g_acc_reg  <= g_acc_reg + stride_reg;
+        {g_carry_reg, g_low_reg} <= {1'b0, g_low_reg} + {1'b0, stride_reg[31:0]};
+        g_high_reg <= g_high_reg + stride_reg[63:32] + {31'd0, g_carry_reg};
       end
       if (idx_read & tag_push) begin
         idx_group_reg <= idx_group_reg + 6'd1;
       end
     end
     if (start) begin
-      g_acc_reg <= acc_reg;
+      g_low_reg   <= acc_reg[31:0];
+      g_high_reg  <= acc_reg[63:32];
+      g_carry_reg <= 1'b0;
     end
     if (g_load) begin
-      u_unit_reg  <= g_unit_reg;
-      u_base_reg  <= indexed_reg ? base_reg + idx_value : g_acc_reg;
+      x_unit_reg  <= g_unit_reg;
+      x_value_reg <= indexed_reg ? idx_value : {g_high_reg, g_low_reg};
+      x_carry_reg <= g_carry_reg;
+    end
+    if (x_move) begin
+      h_unit_reg <= x_unit_reg;
+      {h_carry_reg, h_low_reg} <= indexed_reg ?
+          {1'b0, base_reg[31:0]} + {1'b0, x_value_reg[31:0]} : {1'b0, x_value_reg[31:0]};
+      h_high_reg <= indexed_reg ? base_reg[63:32] : x_value_reg[63:32];
+      h_add_reg <= indexed_reg ? x_value_reg[63:32] : {31'd0, x_carry_reg};
+    end
+    if (h_move) begin
+      u_unit_reg  <= h_unit_reg;
+      u_base_reg  <= {h_high_reg + h_add_reg + {31'd0, h_carry_reg}, h_low_reg};
       u_field_reg <= 3'd0;
     end else if (u_emit) begin
       u_field_reg <= u_field_reg + 3'd1;
@@ -775,7 +844,7 @@ module bv_load_gather #(
     if (u_emit) begin
       rb_unit_reg  <= u_unit_reg;
       rb_field_reg <= u_field_reg;
-      rb_va_reg    <= u_base_reg + ({61'd0, u_field_reg} << eew_log_reg);
+      rb_va_reg    <= add64(u_base_reg, {61'd0, u_field_reg} << eew_log_reg);
     end
     if (rb_move) begin
       rc_unit_reg   <= rb_unit_reg;
@@ -790,23 +859,40 @@ module bv_load_gather #(
   end
 
   // SETUP
-  wire [10:0] first_unit = vstart_reg & ~11'd3;
+  // The first strided address, base + first x stride, is multiplied out one bit in two
+  // cycles, low half then high half, and the last two cycles add the base and form
+  // three times the stride.
+  wire [63:0] shifted = {product_reg[62:0], 1'b0};
+  wire [63:0] addend = mul_bits_reg[10] ? stride_reg : 64'd0;
+  wire [63:0] stride2 = {stride_reg[62:0], 1'b0};
+  wire [32:0] step_low = {1'b0, shifted[31:0]} + {1'b0, addend[31:0]};
+  wire [32:0] acc_low = {1'b0, base_reg[31:0]} + {1'b0, product_reg[31:0]};
+  wire [32:0] stride3_low = {1'b0, stride_reg[31:0]} + {1'b0, stride2[31:0]};
 
-  // The first strided address, base + first x stride, is multiplied out one bit a cycle.
   always @(posedge clk) begin
     if (uop_fire) begin
       product_reg  <= 64'd0;
-      mul_left_reg <= (uop_indexed | (uop_first == 11'd0)) ? 4'd1 : 4'd12;
-    end else if (mul_left_reg != 4'd0) begin
-      mul_left_reg <= mul_left_reg - 4'd1;
-      if (mul_left_reg == 4'd1) begin
-        acc_reg <= base_reg + product_reg;
-        stride3_reg <= stride_reg + {stride_reg[62:0], 1'b0};
-      end else begin
-        product_reg <= {product_reg[62:0], 1'b0} +
-            (first_unit[mul_left_reg-4'd2] ? stride_reg : 64'd0);
+      mul_bits_reg <= uop_first;
+      mul_left_reg <= (uop_indexed | (uop_first == 11'd0)) ? 5'd2 : 5'd24;
+    end else if (mul_left_reg != 5'd0) begin
+      mul_left_reg <= mul_left_reg - 5'd1;
+      if (mul_left_reg == 5'd1) begin
+        acc_reg <= {base_reg[63:32] + product_reg[63:32] + {31'd0, acc_carry_reg}, acc_half_reg};
+        stride3_reg <= {
+          stride_reg[63:32] + stride2[63:32] + {31'd0, half_carry2_reg}, half_low2_reg
+        };
+      end else if (mul_left_reg[0]) begin
+        product_reg <= {shifted[63:32] + addend[63:32] + {31'd0, half_carry_reg}, half_low_reg};
+        mul_bits_reg <= {mul_bits_reg[9:0], 1'b0};
       end
     end
+  end
+
+  // Each low half has its own register, so no state decode sits after the adders.
+  always @(posedge clk) begin
+    {half_carry_reg, half_low_reg} <= step_low;
+    {acc_carry_reg, acc_half_reg} <= acc_low;
+    {half_carry2_reg, half_low2_reg} <= stride3_low;
   end
 
   // The fields are taken on every handshake, killed or not, to keep the kill off this path.

@@ -105,6 +105,8 @@ module bv_load_line #(
   reg [5:0] pm_reg;
   reg [10:0] start_reg;  // first byte of the destination image to load
   reg [10:0] end_reg;  // byte after the last one
+  reg [10:0] first_offset_reg;  // first and last byte counted from the base's line
+  reg [10:0] last_offset_reg;
   reg [5:0] groups_reg;
   reg [4:0] last_line_reg;
   reg misaligned_reg;
@@ -116,6 +118,9 @@ module bv_load_line #(
 
   // TRANSLATION STATE
   reg [4:0] line_ptr_reg;
+  reg [57:0] line_number_reg;
+  reg signed [13:0] window_low_reg;  // first active byte, counted from the current line
+  reg signed [13:0] window_high_reg;
   reg line_done_reg;
   reg [1:0] ring_head_reg;
   reg [1:0] ring_tail_reg;
@@ -158,6 +163,7 @@ module bv_load_line #(
   reg [1023:0] back_mask_reg;
   reg back_translated_reg;
   reg back_fault_reg;
+  reg [10:0] fill_end_reg;  // end of the memory bytes, from the next values of the three below
   reg [10:0] back_fault_byte_reg;
   reg [LINE_W-1:0] back_hull_low_reg;
   reg [LINE_W-1:0] back_hull_high_reg;
@@ -196,6 +202,8 @@ module bv_load_line #(
   reg [13:0] uop_start;
   reg [13:0] uop_end;
   wire [13:0] uop_total = {3'd0, uop_nreg, 7'd0};
+  // Taken unclamped for the first line: a clamped start leaves nothing to load.
+  wire [13:0] uop_vstart_bytes = {3'd0, uop_vstart} << uop_eew_log;
 
   always @* begin
     case (uop_width)
@@ -223,8 +231,8 @@ module bv_load_line #(
     end
   end
 
-  wire [10:0] first_offset = start_reg + {5'd0, base_reg[5:0]};
-  wire [10:0] last_offset = end_reg + {5'd0, base_reg[5:0]} - 11'd1;
+  wire [10:0] first_offset = first_offset_reg;
+  wire [10:0] last_offset = last_offset_reg;
   wire uop_fire = s_uop_valid & s_uop_ready;
   wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
   wire uop_mask_reads = is_masked & ~s_uop[`BV_UOP_ZM];
@@ -259,8 +267,10 @@ module bv_load_line #(
 
   // LINE WINDOW
   wire [5:0] base_line_offset = base_reg[5:0];
-  wire [57:0] line_number = base_reg[63:6] + {53'd0, line_ptr_reg};
-  wire signed [12:0] line_first_byte = {2'b00, line_ptr_reg, 6'd0} - {7'd0, base_line_offset};
+  // The line number and the active byte window of the current line are kept in registers
+  // and stepped with the line, to keep the base add off the lookup path.
+  wire [57:0] line_number = line_number_reg;
+  wire signed [13:0] first_line_byte = {3'b000, first_offset[10:6], 6'd0} - {8'd0, base_line_offset};
   wire [2175:0] mask_padded = {1088'd0, byte_mask_reg, 64'd0};
   wire [127:0] mask_pair = mask_padded[{1'b0, line_ptr_reg, 6'd0}+:128];
   wire [127:0] mask_shifted = mask_pair >> (7'd64 - {1'b0, base_line_offset});
@@ -270,9 +280,8 @@ module bv_load_line #(
 
   always @* begin
     for (i = 0; i < 64; i = i + 1) begin
-      byte_pos = {line_first_byte[12], line_first_byte} + {8'd0, i[5:0]};
-      line_active[i] = mask_shifted[i] & (byte_pos >= $signed({3'd0, start_reg})) &
-          (byte_pos < $signed({3'd0, end_reg}));
+      byte_pos = {8'd0, i[5:0]};
+      line_active[i] = mask_shifted[i] & (byte_pos >= window_low_reg) & (byte_pos < window_high_reg);
     end
     line_first = 6'd0;
     for (i = 63; i >= 0; i = i - 1) begin
@@ -382,6 +391,9 @@ module bv_load_line #(
       fault_reg <= 1'b0;
       hull_valid_reg <= 1'b0;
       line_ptr_reg <= first_offset[10:6];
+      line_number_reg <= base_reg[63:6] + {53'd0, first_offset[10:6]};
+      window_low_reg <= $signed({3'd0, start_reg}) - first_line_byte;
+      window_high_reg <= $signed({3'd0, end_reg}) - first_line_byte;
       line_done_reg <= (start_reg == end_reg);
       last_line_reg <= last_offset[10:6];
     end else if (state_reg == ST_RUN) begin
@@ -391,6 +403,9 @@ module bv_load_line #(
 
       if (line_step) begin
         line_ptr_reg  <= line_ptr_reg + 5'd1;
+        line_number_reg <= line_number_reg + 58'd1;
+        window_low_reg <= window_low_reg - 14'sd64;
+        window_high_reg <= window_high_reg - 14'sd64;
         line_done_reg <= (line_ptr_reg == last_line_reg);
       end
 
@@ -563,8 +578,7 @@ module bv_load_line #(
   wire [4:0] group = write_ptr_reg[4:0];
   wire [2:0] group_reg_index = group[4:2];
   wire [10:0] group_start = {1'b0, group, 5'd0};
-  wire [10:0] fill_end = (back_fault && back_fault_byte < back_end_reg) ?
-      back_fault_byte : back_end_reg;
+  wire [10:0] fill_end = fill_end_reg;
   wire [31:0] group_mask = back_mask_reg[{group, 5'd0}+:32];
   wire [5:0] low_limit = 6'd32 - {1'b0, rotate};
   reg [31:0] from_memory;
@@ -663,7 +677,8 @@ module bv_load_line #(
   // Fields of other load modes, and the page size, which the merged PPN already covers.
   wire unused_inputs = &{s_uop[502:479], s_uop[464:321], s_uop[220:152], s_uop[87:81],
                          s_uop[76:37], s_uop[31:26], s_uop[19:15], s_uop[11:0], s_tlb_mega,
-                         tag_valid, first_offset[5:0], last_offset[5:0], line_number[5:0]};
+                         tag_valid, first_offset[5:0], last_offset[5:0], line_number[5:0],
+                         uop_vstart_bytes[13:11]};
 
   assign s_uop_ready = accept_ok & ~active & (tag_count == 4'd0);
   assign m_idle = ~active & ~back_active_reg & (tag_count == 4'd0);
@@ -732,6 +747,7 @@ module bv_load_line #(
       back_groups_reg <= groups_reg;
       back_mask_reg <= byte_mask_reg;
     end
+    fill_end_reg <= (fill_fault && fill_fault_byte < fill_last) ? fill_fault_byte : fill_last;
     if (back_load | back_same_reg) begin
       back_translated_reg <= (state_reg == ST_RUN) & translated;
       back_fault_reg <= (state_reg == ST_RUN) & fault_reg;
@@ -743,6 +759,11 @@ module bv_load_line #(
       back_hull_valid_reg <= hull_valid_reg;
     end
   end
+
+  wire fill_fault = (back_load | back_same_reg) ? (state_reg == ST_RUN) & fault_reg :
+      back_fault_reg;
+  wire [10:0] fill_fault_byte = (back_load | back_same_reg) ? fault_byte_reg : back_fault_byte_reg;
+  wire [10:0] fill_last = back_load ? end_reg : back_end_reg;
 
   // The fields are taken on every handshake, killed or not, to keep the kill off this path.
   always @(posedge clk) begin
@@ -759,6 +780,8 @@ module bv_load_line #(
       pm_reg <= s_uop[`BV_UOP_PM];
       start_reg <= uop_start[10:0];
       end_reg <= uop_end[10:0];
+      first_offset_reg <= uop_vstart_bytes[10:0] + {5'd0, uop_base[5:0]};
+      last_offset_reg <= uop_end[10:0] + {5'd0, uop_base[5:0]} - 11'd1;
       groups_reg <= {uop_nreg, 2'd0};
       mask_reads_reg <= uop_mask_reads;
       misaligned_reg <= |(uop_base[2:0] & ~(3'b111 << uop_eew_log));

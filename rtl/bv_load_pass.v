@@ -61,10 +61,11 @@ module bv_load_pass #(
   localparam CAUSE_ACCESS = 2'd1;
   localparam CAUSE_MISALIGN = 2'd2;
 
-  localparam LK_IDLE = 2'd0;
-  localparam LK_SEND = 2'd1;
-  localparam LK_PEND = 2'd2;
-  localparam LK_WAIT = 2'd3;
+  localparam LK_IDLE = 3'd0;
+  localparam LK_PREP = 3'd1;  // the missing unit is known, its page is picked next
+  localparam LK_SEND = 3'd2;
+  localparam LK_PEND = 3'd3;
+  localparam LK_WAIT = 3'd4;
 
   integer j;
   integer e;
@@ -99,7 +100,26 @@ module bv_load_pass #(
 
   // QUAD STAGES
   reg [10:0] q1_unit_reg;  // first unit of the next quad to address
-  reg [63:0] q1_acc_reg;
+  // The strided address of the next quad is {acc_high + acc_carry, acc_low}, so that each
+  // step is two 32-bit adds. Quad addresses are likewise added in two stages.
+  reg [31:0] acc_low_reg;
+  reg [31:0] acc_high_reg;
+  reg acc_carry_reg;
+  reg a_valid_reg;
+  reg [10:0] a_unit_reg;
+  reg [3:0] a_active_reg;
+  reg [63:0] a_first_reg;  // base, or the strided address of the quad
+  reg [63:0] a_offset_reg[0:3];  // index, or a multiple of the stride
+  reg b_valid_reg;
+  reg [10:0] b_unit_reg;
+  reg [3:0] b_active_reg;
+  reg [31:0] b_first_reg;
+  reg [31:0] b_offset_reg[0:3];
+  reg [31:0] b_low_reg[0:3];
+  reg [3:0] b_carry_reg;
+  reg [19:0] b_page_low_reg[0:3];  // bits 31:12 of the address one page up
+  reg [3:0] b_page_carry_reg;
+  reg [51:0] q2_page_reg[0:3];  // the next page of each unit
   reg q2_valid_reg;
   reg [10:0] q2_unit_reg;
   reg [63:0] q2_va_reg[0:3];
@@ -112,7 +132,13 @@ module bv_load_pass #(
   reg [63:0] fault_tval_reg;
 
   // LOOKUP
-  reg [1:0] lk_state_reg;
+  reg [2:0] lk_state_reg;
+  reg [1:0] lk_bad_reg;
+  reg lk_lo_miss_reg;
+  reg fault_prep_reg;
+  reg [1:0] fault_bad_reg;
+  reg fault_mis_reg;
+  reg fault_lo_reg;
   reg [26:0] lk_vpn_reg;
   reg [1:0] lk_slot_reg;
   reg [10:0] lk_unit_reg;
@@ -131,10 +157,12 @@ module bv_load_pass #(
   wire [319:0] idx_group = {64'd0, idx_data_reg[idx_head_reg]};
   wire idx_ready = ~indexed_reg | (idx_count_reg != 3'd0);
   wire q2_free;
-  wire q1_take = quads_left & idx_ready & q2_free;
+  wire b_free = ~b_valid_reg | q2_free;
+  wire a_free = ~a_valid_reg | b_free;
+  wire q1_take = quads_left & idx_ready & a_free;
   wire [5:0] quad_end = {1'b0, quad_byte} + (6'd4 << idx_eew_log_reg);
   wire idx_pop = q1_take & indexed_reg & quad_end[5];
-  reg [63:0] quad_va[0:3];
+  reg [63:0] quad_offset[0:3];
   reg [3:0] quad_active;
   reg [63:0] index_value;
   reg [4:0] index_byte;
@@ -151,13 +179,34 @@ module bv_load_pass #(
         default: index_value = index_value;
       endcase
       case (j)
-        0: quad_va[j] = indexed_reg ? base_reg + index_value : q1_acc_reg;
-        1: quad_va[j] = indexed_reg ? base_reg + index_value : q1_acc_reg + stride_reg;
-        2: quad_va[j] = indexed_reg ? base_reg + index_value : q1_acc_reg + {stride_reg[62:0], 1'b0};
-        default: quad_va[j] = indexed_reg ? base_reg + index_value : q1_acc_reg + stride3_reg;
+        0: quad_offset[j] = indexed_reg ? index_value : 64'd0;
+        1: quad_offset[j] = indexed_reg ? index_value : stride_reg;
+        2: quad_offset[j] = indexed_reg ? index_value : {stride_reg[62:0], 1'b0};
+        default: quad_offset[j] = indexed_reg ? index_value : stride3_reg;
       endcase
       unit = q1_unit_reg + j[10:0];
       quad_active[j] = (unit >= vstart_reg) & (unit < vl_reg) & s_mask[unit[9:0]];
+    end
+  end
+
+  // QUAD ADD
+  wire a_move = a_valid_reg & b_free;
+  wire b_move = b_valid_reg & q2_free;
+  wire [63:0] stride4 = {stride_reg[61:0], 2'd0};
+  wire [32:0] acc_low_next = {1'b0, acc_low_reg} + {1'b0, stride4[31:0]};
+  reg [32:0] quad_low[0:3];
+  reg [32:0] quad_page_low[0:3];
+  reg [63:0] quad_va[0:3];
+  reg [51:0] quad_page[0:3];
+
+  always @* begin
+    for (j = 0; j < 4; j = j + 1) begin
+      quad_low[j] = {1'b0, a_first_reg[31:0]} + {1'b0, a_offset_reg[j][31:0]};
+      quad_page_low[j] = {1'b0, a_first_reg[31:0]} + {1'b0, a_offset_reg[j][31:0]} + 33'h1000;
+      quad_va[j] = {b_first_reg + b_offset_reg[j] + {31'd0, b_carry_reg[j]}, b_low_reg[j]};
+      quad_page[j] = {
+        b_first_reg + b_offset_reg[j] + {31'd0, b_page_carry_reg[j]}, b_page_low_reg[j]
+      };
     end
   end
 
@@ -180,7 +229,7 @@ module bv_load_pass #(
       canon_lo[j] = (q2_va_reg[j][63:38] == {26{q2_va_reg[j][38]}});
       page_end = {1'b0, q2_va_reg[j][11:0]} + {7'd0, span_reg};
       crosses[j] = page_end[12];
-      hi_page[j] = q2_va_reg[j][63:12] + 52'd1;
+      hi_page[j] = q2_page_reg[j];
       canon_hi[j] = (hi_page[j][51:26] == {26{hi_page[j][26]}});
       for (e = 0; e < ENTRIES; e = e + 1) begin
         hit_lo[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][26:9] == q2_va_reg[j][38:21]) &
@@ -211,12 +260,10 @@ module bv_load_pass #(
     end
   end
 
-  wire checking = q2_valid_reg & ~fault_reg & (lk_state_reg == LK_IDLE);
-  wire [63:0] bad_va = q2_va_reg[bad];
+  wire checking = q2_valid_reg & ~fault_reg & ~fault_prep_reg & (lk_state_reg == LK_IDLE);
   wire bad_mis = misaligned[bad];
   wire bad_canon_lo = canon_lo[bad];
   wire bad_lo_miss = ~(|hit_lo[bad]);
-  wire [51:0] bad_hi_page = hi_page[bad];
   wire bad_hi_fault = ~canon_hi[bad];
   wire [10:0] bad_unit = q2_unit_reg + {9'd0, bad};
   wire found_fault = checking & bad_found & (bad_mis | ~bad_canon_lo | (~bad_lo_miss & bad_hi_fault));
@@ -258,7 +305,12 @@ module bv_load_pass #(
     end
   end
 
-  wire lookup_start = found_miss & free_found;
+  // The missing or faulting unit is picked in the check and its address a cycle later.
+  wire [63:0] prep_va = q2_va_reg[lk_bad_reg];
+  wire prep_lo_miss = lk_lo_miss_reg;
+  wire [51:0] prep_hi_page = hi_page[lk_bad_reg];
+  wire [63:0] fault_va = q2_va_reg[fault_bad_reg];
+  wire [51:0] fault_hi_page = hi_page[fault_bad_reg];
   wire tlb_fire = m_tlb_valid & m_tlb_ready;
   wire answer = (lk_state_reg == LK_PEND) & s_tlb_valid;
   wire answer_hit = answer & (s_tlb_result == `BV_TLB_HIT);
@@ -285,9 +337,12 @@ module bv_load_pass #(
       idx_head_reg <= 2'd0;
       idx_tail_reg <= 2'd0;
       idx_count_reg <= 3'd0;
+      a_valid_reg <= 1'b0;
+      b_valid_reg <= 1'b0;
       q2_valid_reg <= 1'b0;
       done_reg <= 1'b0;
       fault_reg <= 1'b0;
+      fault_prep_reg <= 1'b0;
       lk_state_reg <= LK_IDLE;
       hull_valid_reg <= 1'b0;
     end else if (s_start) begin
@@ -295,7 +350,9 @@ module bv_load_pass #(
       done_reg <= (s_vl <= s_vstart);
       front_reg <= s_vstart;
       q1_unit_reg <= s_vstart & ~11'd3;
-      q1_acc_reg <= s_acc;
+      acc_low_reg <= s_acc[31:0];
+      acc_high_reg <= s_acc[63:32];
+      acc_carry_reg <= 1'b0;
     end else begin
       // index groups arrive in order; a quad never spans two of them
       if (s_idx_valid) begin
@@ -309,12 +366,42 @@ module bv_load_pass #(
 
       if (q1_take) begin
         q1_unit_reg <= q1_unit_reg + 11'd4;
-        q1_acc_reg <= q1_acc_reg + {stride_reg[61:0], 2'd0};
+        acc_low_reg <= acc_low_next[31:0];
+        acc_high_reg <= acc_high_reg + stride4[63:32] + {31'd0, acc_carry_reg};
+        acc_carry_reg <= acc_low_next[32];
+        a_valid_reg <= 1'b1;
+        a_unit_reg <= q1_unit_reg;
+        a_active_reg <= quad_active;
+        a_first_reg <= indexed_reg ? base_reg :
+            {acc_high_reg + {31'd0, acc_carry_reg}, acc_low_reg};
+        for (j = 0; j < 4; j = j + 1) begin
+          a_offset_reg[j] <= quad_offset[j];
+        end
+      end else if (a_move) begin
+        a_valid_reg <= 1'b0;
+      end
+      if (a_move) begin
+        b_valid_reg <= 1'b1;
+        b_unit_reg <= a_unit_reg;
+        b_active_reg <= a_active_reg;
+        b_first_reg <= a_first_reg[63:32];
+        for (j = 0; j < 4; j = j + 1) begin
+          b_offset_reg[j] <= a_offset_reg[j][63:32];
+          b_low_reg[j] <= quad_low[j][31:0];
+          b_carry_reg[j] <= quad_low[j][32];
+          b_page_low_reg[j] <= quad_page_low[j][31:12];
+          b_page_carry_reg[j] <= quad_page_low[j][32];
+        end
+      end else if (b_move) begin
+        b_valid_reg <= 1'b0;
+      end
+      if (b_move) begin
         q2_valid_reg <= 1'b1;
-        q2_unit_reg <= q1_unit_reg;
-        q2_left_reg <= quad_active;
+        q2_unit_reg <= b_unit_reg;
+        q2_left_reg <= b_active_reg;
         for (j = 0; j < 4; j = j + 1) begin
           q2_va_reg[j] <= quad_va[j];
+          q2_page_reg[j] <= quad_page[j];
         end
       end else if (quad_through) begin
         q2_valid_reg <= 1'b0;
@@ -336,22 +423,36 @@ module bv_load_pass #(
       end
 
       if (found_fault) begin
+        fault_prep_reg <= 1'b1;
+        fault_bad_reg <= bad;
+        fault_mis_reg <= bad_mis;
+        fault_lo_reg <= bad_mis | ~bad_canon_lo;
+      end
+      if (fault_prep_reg) begin
+        fault_prep_reg <= 1'b0;
         fault_reg <= 1'b1;
-        fault_unit_reg <= bad_unit;
-        fault_cause_reg <= bad_mis ? CAUSE_MISALIGN : CAUSE_PAGE;
-        fault_tval_reg <= (bad_mis | ~bad_canon_lo) ? bad_va : {bad_hi_page, 12'd0};
+        fault_unit_reg <= q2_unit_reg + {9'd0, fault_bad_reg};
+        fault_cause_reg <= fault_mis_reg ? CAUSE_MISALIGN : CAUSE_PAGE;
+        fault_tval_reg <= fault_lo_reg ? fault_va : {fault_hi_page, 12'd0};
       end
 
       // LOOKUP
       lk_done_seen_reg <= s_tlb_walk_done;
       case (lk_state_reg)
         LK_IDLE: begin
-          if (lookup_start) begin
+          if (found_miss) begin
+            lk_state_reg <= LK_PREP;
+            lk_bad_reg <= bad;
+            lk_lo_miss_reg <= bad_lo_miss;
+          end
+        end
+        LK_PREP: begin
+          if (free_found) begin
             lk_state_reg <= LK_SEND;
-            lk_vpn_reg <= bad_lo_miss ? bad_va[38:12] : bad_hi_page[26:0];
+            lk_vpn_reg <= prep_lo_miss ? prep_va[38:12] : prep_hi_page[26:0];
             lk_slot_reg <= free_slot;
-            lk_unit_reg <= bad_unit;
-            lk_tval_reg <= bad_lo_miss ? bad_va : {bad_hi_page, 12'd0};
+            lk_unit_reg <= q2_unit_reg + {9'd0, lk_bad_reg};
+            lk_tval_reg <= prep_lo_miss ? prep_va : {prep_hi_page, 12'd0};
           end
         end
         LK_SEND: begin

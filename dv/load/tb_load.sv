@@ -1319,7 +1319,9 @@ module tb_load;
       // the younger alone is killed mostly while the older is still written
       if (kill_which == 1)
         while (guard++ < 300 && rob_done[second.rob] == 0 &&
-               !(u_dut.u_line.back_active_reg && !u_dut.u_line.back_same_reg && u_dut.u_line.active))
+               !(u_dut.u_line.back_active_reg && !u_dut.u_line.back_same_reg && u_dut.u_line.active) &&
+               !(u_dut.u_gather.back_active_reg && !u_dut.u_gather.back_same_reg &&
+                 u_dut.u_gather.active))
           @(posedge clk);
       guard = 0;
       repeat ($urandom_range(0, kill_which == 1 ? 12 : 60)) @(posedge clk);
@@ -1423,9 +1425,10 @@ module tb_load;
     end
     while (done_total - done_before < 4) @(posedge clk);
     $display(
-        "MEASURE load_stream_e64%s loads=4 beats=%0d cycles=%0d beats_per_cycle=%.2f memory_latency=20",
+        "MEASURE load_stream_e64%s loads=4 beats=%0d cycles=%0d beats_per_cycle=%.2f beat_span=%0d beats_per_cycle_in_span=%.2f memory_latency=20",
         use_axi ? "_axi" : "", beats_returned, cycle - start_cycle,
-        real'(beats_returned) / real'(cycle - start_cycle));
+        real'(beats_returned) / real'(cycle - start_cycle), last_beat_cycle - first_beat_cycle + 1,
+        real'(beats_returned) / real'(last_beat_cycle - first_beat_cycle + 1));
     repeat (RF_LATENCY + 2) @(posedge clk);
     memory_random();
     rf_ready_percent = 80;
@@ -1655,7 +1658,8 @@ module tb_load;
     $display("store queries blocked on a translated line not yet read: %0d", stchk_held_blocked);
     $display("two gathers in flight for %0d cycles, %0d kills of the younger alone, %0d vl trims",
              stat_gather_overlap, stat_gather_front_kills, stat_trims);
-    if (stat_overlap < 500 || stat_front_kills == 0) begin
+    if (stat_overlap < 500 || stat_front_kills == 0 || stat_gather_overlap < 500 ||
+        stat_gather_front_kills == 0) begin
       $error("too little overlap of two loads to judge");
       errors++;
     end
