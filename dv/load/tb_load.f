@@ -14,4 +14,5 @@ ${BV_ROOT}/dv/models/bv_walker_model.sv
 ${BV_ROOT}/dv/models/bv_l2_model.sv
 ${BV_ROOT}/dv/tlb/bv_tlb_chk.sv
 ${BV_ROOT}/dv/load/bv_load_chk.sv
+${BV_ROOT}/dv/load/bv_load_gather_chk.sv
 ${BV_ROOT}/dv/load/tb_load.sv
