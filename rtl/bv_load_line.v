@@ -707,6 +707,11 @@ module bv_load_line #(
     end
   end
 
+  wire fill_fault = (back_load | back_same_reg) ? (state_reg == ST_RUN) & fault_reg :
+      back_fault_reg;
+  wire [10:0] fill_fault_byte = (back_load | back_same_reg) ? fault_byte_reg : back_fault_byte_reg;
+  wire [10:0] fill_last = back_load ? end_reg : back_end_reg;
+
   // HANDOFF
   always @(posedge clk) begin
     if (rst) begin
@@ -759,11 +764,6 @@ module bv_load_line #(
       back_hull_valid_reg <= hull_valid_reg;
     end
   end
-
-  wire fill_fault = (back_load | back_same_reg) ? (state_reg == ST_RUN) & fault_reg :
-      back_fault_reg;
-  wire [10:0] fill_fault_byte = (back_load | back_same_reg) ? fault_byte_reg : back_fault_byte_reg;
-  wire [10:0] fill_last = back_load ? end_reg : back_end_reg;
 
   // The fields are taken on every handshake, killed or not, to keep the kill off this path.
   always @(posedge clk) begin
