@@ -190,7 +190,7 @@ module bv_tlm
 
   // The memory modes built in this release. Instructions of other modes must
   // be reported illegal until their address generation is added below.
-  localparam bit BUILT_STRIDED = 1'b1;
+  localparam bit BUILT_STRIDED = 1'b1;  // loads only
   localparam bit BUILT_INDEXED = 1'b0;
   localparam bit BUILT_SEGMENT = 1'b0;
   localparam bit BUILT_FAULT_FIRST = 1'b0;
@@ -410,7 +410,7 @@ module bv_tlm
         if (!insn.bits[25] && vd == 0 && insn.kind == KIND_LOAD) return 1'b0;
         return 1'b1;
       end
-      MODE_STRIDED: return BUILT_STRIDED;
+      MODE_STRIDED: return BUILT_STRIDED && insn.kind == KIND_LOAD;
       MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED: return BUILT_INDEXED;
       MODE_SEGMENT: return BUILT_SEGMENT;
       default: return BUILT_FAULT_FIRST;
