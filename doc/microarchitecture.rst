@@ -390,9 +390,10 @@ The gather engine works on units, where a unit is an element, or a whole
 segment for segment accesses. It runs in four parts:
 
 * Setup multiplies the first strided address (base + first unit x stride)
-  out one bit a cycle, 12 cycles for a nonzero vstart, and reads v0 when the
-  load is masked. A unit-stride segment load is a strided one whose stride is
-  the segment size.
+  out one bit every two cycles, 24 cycles for a nonzero vstart, and reads v0
+  when the load is masked. A unit-stride segment load is a strided one whose
+  stride is the segment size. Every address add in the engine is split into
+  32-bit halves over two stages, because a 64-bit add does not fit a cycle.
 * The translation pass (``bv_load_pass``) checks four units a cycle against a
   4-entry page table of the load (virtual page, physical page, page size). A
   unit is checked at its first byte and, when it runs into the next page, at
@@ -407,8 +408,8 @@ segment for segment accesses. It runs in four parts:
   pass and below a fault: unit generator, field address, page-table lookup
   and coalescing. A single-beat read is queued with the first element of a
   half line, and consecutive elements in the same half line join it without
-  limit. Each element leaves a 22-bit record (generation, first of its read, line offset,
-  destination group and byte, field) in a 64-entry queue.
+  limit. Each element leaves a 22-bit record (generation, first of its read,
+  line offset, destination group and byte, field) in a 64-entry queue.
 * The write side (``bv_load_steer``) takes the returned beats in request
   order as the records consume them, steers each element into an assembly
   group per field, and writes a group once the records have moved past it,
