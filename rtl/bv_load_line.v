@@ -474,6 +474,7 @@ module bv_load_line #(
   wire [1:0] track_gen;
   wire track_mine = track_valid & back_active_reg & (track_gen == back_gen_reg);
   wire track_dead = track_valid & ~track_mine & ~(active & (track_gen == front_gen_reg));
+  wire track_take = track_valid & ~track_dead;
 
   bv_fifo #(
       .WIDTH  (9),
@@ -492,7 +493,7 @@ module bv_load_line #(
   );
 
   always @(posedge clk) begin
-    if (rst | kill_back) begin
+    if (rst | kill_back | track_dead) begin
       beat_second_reg <= 1'b0;
     end else if (beat_accept) begin
       beat_second_reg <= ~beat_last;
@@ -500,30 +501,40 @@ module bv_load_line #(
   end
 
   // BEAT ALIGNMENT
-  // Beats are rotated so that byte j of a group sits at byte j of the rotated beat.
-  wire [4:0] rotate = back_rotate_reg;
+  // Beats are rotated so that byte j of a group sits at byte j of the rotated beat. Beats of
+  // the issuing load are taken as soon as the writing load has all of its own, and wait
+  // here with their generation, so a stream of loads keeps one beat a cycle across the
+  // handover.
+  wire [4:0] rotate = track_mine ? back_rotate_reg : base_reg[4:0];
   wire [511:0] beat_twice = {s_rd_data, s_rd_data};
   wire [255:0] beat_rotated = beat_twice[{1'b0, rotate, 3'd0}+:256];
   wire [5:0] beat_tag = track_head[6:1] + {5'd0, beat_second_reg};
-  wire beat_valid;
+  wire beat_present;
   wire beat_ready;
-  wire [261:0] beat_out;
-  wire slice_ready;
+  wire [263:0] beat_out;
+  wire beats_ready;
+  wire [3:0] beat_count;
+  wire [1:0] beat_gen = beat_out[263:262];
+  wire beat_valid = beat_present & back_active_reg & (beat_gen == back_gen_reg);
+  wire beat_dead = beat_present & ~beat_valid & ~(active & (beat_gen == front_gen_reg));
 
-  bv_skid #(
-      .WIDTH(262)
+  bv_fifo #(
+      .WIDTH  (264),
+      .DEPTH  (6),
+      .DEPTH_W(3)
   ) u_beats (
       .clk    (clk),
       .rst    (rst | kill_back),
-      .s_valid(s_rd_valid & track_mine),
-      .s_ready(slice_ready),
-      .s_data ({beat_tag, beat_rotated}),
-      .m_valid(beat_valid),
-      .m_ready(beat_ready),
-      .m_data (beat_out)
+      .s_valid(s_rd_valid & track_take),
+      .s_ready(beats_ready),
+      .s_data ({track_gen, beat_tag, beat_rotated}),
+      .m_valid(beat_present),
+      .m_ready(beat_ready | beat_dead),
+      .m_data (beat_out),
+      .m_count(beat_count)
   );
 
-  assign s_rd_ready = slice_ready & track_mine;
+  assign s_rd_ready = beats_ready & track_take;
 
   // WRITE SIDE VIEW
   // The write side sees the translation state of its load one cycle late, to keep the select
@@ -580,7 +591,7 @@ module bv_load_line #(
   wire [10:0] group_start = {1'b0, group, 5'd0};
   wire [10:0] fill_end = fill_end_reg;
   wire [31:0] group_mask = back_mask_reg[{group, 5'd0}+:32];
-  wire [5:0] low_limit = 6'd32 - {1'b0, rotate};
+  wire [5:0] low_limit = 6'd32 - {1'b0, back_rotate_reg};
   reg [31:0] from_memory;
   reg [31:0] low_part;
   reg [11:0] byte_index;
@@ -663,11 +674,11 @@ module bv_load_line #(
 
   // STORE CHECK
   wire [4:0] store_age = s_stchk_rob - s_rob_head;
-  wire reads_open = ~translated | (|hit_vec) | (track_count != 6'd0) | beat_valid;
+  wire reads_open = ~translated | (|hit_vec) | (track_count != 6'd0) | beat_present;
   wire in_hull = hull_valid_reg & (s_stchk_line >= hull_low_reg) & (s_stchk_line <= hull_high_reg);
   wire front_block = active & (load_age < store_age) & reads_open & (~translated | in_hull);
   wire [4:0] back_age = back_rob_reg - s_rob_head;
-  wire back_open = (track_valid & ~track_dead) | beat_valid;
+  wire back_open = (track_valid & ~track_dead) | beat_present;
   wire back_in_hull = back_hull_valid_reg & (s_stchk_line >= back_hull_low_reg) &
       (s_stchk_line <= back_hull_high_reg);
   wire back_block = back_active_reg & ~back_same_reg & (back_age < store_age) & back_open &
@@ -677,7 +688,7 @@ module bv_load_line #(
   // Fields of other load modes, and the page size, which the merged PPN already covers.
   wire unused_inputs = &{s_uop[502:479], s_uop[464:321], s_uop[220:152], s_uop[87:81],
                          s_uop[76:37], s_uop[31:26], s_uop[19:15], s_uop[11:0], s_tlb_mega,
-                         tag_valid, first_offset[5:0], last_offset[5:0], line_number[5:0],
+                         tag_valid, beat_count, first_offset[5:0], last_offset[5:0], line_number[5:0],
                          uop_vstart_bytes[13:11]};
 
   assign s_uop_ready = accept_ok & ~active & (tag_count == 4'd0);
@@ -689,8 +700,9 @@ module bv_load_line #(
   wire enter_run = ((state_reg == ST_SETUP) & ~mask_reads_reg) | mask_done;
   wire issue_finished = fault_reg | (line_done_reg & (ring_count_reg == 3'd0));
   wire front_release = (state_reg == ST_RUN) & back_same_reg & issue_finished & status_sent_reg;
-  wire back_load = (enter_run | (state_reg == ST_RUN)) & ~front_in_back_reg & ~back_active_reg &
-      ~kill_front;
+  // The write side takes the next load in the cycle the last one is done, with no gap.
+  wire back_load = (enter_run | (state_reg == ST_RUN)) & ~front_in_back_reg &
+      (~back_active_reg | (done_now & ~back_same_reg)) & ~kill_front;
 
   always @(posedge clk) begin
     rst_hold_reg <= rst;
@@ -727,14 +739,14 @@ module bv_load_line #(
       if (front_release) begin
         back_same_reg <= 1'b0;
       end
+      if (done_now | kill_back) begin
+        back_active_reg <= 1'b0;
+        back_same_reg   <= 1'b0;
+      end
       if (back_load) begin
         back_active_reg <= 1'b1;
         back_same_reg <= 1'b1;
         front_in_back_reg <= 1'b1;
-      end
-      if (done_now | kill_back) begin
-        back_active_reg <= 1'b0;
-        back_same_reg   <= 1'b0;
       end
     end
   end
