@@ -106,6 +106,7 @@ module bv_load_line #(
   reg [10:0] start_reg;  // first byte of the destination image to load
   reg [10:0] end_reg;  // byte after the last one
   reg [10:0] first_offset_reg;  // first and last byte counted from the base's line
+  reg [52:0] base_up_reg;  // base bits 63:11 plus one
   reg [10:0] last_offset_reg;
   reg [5:0] groups_reg;
   reg [4:0] last_line_reg;
@@ -270,6 +271,10 @@ module bv_load_line #(
   // The line number and the active byte window of the current line are kept in registers
   // and stepped with the line, to keep the base add off the lookup path.
   wire [57:0] line_number = line_number_reg;
+  // The first line number is base line + first line, with the upper bits taken from the base
+  // or from its increment, made when the load is taken.
+  wire [5:0] first_line_low = {1'b0, base_reg[10:6]} + {1'b0, first_offset[10:6]};
+  wire first_carry = first_line_low[5];
   wire signed [13:0] first_line_byte = {3'b000, first_offset[10:6], 6'd0} - {8'd0, base_line_offset};
   wire [2175:0] mask_padded = {1088'd0, byte_mask_reg, 64'd0};
   wire [127:0] mask_pair = mask_padded[{1'b0, line_ptr_reg, 6'd0}+:128];
@@ -391,7 +396,7 @@ module bv_load_line #(
       fault_reg <= 1'b0;
       hull_valid_reg <= 1'b0;
       line_ptr_reg <= first_offset[10:6];
-      line_number_reg <= base_reg[63:6] + {53'd0, first_offset[10:6]};
+      line_number_reg <= {first_carry ? base_up_reg : base_reg[63:11], first_line_low[4:0]};
       window_low_reg <= $signed({3'd0, start_reg}) - first_line_byte;
       window_high_reg <= $signed({3'd0, end_reg}) - first_line_byte;
       line_done_reg <= (start_reg == end_reg);
@@ -793,6 +798,7 @@ module bv_load_line #(
       start_reg <= uop_start[10:0];
       end_reg <= uop_end[10:0];
       first_offset_reg <= uop_vstart_bytes[10:0] + {5'd0, uop_base[5:0]};
+      base_up_reg <= uop_base[63:11] + 53'd1;
       last_offset_reg <= uop_end[10:0] + {5'd0, uop_base[5:0]} - 11'd1;
       groups_reg <= {uop_nreg, 2'd0};
       mask_reads_reg <= uop_mask_reads;
