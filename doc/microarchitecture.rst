@@ -377,9 +377,12 @@ The line engine runs each load through setup, v0 reads and the run. Lines are
 looked up in order with a window of four, so walks for later pages run ahead,
 and reads leave only from the oldest translated line. Each destination group
 is written once with full strobes, merging memory bytes with the old value
-kept in a 64 x 256 buffer. A load's line range grows as each line is
-translated and blocks younger stores until its last beat has been taken. A
-fault-only-first load that faults past element 0 reports the trimmed vl
+kept in a 64 x 256 buffer. Beats of the issuing load are taken into a
+6-entry queue, tagged with its generation, as soon as the writing load has
+all of its own, and the write side takes the next load in the cycle the last
+one is done, so a stream of unit-stride loads keeps one beat a cycle. A
+load's line range grows as each line is translated and blocks younger stores
+until its last beat has been taken. A fault-only-first load that faults past element 0 reports the trimmed vl
 instead of a trap and fills the elements from the fault upward with old
 values.
 
