@@ -54,18 +54,44 @@ RISCV_CFLAGS  ?= -march=rv64gcv_zvfh -mabi=lp64d -mcmodel=medany -nostdlib -nost
 SPIKE         ?= $(shell python3 -c 'import os, riscv; print(os.path.dirname(riscv.__file__))')/data/bin/spike
 SPIKE_ISA     ?= rv64gcv_zvfh_zvl1024b
 PROGRAM_DIR    = build/programs
-PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fixtures/link.ld
+PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fixtures/link.ld \
+                 $(wildcard dv/tests/fixtures/*.inc dv/tests/cases/*.inc)
 PROGRAM_NAMES  = $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
 
-.PHONY: programs
+# Random programs: rand_N holds what the unit implements, randx_N adds the
+# instructions still trapped by dispatch. The tests name the CI seeds, and
+# RANDOM_SEEDS picks further ones for make random.
+RANDOM_DIR     = build/random
+RANDOM_LENGTH ?= 300
+RANDOM_SEEDS  ?= 101 102 103 104 105 106 107 108
+RANDOM_ARGS   ?= +kill_permille=15 +wrong_path=4 +l2_lat_min=1 +l2_lat_max=60 +l2_stall=25
+RANDOM_TESTED  = $(sort $(filter rand_% randx_%,$(notdir $(shell sed -n 's/.*+program=\([^ ]*\).*/\1/p' dv/*/tests.txt))))
+
+.PHONY: programs random
 .SECONDARY:
 
-programs: $(PROGRAM_NAMES:%=$(PROGRAM_DIR)/%.trace)
+programs: $(PROGRAM_NAMES:%=$(PROGRAM_DIR)/%.trace) $(RANDOM_TESTED:%=$(PROGRAM_DIR)/%.trace)
 
 $(PROGRAM_DIR)/%.elf: dv/tests/cases/%.S $(PROGRAM_SRC)
 	@mkdir -p $(PROGRAM_DIR)
 	$(RISCV_PREFIX)gcc $(RISCV_CFLAGS) -Idv/tests/fixtures -T dv/tests/fixtures/link.ld \
 		dv/tests/fixtures/crt.S $< -o $@
+
+$(PROGRAM_DIR)/%.elf: $(RANDOM_DIR)/%.S $(PROGRAM_SRC)
+	@mkdir -p $(PROGRAM_DIR)
+	$(RISCV_PREFIX)gcc $(RISCV_CFLAGS) -Idv/tests/fixtures -T dv/tests/fixtures/link.ld \
+		dv/tests/fixtures/crt.S $< -o $@
+
+$(RANDOM_DIR)/rand_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(RANDOM_DIR)
+	python3 dv/scripts/gen_random.py --seed $* --length $(RANDOM_LENGTH) -o $@
+
+$(RANDOM_DIR)/randx_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(RANDOM_DIR)
+	python3 dv/scripts/gen_random.py --seed $* --length $(RANDOM_LENGTH) --future -o $@
+
+random: $(RANDOM_SEEDS:%=$(PROGRAM_DIR)/rand_%.trace)
+	SEEDS="$(RANDOM_SEEDS)" ARGS="$(RANDOM_ARGS)" bash dv/scripts/run_seeds.sh
 
 $(PROGRAM_DIR)/%.init.hex: $(PROGRAM_DIR)/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog $< $@
@@ -77,6 +103,37 @@ $(PROGRAM_DIR)/%.trace: $(PROGRAM_DIR)/%.log $(PROGRAM_DIR)/%.init.hex dv/script
 	python3 dv/scripts/spike_trace.py $< $(PROGRAM_DIR)/$*.init.hex $@ $(PROGRAM_DIR)/$*.final.hex
 
 test: programs
+
+# FPU VECTORS
+# The vector files named by the FPU tests are generated at test time and never committed.
+FPU_VECTOR_DIR = build/fpu
+FPU_VECTORS    = $(addprefix $(FPU_VECTOR_DIR)/,$(shell sed -n 's/.*+vectors=[./]*fpu\/\([^ ]*\).*/\1/p' dv/fpu/tests.txt))
+
+.PHONY: fpu_vectors fpu_spike_check
+
+fpu_vectors: $(FPU_VECTORS)
+
+$(FPU_VECTOR_DIR)/%.vec: dv/fpu/fpu_vectors.py
+	python3 dv/fpu/fpu_vectors.py $@
+
+test: fpu_vectors
+
+# Runs every vector of seed 1 that Spike can express, and a random sample, in Spike (outside CI).
+fpu_spike_check:
+	python3 dv/fpu/spike_check.py $(SPIKE) $(FPU_VECTOR_DIR)/spike 3000
+
+# Runs the multiply-divide testbench's operations in Spike, as a check of its reference model (outside CI).
+# The unit's own verdict in that run does not matter here, only the operations it dumps.
+MULDIV_SPIKE_DIR = build/muldiv_spike
+MULDIV_SPIKE_SIM = $(subst @SEED@,1,$(subst @TOP@,tb_muldiv,$(subst @LIST@,$(CURDIR)/dv/muldiv/tb_muldiv.f,$(SIM_RUN))))
+
+.PHONY: muldiv_spike_check
+
+muldiv_spike_check:
+	rm -rf $(MULDIV_SPIKE_DIR)
+	mkdir -p $(MULDIV_SPIKE_DIR)
+	-cd $(MULDIV_SPIKE_DIR) && $(MULDIV_SPIKE_SIM) +seed=1 +dump=ops.txt > sim.log 2>&1
+	python3 dv/muldiv/spike_check.py $(SPIKE) $(MULDIV_SPIKE_DIR)
 
 MODEL_DIR := build/model
 MODELS := msg pipe

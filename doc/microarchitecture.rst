@@ -333,6 +333,423 @@ instruction. Status reports are withheld while retired-unreleased entries plus
 reported-unretired entries would exceed 24, or the registers awaiting release
 plus those the reported entries will release would exceed 24.
 
+Multiply-divide unit
+--------------------
+
+Each lane holds one ``bv_muldiv``. It takes one lane word a cycle from the
+lane's multiply-divide start field, decodes funct3 and funct6 itself, and
+passes the word either to the pipelined multiplier (``bv_mul``) or to the
+iterative divider (``bv_div``). The multiplier keeps taking a word every cycle
+while a divide runs. ``s_ready`` is always high.
+
+The operands follow the integer ALU's conventions:
+
+* ``s_sew`` is the vtype SEW. The widening forms get their SEW-wide sources
+  in the low 32 bits of ``s_vs1`` and ``s_vs2`` and the 2 x SEW accumulator
+  in ``s_vd``.
+* A .vx form uses the low SEW bits of ``s_scalar`` in every element.
+* ``s_active`` already holds the mask, so ``s_mask`` is not used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Multiplicand
+     - Booth-coded multiplier
+     - Addend
+   * - vmul, vmulh, vmulhu, vmulhsu, vsmul, vwmul, vwmulu, vwmulsu
+     - vs2
+     - vs1 or rs1
+     - none
+   * - vmacc, vnmsac
+     - vs2
+     - vs1 or rs1
+     - vd
+   * - vmadd, vnmsub
+     - vd
+     - vs1 or rs1
+     - vs2
+   * - vwmaccu, vwmacc, vwmaccsu, vwmaccus
+     - vs2
+     - vs1 or rs1
+     - vd (2 x SEW)
+
+Multiplier
+~~~~~~~~~~
+
+One radix-4 Booth array serves every SEW. The product of element k at SEW w
+is formed in bits 2kw to 2kw+2w-1 of a 128-bit field word, so one 64 x 64,
+two 32 x 32, four 16 x 16 or eight 8 x 8 products come out of the same 32
+rows. Row i holds the multiple of the element of x that owns multiplier bits
+2i-1 to 2i+1, placed at bit 2i + kw and w+2 bits wide. At an element start
+bit 2i-1 reads as zero. The row's sign bit is inverted, and one constant row
+per SEW adds the sign extension of every row. Four more rows hold the
+negation bits of negative digits, the correction x * 2^w of an unsigned
+multiplier whose top bit is set, the addend and that constant. Every carry
+into the first bit of a field is dropped, in the counter tree and in the
+final add, so each field stays modulo 2^2w.
+
+The negated multiply-adds invert every digit's sign. Their low half does not
+depend on signedness, so they and vmul are coded as signed and need no
+unsigned correction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1 (start cycle)
+     - operand select, Booth digits, 36 rows, three levels of 3:2 counters
+       to 11 rows
+   * - 2
+     - five counter levels to two rows, low 64 bits of the final add, zero
+       test of the bits vsmul shifts out
+   * - 3
+     - high 64 bits of the final add, result selection, vsmul rounding and
+       saturation
+
+``m_valid`` rises exactly ``BV_LAT_MUL`` (3) cycles after each multiply word,
+and ``m_data`` and ``m_vxsat`` are valid in that cycle only. A divide word
+gives no ``m_valid``. ``m_data`` is the raw result, and the lane merges the
+inactive elements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Bits of field k taken into element k
+   * - vmul and the multiply-adds
+     - 0 to w-1
+   * - vmulh, vmulhu, vmulhsu
+     - w to 2w-1
+   * - widening forms
+     - 0 to 2w-1, for the 32/w elements of the low half
+   * - vsmul
+     - w-1 to 2w-2, after rounding
+
+For vsmul the constant row also adds 2^(w-2) under rnu and rne, so the kept
+bits are rounded up at a half. Under rne a tie clears the kept LSB, and a tie
+shows as all-zero bits below it. Under rod the LSB is set when any bit below
+it is one. rdn truncates. Only (-2^(w-1)) x (-2^(w-1)) overflows, and it
+gives 2^(w-1)-1. ``m_vxsat`` is set when that happens in an active element.
+
+Divider
+~~~~~~~
+
+The divider works on magnitudes with restoring radix-4 steps. Each step
+shifts two dividend bits into the partial remainder r and compares 4r + d
+with ``|b|``, ``2|b|`` and ``3|b|`` in three subtractors, all elements of the
+word at once. The subtractors use a slot layout of 11 bits per byte: a bit that
+injects or passes the carry, the data byte, and two bits above it. At the top
+byte of an element these hold its bits w and w+1. Inside an element they pass
+the carry.
+
+The start cycle forms ``|a|``, ``|b|``, ``2|b|`` and ``3|b|``. The last is
+u + 2u + 3s (u = b xor its sign s), formed by one carry-save level and one
+add. It also captures the
+signs, zero divisors, ``s_vd``, the active elements and the first dividend
+pair of each element. The w/2 steps follow, and a final cycle negates the
+quotient or remainder where needed and merges the inactive elements from the
+captured ``s_vd``. The rules of the specification then hold without special
+cases:
+
+* Division by zero gives all ones as quotient (every step takes digit 3) and
+  the dividend as remainder. The quotient is not negated in that case.
+* The most negative value divided by -1 gives quotient 2^(w-1), which is the
+  dividend modulo 2^w, and remainder 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SEW
+     - Run (``BV_DIV_RUN_E*``)
+     - Elements per run and lane
+   * - 8
+     - 6
+     - 8
+   * - 16
+     - 10
+     - 4
+   * - 32
+     - 18
+     - 2
+   * - 64
+     - 34
+     - 1
+
+A run started at t holds its merged result on ``m_div_data`` from t + run
+(w/2 + 2 cycles) until the next run's result replaces it. A start abandons a
+run that has not reached its last cycle, t + run - 1. A start in that last
+cycle does not, and the result still appears at t + run. Divides can
+therefore follow each other every run - 1 cycles in a lane without losing a
+result, which gives the four lanes one 256-bit group every run - 1 cycles.
+The ``muldiv`` tests check the run lengths, the held results and abandoned
+runs, but not a start in the last cycle of a run.
+
+Floating-point unit
+-------------------
+
+Each lane holds one ``bv_fpu``. It hands the same inputs to three pipelines
+(``bv_fpu_fma``, ``bv_fpu_misc``, ``bv_fpu_cvt``) and to the iterative divider
+(``bv_fpu_div``). A pipeline answers only for its own instructions and drives
+zero data, bits and flags for every other one, so ``bv_fpu`` ORs the three
+outputs. Every pipelined result leaves exactly ``BV_LAT_FMA`` (5) cycles after
+its start, and a new group can start every cycle, also while the divider runs.
+
+Operands follow the integer ALU's conventions:
+
+* ``s_sew`` is the vtype SEW. One lane word holds one FP64, two FP32 or four
+  FP16 elements, element j in bits ``[j*SEW +: SEW]``.
+* A widening conversion reads its SEW-wide sources from the low 32 bits of
+  ``s_vs2``. A narrowing conversion reads 2 x SEW elements and returns its
+  SEW-wide results in ``m_data[31:0]``, with zeros above.
+* Bit j of ``s_active`` and of ``s_mask`` belongs to element j (the wider
+  element for widening and narrowing forms). Flags are the OR over active
+  elements only. Inactive elements of a pipelined result carry no meaning,
+  because the lane merges the old destination itself.
+* The .vf scalar is an f register image. An FP16 or FP32 value whose upper
+  bits are not all ones reads as the canonical NaN (``bv_fpu_scalar``).
+
+Fused multiply-add
+~~~~~~~~~~~~~~~~~~
+
+``bv_fpu_fma`` computes every element as a x b + c with a single rounding. It
+takes one group-op a cycle, which is one FP64, two FP32 or four FP16
+operations per lane. Below, X is the vs2 element, Y the vs1 element or the
+scalar, and D the old destination. A negated form flips the sign of the
+product or of the addend before the add, as Spike does, which decides the sign
+of an exact zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - a
+     - b
+     - c
+   * - vfadd, vfsub
+     - X
+     - 1.0
+     - Y, negated for vfsub
+   * - vfrsub
+     - X, negated
+     - 1.0
+     - Y
+   * - vfmul, vfwmul
+     - X
+     - Y
+     - none
+   * - vfmacc, vfnmacc, vfmsac, vfnmsac and the vfw forms
+     - Y
+     - X
+     - D
+   * - vfmadd, vfnmadd, vfmsub, vfnmsub
+     - Y
+     - D
+     - X
+   * - vfwadd, vfwsub
+     - X
+     - 1.0
+     - Y, negated for vfwsub
+   * - vfwadd.w, vfwsub.w
+     - Y, negated for vfwsub.w
+     - 1.0
+     - X
+
+An add therefore reaches the adder with its first operand exact, so values
+and flags equal those of a plain add. A multiply has no addend, and an exact
+zero product keeps its own sign. The scalar of a .vf form is checked for
+NaN boxing at the source SEW and replaced by the canonical NaN when the upper
+bits are not all ones.
+
+The unit holds one significand multiplier and seven element paths (one FP64,
+two FP32 and four FP16), each a copy of ``bv_fpu_fma_path`` for its format. A
+widening instruction runs on the path of its result format. Its narrow
+sources arrive in the low half of the word, as for the integer unit, and are
+converted exactly on entry. The multiplier is a 53 x 53 AND array whose
+partial products are masked to the diagonal blocks of the format: one 53-bit
+field, two 24-bit fields at bits 0 and 24, or four 11-bit fields at bits 0,
+11, 22 and 33. The products then land in separate fields of the 106-bit sum,
+at bits 0 and 48 or 0, 22, 44 and 66. A carry-save pair can carry across a
+field edge, so the fields are split only after the carry-propagate add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1 multiply
+     - operand roles, unpacking, partial products and the tree down to four
+       rows; window exponent, alignment distance and special cases
+   * - 2 align
+     - last two tree levels and the 106-bit add; addend shifted into the
+       window; normalization limits
+   * - 3 add
+     - sum, or both differences with the positive one kept
+   * - 4 normalize
+     - leading-zero count and left shift, or the right shift of a result
+       below the normal range
+   * - 5 round
+     - both roundings built and one selected, overflow, tininess, flags,
+       special results, format select and the output register
+
+For precision p the window is 3p + 5 bits wide. The product sits at bits 3 to
+2p + 2, and the addend starts at the top and moves right by
+ea + eb - ec + p + 3. Bits that leave the window are ORed into its last bit.
+When that distance is not positive, or the product is zero, the addend stays
+at the top and the product lies at least two bits below its last bit, where
+it only counts as sticky. The three bits below the product keep the guard
+and sticky positions apart when one multiplicand is subnormal. A narrow
+multiplicand keeps its leading zeros, but a narrow addend (vs1 of vfwadd and
+vfwsub) is normalized in stage 1, because the alignment treats its exponent as
+that of its leading one.
+
+Normalization ORs a marker bit into the sum where the exponent would reach
+the minimum, so the leading-zero count stops there and a subnormal result
+needs no second shift. When even the top of the window lies below the
+minimum exponent (a product of two small normal numbers with no addend), the
+sum is shifted right instead and the lost bits join the sticky bit.
+
+Flags follow softfloat for a fused operation:
+
+* NV for any signaling NaN operand, for infinity times zero (also when c is
+  a quiet NaN) and for a sum of infinities of opposite sign. A NaN result is
+  always the canonical NaN.
+* OF and NX when the rounded exponent exceeds the format. The result is then
+  infinity or the largest finite number, by rounding mode and sign.
+* UF when the result is tiny and inexact. Tininess is judged after rounding,
+  so a value that would round up to the smallest normal number with an
+  unbounded exponent is not tiny.
+* DZ is never raised.
+
+Compares, min and max, sign injection and moves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bv_fpu_misc`` registers its operands, computes in one cycle with one copy
+of the element logic per element width, and delays the result by three
+registers. It handles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instructions
+     - Result
+     - Invalid flag
+   * - vmfeq, vmfne
+     - ``m_bits``, bit j for element j; vmfne is true for unordered operands
+     - signaling NaN operand
+   * - vmflt, vmfle, vmfgt, vmfge
+     - ``m_bits``; false for unordered operands
+     - any NaN operand
+   * - vfmin, vfmax
+     - minimumNumber and maximumNumber, -0 below +0, the canonical NaN when
+       both operands are NaN
+     - signaling NaN operand
+   * - vfsgnj, vfsgnjn, vfsgnjx
+     - vs2 with the sign from vs1 or f, its inverse, or the XOR of both
+     - none
+   * - vfclass
+     - the 10-bit class mask, zero-extended to SEW
+     - none
+   * - vfmerge.vfm, vfmv.v.f
+     - f where the ``s_mask`` bit is set (every element for vfmv.v.f),
+       vs2 elsewhere
+     - none
+
+Conversions and estimates
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bv_fpu_cvt`` converts up to four elements a cycle in four element slots
+(``bv_fpu_cvt_slot``). Slot 0 is 64 bits wide, slot 1 is 32 and slots 2 and 3
+are 16, on both the source and the destination side, which covers every legal
+vfcvt, vfwcvt and vfncvt form. The word holds 64 / max(source, destination)
+elements. SEW 8 is legal only for the Zvfh integer forms (vfwcvt.f.x[u].v from
+8-bit integers and vfncvt.x[u].f.w to 8-bit integers).
+
+A slot runs four steps after the input register:
+
+#. Unpack. An FP source becomes a sign, an unbiased exponent and a
+   left-aligned significand. An integer source becomes a sign and its
+   magnitude, left-aligned, with the exponent of its top bit.
+#. Normalize. A leading-zero count shifts the significand up to a leading
+   one, which also normalizes subnormal sources.
+#. Align. An FP result that is tiny shifts right to the subnormal position.
+   An integer result shifts right to the binary point. The bits shifted out
+   become the round and sticky bits.
+#. Round and pack, into the output register.
+
+Rounding uses frm, or round towards zero for the rtz forms. vfncvt.rod.f.f.w
+truncates and sets the lowest result bit when the result is inexact. Tininess
+is detected after rounding. Integer results that are out of range saturate
+and raise NV alone: NaN and positive overflow give the largest value of the
+destination type, negative overflow its smallest (0 when unsigned). The
+range check compares the truncated magnitude and its increment against the
+limit in parallel with the rounding adder, and one adder forms either the
+magnitude or its negation.
+
+vfrec7.v and vfrsqrt7.v share the unpack and normalize steps, so subnormal
+inputs are normalized before the table lookup. The 128-entry tables of the
+RVV 1.0 specification are in ``rtl/bv_fpu_est_table.v``, written by
+``dv/scripts/gen_fp_estimate.py`` (each entry is the estimate at the middle of
+its interval, rounded to nearest). The special inputs follow the
+specification: a zero gives an infinity with DZ, an infinity gives a zero,
+negative inputs to vfrsqrt7 give the canonical NaN with NV, and a vfrec7 input
+so small that the estimate overflows gives the largest finite value or an
+infinity by the rounding mode, with OF and NX.
+
+Divide and square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+``bv_fpu_div`` runs vfdiv (vs2 / vs1 or vs2 / f), vfrdiv (f / vs2) and vfsqrt
+on every element of the word at once, in four element slots
+(``bv_fpu_div_slot``) sized like the conversion slots. Each slot is a radix-2
+SRT divider with a carry-save residual that retires two digits a cycle. A
+digit is chosen from the top five bits of the two residual halves, so a cycle
+holds two short additions and two carry-save steps and no carry chain across
+the residual. The quotient and root are kept in the on-the-fly form (Q and
+Q minus one unit), so no addition is needed at the end either.
+
+* Division keeps the quotient in [1/2, 1): the dividend significand is
+  halved once more when it is not below the divisor's.
+* The square root starts from the root 1 and runs on half the residual. The
+  residual bound then equals the division's with the partial root in place of
+  the divisor, so both use the same digit selection.
+* After the last digit, the sign of the residual picks Q or Q minus one unit,
+  and the result is exact when the residual (or, when negative, the residual
+  plus the last divisor multiple) is zero. That zero test compares
+  ``A ^ B`` with ``(A | B) << 1`` instead of adding.
+
+The run has a fixed length per format, counted from the start cycle to the
+cycle in which ``m_div_data`` first holds the result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Digits
+     - Digit cycles
+     - Run (``BV_FDIV_RUN_*``)
+   * - FP16
+     - 12
+     - 6
+     - 11
+   * - FP32
+     - 26
+     - 13
+     - 18
+   * - FP64
+     - 54
+     - 27
+     - 32
+
+The five cycles outside the digit cycles are the input register, unpack and
+normalize, the initial residual, the final residual with the shift of tiny
+results, and the rounding. ``m_div_data`` holds the result merged with the old
+destination (inactive elements from ``s_vd``), and ``m_div_fflags`` the flags
+of active elements. Both are held until the result of the next run replaces
+them. A start while a run is going abandons that run, which is how the lane
+drops a killed divide.
+
 Permute unit
 ------------
 
