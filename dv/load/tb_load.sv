@@ -33,6 +33,12 @@ module tb_load;
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A stuck unit fails at once, so that a hang costs no more than one guard time.
+  task automatic stuck(string what);
+    $display("FAIL tb_load seed %0d: %s", seed, what);
+    $fatal(1);
+  endtask
+
   // DUT SIGNALS
   reg                  uop_valid = 1'b0;
   wire                 uop_ready;
@@ -1260,8 +1266,7 @@ module tb_load;
     if (done_count == 0) begin
       $error("load base %h eew %0d vl %0d vstart %0d never finished", ld.base, 8 << ld.eew_log,
              ld.vl, ld.vstart);
-      errors++;
-      return;
+      stuck("a load never finished");
     end
     finished = 1;
     repeat (RF_LATENCY + 2) @(posedge clk);
@@ -1347,8 +1352,7 @@ module tb_load;
     pair_running = 1'b0;
     if (guard >= 20000) begin
       $error("pair of loads rob %0d and %0d never finished", first.rob, second.rob);
-      errors++;
-      return;
+      stuck("a pair of loads never finished");
     end
     if (!second_live && rob_done[second.rob] != 0 && done_cycle >= kill_edge) begin
       $error("killed load rob %0d reported done after its kill", second.rob);
