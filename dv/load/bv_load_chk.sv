@@ -48,4 +48,5 @@ module bv_load_chk (
 
 endmodule
 
-bind bv_load bv_load_chk u_bv_load_chk (.*);
+bind bv_load_line bv_load_chk u_bv_load_chk (.*);
+bind bv_load_gather bv_load_chk u_bv_load_chk (.*);
