@@ -70,7 +70,7 @@ module bv_measure (
     end else begin
       for (int preg = 0; preg < 64; preg++)
       for (int group = 0; group < 4; group++) begin
-        bit [63:0] word = tb_top.probe.bank_word(0, (preg + group) % 4, preg);
+        automatic bit [63:0] word = tb_top.probe.bank_word(0, (preg + group) % 4, preg);
         if (sampled && word != last_word[preg][group])
           writes.push_back('{cycle: cycle, preg: preg, group: group});
         last_word[preg][group] = word;

@@ -6,3 +6,4 @@ ${BV_ROOT}/dv/top/bv_probe.sv
 ${BV_ROOT}/dv/top/bv_measure.sv
 ${BV_ROOT}/dv/top/bv_core_model.sv
 ${BV_ROOT}/dv/top/tb_top.sv
+-f ${BV_ROOT}/dv/top/checkers.f
