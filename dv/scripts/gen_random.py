@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Seeded random vector test programs for the top-level testbench.
-
-The programs run in S mode over a window of a few pages, with random vtype
-and vl, masks, overlapping register groups and pages that are unmapped before
-an access, so that a load or store traps and resumes with a nonzero vstart.
-Spike gives the expected results, so the generator does not predict them.
-"""
+"""Writes a seeded random vector program for the top-level testbench."""
 
 import argparse
 import random
@@ -532,7 +526,7 @@ class Generator:
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--future", action="store_true",
                         help="add multiply-divide, FP, strided, indexed, segment, "

@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Runs the top-level testbench on the random program of every seed in SEEDS
-# with the plusargs in ARGS, and prints one closing count line.
+# Runs the random program of every seed in SEEDS with the plusargs in ARGS.
 set -u
 root=${BV_ROOT:-$(cd "$(dirname "$0")/../.." && pwd)}
 export BV_ROOT=$root
