@@ -629,7 +629,7 @@ module bv_decode (
                  (feature == FEAT_COMPRESS) |
                  (feature == FEAT_IOTA) |
                  (feature == FEAT_FP_REDUCTION) |
-                 (feature == FEAT_STRIDED) |
+                 ((feature == FEAT_STRIDED) & ~m_store) |
                  (feature == FEAT_INDEXED) |
                  (feature == FEAT_SEGMENT) |
                  (feature == FEAT_FAULT_FIRST);

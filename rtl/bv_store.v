@@ -1,4 +1,4 @@
-// Unit-stride, whole-register and mask store unit.
+// Store unit: unit-stride, whole-register, mask, strided and indexed stores.
 `include "bv_defs.vh"
 
 module bv_store #(
@@ -67,28 +67,37 @@ module bv_store #(
   localparam FIFO_W = 5 + BEAT_W + 256 + 32;
   localparam FIFO_DEPTH = 8;
 
-  localparam ST_IDLE = 3'd0;
-  localparam ST_MASK = 3'd1;
-  localparam ST_XLATE = 3'd2;
-  localparam ST_SCAN = 3'd3;
-  localparam ST_RETIRE = 3'd4;
-  localparam ST_DATA = 3'd5;
-  localparam ST_TAIL = 3'd6;
-  localparam ST_LEAVE = 3'd7;
+  localparam ST_IDLE = 4'd0;
+  localparam ST_MASK = 4'd1;
+  localparam ST_XLATE = 4'd2;
+  localparam ST_SCAN = 4'd3;
+  localparam ST_RETIRE = 4'd4;
+  localparam ST_DATA = 4'd5;
+  localparam ST_TAIL = 4'd6;
+  localparam ST_LEAVE = 4'd7;
+  localparam ST_PREP = 4'd8;
+  localparam ST_EDATA = 4'd9;
+  localparam LINE_W = PA_W - 6;
+  localparam COUNT_W = 11;
 
   integer i;
 
   // ENTRY DECODE
   wire [2:0] uop_width = s_uop[`BV_UOP_INSN_LSB+12+:3];
   wire [4:0] uop_sumop = s_uop[`BV_UOP_INSN_LSB+20+:5];
-  wire uop_whole = (uop_sumop == `BV_LUMOP_WHOLE);
-  wire uop_maskst = (uop_sumop == `BV_LUMOP_MASK);
+  wire [1:0] uop_mop = s_uop[`BV_UOP_INSN_LSB+26+:2];
+  wire uop_elem = (uop_mop != `BV_MOP_UNIT);
+  wire uop_indexed = uop_mop[0];
+  wire uop_whole = ~uop_elem & (uop_sumop == `BV_LUMOP_WHOLE);
+  wire uop_maskst = ~uop_elem & (uop_sumop == `BV_LUMOP_MASK);
   wire uop_masked = ~uop_whole & ~uop_maskst & ~s_uop[`BV_UOP_INSN_LSB+`BV_VM];
+  wire [2:0] uop_sew = s_uop[`BV_UOP_SEW];
   wire [3:0] uop_nreg = (s_uop[`BV_UOP_NREG] == 4'd0) ? 4'd1 : s_uop[`BV_UOP_NREG];
   wire [10:0] uop_vl = s_uop[`BV_UOP_VL];
   wire [10:0] uop_vstart = s_uop[`BV_UOP_VSTART];
   wire [63:0] uop_base = s_uop[`BV_UOP_SCALAR];
   reg [1:0] uop_eew_log;
+  reg [1:0] uop_width_log;
   reg [11:0] uop_end;
   reg [11:0] uop_start;
   reg uop_misaligned;
@@ -97,11 +106,13 @@ module bv_store #(
 
   always @(*) begin
     case (uop_width)
-      `BV_WIDTH_E16: uop_eew_log = 2'd1;
-      `BV_WIDTH_E32: uop_eew_log = 2'd2;
-      `BV_WIDTH_E64: uop_eew_log = 2'd3;
-      default: uop_eew_log = 2'd0;
+      `BV_WIDTH_E16: uop_width_log = 2'd1;
+      `BV_WIDTH_E32: uop_width_log = 2'd2;
+      `BV_WIDTH_E64: uop_width_log = 2'd3;
+      default: uop_width_log = 2'd0;
     endcase
+    // indexed data elements are SEW wide, the width field sizes the indices
+    uop_eew_log = uop_indexed ? uop_sew[1:0] : uop_width_log;
     if (uop_whole | uop_maskst) begin
       uop_eew_log = 2'd0;
     end
@@ -125,10 +136,13 @@ module bv_store #(
       2'd3: uop_misaligned = |uop_base[2:0];
       default: uop_misaligned = 1'b0;
     endcase
+    if (uop_elem) begin
+      uop_misaligned = 1'b0;
+    end
   end
 
   // FRONT ENTRY
-  reg [2:0] state_reg;
+  reg [3:0] state_reg;
   reg [4:0] rob_reg;
   reg [38:0] base_reg;
   reg [24:0] base_high_reg;  // VA bits 63:39
@@ -146,6 +160,13 @@ module bv_store #(
   reg [1023:0] mask_reg;
   reg retired_reg;
   reg hull_known_reg;
+  reg elem_reg;
+  reg indexed_reg;
+  reg [1:0] idx_eew_log_reg;
+  reg [63:0] stride_reg;
+  reg [47:0] idx_pregs_reg;
+  reg [7:0] idx_zero_reg;
+  reg mask_zero_reg;
 
   wire front_busy = (state_reg != ST_IDLE);
   wire front_kill = front_busy & ~retired_reg & s_kill & s_kill_mask[rob_reg];
@@ -193,9 +214,81 @@ module bv_store #(
   wire [32:0] req_line = base_reg[38:6] + {28'd0, req_ptr_reg};
   wire [57:0] req_line_full = {base_high_reg, base_reg[38:6]} + {53'd0, req_ptr_reg};
   wire req_canonical = (req_line_full[57:32] == {26{req_line_full[32]}});
-  wire req_open = (state_reg == ST_XLATE) & (req_ptr_reg <= last_req) & ~walk_wait_reg &
-      ~misaligned_reg & ~body_empty;
-  wire lookup = req_open & req_canonical;
+  wire req_open = (state_reg == ST_XLATE) & ~elem_reg & (req_ptr_reg <= last_req) &
+      ~walk_wait_reg & ~misaligned_reg & ~body_empty;
+
+  // ELEMENT CURSOR
+  // Strided and indexed stores look up every active element, one a cycle, in element order.
+  // The cursor always holds the virtual address of its element in a register.
+  reg [11:0] el_reg;
+  reg [63:0] el_va_reg;
+  reg el_va_valid_reg;
+  reg [10:0] answer_el_reg;
+  reg [63:0] answer_va_reg;
+  reg [3:0] prep_bit_reg;
+  reg [4:0] idx_group_reg;
+  reg [4:0] idx_want_reg;
+  reg idx_loaded_reg;
+  reg idx_pending_reg;
+  reg [255:0] idx_data_reg;
+  reg [LINE_W-1:0] hull_low_reg;
+  reg [LINE_W-1:0] hull_high_reg;
+
+  function [63:0] index_at;
+    input [255:0] data;
+    input [4:0] byte_pos;
+    input [1:0] width_log;
+    reg [511:0] wide;
+    reg [63:0] raw;
+    begin
+      wide = {256'd0, data};
+      raw  = wide[{1'b0, byte_pos, 3'd0}+:64];
+      case (width_log)
+        2'd0: index_at = {56'd0, raw[7:0]};
+        2'd1: index_at = {48'd0, raw[15:0]};
+        2'd2: index_at = {32'd0, raw[31:0]};
+        default: index_at = raw;
+      endcase
+    end
+  endfunction
+
+  wire [63:0] base_full = {base_high_reg, base_reg};
+  wire [11:0] el_next = el_reg + 12'd1;
+  wire [13:0] el_idx_byte = {2'd0, el_reg} << idx_eew_log_reg;
+  wire [13:0] next_idx_byte = {2'd0, el_next} << idx_eew_log_reg;
+  wire el_group_loaded = idx_loaded_reg & (idx_group_reg == el_idx_byte[9:5]);
+  wire next_group_loaded = idx_loaded_reg & (idx_group_reg == next_idx_byte[9:5]);
+  wire [63:0] el_fill_va = base_full + index_at(idx_data_reg, el_idx_byte[4:0], idx_eew_log_reg);
+  wire [63:0] el_next_va = indexed_reg ?
+      (base_full + index_at(idx_data_reg, next_idx_byte[4:0], idx_eew_log_reg)) :
+      (el_va_reg + stride_reg);
+  wire el_next_valid = ~indexed_reg | next_group_loaded;
+
+  reg el_aligned;
+  always @(*) begin
+    case (eew_log_reg)
+      2'd1: el_aligned = ~el_va_reg[0];
+      2'd2: el_aligned = ~|el_va_reg[1:0];
+      2'd3: el_aligned = ~|el_va_reg[2:0];
+      default: el_aligned = 1'b1;
+    endcase
+  end
+
+  wire el_canonical = (el_va_reg[63:38] == {26{el_va_reg[38]}});
+  wire el_active = mask_reg[el_reg[9:0]];
+  wire el_ready = (state_reg == ST_XLATE) & elem_reg & (el_reg < end_reg) & el_va_valid_reg &
+      ~walk_wait_reg;
+  wire el_lookup = el_ready & el_active & el_aligned & el_canonical;
+  wire el_fault = el_ready & el_active & ~(el_aligned & el_canonical) & ~answer_reg;
+  wire el_skip = el_ready & ~el_active;
+  wire el_pass_end = (state_reg == ST_XLATE) & elem_reg & (el_reg >= end_reg) & ~answer_reg;
+
+  // An index read waits for the answer in flight, so that a rewind never moves the request.
+  wire idx_read = (state_reg == ST_XLATE) & indexed_reg & ~el_va_valid_reg & ~idx_pending_reg &
+      ~el_group_loaded & (el_reg < end_reg) & ~answer_reg;
+  wire [2:0] idx_reg_index = el_idx_byte[9:7];
+
+  wire lookup = (req_open & req_canonical) | el_lookup;
 
   // A line outside the Sv39 range faults without a lookup, once every older line has its answer.
   wire outside = req_open & ~req_canonical & ~answer_reg;
@@ -207,7 +300,7 @@ module bv_store #(
   wire walk_seen = walk_prev_reg | s_tlb_walk_done;
 
   assign m_tlb_valid = lookup;
-  assign m_tlb_vpn   = req_line[32:6];
+  assign m_tlb_vpn   = elem_reg ? el_va_reg[38:12] : req_line[32:6];
   assign m_tlb_priv  = priv_reg;
   assign m_tlb_sum   = sum_reg;
   assign m_tlb_mxr   = mxr_reg;
@@ -259,13 +352,14 @@ module bv_store #(
   reg status_trap_reg;
   reg [4:0] status_cause_reg;
   reg [10:0] status_vstart_reg;
+  reg [63:0] status_tval_reg;
 
   assign m_status_valid = status_valid_reg;
   assign m_status_rob = rob_reg;
   assign m_status_trap = status_trap_reg;
   assign m_status_cause = status_cause_reg;
-  assign m_status_tval   = status_trap_reg ?
-      ({base_high_reg, base_reg} + ({53'd0, status_vstart_reg} << eew_log_reg)) : 64'd0;
+  assign m_status_tval = ~status_trap_reg ? 64'd0 : elem_reg ? status_tval_reg :
+      (base_full + ({53'd0, status_vstart_reg} << eew_log_reg));
   assign m_status_vstart = status_vstart_reg;
 
   // DATA READS
@@ -282,10 +376,19 @@ module bv_store #(
   wire data_read = (state_reg == ST_DATA) & (group_issue_reg <= {1'b0, group_last}) &
       (credit <= FIFO_DEPTH);
 
-  assign m_rf_rd_valid = mask_read | data_read;
-  assign m_rf_rd_preg  = mask_read ? mask_preg_reg : data_pregs_reg[issue_reg_index*6+:6];
-  assign m_rf_rd_group = mask_read ? mask_issue_reg[1:0] : group_issue_reg[1:0];
-  assign m_rf_rd_zero  = mask_read ? 1'b0 : data_zero_reg[issue_reg_index];
+  wire sc_rd_valid;
+  wire [4:0] sc_rd_group;
+  wire scatter_read = (state_reg == ST_EDATA) & sc_rd_valid;
+
+  assign m_rf_rd_valid = mask_read | data_read | idx_read | scatter_read;
+  assign m_rf_rd_preg = mask_read ? mask_preg_reg :
+      idx_read ? idx_pregs_reg[idx_reg_index*6+:6] :
+      scatter_read ? data_pregs_reg[sc_rd_group[4:2]*6+:6] :
+      data_pregs_reg[issue_reg_index*6+:6];
+  assign m_rf_rd_group = mask_read ? mask_issue_reg[1:0] : idx_read ? el_idx_byte[6:5] :
+      scatter_read ? sc_rd_group[1:0] : group_issue_reg[1:0];
+  assign m_rf_rd_zero = mask_read ? 1'b0 : idx_read ? idx_zero_reg[idx_reg_index] :
+      scatter_read ? data_zero_reg[sc_rd_group[4:2]] : data_zero_reg[issue_reg_index];
 
   // BEAT FORMING
   // Memory beat j takes the top of group j-1 and the bottom of group j,
@@ -328,6 +431,55 @@ module bv_store #(
 
   wire beat_push = (data_resp | tail_beat) & (|beat_en);
 
+  // ELEMENT WRITES
+  wire sc_start = (state_reg == ST_RETIRE) & retired_reg & (inflight_reg == 4'd0) & elem_reg &
+      ~body_empty;
+  wire [10:0] sc_el;
+  wire sc_beat_valid;
+  wire [BEAT_W-1:0] sc_beat_addr;
+  wire [255:0] sc_beat_data;
+  wire [31:0] sc_beat_strb;
+  wire sc_busy;
+  wire sc_done;
+  wire sc_reads_done;
+
+  bv_store_scatter #(
+      .PA_W      (PA_W),
+      .BEAT_DEPTH(FIFO_DEPTH)
+  ) u_scatter (
+      .clk           (clk),
+      .rst           (rst),
+      .s_start       (sc_start),
+      .s_start_el    (start_reg[10:0]),
+      .s_end_el      (end_reg[10:0]),
+      .s_eew_log     (eew_log_reg),
+      .s_req_valid   (answer_hit & elem_reg),
+      .s_req_el      (answer_el_reg[9:0]),
+      .s_req_addr    ({s_tlb_ppn, answer_va_reg[11:0]}),
+      .m_rd_valid    (sc_rd_valid),
+      .s_rd_fire     (rf_fire & scatter_read),
+      .m_rd_group    (sc_rd_group),
+      .s_rd_inflight (inflight_reg),
+      .s_rd_resp_valid(s_rf_rd_valid & (state_reg == ST_EDATA)),
+      .s_rd_resp_data(s_rf_rd_data),
+      .m_el          (sc_el),
+      .s_el_active   (mask_reg[sc_el[9:0]]),
+      .m_beat_valid  (sc_beat_valid),
+      .m_beat_addr   (sc_beat_addr),
+      .m_beat_data   (sc_beat_data),
+      .m_beat_strb   (sc_beat_strb),
+      .s_beat_count  (fifo_count),
+      .s_beat_ready  (fifo_ready),
+      .m_busy        (sc_busy),
+      .m_done        (sc_done),
+      .m_reads_done  (sc_reads_done)
+  );
+
+  wire write_push = beat_push | sc_beat_valid;
+  wire [FIFO_W-1:0] write_entry = sc_beat_valid ?
+      {rob_reg, sc_beat_addr, sc_beat_data, sc_beat_strb} :
+      {rob_reg, beat_ppn, beat_va[6:0], beat_data, beat_en};
+
   // WRITE QUEUE
   wire [FIFO_W-1:0] fifo_out;
   wire write_fire = m_wr_valid & m_wr_ready;
@@ -339,9 +491,9 @@ module bv_store #(
   ) u_writes (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(beat_push),
+      .s_valid(write_push),
       .s_ready(fifo_ready),
-      .s_data ({rob_reg, beat_ppn, beat_va[6:0], beat_data, beat_en}),
+      .s_data (write_entry),
       .m_valid(fifo_valid),
       .m_ready(write_fire),
       .m_data (fifo_out),
@@ -361,8 +513,8 @@ module bv_store #(
   assign m_wr_tag = head_rob;
 
   // WRITE COUNTS
-  reg [5:0] sent_reg;
-  reg [5:0] acked_reg;
+  reg [COUNT_W-1:0] sent_reg;
+  reg [COUNT_W-1:0] acked_reg;
   wire front_ack = s_wr_done_valid & (s_wr_done_tag == rob_reg) & front_busy;
 
   // HULL
@@ -386,7 +538,7 @@ module bv_store #(
   end
 
   wire hull_split = (hull_first_line[32:6] != hull_last_line[32:6]);
-  wire hull_empty = body_empty;
+  wire hull_empty = elem_reg ? (hull_low_reg > hull_high_reg) : body_empty;
   wire [5:0] hull_a_low = hull_first_line[5:0];
   wire [5:0] hull_a_high = hull_split ? 6'd63 : hull_last_line[5:0];
   wire [5:0] hull_b_high = hull_last_line[5:0];
@@ -394,8 +546,11 @@ module bv_store #(
   // DRAIN TABLE
   reg [DRAINS-1:0] drain_valid_reg;
   reg [4:0] drain_rob_reg[0:DRAINS-1];
-  reg [5:0] drain_sent_reg[0:DRAINS-1];
-  reg [5:0] drain_acked_reg[0:DRAINS-1];
+  reg [COUNT_W-1:0] drain_sent_reg[0:DRAINS-1];
+  reg [COUNT_W-1:0] drain_acked_reg[0:DRAINS-1];
+  reg [DRAINS-1:0] drain_elem_reg;
+  reg [LINE_W-1:0] drain_low_reg[0:DRAINS-1];
+  reg [LINE_W-1:0] drain_high_reg[0:DRAINS-1];
   reg [DRAINS-1:0] drain_empty_reg;
   reg [DRAINS-1:0] drain_split_reg;
   reg [PPN_W-1:0] drain_ppn_a_reg[0:DRAINS-1];
@@ -434,9 +589,11 @@ module bv_store #(
   wire [5:0] check_index = s_ldchk_line[5:0];
 
   wire front_older = front_busy & ((rob_reg - s_rob_head) < load_age);
-  wire front_hit = ~hull_empty &
-      (((check_ppn == hull_first_ppn) & (check_index >= hull_a_low) & (check_index <= hull_a_high)) |
-       (hull_split & (check_ppn == hull_last_ppn) & (check_index <= hull_b_high)));
+  wire unit_hit = ((check_ppn == hull_first_ppn) & (check_index >= hull_a_low) &
+      (check_index <= hull_a_high)) |
+      (hull_split & (check_ppn == hull_last_ppn) & (check_index <= hull_b_high));
+  wire elem_hit = (s_ldchk_line >= hull_low_reg) & (s_ldchk_line <= hull_high_reg);
+  wire front_hit = ~hull_empty & (elem_reg ? elem_hit : unit_hit);
   reg drain_block;
 
   always @(*) begin
@@ -444,10 +601,12 @@ module bv_store #(
     for (i = 0; i < DRAINS; i = i + 1) begin
       if (drain_valid_reg[i] && !drain_empty_reg[i] &&
           ((drain_rob_reg[i] - s_rob_head) < load_age) &&
-          (((check_ppn == drain_ppn_a_reg[i]) && (check_index >= drain_a_low_reg[i]) &&
-            (check_index <= drain_a_high_reg[i])) ||
-           (drain_split_reg[i] && (check_ppn == drain_ppn_b_reg[i]) &&
-            (check_index <= drain_b_high_reg[i])))) begin
+          (drain_elem_reg[i] ?
+           ((s_ldchk_line >= drain_low_reg[i]) && (s_ldchk_line <= drain_high_reg[i])) :
+           (((check_ppn == drain_ppn_a_reg[i]) && (check_index >= drain_a_low_reg[i]) &&
+             (check_index <= drain_a_high_reg[i])) ||
+            (drain_split_reg[i] && (check_ppn == drain_ppn_b_reg[i]) &&
+             (check_index <= drain_b_high_reg[i]))))) begin
         drain_block = 1'b1;
       end
     end
@@ -468,8 +627,9 @@ module bv_store #(
       status_valid_reg <= 1'b0;
       mask_issue_reg <= 3'd0;
       mask_got_reg <= 3'd0;
-      sent_reg <= 6'd0;
-      acked_reg <= 6'd0;
+      sent_reg <= {COUNT_W{1'b0}};
+      acked_reg <= {COUNT_W{1'b0}};
+      idx_pending_reg <= 1'b0;
     end else begin
       walk_prev_reg <= s_tlb_walk_done;
       status_valid_reg <= 1'b0;
@@ -478,11 +638,11 @@ module bv_store #(
       if (retire_now) begin
         retired_reg <= 1'b1;
       end
-      if (beat_push) begin
-        sent_reg <= sent_reg + 6'd1;
+      if (write_push) begin
+        sent_reg <= sent_reg + 1'b1;
       end
       if (front_ack) begin
-        acked_reg <= acked_reg + 6'd1;
+        acked_reg <= acked_reg + 1'b1;
       end
 
       case (state_reg)
@@ -491,12 +651,36 @@ module bv_store #(
             retired_reg <= 1'b0;
             hull_known_reg <= 1'b0;
             walk_wait_reg <= 1'b0;
-            sent_reg <= 6'd0;
-            acked_reg <= 6'd0;
+            sent_reg <= {COUNT_W{1'b0}};
+            acked_reg <= {COUNT_W{1'b0}};
             mask_issue_reg <= 3'd0;
             mask_got_reg <= 3'd0;
             req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
-            state_reg <= (uop_masked & ~s_uop[`BV_UOP_ZM]) ? ST_MASK : ST_XLATE;
+            el_reg <= uop_start;
+            el_va_reg <= uop_base;
+            el_va_valid_reg <= ~uop_indexed;
+            prep_bit_reg <= 4'd0;
+            idx_loaded_reg <= 1'b0;
+            idx_pending_reg <= 1'b0;
+            hull_low_reg <= {LINE_W{1'b1}};
+            hull_high_reg <= {LINE_W{1'b0}};
+            if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
+              state_reg <= ST_PREP;
+            end else begin
+              state_reg <= (uop_masked & ~s_uop[`BV_UOP_ZM]) ? ST_MASK : ST_XLATE;
+            end
+          end
+        end
+
+        // The first address of a strided store resumed at vstart is base + vstart * stride,
+        // formed by shift and add over the eleven bits of vstart.
+        ST_PREP: begin
+          if (start_reg[prep_bit_reg]) begin
+            el_va_reg <= el_va_reg + (stride_reg << prep_bit_reg);
+          end
+          prep_bit_reg <= prep_bit_reg + 4'd1;
+          if (prep_bit_reg == 4'd10) begin
+            state_reg <= (masked_reg & ~mask_zero_reg) ? ST_MASK : ST_XLATE;
           end
         end
 
@@ -513,7 +697,65 @@ module bv_store #(
         end
 
         ST_XLATE: begin
-          if (misaligned_reg | body_empty) begin
+          if (elem_reg) begin
+            if (s_rf_rd_valid) begin
+              idx_data_reg <= s_rf_rd_data;
+              idx_group_reg <= idx_want_reg;
+              idx_loaded_reg <= 1'b1;
+              idx_pending_reg <= 1'b0;
+            end
+            if (idx_read && rf_fire) begin
+              idx_pending_reg <= 1'b1;
+              idx_want_reg <= el_idx_byte[9:5];
+            end
+            if (lookup_fire) begin
+              answer_el_reg <= el_reg[10:0];
+              answer_va_reg <= el_va_reg;
+            end
+            if (lookup_fire || el_skip) begin
+              el_reg <= el_next;
+              el_va_reg <= el_next_va;
+              el_va_valid_reg <= el_next_valid;
+            end else if (indexed_reg && !el_va_valid_reg && el_group_loaded) begin
+              el_va_reg <= el_fill_va;
+              el_va_valid_reg <= 1'b1;
+            end
+            if (walk_wait_reg && s_tlb_walk_done) begin
+              walk_wait_reg <= 1'b0;
+            end
+            if (answer_miss) begin
+              el_reg <= {1'b0, answer_el_reg};
+              el_va_reg <= answer_va_reg;
+              el_va_valid_reg <= 1'b1;
+              walk_wait_reg <= ~walk_seen;
+            end
+            if (answer_hit) begin
+              if ({s_tlb_ppn, answer_va_reg[11:6]} < hull_low_reg) begin
+                hull_low_reg <= {s_tlb_ppn, answer_va_reg[11:6]};
+              end
+              if ({s_tlb_ppn, answer_va_reg[11:6]} > hull_high_reg) begin
+                hull_high_reg <= {s_tlb_ppn, answer_va_reg[11:6]};
+              end
+            end
+            if (answer_fault || el_fault) begin
+              status_valid_reg <= 1'b1;
+              status_trap_reg <= 1'b1;
+              status_cause_reg <= el_fault ?
+                  (el_aligned ? `BV_CAUSE_ST_PAGE : `BV_CAUSE_ST_MISALIGN) :
+                  (s_tlb_access ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE);
+              status_vstart_reg <= el_fault ? el_reg[10:0] : answer_el_reg;
+              status_tval_reg <= el_fault ? el_va_reg : answer_va_reg;
+              hull_known_reg <= 1'b1;
+              state_reg <= ST_RETIRE;
+            end else if (el_pass_end) begin
+              status_valid_reg <= 1'b1;
+              status_trap_reg <= 1'b0;
+              status_cause_reg <= 5'd0;
+              status_vstart_reg <= 11'd0;
+              hull_known_reg <= 1'b1;
+              state_reg <= ST_RETIRE;
+            end
+          end else if (misaligned_reg | body_empty) begin
             // A misaligned or empty store is not translated. The scan finds
             // its first active element.
             scan_misaligned_reg <= 1'b1;
@@ -579,11 +821,17 @@ module bv_store #(
         end
 
         ST_RETIRE: begin
-          if (retired_reg) begin
+          if (retired_reg && inflight_reg == 4'd0) begin
             group_issue_reg <= {1'b0, group_first};
             group_resp_reg <= {1'b0, group_first};
             prev_en_reg <= 32'd0;
-            state_reg <= body_empty ? ST_LEAVE : ST_DATA;
+            state_reg <= body_empty ? ST_LEAVE : elem_reg ? ST_EDATA : ST_DATA;
+          end
+        end
+
+        ST_EDATA: begin
+          if (sc_done) begin
+            state_reg <= ST_LEAVE;
           end
         end
 
@@ -643,6 +891,13 @@ module bv_store #(
       data_zero_reg <= s_uop[`BV_UOP_Z3];
       mask_preg_reg <= s_uop[`BV_UOP_PM];
       mask_reg <= {1024{~uop_masked}};
+      mask_zero_reg <= s_uop[`BV_UOP_ZM];
+      elem_reg <= uop_elem;
+      indexed_reg <= uop_indexed;
+      idx_eew_log_reg <= uop_width_log;
+      stride_reg <= s_uop[`BV_UOP_RS2];
+      idx_pregs_reg <= s_uop[`BV_UOP_P2];
+      idx_zero_reg <= s_uop[`BV_UOP_Z2];
     end
     if (state_reg == ST_MASK && s_rf_rd_valid) begin
       mask_reg[{mask_got_reg[1:0], 8'd0}+:256] <= s_rf_rd_data;
@@ -652,17 +907,20 @@ module bv_store #(
     if (state_reg == ST_SCAN && scan_end && !(scan_found && !scan_in_line)) begin
       end_reg <= scan_misaligned_reg ? start_reg : scan_from_reg;
     end
-    if (answer_hit) begin
+    if (state_reg == ST_XLATE && elem_reg && (answer_fault || el_fault)) begin
+      end_reg <= el_fault ? el_reg : {1'b0, answer_el_reg};
+    end
+    if (answer_hit && !elem_reg) begin
       ppn_reg[answer_req_reg] <= s_tlb_ppn;
     end
-    if (answer_fault | outside) begin
+    if ((answer_fault && !elem_reg) || outside) begin
       ppn_reg[fault_req] <= {PPN_W{1'b0}};
     end
   end
 
   // DRAIN CONTROL
-  wire reads_done = (data_resp & (group_resp_reg[4:0] == group_last)) |
-      ((state_reg == ST_RETIRE) & retired_reg & body_empty);
+  wire reads_done = (data_resp & (group_resp_reg[4:0] == group_last)) | sc_reads_done |
+      ((state_reg == ST_RETIRE) & retired_reg & (inflight_reg == 4'd0) & body_empty);
 
   wire [1:0] done_slot = drain_finish;
   reg done_valid_reg;
@@ -680,7 +938,7 @@ module bv_store #(
       rdone_valid_reg <= reads_done;
       for (i = 0; i < DRAINS; i = i + 1) begin
         if (drain_valid_reg[i] && s_wr_done_valid && s_wr_done_tag == drain_rob_reg[i]) begin
-          drain_acked_reg[i] <= drain_acked_reg[i] + 6'd1;
+          drain_acked_reg[i] <= drain_acked_reg[i] + 1'b1;
         end
       end
       if (drain_finish_any) begin
@@ -688,7 +946,7 @@ module bv_store #(
       end
       if (leave) begin
         drain_valid_reg[drain_free] <= 1'b1;
-        drain_acked_reg[drain_free] <= acked_reg + {5'd0, front_ack};
+        drain_acked_reg[drain_free] <= acked_reg + {{(COUNT_W - 1) {1'b0}}, front_ack};
       end
     end
   end
@@ -710,6 +968,9 @@ module bv_store #(
       drain_a_low_reg[drain_free] <= hull_a_low;
       drain_a_high_reg[drain_free] <= hull_a_high;
       drain_b_high_reg[drain_free] <= hull_b_high;
+      drain_elem_reg[drain_free] <= elem_reg;
+      drain_low_reg[drain_free] <= hull_low_reg;
+      drain_high_reg[drain_free] <= hull_high_reg;
     end
   end
 
@@ -720,7 +981,7 @@ module bv_store #(
 
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0], req_line_full[31:0],
       scan_pos, fifo_ready,
-      beat_va[33:7], uop_first_pos};
+      beat_va[33:7], uop_first_pos, sc_busy, sc_el[10], uop_sew[2], el_idx_byte[13:10], next_idx_byte[13:10]};
 
   assign m_idle = ~front_busy & ~(|drain_valid_reg) & ~done_valid_reg & ~rdone_valid_reg &
       (inflight_reg == 4'd0);

@@ -35,6 +35,7 @@ ${BV_ROOT}/rtl/bv_lane.v
 ${BV_ROOT}/rtl/bv_perm_fold.v
 ${BV_ROOT}/rtl/bv_perm.v
 ${BV_ROOT}/rtl/bv_load.v
+${BV_ROOT}/rtl/bv_store_scatter.v
 ${BV_ROOT}/rtl/bv_store.v
 ${BV_ROOT}/rtl/bv_tlb.v
 ${BV_ROOT}/rtl/bv_axi.v

@@ -23,7 +23,7 @@ module bv_store_chk #(
     input wire [     4:0] rob_reg,
     input wire [     4:0] head_rob,
     input wire            hull_known_reg,
-    input wire [     2:0] state_reg
+    input wire [     3:0] state_reg
 );
 
   // RESET
@@ -54,7 +54,7 @@ module bv_store_chk #(
 
   // IDLE
   a_idle_front :
-  assert property (@(posedge clk) disable iff (rst) m_idle |-> state_reg == 3'd0);
+  assert property (@(posedge clk) disable iff (rst) m_idle |-> state_reg == 4'd0);
 
 endmodule
 

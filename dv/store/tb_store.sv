@@ -310,7 +310,11 @@ module tb_store;
   typedef struct {
     bit [4:0]        rob;
     int              eew_log;
-    int              kind;  // 0 unit stride, 1 whole register, 2 mask
+    int              kind;  // 0 unit stride, 1 whole register, 2 mask, 3 strided, 4 unordered, 5 ordered
+    longint          stride;
+    int              idx_eew_log;
+    bit [5:0]        idx_preg[8];
+    bit              idx_zero[8];
     int              nreg;
     int              vl;
     int              vstart;
@@ -339,6 +343,8 @@ module tb_store;
   store_t stores[$];
   bit [7:0] ref_image[longint unsigned];
   bit unknown_bytes[longint unsigned];  // written by stores abandoned at reset
+  bit [7:0] either_bytes[longint unsigned][$];  // values two unordered elements left
+  int stat_kinds[6];
   int reset_at = 0;
   int next_rob = 0;
   int sent = 0;
@@ -356,6 +362,8 @@ module tb_store;
   int stat_misaligned = 0;
   int stat_tail_beats = 0;
   int stat_outside = 0;  // traps at the end of the Sv39 range
+  bit only_elements = 1'b0;
+  int idx_preg_base[4] = '{32, 40, 48, 24};
 
   function automatic int find_store(bit [4:0] rob);
     foreach (stores[i]) if (stores[i].rob == rob && !stores[i].killed && !stores[i].done_seen) return i;
@@ -366,6 +374,25 @@ module tb_store;
     if (!s.masked) return 1'b1;
     if (s.mask_zero) return 1'b0;
     return rf[s.mask_preg][element];
+  endfunction
+
+  function automatic longint unsigned element_index(store_t s, int e);
+    int ib = 1 << s.idx_eew_log;
+    int pos = e * ib;
+    longint unsigned value = 0;
+    if (s.idx_zero[pos/128]) return 0;
+    for (int k = 0; k < ib; k++) value[8*k+:8] = rf[s.idx_preg[pos/128]][8*((pos%128)+k)+:8];
+    return value;
+  endfunction
+
+  function automatic longint unsigned element_va(store_t s, int e);
+    if (s.kind == 3) return s.base + 64'(e) * 64'(s.stride);
+    if (s.kind >= 4) return s.base + element_index(s, e);
+    return s.base + 64'(e << s.eew_log);
+  endfunction
+
+  function automatic longint unsigned phys(longint unsigned va);
+    return page_phys(page_of(va)) + (va & 12'hfff);
   endfunction
 
   function automatic int element_count(store_t s);
@@ -383,7 +410,7 @@ module tb_store;
     int n = element_count(s);
     s.trap = 1'b0;
     for (int e = s.vstart; e < n; e++) begin
-      longint unsigned va = s.base + e * bytes;
+      longint unsigned va = element_va(s, e);
       int kind;
       if (!element_active(s, e)) continue;
       if (va % bytes != 0) begin
@@ -412,37 +439,46 @@ module tb_store;
     int n = element_count(s);
     int last = s.trap ? s.fault_element : n;
     for (int e = s.vstart; e < last; e++) begin
-      longint unsigned va = s.base + e * bytes;
+      longint unsigned va = element_va(s, e);
       if (!element_active(s, e)) continue;
-      for (int k = 0; k < bytes; k += bytes) s.lines[(page_phys(page_of(va)) + (va & 12'hfff)) >> 6] = 1'b1;
+      s.lines[phys(va) >> 6] = 1'b1;
     end
   endfunction
 
   function automatic void mark_unknown(store_t s);
     int bytes = 1 << s.eew_log;
     int n = element_count(s);
-    for (int b = s.vstart * bytes; b < n * bytes; b++) begin
-      longint unsigned va = s.base + b;
-      if (canonical(va)) unknown_bytes[page_phys(page_of(va)) + (va & 12'hfff)] = 1'b1;
-    end
+    for (int e = s.vstart; e < n; e++)
+      for (int k = 0; k < bytes; k++) begin
+        longint unsigned va = element_va(s, e) + k;
+        if (canonical(va)) unknown_bytes[phys(va)] = 1'b1;
+      end
   endfunction
 
-  // Memory effect of a retired store.
+  // Memory effect of a retired store. Elements are applied in element order. Where two
+  // elements of an unordered scatter write one byte with different values, either may remain.
   function automatic void apply(store_t s);
     int bytes = 1 << s.eew_log;
     int n = element_count(s);
     int last = s.trap ? s.fault_element : n;
+    bit [7:0] written[longint unsigned][$];
     for (int e = s.vstart; e < last; e++) begin
       if (!element_active(s, e)) continue;
       for (int k = 0; k < bytes; k++) begin
         int b = e * bytes + k;
-        longint unsigned va = s.base + b;
-        longint unsigned pa = page_phys(page_of(va)) + (va & 12'hfff);
+        longint unsigned pa = phys(element_va(s, e) + k);
         bit [7:0] value = s.data_zero[b/128] ? 8'h00 : rf[s.data_preg[b/128]][8*(b%128)+:8];
         ref_image[pa] = value;
         unknown_bytes.delete(pa);
+        either_bytes.delete(pa);
+        written[pa].push_back(value);
       end
     end
+    if (s.kind == 4)
+      foreach (written[pa]) begin
+        bit [7:0] values[$] = written[pa];
+        foreach (values[j]) if (values[j] != ref_image[pa]) either_bytes[pa] = values;
+      end
   endfunction
 
   // BANDWIDTH MODE
@@ -490,9 +526,13 @@ module tb_store;
     store_t s;
     int bytes;
     int n;
+    int pick;
     s.rob = 5'(next_rob);
     next_rob++;
-    s.kind = $urandom_range(9) < 7 ? 0 : ($urandom_range(1) ? 1 : 2);
+    pick = $urandom_range(19);
+    s.kind = pick < 8 ? 0 : pick < 10 ? 1 : pick < 11 ? 2 : pick < 14 ? 3 : pick < 17 ? 4 : 5;
+    if (only_elements) s.kind = 3 + $urandom_range(2);
+    if (s.kind >= 3) return element_store(s);
     s.eew_log = s.kind == 0 ? $urandom_range(3) : 0;
     s.nreg = s.kind == 1 ? (1 << $urandom_range(3)) : (1 << $urandom_range(3));
     if (s.kind == 2) s.nreg = 1;
@@ -530,6 +570,85 @@ module tb_store;
     return s;
   endfunction
 
+  function automatic void clear_progress(ref store_t s);
+    s.status_seen = 0;
+    s.retired = 0;
+    s.killed = 0;
+    s.rdone_seen = 0;
+    s.done_seen = 0;
+    s.accepted = 0;
+    s.retire_delay = $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
+  endfunction
+
+  function automatic bit in_range(longint unsigned va);
+    return (va >= VIRT_BASE && va < VIRT_BASE + PAGES * 4096) || (va >= TOP_VA && va < TOP_VA + 4096) ||
+        !canonical(va);
+  endfunction
+
+  // Strided and indexed stores. Every element address falls in a mapped page, in the page
+  // below the top of the Sv39 range, or outside that range.
+  function automatic store_t element_store(store_t s);
+    int bytes;
+    int n;
+    bit fits;
+    s.eew_log = $urandom_range(3);
+    bytes = 1 << s.eew_log;
+    s.nreg = 1 << $urandom_range(3);
+    s.idx_eew_log = $urandom_range(3);
+    if (s.kind >= 4) while ((s.nreg << s.idx_eew_log >> s.eew_log) > 8) s.nreg = s.nreg / 2;
+    n = s.nreg * 128 >> s.eew_log;
+    s.vl = 1 + $urandom_range(n - 1);
+    if ($urandom_range(3) == 0) s.vl = n;
+    s.vstart = $urandom_range(5) == 0 ? $urandom_range(s.vl) : 0;
+    s.masked = $urandom_range(2) == 0;
+    for (int r = 0; r < 8; r++) begin
+      s.data_preg[r] = 6'($urandom_range(63));
+      s.data_zero[r] = $urandom_range(15) == 0;
+      s.idx_preg[r] = 6'(idx_preg_base[s.idx_eew_log] + r);
+      s.idx_zero[r] = $urandom_range(23) == 0;
+    end
+    s.mask_preg = $urandom_range(1) ? 6'($urandom_range(63)) : 6'($urandom_range(60, 63));
+    s.mask_zero = $urandom_range(15) == 0;
+    s.stride = 0;
+    if (s.kind == 3) begin
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        case ($urandom_range(9))
+          0: s.stride = 0;
+          1: s.stride = bytes;
+          2: s.stride = -bytes;
+          3: s.stride = 3 * bytes;
+          4: s.stride = 64;
+          5: s.stride = 4096;
+          6: s.stride = -4096 - bytes;
+          7: s.stride = longint'($urandom_range(64)) * bytes - 32 * bytes;
+          8: s.stride = 4096 + 64;
+          default: s.stride = -2 * bytes;
+        endcase
+        if ($urandom_range(15) == 0) s.stride = s.stride + 1;
+        if (attempt > 10) s.vl = 1 + $urandom_range(7);
+        s.base = VIRT_BASE + 64'($urandom_range(PAGES * 4096 - 1)) & ~64'(bytes - 1);
+        if ($urandom_range(19) == 0) s.base = TOP_VA + 64'($urandom_range(4095)) & ~64'(bytes - 1);
+        fits = 1'b1;
+        for (int e = 0; e < s.vl && fits; e++) fits = in_range(element_va(s, e)) && in_range(element_va(s, e) + bytes - 1);
+        if (fits) break;
+      end
+      if (!fits) begin
+        s.stride = bytes;
+        s.vl = 1;
+        s.base = VIRT_BASE + 64'd4096;
+      end
+    end else begin
+      s.base = VIRT_BASE + 64'($urandom_range(PAGES * 4096 - 32768 - 64)) & ~64'(bytes - 1);
+      if ($urandom_range(39) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
+    end
+    s.vstart = s.vstart > s.vl ? s.vl : s.vstart;
+    clear_progress(s);
+    stat_kinds[s.kind]++;
+    predict(s);
+    mark_lines(s);
+    return s;
+  endfunction
+
   function automatic bit [`BV_UOP_W-1:0] encode(store_t s);
     bit [`BV_UOP_W-1:0] u = '0;
     bit [31:0] insn;
@@ -546,11 +665,24 @@ module tb_store;
     sumop = s.kind == 1 ? `BV_LUMOP_WHOLE : (s.kind == 2 ? `BV_LUMOP_MASK : `BV_LUMOP_PLAIN);
     insn = {3'(s.kind == 1 ? s.nreg - 1 : 0), 1'b0, `BV_MOP_UNIT, !s.masked, sumop, 5'd10, width, 5'd8,
             `BV_OP_STORE_FP};
+    if (s.kind >= 3) begin
+      // the width field sizes the indices of an indexed store
+      case (s.kind >= 4 ? s.idx_eew_log : s.eew_log)
+        1: width = `BV_WIDTH_E16;
+        2: width = `BV_WIDTH_E32;
+        3: width = `BV_WIDTH_E64;
+        default: width = `BV_WIDTH_E8;
+      endcase
+      insn = {3'd0, 1'b0, s.kind == 3 ? `BV_MOP_STRIDED : s.kind == 4 ? `BV_MOP_IDX_UNORD : `BV_MOP_IDX_ORD,
+              !s.masked, s.kind == 3 ? 5'd11 : 5'd16, 5'd10, width, 5'd8, `BV_OP_STORE_FP};
+    end
     u[`BV_UOP_INSN] = insn;
     u[`BV_UOP_ROB] = s.rob;
     u[`BV_UOP_CLS] = `BV_CLS_ST;
     u[`BV_UOP_SHAPE] = `BV_SHAPE_MEM;
     u[`BV_UOP_EEW] = 3'(s.eew_log);
+    u[`BV_UOP_SEW] = 3'(s.eew_log);
+    u[`BV_UOP_RS2] = s.stride;
     u[`BV_UOP_VL] = 11'(s.kind == 1 ? s.nreg * 128 : s.vl);
     u[`BV_UOP_VSTART] = 11'(s.vstart);
     u[`BV_UOP_NREG] = 4'(s.nreg);
@@ -562,6 +694,15 @@ module tb_store;
     end
     u[`BV_UOP_P3] = pregs;
     u[`BV_UOP_Z3] = zeros;
+    if (s.kind >= 4) begin
+      for (int r = 0; r < 8; r++) begin
+        pregs[6*r+:6] = s.idx_preg[r];
+        zeros[r] = s.idx_zero[r];
+      end
+      u[`BV_UOP_P2] = pregs;
+      u[`BV_UOP_Z2] = zeros;
+      u[`BV_UOP_NIDX] = 4'((s.nreg << s.idx_eew_log >> s.eew_log) == 0 ? 1 : s.nreg << s.idx_eew_log >> s.eew_log);
+    end
     u[`BV_UOP_PM] = s.mask_preg;
     u[`BV_UOP_ZM] = s.mask_zero;
     return u;
@@ -846,7 +987,8 @@ module tb_store;
       if (dut.tail_beat && dut.beat_push) stat_tail_beats++;
 
       // A store that got MISS must not wait while no walk is in flight.
-      if (oldest_waiting() >= 0 && walk_page < 0 && !walk_done && !tlb_valid) stuck_cycles++;
+      if (oldest_waiting() >= 0 && walk_page < 0 && !walk_done && !tlb_valid &&
+          !(dut.elem_reg && !dut.walk_wait_reg)) stuck_cycles++;
       else stuck_cycles = 0;
       if (stuck_cycles == 64) fail("store waits for translation with no walk in flight");
       if (store_idle && ldchk_block) fail("load check blocked with the store unit idle");
@@ -892,6 +1034,7 @@ module tb_store;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("stores=%d", stores_total));
     if ($test$plusargs("no_kill")) kill_enable = 1'b0;
+    only_elements = $test$plusargs("elements");
     measuring = $test$plusargs("measure");
     void'($value$plusargs("kill_odds=%d", kill_odds));
     void'($value$plusargs("walk_min=%d", walk_min));
@@ -899,6 +1042,14 @@ module tb_store;
     void'($value$plusargs("walk_max=%d", walk_max));
     void'($urandom(seed));
     for (int p = 0; p < 64; p++) for (int w = 0; w < 32; w++) rf[p][32*w+:32] = $urandom();
+    // index registers per index EEW: offsets below 32 KiB, mostly multiples of 8
+    for (int w = 0; w < 4; w++)
+      for (int p = idx_preg_base[w]; p < idx_preg_base[w] + 8; p++)
+        for (int j = 0; j < (128 >> w); j++) begin
+          automatic longint unsigned value = $urandom_range(w == 0 ? 31 : 4095) * 8;
+          if ($urandom_range(63) == 0) value = value + $urandom_range(7);
+          for (int k = 0; k < (1 << w); k++) rf[p][8*((j << w)+k)+:8] = value[8*k+:8];
+        end
     // sparse masks leave whole lines without an active element
     for (int p = 60; p < 64; p++) for (int b = 0; b < 1024; b++) rf[p][b] = $urandom_range(47) == 0;
     for (int p = 0; p < PAGES; p++) begin
@@ -962,15 +1113,20 @@ module tb_store;
     bad = 0;
     for (int p = 0; p < PAGES; p++)
       for (longint unsigned a = page_phys(p); a < page_phys(p) + 4096; a++) begin
-        bit [7:0] expect_byte;
-        expect_byte = ref_image.exists(a) ? ref_image[a] : 8'h00;
-        if (mem_read_byte(a) !== expect_byte && !unknown_bytes.exists(a)) begin
+        automatic bit [7:0] expect_byte = ref_image.exists(a) ? ref_image[a] : 8'h00;
+        automatic bit either = 1'b0;
+        automatic bit [7:0] choices[$];
+        if (either_bytes.exists(a)) choices = either_bytes[a];
+        foreach (choices[j]) if (choices[j] == mem_read_byte(a)) either = 1'b1;
+        if (mem_read_byte(a) !== expect_byte && !unknown_bytes.exists(a) && !either) begin
           if (bad < 10) fail($sformatf("memory %h: %h expected %h", a, mem_read_byte(a), expect_byte));
           bad++;
         end
       end
     if (bad != 0) fail($sformatf("%0d bytes differ from the reference", bad));
 
+    $display("unit %0d, whole %0d, mask %0d, strided %0d, unordered %0d, ordered %0d", stat_kinds[0], stat_kinds[1],
+             stat_kinds[2], stat_kinds[3], stat_kinds[4], stat_kinds[5]);
     $display("stores %0d, traps %0d, killed %0d, writes %0d, load-check blocks %0d (%0d on a written line), walk races %0d, other walks %0d, resets %0d\nfaulting lines skipped %0d, misaligned traps %0d, tail beats %0d, traps outside Sv39 %0d",
              stores.size(), stat_traps, stat_killed, stat_writes, stat_blocks, stat_line_blocks, stat_walk_race,
              stat_background, stat_resets, stat_skipped_lines, stat_misaligned, stat_tail_beats,

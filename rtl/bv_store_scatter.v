@@ -1,0 +1,237 @@
+// Write side of strided and indexed stores, one element a cycle in element order.
+`include "bv_defs.vh"
+
+module bv_store_scatter #(
+    parameter PA_W = 48,
+    parameter BEAT_DEPTH = 8
+) (
+    input wire clk,
+    input wire rst,
+    input wire s_start,
+    input wire [10:0] s_start_el,
+    input wire [10:0] s_end_el,
+    input wire [1:0] s_eew_log,
+    input wire s_req_valid,
+    input wire [9:0] s_req_el,
+    input wire [PA_W-1:0] s_req_addr,
+    output wire m_rd_valid,
+    input wire s_rd_fire,
+    output wire [4:0] m_rd_group,
+    input wire [3:0] s_rd_inflight,
+    input wire s_rd_resp_valid,
+    input wire [255:0] s_rd_resp_data,
+    output wire [10:0] m_el,
+    input wire s_el_active,
+    output wire m_beat_valid,
+    output wire [PA_W-6:0] m_beat_addr,
+    output wire [255:0] m_beat_data,
+    output wire [31:0] m_beat_strb,
+    input wire [3:0] s_beat_count,
+    input wire s_beat_ready,
+    output wire m_busy,
+    output wire m_done,
+    output wire m_reads_done
+);
+
+  localparam BEAT_W = PA_W - 5;
+  localparam GROUP_DEPTH = 4;
+  localparam RAM_W = 64;
+
+  integer i;
+
+  // PHASE STATE
+  reg running_reg;
+  reg [10:0] el_reg;
+  reg [10:0] end_reg;
+  reg [1:0] eew_log_reg;
+  reg [5:0] group_issue_reg;
+  reg [4:0] group_resp_reg;
+  reg [4:0] group_last_reg;
+
+  wire [13:0] start_byte = {3'd0, s_start_el} << s_eew_log;
+  wire [13:0] last_byte = {3'd0, s_end_el - 11'd1} << s_eew_log;
+
+  // REQUEST RAM
+  // One physical address per translated element, written by the translation pass.
+  wire [RAM_W-1:0] ram_read;
+  wire ram_read_en;
+
+  bv_ram_1r1w #(
+      .DEPTH (1024),
+      .WIDTH (RAM_W),
+      .ADDR_W(10)
+  ) u_requests (
+      .clk      (clk),
+      .s_wr_en  (s_req_valid),
+      .s_wr_addr(s_req_el),
+      .s_wr_data({{(RAM_W - PA_W) {1'b0}}, s_req_addr}),
+      .s_wr_mask({RAM_W{1'b1}}),
+      .s_rd_en  (ram_read_en),
+      .s_rd_addr(el_reg[9:0]),
+      .m_rd_data(ram_read)
+  );
+
+  // GROUP QUEUE
+  wire group_valid;
+  wire group_room;
+  wire group_pop;
+  wire [255:0] group_data;
+  wire [2:0] group_count;
+
+  bv_fifo #(
+      .WIDTH  (256),
+      .DEPTH  (GROUP_DEPTH),
+      .DEPTH_W(2)
+  ) u_groups (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_rd_resp_valid & running_reg),
+      .s_ready(group_room),
+      .s_data (s_rd_resp_data),
+      .m_valid(group_valid),
+      .m_ready(group_pop),
+      .m_data (group_data),
+      .m_count(group_count)
+  );
+
+  assign m_rd_valid = running_reg & (group_issue_reg <= {1'b0, group_last_reg}) &
+      (({1'b0, group_count} + s_rd_inflight) < GROUP_DEPTH);
+  assign m_rd_group = group_issue_reg[4:0];
+
+  // ELEMENT STAGE
+  reg s1_valid_reg;
+  reg [63:0] s1_value_reg;
+
+  wire [4:0] el_byte = el_reg[4:0] << eew_log_reg;
+  wire [4:0] size_low = (5'd1 << eew_log_reg) - 5'd1;
+  wire el_group_end = ((el_byte | size_low) == 5'd31) | (el_reg + 11'd1 == end_reg);
+  wire el_open = running_reg & (el_reg < end_reg) & group_valid &
+      (({1'b0, s_beat_count} + {4'd0, s1_valid_reg}) < BEAT_DEPTH);
+  wire el_write = el_open & s_el_active;
+
+  assign m_el = el_reg;
+  assign group_pop = el_open & el_group_end;
+  assign ram_read_en = el_write;
+
+  wire [511:0] group_wide = {256'd0, group_data};
+  wire [63:0] el_value = group_wide[{1'b0, el_byte, 3'd0}+:64];
+
+  // BEAT MERGE
+  // Elements that share a beat are merged in element order, so a later
+  // element's bytes win and the memory port sees one write per beat.
+  reg open_valid_reg;
+  reg [BEAT_W-1:0] open_addr_reg;
+  reg [255:0] open_data_reg;
+  reg [31:0] open_strb_reg;
+
+  wire [PA_W-1:0] s1_addr = ram_read[PA_W-1:0];
+  reg [255:0] s1_wide;
+  reg [31:0] s1_strb;
+
+  always @(*) begin
+    case (eew_log_reg)
+      2'd0: begin
+        s1_wide = {32{s1_value_reg[7:0]}};
+        s1_strb = 32'h1 << s1_addr[4:0];
+      end
+      2'd1: begin
+        s1_wide = {16{s1_value_reg[15:0]}};
+        s1_strb = 32'h3 << s1_addr[4:0];
+      end
+      2'd2: begin
+        s1_wide = {8{s1_value_reg[31:0]}};
+        s1_strb = 32'hf << s1_addr[4:0];
+      end
+      default: begin
+        s1_wide = {4{s1_value_reg}};
+        s1_strb = 32'hff << s1_addr[4:0];
+      end
+    endcase
+  end
+
+  wire s1_same = open_valid_reg & (open_addr_reg == s1_addr[PA_W-1:5]) & ~|(open_strb_reg & s1_strb);
+  reg [255:0] merged_data;
+
+  always @(*) begin
+    for (i = 0; i < 32; i = i + 1) begin
+      merged_data[i*8+:8] = s1_strb[i] ? s1_wide[i*8+:8] : open_data_reg[i*8+:8];
+    end
+  end
+
+  wire pass_end = running_reg & (el_reg >= end_reg) & ~s1_valid_reg;
+  wire flush = pass_end & open_valid_reg & s_beat_ready;
+  wire beat_out = (s1_valid_reg & open_valid_reg & ~s1_same) | flush;
+
+  assign m_beat_valid = beat_out;
+  assign m_beat_addr = open_addr_reg;
+  assign m_beat_data = open_data_reg;
+  assign m_beat_strb = open_strb_reg;
+
+  wire finish = pass_end & ~open_valid_reg;
+  reg done_reg;
+  reg reads_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      running_reg <= 1'b0;
+      s1_valid_reg <= 1'b0;
+      open_valid_reg <= 1'b0;
+      done_reg <= 1'b0;
+      reads_done_reg <= 1'b0;
+    end else begin
+      done_reg <= finish;
+      reads_done_reg <= s_rd_resp_valid & running_reg & (group_resp_reg == group_last_reg);
+      s1_valid_reg <= el_write;
+
+      if (s_start) begin
+        running_reg <= 1'b1;
+        el_reg <= s_start_el;
+        end_reg <= s_end_el;
+        eew_log_reg <= s_eew_log;
+        group_issue_reg <= {1'b0, start_byte[9:5]};
+        group_resp_reg <= start_byte[9:5];
+        group_last_reg <= last_byte[9:5];
+      end else if (running_reg) begin
+        if (s_rd_fire) begin
+          group_issue_reg <= group_issue_reg + 6'd1;
+        end
+        if (s_rd_resp_valid) begin
+          group_resp_reg <= group_resp_reg + 5'd1;
+        end
+        if (el_open) begin
+          el_reg <= el_reg + 11'd1;
+        end
+        if (finish) begin
+          running_reg <= 1'b0;
+        end
+      end
+
+      if (s1_valid_reg) begin
+        open_valid_reg <= 1'b1;
+        open_addr_reg  <= s1_addr[PA_W-1:5];
+        if (s1_same) begin
+          open_data_reg <= merged_data;
+          open_strb_reg <= open_strb_reg | s1_strb;
+        end else begin
+          open_data_reg <= s1_wide;
+          open_strb_reg <= s1_strb;
+        end
+      end else if (flush) begin
+        open_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (el_write) begin
+      s1_value_reg <= el_value;
+    end
+  end
+
+  assign m_busy = running_reg;
+  assign m_done = done_reg;
+  assign m_reads_done = reads_done_reg;
+
+  wire unused = ^{ram_read, start_byte, last_byte, group_room};
+
+endmodule
