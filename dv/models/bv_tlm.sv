@@ -190,7 +190,7 @@ module bv_tlm
 
   // The memory modes built in this release. Instructions of other modes must
   // be reported illegal until their address generation is added below.
-  localparam bit BUILT_STRIDED = 1'b0;
+  localparam bit BUILT_STRIDED = 1'b1;
   localparam bit BUILT_INDEXED = 1'b0;
   localparam bit BUILT_SEGMENT = 1'b0;
   localparam bit BUILT_FAULT_FIRST = 1'b0;
@@ -402,7 +402,8 @@ module bv_tlm
           return 1'b0;
         return 1'b1;
       end
-      MODE_UNIT: begin
+      MODE_UNIT, MODE_STRIDED: begin
+        if (insn.mode == MODE_STRIDED && !BUILT_STRIDED) return 1'b0;
         if (vtype_ill(insn.vtype)) return 1'b0;
         emul8 = lmul_eighths(insn.vtype) * insn.eew_bytes / sew_bytes(insn.vtype);
         if (emul8 < 1 || emul8 > 64) return 1'b0;
@@ -410,7 +411,6 @@ module bv_tlm
         if (!insn.bits[25] && vd == 0 && insn.kind == KIND_LOAD) return 1'b0;
         return 1'b1;
       end
-      MODE_STRIDED: return BUILT_STRIDED;
       MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED: return BUILT_INDEXED;
       MODE_SEGMENT: return BUILT_SEGMENT;
       default: return BUILT_FAULT_FIRST;
@@ -489,7 +489,7 @@ module bv_tlm
       insn.legal  = memory_legal(insn);
       insn.evl    = insn.legal ? element_count(insn) : 0;
       insn.limit  = insn.evl;
-      insn.masked = !s_insn_bits[25] && insn.mode == MODE_UNIT;
+      insn.masked = !s_insn_bits[25];
       if (insn.masked && pending_masks.exists(insn.tag)) begin
         insn.mask_known = 1'b1;
         insn.mask = pending_masks[insn.tag];
@@ -821,12 +821,18 @@ module bv_tlm
     return store.mode == MODE_INDEXED_UNORDERED;
   endfunction
 
+  // Elements that share a byte (a zero stride, repeated indices) owe it in
+  // element order: the lowest that has not written it yet.
   function automatic int element_at(insn_record store, longint unsigned addr);
+    int first = -1;
     for (int e = store.vstart; e < store.limit; e++) begin
       longint signed base = store.pa[e];
-      if (store.maybe(e) && base >= 0 && addr >= base && addr < base + store.eew_bytes) return e;
+      if (store.maybe(e) && base >= 0 && addr >= base && addr < base + store.eew_bytes) begin
+        if (store.written[e*store.eew_bytes+int'(longint'(addr)-base)] == 0) return e;
+        if (first < 0) first = e;
+      end
     end
-    return -1;
+    return first;
   endfunction
 
   function automatic int byte_offset(insn_record store, int element, longint unsigned addr);
