@@ -402,8 +402,11 @@ Walker port
 At most four walks are in flight, each for a distinct page, and each ID is
 reused only after its answer. The walker must answer every request exactly
 once, in any order. It checks the leaf permissions for the request's access
-type, privilege, SUM and MXR, sets A, and D for a store, as Spike does, and
-answers a page fault where Spike would take one. A 1 GiB leaf is answered as
+type, privilege, SUM and MXR, and answers a page fault where Spike would take
+one. The walker never writes A or D. A leaf with A clear, or a store to a leaf
+with D clear, is answered with a page fault, which is what Spike does for an
+ISA string without Svadu. Because no walk writes the page table, a store that
+is translated and then killed leaves A and D unchanged. A 1 GiB leaf is answered as
 the 2 MiB page that contains the address. The unit never drops a walk: an
 answer that arrives after its requester was killed is still installed in the
 TLB when it carries no fault.
@@ -411,10 +414,8 @@ TLB when it carries no fault.
 The TLB keeps only successful translations with their permission bits and
 checks every hit against the privilege, SUM and MXR of the access. A store
 that hits an entry with D clear, or any access that hits an entry with A
-clear, walks again. Stores are translated before they retire, so a walk for a
-store that is later killed can have set A and D in the page table. Svadu
-allows a speculative update of A but requires D to be set exactly, so the
-speculative D update is listed among the known issues.
+clear, walks again, so the walker answers it with a page fault unless
+software has set the bit since the entry was filled.
 
 Flush port
 ----------

@@ -1,7 +1,7 @@
 // Usage
 //
-//   Compile bv_mem_pkg.sv ahead of it. Tables are read from, and A and D are
-//   written to, the same image that bv_l2_model serves.
+//   Compile bv_mem_pkg.sv ahead of it. Tables are read from the image that
+//   bv_l2_model serves, and A and D are written to it only with +ptw_set_ad.
 //
 //   Parameters  PA_W (48).
 //   Ports       clk, rst, the request side s_req_* (connect the top's m_ptw_*)
@@ -13,7 +13,7 @@
 //               +ptw_lat_min=N         random latency bounds
 //               +ptw_lat_max=N
 //               +ptw_stall=P           percent of cycles the request is refused
-//               +ptw_svade             page fault instead of setting A or D
+//               +ptw_set_ad            set A and D instead of a page fault
 //               +ptw_page_fault=VPN    inject a page fault (hex VPN)
 //               +ptw_access_fault=VPN  inject an access fault (hex VPN)
 //
@@ -91,7 +91,7 @@ module bv_walker_model #(
   int unsigned            latency_min = 1;
   int unsigned            latency_max = 30;
   int unsigned            stall_percent = 20;
-  bit                     svade = 1'b0;
+  bit                     svade = 1'b1;  // A and D are never written, as in Spike
   bit              [ 1:0] injected               [bit [26:0]];
   int                     vpn_delay              [bit [26:0]];
   longint unsigned        rng_state;
@@ -173,7 +173,7 @@ module bv_walker_model #(
     if ($value$plusargs("ptw_lat_max=%d", value)) latency_max = value;
     if (latency_max < latency_min) latency_max = latency_min;
     if ($value$plusargs("ptw_stall=%d", value)) stall_percent = value > 95 ? 95 : value;
-    if ($test$plusargs("ptw_svade")) svade = 1'b1;
+    if ($test$plusargs("ptw_set_ad")) svade = 1'b0;
     if ($value$plusargs("ptw_page_fault=%h", wide)) inject_fault(wide[26:0], FAULT_PAGE);
     if ($value$plusargs("ptw_access_fault=%h", wide)) inject_fault(wide[26:0], FAULT_ACCESS);
   end

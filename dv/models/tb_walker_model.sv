@@ -277,6 +277,7 @@ module tb_walker_model;
     build_tables();
     build_cases();
     u_walker.set_satp(SATP_SV39);
+    u_walker.svade = 1'b0;  // the table cases below expect A and D updates
 
     repeat (3) @(posedge clk);
     rst <= 1'b0;
