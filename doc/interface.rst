@@ -361,7 +361,7 @@ Walker port
    * - ``m_ptw_store``
      - out
      - 1
-     - the access is a store (the walker sets D)
+     - the access is a store (a clear D is a page fault)
    * - ``m_ptw_priv``
      - out
      - 2
@@ -487,7 +487,13 @@ Rules:
   read ID stays busy until the last beat of the burst has arrived.
 * Store writes leave in program order. A store keeps its line range, and
   blocks younger loads of those lines, from the moment it leaves the store
-  queue until the B response of its last write.
+  queue until the B response of its last write. The range of a strided or
+  indexed store is every physical line from the lowest to the highest line
+  that its active elements touch.
+* A strided or indexed store writes one beat per element, except that
+  consecutive elements in one 32-byte beat whose bytes do not overlap share
+  a write. Elements that write the same bytes go out as separate writes in
+  element order.
 * A store write waits while an older, translated load of the same line has a
   read that has not been sent or a beat that has not yet been taken from the
   read buffer.
@@ -506,7 +512,8 @@ exactly once. Within the unit the following hold:
   may pass an older store when their line ranges are disjoint.
 * An unordered indexed store whose elements write the same bytes leaves any
   one of their values there. The ordered form leaves the value of the highest
-  element.
+  element. This release writes unordered stores in element order too, so a
+  test must not rely on it.
 * A store does not write a line that an older load still has to read.
 
 Traps

@@ -41,9 +41,9 @@ Units
      - address generation, translation requests, reads, byte steering,
        old-destination merges, load-store checks
    * - Store unit
-     - ``bv_store``
+     - ``bv_store``, ``bv_store_scatter``
      - address generation, translation and status, release after
-       retirement, write data, B accounting
+       retirement, write data, B accounting, element-mode request RAM
    * - Translation
      - ``bv_tlb``
      - 32-entry TLB, four walk slots, permission checks, flush
@@ -777,9 +777,32 @@ Each load runs through setup, v0 reads and the run. Lines are looked up in
 order with a window of four, so walks for later pages
 run ahead, and reads leave only from the oldest translated line. Each
 destination group is written once with full strobes, merging memory bytes
-with the old value kept in a 64 x 256 buffer. The store unit translates one
-store at a time, keeps the physical page of every request, and sends writes
-in program order after retirement.
+with the old value kept in a 64 x 256 buffer.
+
+The store unit translates one store at a time and sends writes in program
+order after retirement. Unit-stride, whole-register and mask stores are
+translated by line, and the physical page of each of their up to 17 lines is
+kept in registers. Strided and indexed stores run in element mode:
+
+* The cursor holds the virtual address of one element in a register and
+  looks up every active element, one a cycle. The next address is the
+  current one plus the stride, or the base plus the next index. Indices are
+  read one group at a time, and a read waits until no lookup answer is
+  outstanding, so that a miss can rewind the cursor by one element without
+  moving the read.
+* A strided store resumed at a nonzero vstart first forms base + vstart x
+  stride by shift and add over the eleven bits of vstart.
+* A misaligned or non-canonical active element traps without a lookup, once
+  the answer for the element before it is known.
+* Every translated element writes its physical address into a 1,024 x 64
+  request RAM (``bv_ram_1r1w``), so the write side never translates again
+  and a fence after retirement cannot change where the store writes.
+* The write side (``bv_store_scatter``) reads the data groups into a
+  four-entry queue, reads the request RAM for one element a cycle and merges
+  consecutive elements of one beat while their bytes do not overlap.
+
+The line range of an element-mode store is the span from its lowest to its
+highest translated physical line, so its load check is two compares.
 
 The memory port gives each read a free ID, which is also its read-buffer
 slot. A write waits only while an earlier write to the same 32-byte beat

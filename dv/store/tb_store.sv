@@ -844,6 +844,13 @@ module tb_store;
           stores[i].killed = 1'b1;
           stat_killed++;
         end
+        // The ROB tail rewinds to the youngest survivor, so a retired store that is still
+        // draining never shares its index with a younger one.
+        for (int i = stores.size() - 1; i >= 0; i--)
+          if (!stores[i].killed) begin
+            next_rob = (int'(stores[i].rob) + 1) % 32;
+            break;
+          end
       end
 
       // oldest store waiting for retirement
