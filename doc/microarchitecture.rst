@@ -790,6 +790,8 @@ kept in registers. Strided and indexed stores run in element mode:
   read one group at a time, and a read waits until no lookup answer is
   outstanding, so that a miss can rewind the cursor by one element without
   moving the read.
+* An indexed store takes its data EEW from the micro-op's SEW, its index
+  EEW from the width field and its index registers from the P2 list.
 * A strided store resumed at a nonzero vstart first forms base + vstart x
   stride by shift and add over the eleven bits of vstart.
 * A misaligned or non-canonical active element traps without a lookup, once
