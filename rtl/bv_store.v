@@ -263,6 +263,7 @@ module bv_store #(
       (base_full + index_at(idx_data_reg, next_idx_byte[4:0], idx_eew_log_reg)) :
       (el_va_reg + stride_reg);
   wire el_next_valid = ~indexed_reg | next_group_loaded;
+  wire [15:0] prep_start = {4'd0, start_reg};
 
   reg el_aligned;
   always @(*) begin
@@ -675,7 +676,7 @@ module bv_store #(
         // The first address of a strided store resumed at vstart is base + vstart * stride,
         // formed by shift and add over the eleven bits of vstart.
         ST_PREP: begin
-          if (start_reg[prep_bit_reg]) begin
+          if (prep_start[prep_bit_reg]) begin
             el_va_reg <= el_va_reg + (stride_reg << prep_bit_reg);
           end
           prep_bit_reg <= prep_bit_reg + 4'd1;
