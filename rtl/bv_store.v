@@ -77,25 +77,39 @@ module bv_store #(
   localparam ST_LEAVE = 4'd7;
   localparam ST_PREP = 4'd8;
   localparam ST_EDATA = 4'd9;
+  localparam ST_ENTER = 4'd10;
   localparam LINE_W = PA_W - 6;
   localparam COUNT_W = 11;
 
   integer i;
 
   // ENTRY DECODE
-  wire [2:0] uop_width = s_uop[`BV_UOP_INSN_LSB+12+:3];
-  wire [4:0] uop_sumop = s_uop[`BV_UOP_INSN_LSB+20+:5];
-  wire [1:0] uop_mop = s_uop[`BV_UOP_INSN_LSB+26+:2];
+  // The micro-op is registered as it is taken and decoded in the next cycle, because it
+  // arrives late from the scheduler's select.
+  reg [2:0] entry_width_reg;
+  reg [4:0] entry_sumop_reg;
+  reg [1:0] entry_mop_reg;
+  reg entry_vm_reg;
+  reg [38:0] base_reg;
+  reg [24:0] base_high_reg;  // VA bits 63:39
+  reg [2:0] entry_sew_reg;
+  reg [3:0] entry_nreg_reg;
+  reg [10:0] entry_vl_reg;
+  reg [10:0] entry_vstart_reg;
+
+  wire [2:0] uop_width = entry_width_reg;
+  wire [4:0] uop_sumop = entry_sumop_reg;
+  wire [1:0] uop_mop = entry_mop_reg;
   wire uop_elem = (uop_mop != `BV_MOP_UNIT);
   wire uop_indexed = uop_mop[0];
   wire uop_whole = ~uop_elem & (uop_sumop == `BV_LUMOP_WHOLE);
   wire uop_maskst = ~uop_elem & (uop_sumop == `BV_LUMOP_MASK);
-  wire uop_masked = ~uop_whole & ~uop_maskst & ~s_uop[`BV_UOP_INSN_LSB+`BV_VM];
-  wire [2:0] uop_sew = s_uop[`BV_UOP_SEW];
-  wire [3:0] uop_nreg = (s_uop[`BV_UOP_NREG] == 4'd0) ? 4'd1 : s_uop[`BV_UOP_NREG];
-  wire [10:0] uop_vl = s_uop[`BV_UOP_VL];
-  wire [10:0] uop_vstart = s_uop[`BV_UOP_VSTART];
-  wire [63:0] uop_base = s_uop[`BV_UOP_SCALAR];
+  wire uop_masked = ~uop_whole & ~uop_maskst & ~entry_vm_reg;
+  wire [2:0] uop_sew = entry_sew_reg;
+  wire [3:0] uop_nreg = (entry_nreg_reg == 4'd0) ? 4'd1 : entry_nreg_reg;
+  wire [10:0] uop_vl = entry_vl_reg;
+  wire [10:0] uop_vstart = entry_vstart_reg;
+  wire [63:0] uop_base = {base_high_reg, base_reg};
   reg [1:0] uop_eew_log;
   reg [1:0] uop_width_log;
   reg [11:0] uop_end;
@@ -144,8 +158,6 @@ module bv_store #(
   // FRONT ENTRY
   reg [3:0] state_reg;
   reg [4:0] rob_reg;
-  reg [38:0] base_reg;
-  reg [24:0] base_high_reg;  // VA bits 63:39
   reg [1:0] eew_log_reg;
   reg [11:0] start_reg;  // first body element
   reg [11:0] end_reg;  // one past the last element that may be written
@@ -195,6 +207,7 @@ module bv_store #(
 
   wire uop_fire = s_uop_valid & s_uop_ready;
   wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  wire [63:0] take_base = s_uop[`BV_UOP_SCALAR];
   assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & (inflight_reg == 4'd0);
 
   // MASK READS
@@ -226,6 +239,7 @@ module bv_store #(
   reg [10:0] answer_el_reg;
   reg [63:0] answer_va_reg;
   reg [3:0] prep_bit_reg;
+  reg [63:0] prep_stride_reg;
   reg [4:0] idx_group_reg;
   reg [4:0] idx_want_reg;
   reg idx_loaded_reg;
@@ -233,6 +247,8 @@ module bv_store #(
   reg [255:0] idx_data_reg;
   reg [LINE_W-1:0] hull_low_reg;
   reg [LINE_W-1:0] hull_high_reg;
+  reg hull_update_reg;  // the line of the last answer joins the hull a cycle later
+  reg [LINE_W-1:0] hull_line_reg;
 
   function [63:0] index_at;
     input [255:0] data;
@@ -625,6 +641,7 @@ module bv_store #(
       squash_reg <= 1'b0;
       walk_wait_reg <= 1'b0;
       walk_prev_reg <= 1'b0;
+      hull_update_reg <= 1'b0;
       status_valid_reg <= 1'b0;
       mask_issue_reg <= 3'd0;
       mask_got_reg <= 3'd0;
@@ -633,6 +650,8 @@ module bv_store #(
       idx_pending_reg <= 1'b0;
     end else begin
       walk_prev_reg <= s_tlb_walk_done;
+      hull_update_reg <= answer_hit & elem_reg;
+      hull_line_reg <= {s_tlb_ppn, answer_va_reg[11:6]};
       status_valid_reg <= 1'b0;
       answer_reg <= lookup_fire;
       squash_reg <= lookup_fire & (answer_miss | answer_fault);
@@ -656,20 +675,25 @@ module bv_store #(
             acked_reg <= {COUNT_W{1'b0}};
             mask_issue_reg <= 3'd0;
             mask_got_reg <= 3'd0;
-            req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
-            el_reg <= uop_start;
-            el_va_reg <= uop_base;
-            el_va_valid_reg <= ~uop_indexed;
             prep_bit_reg <= 4'd0;
             idx_loaded_reg <= 1'b0;
             idx_pending_reg <= 1'b0;
             hull_low_reg <= {LINE_W{1'b1}};
             hull_high_reg <= {LINE_W{1'b0}};
-            if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
-              state_reg <= ST_PREP;
-            end else begin
-              state_reg <= (uop_masked & ~s_uop[`BV_UOP_ZM]) ? ST_MASK : ST_XLATE;
-            end
+            state_reg <= ST_ENTER;
+          end
+        end
+
+        ST_ENTER: begin
+          req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
+          el_reg <= uop_start;
+          el_va_reg <= uop_base;
+          el_va_valid_reg <= ~uop_indexed;
+          prep_stride_reg <= stride_reg;
+          if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
+            state_reg <= ST_PREP;
+          end else begin
+            state_reg <= (uop_masked & ~mask_zero_reg) ? ST_MASK : ST_XLATE;
           end
         end
 
@@ -677,8 +701,9 @@ module bv_store #(
         // formed by shift and add over the eleven bits of vstart.
         ST_PREP: begin
           if (prep_start[prep_bit_reg]) begin
-            el_va_reg <= el_va_reg + (stride_reg << prep_bit_reg);
+            el_va_reg <= el_va_reg + prep_stride_reg;
           end
+          prep_stride_reg <= {prep_stride_reg[62:0], 1'b0};
           prep_bit_reg <= prep_bit_reg + 4'd1;
           if (prep_bit_reg == 4'd10) begin
             state_reg <= (masked_reg & ~mask_zero_reg) ? ST_MASK : ST_XLATE;
@@ -730,12 +755,12 @@ module bv_store #(
               el_va_valid_reg <= 1'b1;
               walk_wait_reg <= ~walk_seen;
             end
-            if (answer_hit) begin
-              if ({s_tlb_ppn, answer_va_reg[11:6]} < hull_low_reg) begin
-                hull_low_reg <= {s_tlb_ppn, answer_va_reg[11:6]};
+            if (hull_update_reg) begin
+              if (hull_line_reg < hull_low_reg) begin
+                hull_low_reg <= hull_line_reg;
               end
-              if ({s_tlb_ppn, answer_va_reg[11:6]} > hull_high_reg) begin
-                hull_high_reg <= {s_tlb_ppn, answer_va_reg[11:6]};
+              if (hull_line_reg > hull_high_reg) begin
+                hull_high_reg <= hull_line_reg;
               end
             end
             if (answer_fault || el_fault) begin
@@ -878,27 +903,37 @@ module bv_store #(
   always @(posedge clk) begin
     if (uop_take && state_reg == ST_IDLE) begin
       rob_reg <= s_uop[`BV_UOP_ROB];
-      base_reg <= uop_base[38:0];
-      base_high_reg <= uop_base[63:39];
-      eew_log_reg <= uop_eew_log;
-      start_reg <= uop_start;
-      end_reg <= uop_end;
-      masked_reg <= uop_masked;
-      misaligned_reg <= uop_misaligned;
+      entry_width_reg <= s_uop[`BV_UOP_INSN_LSB+12+:3];
+      entry_sumop_reg <= s_uop[`BV_UOP_INSN_LSB+20+:5];
+      entry_mop_reg <= s_uop[`BV_UOP_INSN_LSB+26+:2];
+      entry_vm_reg <= s_uop[`BV_UOP_INSN_LSB+`BV_VM];
+      entry_sew_reg <= s_uop[`BV_UOP_SEW];
+      entry_nreg_reg <= s_uop[`BV_UOP_NREG];
+      entry_vl_reg <= s_uop[`BV_UOP_VL];
+      entry_vstart_reg <= s_uop[`BV_UOP_VSTART];
+      base_reg <= take_base[38:0];
+      base_high_reg <= take_base[63:39];
       priv_reg <= s_uop[`BV_UOP_PRIV];
       sum_reg <= s_uop[`BV_UOP_SUM];
       mxr_reg <= s_uop[`BV_UOP_MXR];
       data_pregs_reg <= s_uop[`BV_UOP_P3];
       data_zero_reg <= s_uop[`BV_UOP_Z3];
       mask_preg_reg <= s_uop[`BV_UOP_PM];
-      mask_reg <= {1024{~uop_masked}};
       mask_zero_reg <= s_uop[`BV_UOP_ZM];
-      elem_reg <= uop_elem;
-      indexed_reg <= uop_indexed;
-      idx_eew_log_reg <= uop_width_log;
       stride_reg <= s_uop[`BV_UOP_RS2];
       idx_pregs_reg <= s_uop[`BV_UOP_P2];
       idx_zero_reg <= s_uop[`BV_UOP_Z2];
+    end
+    if (state_reg == ST_ENTER) begin
+      eew_log_reg <= uop_eew_log;
+      start_reg <= uop_start;
+      end_reg <= uop_end;
+      masked_reg <= uop_masked;
+      misaligned_reg <= uop_misaligned;
+      mask_reg <= {1024{~uop_masked}};
+      elem_reg <= uop_elem;
+      indexed_reg <= uop_indexed;
+      idx_eew_log_reg <= uop_width_log;
     end
     if (state_reg == ST_MASK && s_rf_rd_valid) begin
       mask_reg[{mask_got_reg[1:0], 8'd0}+:256] <= s_rf_rd_data;
