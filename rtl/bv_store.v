@@ -224,9 +224,16 @@ module bv_store #(
   reg walk_prev_reg;
   reg [PPN_W-1:0] ppn_reg[0:REQS-1];
 
-  wire [32:0] req_line = base_reg[38:6] + {28'd0, req_ptr_reg};
-  wire [57:0] req_line_full = {base_high_reg, base_reg[38:6]} + {53'd0, req_ptr_reg};
-  wire req_canonical = (req_line_full[57:32] == {26{req_line_full[32]}});
+  wire [33:0] req_line_sum = {1'b0, base_reg[38:6]} + {29'd0, req_ptr_reg};
+  wire [32:0] req_line = req_line_sum[32:0];
+
+  // Sv39 range of the line, from the carry into VA bit 39 and the upper bits as they are
+  wire high_zero = (base_high_reg == 25'd0);
+  wire high_ones = (base_high_reg == {25{1'b1}});
+  wire high_below_ones = (base_high_reg == {{24{1'b1}}, 1'b0});
+  wire req_canonical = req_line_sum[33] ?
+      ((~req_line[32] & high_ones) | (req_line[32] & high_below_ones)) :
+      ((~req_line[32] & high_zero) | (req_line[32] & high_ones));
   wire req_open = (state_reg == ST_XLATE) & ~elem_reg & (req_ptr_reg <= last_req) &
       ~walk_wait_reg & ~misaligned_reg & ~body_empty;
 
@@ -353,7 +360,12 @@ module bv_store #(
   end
 
   wire [11:0] scan_element = {2'd0, scan_chunk_reg[3:0], scan_index};
-  wire [11:0] scan_pos = {6'd0, base_reg[5:0]} + (scan_element << eew_log_reg);
+
+  // The scan result is registered and acted on in the next cycle.
+  reg scan_done_reg;
+  reg scan_hit_reg;
+  reg [11:0] scan_hit_element_reg;
+  wire [11:0] scan_pos = {6'd0, base_reg[5:0]} + (scan_hit_element_reg << eew_log_reg);
   wire scan_in_line = scan_misaligned_reg | (scan_pos[10:6] == scan_req_reg);
   wire scan_end = scan_found | scan_chunk_reg[4] |
       ({1'b0, scan_chunk_reg[3:0], 6'd63} >= end_reg[10:0] - 11'd1);
@@ -416,16 +428,25 @@ module bv_store #(
   wire tail_beat = (state_reg == ST_TAIL);
   wire [255:0] cur_data = tail_beat ? 256'd0 : s_rf_rd_data;
   wire [5:0] beat_index = group_resp_reg;
-  reg [31:0] cur_en;
+  // Byte enables are formed a cycle ahead, for the group that answers next.
+  reg [31:0] en_reg;
+  reg [31:0] en_next;
+  wire [4:0] en_group = (state_reg == ST_RETIRE) ? group_first :
+      (group_resp_reg[4:0] + {4'd0, data_resp});
 
   always @(*) begin
     for (i = 0; i < 32; i = i + 1) begin
-      cur_en[i] = ~tail_beat &
-          ({group_resp_reg[4:0], i[4:0]} >= start_byte[9:0]) &
-          ({1'b0, group_resp_reg[4:0], i[4:0]} < end_byte[10:0]) &
-          (~masked_reg | mask_reg[{group_resp_reg[4:0], i[4:0]}>>eew_log_reg]);
+      en_next[i] = ({en_group, i[4:0]} >= start_byte[9:0]) &
+          ({1'b0, en_group, i[4:0]} < end_byte[10:0]) &
+          (~masked_reg | mask_reg[{en_group, i[4:0]}>>eew_log_reg]);
     end
   end
+
+  always @(posedge clk) begin
+    en_reg <= en_next;
+  end
+
+  wire [31:0] cur_en = tail_beat ? 32'd0 : en_reg;
 
   wire [4:0] offset = base_reg[4:0];
   wire [511:0] pair_data = {cur_data, prev_data_reg};
@@ -642,6 +663,7 @@ module bv_store #(
       walk_wait_reg <= 1'b0;
       walk_prev_reg <= 1'b0;
       hull_update_reg <= 1'b0;
+      scan_done_reg <= 1'b0;
       status_valid_reg <= 1'b0;
       mask_issue_reg <= 3'd0;
       mask_got_reg <= 3'd0;
@@ -676,6 +698,7 @@ module bv_store #(
             mask_issue_reg <= 3'd0;
             mask_got_reg <= 3'd0;
             prep_bit_reg <= 4'd0;
+            scan_done_reg <= 1'b0;
             idx_loaded_reg <= 1'b0;
             idx_pending_reg <= 1'b0;
             hull_low_reg <= {LINE_W{1'b1}};
@@ -822,17 +845,26 @@ module bv_store #(
         end
 
         ST_SCAN: begin
-          if (scan_end) begin
-            if (scan_found && scan_in_line) begin
+          if (!scan_done_reg) begin
+            if (scan_end) begin
+              scan_done_reg <= 1'b1;
+              scan_hit_reg <= scan_found;
+              scan_hit_element_reg <= scan_element;
+            end else begin
+              scan_chunk_reg <= scan_chunk_reg + 5'd1;
+            end
+          end else begin
+            scan_done_reg <= 1'b0;
+            if (scan_hit_reg && scan_in_line) begin
               status_trap_reg   <= 1'b1;
               status_cause_reg  <= scan_cause_reg;
-              status_vstart_reg <= scan_element[10:0];
+              status_vstart_reg <= scan_hit_element_reg[10:0];
             end else begin
               status_trap_reg   <= 1'b0;
               status_cause_reg  <= 5'd0;
               status_vstart_reg <= 11'd0;
             end
-            if (scan_found && !scan_in_line) begin
+            if (scan_hit_reg && !scan_in_line) begin
               // The faulting line holds no active element, so translation goes on.
               req_ptr_reg <= scan_req_reg + 5'd1;
               state_reg   <= ST_XLATE;
@@ -841,8 +873,6 @@ module bv_store #(
               hull_known_reg <= 1'b1;
               state_reg <= ST_RETIRE;
             end
-          end else begin
-            scan_chunk_reg <= scan_chunk_reg + 5'd1;
           end
         end
 
@@ -940,7 +970,7 @@ module bv_store #(
     end
     // After a fault nothing at or above the faulting line is written, and a
     // misaligned store writes nothing at all.
-    if (state_reg == ST_SCAN && scan_end && !(scan_found && !scan_in_line)) begin
+    if (state_reg == ST_SCAN && scan_done_reg && !(scan_hit_reg && !scan_in_line)) begin
       end_reg <= scan_misaligned_reg ? start_reg : scan_from_reg;
     end
     if (state_reg == ST_XLATE && elem_reg && (answer_fault || el_fault)) begin
@@ -1015,7 +1045,7 @@ module bv_store #(
   assign m_done_valid = done_valid_reg;
   assign m_done_rob = done_rob_reg;
 
-  wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0], req_line_full[31:0],
+  wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
       scan_pos, fifo_ready,
       beat_va[33:7], uop_first_pos, sc_busy, sc_el[10], uop_sew[2], el_idx_byte[13:10], next_idx_byte[13:10]};
 

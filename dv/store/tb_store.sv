@@ -989,8 +989,8 @@ module tb_store;
         else if (ldchk_block && stores[i].lines.exists(64'(ldchk_line))) stat_line_blocks++;
 
       // corner counts inside the unit
-      if (dut.state_reg == 3'd3 && dut.scan_end && dut.scan_found && !dut.scan_in_line) stat_skipped_lines++;
-      if (dut.state_reg == 3'd3 && dut.scan_end && dut.scan_misaligned_reg && dut.scan_found) stat_misaligned++;
+      if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_hit_reg && !dut.scan_in_line) stat_skipped_lines++;
+      if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_misaligned_reg && dut.scan_hit_reg) stat_misaligned++;
       if (dut.tail_beat && dut.beat_push) stat_tail_beats++;
 
       // A store that got MISS must not wait while no walk is in flight.
