@@ -299,9 +299,13 @@ module bv_store #(
   end
 
   wire el_canonical = (el_va_reg[63:38] == {26{el_va_reg[38]}});
-  wire el_active = mask_reg[el_reg[9:0]];
+  // The mask bit of the cursor's element is kept in a register, loaded in the first
+  // translation cycle and then a cycle ahead of each step.
+  reg el_active_reg;
+  reg el_active_valid_reg;
+  wire el_active = el_active_reg;
   wire el_ready = (state_reg == ST_XLATE) & elem_reg & (el_reg < end_reg) & el_va_valid_reg &
-      ~walk_wait_reg;
+      el_active_valid_reg & ~walk_wait_reg;
   wire el_lookup = el_ready & el_active & el_aligned & el_canonical;
   wire el_fault = el_ready & el_active & ~(el_aligned & el_canonical) & ~answer_reg;
   wire el_skip = el_ready & ~el_active;
@@ -712,6 +716,7 @@ module bv_store #(
           el_reg <= uop_start;
           el_va_reg <= uop_base;
           el_va_valid_reg <= ~uop_indexed;
+          el_active_valid_reg <= 1'b0;
           prep_stride_reg <= stride_reg;
           if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
             state_reg <= ST_PREP;
@@ -761,10 +766,15 @@ module bv_store #(
               answer_el_reg <= el_reg[10:0];
               answer_va_reg <= el_va_reg;
             end
+            if (!el_active_valid_reg) begin
+              el_active_reg <= mask_reg[el_reg[9:0]];
+              el_active_valid_reg <= 1'b1;
+            end
             if (lookup_fire || el_skip) begin
               el_reg <= el_next;
               el_va_reg <= el_next_va;
               el_va_valid_reg <= el_next_valid;
+              el_active_reg <= mask_reg[el_next[9:0]];
             end else if (indexed_reg && !el_va_valid_reg && el_group_loaded) begin
               el_va_reg <= el_fill_va;
               el_va_valid_reg <= 1'b1;
@@ -776,6 +786,7 @@ module bv_store #(
               el_reg <= {1'b0, answer_el_reg};
               el_va_reg <= answer_va_reg;
               el_va_valid_reg <= 1'b1;
+              el_active_reg <= 1'b1;
               walk_wait_reg <= ~walk_seen;
             end
             if (hull_update_reg) begin
