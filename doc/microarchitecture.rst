@@ -780,7 +780,9 @@ destination group is written once with full strobes, merging memory bytes
 with the old value kept in a 64 x 256 buffer.
 
 The store unit translates one store at a time and sends writes in program
-order after retirement. Unit-stride, whole-register and mask stores are
+order after retirement. It registers each micro-op as it is taken and decodes
+it in the next cycle, because the micro-op arrives late from the scheduler's
+select. A fault scan result is registered before it is acted on. Unit-stride, whole-register and mask stores are
 translated by line, and the physical page of each of their up to 17 lines is
 kept in registers. Strided and indexed stores run in element mode:
 
