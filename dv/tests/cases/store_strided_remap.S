@@ -1,7 +1,8 @@
 // A strided store at LMUL 8 with one element in each of 256 pages retires
-// and drains behind a slow L2. Two of its pages are remapped to other frames
-// and fenced right after it retires, which must not change where it writes.
-// A store after the fence must use the new frames.
+// and drains behind a slow L2. A fence right after it retires flushes the
+// TLB while its writes drain, and it must not translate again. Scalar stores
+// wait for its done report, so two of its pages are remapped to other frames
+// after the drain, and stores after a second fence must use the new frames.
 #include "bv_test.h"
 
 .macro remap va, frame
@@ -19,6 +20,7 @@ TEST_BEGIN(PRIV_S)
     la         a0, pages
     li         t1, PAGE
     vsse32.v   v8, (a0), t1
+    sfence.vma
 
     li         t4, 3 * PAGE
     add        a2, a0, t4
