@@ -833,7 +833,7 @@ module tb_dispatch;
     end else if (sel == 15) begin
       o.name = "strided";
       mop = 2;
-      o.flags = F_UNBUILT;
+      if (!store_op) o.flags = F_UNBUILT;
     end else if (sel == 16) begin
       o.name = "indexed";
       mop = 1 + 2 * rnd(2);

@@ -190,7 +190,7 @@ module bv_tlm
 
   // The memory modes built in this release. Instructions of other modes must
   // be reported illegal until their address generation is added below.
-  localparam bit BUILT_STRIDED = 1'b1;
+  localparam bit BUILT_STRIDED = 1'b1;  // stores only
   localparam bit BUILT_INDEXED = 1'b0;
   localparam bit BUILT_SEGMENT = 1'b0;
   localparam bit BUILT_FAULT_FIRST = 1'b0;
@@ -403,7 +403,7 @@ module bv_tlm
         return 1'b1;
       end
       MODE_UNIT, MODE_STRIDED: begin
-        if (insn.mode == MODE_STRIDED && !BUILT_STRIDED) return 1'b0;
+        if (insn.mode == MODE_STRIDED && !(BUILT_STRIDED && insn.kind == KIND_STORE)) return 1'b0;
         if (vtype_ill(insn.vtype)) return 1'b0;
         emul8 = lmul_eighths(insn.vtype) * insn.eew_bytes / sew_bytes(insn.vtype);
         if (emul8 < 1 || emul8 > 64) return 1'b0;
