@@ -828,7 +828,7 @@ module bv_tlm
     for (int e = store.vstart; e < store.limit; e++) begin
       longint signed base = store.pa[e];
       if (store.maybe(e) && base >= 0 && addr >= base && addr < base + store.eew_bytes) begin
-        if (store.written[e*store.eew_bytes+int'(longint'(addr)-base)] == 0) return e;
+        if (store.written[byte_offset(store, e, addr)] == 0) return e;
         if (first < 0) first = e;
       end
     end
