@@ -361,7 +361,7 @@ Walker port
    * - ``m_ptw_store``
      - out
      - 1
-     - the access is a store (the walker sets D)
+     - the access is a store (a clear D is a page fault)
    * - ``m_ptw_priv``
      - out
      - 2
@@ -402,8 +402,11 @@ Walker port
 At most four walks are in flight, each for a distinct page, and each ID is
 reused only after its answer. The walker must answer every request exactly
 once, in any order. It checks the leaf permissions for the request's access
-type, privilege, SUM and MXR, sets A, and D for a store, as Spike does, and
-answers a page fault where Spike would take one. A 1 GiB leaf is answered as
+type, privilege, SUM and MXR, and answers a page fault where Spike would take
+one. The walker never writes A or D. A leaf with A clear, or a store to a leaf
+with D clear, is answered with a page fault, which is what Spike does for an
+ISA string without Svadu. Because no walk writes the page table, a store that
+is translated and then killed leaves A and D unchanged. A 1 GiB leaf is answered as
 the 2 MiB page that contains the address. The unit never drops a walk: an
 answer that arrives after its requester was killed is still installed in the
 TLB when it carries no fault.
@@ -411,10 +414,8 @@ TLB when it carries no fault.
 The TLB keeps only successful translations with their permission bits and
 checks every hit against the privilege, SUM and MXR of the access. A store
 that hits an entry with D clear, or any access that hits an entry with A
-clear, walks again. Stores are translated before they retire, so a walk for a
-store that is later killed can have set A and D in the page table. Svadu
-allows a speculative update of A but requires D to be set exactly, so the
-speculative D update is listed among the known issues.
+clear, walks again, so the walker answers it with a page fault unless
+software has set the bit since the entry was filled.
 
 Flush port
 ----------
@@ -490,7 +491,13 @@ Rules:
   read ID stays busy until the last beat of the burst has arrived.
 * Store writes leave in program order. A store keeps its line range, and
   blocks younger loads of those lines, from the moment it leaves the store
-  queue until the B response of its last write.
+  queue until the B response of its last write. The range of a strided or
+  indexed store is every physical line from the lowest to the highest line
+  that its active elements touch.
+* A strided or indexed store writes one beat per element, except that
+  consecutive elements in one 32-byte beat whose bytes do not overlap share
+  a write. Elements that write the same bytes go out as separate writes in
+  element order.
 * A store write waits while an older, translated load of the same line has a
   read that has not been sent or a beat that has not yet been taken from the
   read buffer.
@@ -509,7 +516,8 @@ exactly once. Within the unit the following hold:
   may pass an older store when their line ranges are disjoint.
 * An unordered indexed store whose elements write the same bytes leaves any
   one of their values there. The ordered form leaves the value of the highest
-  element.
+  element. This release writes unordered stores in element order too, so a
+  test must not rely on it.
 * A store does not write a line that an older load still has to read.
 
 Traps
