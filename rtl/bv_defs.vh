@@ -380,7 +380,7 @@
 // LANE BUSES (sequencer to lanes and back; layout owned by the sequencer)
 // Cross-lane operands are read this many cycles ahead of lane-local ones.
 `define BV_XLANE_AHEAD (`BV_XLANE_D + 1)
-`define BV_SEQ_HORIZON 26
+`define BV_SEQ_HORIZON 22
 
 // bank read field, one per bank
 `define BV_LRD_W 7

@@ -58,38 +58,40 @@ module bv_lane_seq (
     output wire                                  m_idle
 );
 
-  localparam NC = `BV_SEQ_HORIZON;
+
+  // Offsets and bank numbers are summed in integer width and cut to their fields.
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+
+  localparam H = `BV_SEQ_HORIZON;
   localparam NCLS = `BV_LANE_CLASSES;
   localparam FU_W = `BV_LFU_W;
   localparam COMMON_W = `BV_LCMD_COMMON_W;
   localparam SPEC_W = `BV_LCMD_SPEC_W;
   localparam CW_LAT = 3;  // central write grant to lane-0 write
   localparam CR_LAT = 5;  // central read grant to aligned lane words
+  localparam FDIV_FLAGS_LAT = 6;  // held write grant to its aligned lane returns
 
   wire [31:0] kill_vec = s_kill ? s_kill_mask : 32'd0;
 
-  // CALENDAR
+  // RESERVATIONS
   // Entry o describes the cycle o cycles from now; entry 0 is what lane 0 does this cycle.
-  reg [NC*4-1:0] cal_rd_en;
-  reg [NC*4*6-1:0] cal_rd_addr;
-  reg [NC*4-1:0] cal_wr_en;
-  reg [NC*4*6-1:0] cal_wr_addr;
-  reg [NC*4*4-1:0] cal_wr_src;
-  reg [NC*4-1:0] cal_wr_old_en;
-  reg [NC*4*2-1:0] cal_wr_old_bank;
-  reg [NC*4-1:0] cal_wr_wake;
-  reg [NC*4*5-1:0] cal_wr_rob;
-  reg [NC*4*2-1:0] cal_wr_age;
-  reg [NC*4-1:0] cal_wr_gop;
-  reg [NCLS*NC-1:0] cal_fu;
-  reg [NCLS*NC-1:0] cal_xw;
-  reg [9*NC-1:0] cal_route_en;
-  reg [9*NC*2-1:0] cal_route_bank;
-  reg [9*NC*3-1:0] cal_route_entry;
-  reg [NCLS*NC-1:0] cal_evr;
-  reg [NCLS*NC*5-1:0] cal_evr_rob;
-  reg [NCLS*NC-1:0] cal_evd;
-  reg [NCLS*NC*5-1:0] cal_evd_rob;
+  reg [H*4-1:0] rd_busy_reg;
+  reg [H*4*6-1:0] rd_addr_reg;
+  reg [H*4-1:0] wr_busy_reg;
+  reg [H*4*6-1:0] wr_addr_reg;
+  reg [H*4*4-1:0] wr_src_reg;
+  reg [H*4-1:0] wr_old_en_reg;
+  reg [H*4*2-1:0] wr_old_bank_reg;
+  reg [H*4-1:0] wr_wake_reg;
+  reg [H*4*2-1:0] wr_age_reg;
+  reg [H*4*5-1:0] wr_rob_reg;
+  reg [H*4-1:0] wr_killable_reg;
+  reg [NCLS*H-1:0] fu_busy_reg;
+  reg [NCLS*H-1:0] xw_busy_reg;
+  reg [9*H-1:0] route_en_reg;
+  reg [9*H*2-1:0] route_bank_reg;
+  reg [9*H*3-1:0] route_slot_reg;
 
   // CENTRAL PORT SLOTS
   wire [1:0] ld_wr_bank = s_ld_wr_preg[1:0] + s_ld_wr_group;
@@ -98,16 +100,16 @@ module bv_lane_seq (
   wire [1:0] st_rd_bank = s_st_rd_preg[1:0] + s_st_rd_group;
   wire [1:0] pm_rd_bank = s_pm_rd_preg[1:0] + s_pm_rd_group;
 
-  wire ld_wr_free = ~cal_wr_en[CW_LAT*4+ld_wr_bank];
-  wire pm_wr_free = ~cal_wr_en[CW_LAT*4+pm_wr_bank] & ~(s_ld_wr_valid & ld_wr_free & (ld_wr_bank == pm_wr_bank));
+  wire ld_wr_free = ~wr_busy_reg[CW_LAT*4+ld_wr_bank];
+  wire pm_wr_free = ~wr_busy_reg[CW_LAT*4+pm_wr_bank] &
+                    ~(s_ld_wr_valid & (ld_wr_bank == pm_wr_bank));
   wire ld_wr_go = s_ld_wr_valid & ld_wr_free & ~rst;
   wire pm_wr_go = s_pm_wr_valid & pm_wr_free & ~rst;
 
-  // STALE READ GUARD
   // A bank returns the old word when it is read in the cycle it is written. A source woken in the
   // previous cycle is written in the next cycle, and its reads must wait one more cycle.
-  wire [3:0] wr_next_en = cal_wr_en[4+:4];
-  wire [23:0] wr_next_addr = cal_wr_addr[4*6+:24];
+  wire [3:0] wr_next_en = wr_busy_reg[4+:4];
+  wire [23:0] wr_next_addr = wr_addr_reg[4*6+:24];
 
   function stale;
     input [3:0] en;
@@ -123,7 +125,7 @@ module bv_lane_seq (
   wire st_rd_clear = s_st_rd_zero | ~stale(wr_next_en, wr_next_addr, st_rd_bank, s_st_rd_preg);
   wire pm_rd_clear = s_pm_rd_zero | ~stale(wr_next_en, wr_next_addr, pm_rd_bank, s_pm_rd_preg);
 
-  wire [3:0] rd_busy1 = cal_rd_en[4+:4];
+  wire [3:0] rd_busy1 = rd_busy_reg[4+:4];
   wire ld_rd_free = s_ld_rd_zero | ~rd_busy1[ld_rd_bank];
   wire ld_rd_go = s_ld_rd_valid & ld_rd_free & ld_rd_clear & ~rst;
   wire [3:0] rd_busy2 = rd_busy1 | ((ld_rd_go & ~s_ld_rd_zero) ? (4'd1 << ld_rd_bank) : 4'd0);
@@ -132,7 +134,6 @@ module bv_lane_seq (
   wire [3:0] rd_busy3 = rd_busy2 | ((st_rd_go & ~s_st_rd_zero) ? (4'd1 << st_rd_bank) : 4'd0);
   wire pm_rd_free = s_pm_rd_zero | ~rd_busy3[pm_rd_bank];
   wire pm_rd_go = s_pm_rd_valid & pm_rd_free & pm_rd_clear & ~rst;
-  wire [3:0] rd_busy4 = rd_busy3 | ((pm_rd_go & ~s_pm_rd_zero) ? (4'd1 << pm_rd_bank) : 4'd0);
 
   assign s_ld_wr_ready = ld_wr_free & ~rst;
   assign s_pm_wr_ready = pm_wr_free & ~rst;
@@ -140,26 +141,94 @@ module bv_lane_seq (
   assign s_st_rd_ready = st_rd_free & st_rd_clear & ~rst;
   assign s_pm_rd_ready = pm_rd_free & pm_rd_clear & ~rst;
 
-  // Each term is gated by its go because an idle port may leave its bank undriven.
-  wire [NC*4-1:0] one_slot = {{NC * 4 - 1{1'b0}}, 1'b1};
-  wire [NC*4-1:0] central_wr = (ld_wr_go ? one_slot << (CW_LAT * 4 + ld_wr_bank) : {NC * 4{1'b0}}) |
-                               (pm_wr_go ? one_slot << (CW_LAT * 4 + pm_wr_bank) : {NC * 4{1'b0}});
-  wire [NC*4-1:0] central_rd = {cal_rd_en[NC*4-1:8], rd_busy4, cal_rd_en[3:0]};
+  // Group-ops keep clear of every central request of this cycle, granted or not, so their
+  // placement does not wait on the central grants.
+  wire [3:0] central_rd_request =
+      ((s_ld_rd_valid & ~s_ld_rd_zero) ? (4'd1 << ld_rd_bank) : 4'd0) |
+      ((s_st_rd_valid & ~s_st_rd_zero) ? (4'd1 << st_rd_bank) : 4'd0) |
+      ((s_pm_rd_valid & ~s_pm_rd_zero) ? (4'd1 << pm_rd_bank) : 4'd0);
+  wire [3:0] central_wr_request = (s_ld_wr_valid ? (4'd1 << ld_wr_bank) : 4'd0) |
+                                  (s_pm_wr_valid ? (4'd1 << pm_wr_bank) : 4'd0);
 
   // A refused central read keeps new group-op reads off its bank until it is taken, because slots
   // booked ahead by a steady stream could otherwise refuse it for as long as the stream lasts.
   wire [3:0] rd_hold = ((s_ld_rd_valid & ~s_ld_rd_zero & ~ld_rd_go) ? (4'd1 << ld_rd_bank) : 4'd0) |
                        ((s_st_rd_valid & ~s_st_rd_zero & ~st_rd_go) ? (4'd1 << st_rd_bank) : 4'd0) |
                        ((s_pm_rd_valid & ~s_pm_rd_zero & ~pm_rd_go) ? (4'd1 << pm_rd_bank) : 4'd0);
-  wire [NC*4-1:0] hold_slots = {{(NC - 2) {rd_hold}}, 8'd0};
+  wire [H*4-1:0] rd_blocked = rd_busy_reg | {{(H - 2) {rd_hold}}, central_rd_request, 4'd0};
+
+  // DIVIDER WRITE REQUESTS
+  wire [1:0] divider_busy;
+  wire [1:0] divider_request;
+  wire [3:0] divider_request_bank;
+  wire [1:0] divider_grant;
+  wire [11:0] divider_pd;
+  wire [9:0] divider_rob;
+  wire [1:0] divider_last;
+  wire [3:0] divider_wr_request = (divider_request[0] ? (4'd1 << divider_request_bank[1:0]) : 4'd0) |
+                                  (divider_request[1] ? (4'd1 << divider_request_bank[3:2]) : 4'd0);
+  wire [H*4-1:0] wr_blocked = wr_busy_reg |
+                              ({{H * 4 - 4{1'b0}}, central_wr_request | divider_wr_request} << (CW_LAT * 4));
 
   // INPUT STAGE
-  // Group-ops are placed from a register, one cycle after the handshake. The stage has a skid entry,
-  // so ready depends on occupancy only and a full-rate stream is never throttled.
+  reg [4:0] last_start_reg[0:NCLS-1];
+  // Group-ops are placed from a register, one cycle after the handshake. The stage has a skid
+  // entry, so ready depends on occupancy only and a full-rate stream is never throttled.
   wire [NCLS*`BV_GOP_W-1:0] stage_gop;
   wire [NCLS-1:0] stage_valid;
   wire [NCLS-1:0] stage_killed;
+  wire [NCLS*3-1:0] stage_ahead;
+  wire [NCLS*2-1:0] stage_age;
   wire [NCLS-1:0] accept;
+  wire [NCLS*3-1:0] ahead_grant;
+  wire [NCLS-1:0] ahead_direct;
+  wire [NCLS*3*2-1:0] ahead_bank;
+  wire [NCLS*3*6-1:0] ahead_addr;
+  wire [NCLS*3-1:0] ahead_want;
+  wire [3:0] stage_rd_next;
+
+  // READ-AHEAD CHOICE
+  // A group-op reads its lane-local operands in the cycle after placement, or, for operands not
+  // being chained, one cycle earlier into the collector. The smallest early set that gives every
+  // operand its own bank phase (bank, less one if read after placement) is taken, so a stream of
+  // such group-ops one cycle apart never meets itself and a chained operand keeps its read in the
+  // cycle after the write.
+  function [2:0] ahead_choice;
+    input [2:0] en;
+    input [2:0] chained;
+    input [5:0] bank;
+    reg [2:0] set;
+    reg [5:0] phase;
+    reg found;
+    reg clash;
+    integer pick;
+    integer i;
+    integer j;
+    begin
+      ahead_choice = 3'd0;
+      found = 1'b0;
+      for (pick = 0; pick < 8; pick = pick + 1) begin
+        case (pick)
+          3: set = 3'b100;
+          4: set = 3'b011;
+          default: set = pick[2:0];
+        endcase
+        clash = |(set & ~(en & ~chained));
+        for (i = 0; i < 3; i = i + 1) begin
+          phase[i*2+:2] = set[i] ? bank[i*2+:2] : bank[i*2+:2] - 2'd1;
+        end
+        for (i = 0; i < 3; i = i + 1) begin
+          for (j = i + 1; j < 3; j = j + 1) begin
+            if (en[i] && en[j] && phase[i*2+:2] == phase[j*2+:2]) clash = 1'b1;
+          end
+        end
+        if (!found && !clash) begin
+          found = 1'b1;
+          ahead_choice = set;
+        end
+      end
+    end
+  endfunction
 
   genvar c;
   generate
@@ -167,13 +236,15 @@ module bv_lane_seq (
       reg [`BV_GOP_W-1:0] main_gop_reg;
       reg main_valid_reg;
       reg main_killed_reg;
+      reg [2:0] main_ahead_reg;
+      reg [1:0] main_age_reg;
       reg [`BV_GOP_W-1:0] skid_gop_reg;
       reg skid_valid_reg;
       reg skid_killed_reg;
       wire [`BV_GOP_W-1:0] in_gop = s_gop[c*`BV_GOP_W+:`BV_GOP_W];
       wire take = s_gop_valid[c] & ~skid_valid_reg & ~rst;
-      wire main_free = ~main_valid_reg | accept[c];
       wire main_killed = main_killed_reg | kill_vec[main_gop_reg[`BV_GOP_ROB]];
+      wire main_free = ~main_valid_reg | accept[c] | main_killed;
       wire skid_killed = skid_killed_reg | kill_vec[skid_gop_reg[`BV_GOP_ROB]];
       wire in_killed = kill_vec[in_gop[`BV_GOP_ROB]];
 
@@ -189,13 +260,16 @@ module bv_lane_seq (
         end
       end
 
-      // A group-op killed while it waits here is still placed, but neither writes nor reports.
+      // A group-op killed while it waits here is dropped without a placement.
       always @(posedge clk) begin
         if (main_free) begin
           main_gop_reg    <= skid_valid_reg ? skid_gop_reg : in_gop;
           main_killed_reg <= skid_valid_reg ? skid_killed : in_killed;
+          main_ahead_reg  <= skid_valid_reg ? 3'd0 : ahead_grant[c*3+:3];
+          main_age_reg    <= 2'd0;
         end else begin
           main_killed_reg <= main_killed;
+          if (main_age_reg != 2'd3) main_age_reg <= main_age_reg + 2'd1;
         end
         if (!main_free && take) begin
           skid_gop_reg    <= in_gop;
@@ -206,174 +280,413 @@ module bv_lane_seq (
       end
 
       assign stage_gop[c*`BV_GOP_W+:`BV_GOP_W] = main_gop_reg;
-      assign stage_valid[c] = main_valid_reg;
+      assign stage_valid[c] = main_valid_reg & ~rst;
       assign stage_killed[c] = main_killed;
+      assign stage_ahead[c*3+:3] = main_ahead_reg;
+      assign stage_age[c*2+:2] = main_age_reg;
       assign s_gop_ready[c] = ~skid_valid_reg & ~rst;
+      // Reads ahead only pay off while the class's starts are close behind placement, because the
+      // collector holds an operand for three cycles at most.
+      assign ahead_direct[c] = take & main_free & ~skid_valid_reg & ~in_killed &
+                               (last_start_reg[c] <= 5'd3);
+
+      // READ AHEAD
+      // Of two lane-local operands in one bank, the one not being chained is read in the next
+      // cycle into the collector, so the chained one alone keeps its read in the cycle after the
+      // write and the group-op can still start two cycles after that write.
+      wire [2:0] in_shape = in_gop[`BV_GOP_SHAPE];
+      wire in_widen = (in_shape == `BV_SHAPE_WIDEN) | (in_shape == `BV_SHAPE_WIDEN_W);
+      wire in_cross1 = in_widen | (in_shape == `BV_SHAPE_NARROW);
+      wire in_cross2 = (in_shape == `BV_SHAPE_WIDEN) | (in_shape == `BV_SHAPE_EXT);
+      wire in_post = (in_shape == `BV_SHAPE_NARROW) | (in_shape == `BV_SHAPE_MASKGEN);
+      wire in_rd1 = in_gop[`BV_GOP_RD1] & ~in_gop[`BV_GOP_Z1];
+      wire in_rd2 = in_gop[`BV_GOP_RD2] & ~in_gop[`BV_GOP_Z2];
+      wire in_mask = in_gop[`BV_GOP_RDM] & ~in_gop[`BV_GOP_ZM];
+      wire in_any_cross = (in_rd1 & in_cross1) | (in_rd2 & in_cross2) | in_mask;
+      wire [2:0] local_en = {
+        in_gop[`BV_GOP_RDOLD] & ~in_gop[`BV_GOP_ZOLD] & ~in_post,
+        in_rd2 & ~in_cross2,
+        in_rd1 & ~in_cross1
+      } & {3{~in_any_cross}};
+      wire [5:0] old_preg = in_gop[`BV_GOP_POLD];
+      wire [5:0] vs2_preg = in_gop[`BV_GOP_P2];
+      wire [5:0] vs1_preg = in_gop[`BV_GOP_P1];
+      wire [1:0] old_bank = old_preg[1:0] + in_gop[`BV_GOP_GD];
+      wire [1:0] vs2_bank = vs2_preg[1:0] + in_gop[`BV_GOP_G2];
+      wire [1:0] vs1_bank = vs1_preg[1:0] + in_gop[`BV_GOP_G1];
+      wire [5:0] local_bank = {old_bank, vs2_bank, vs1_bank};
+      wire [17:0] local_addr = {old_preg, vs2_preg, vs1_preg};
+      wire [2:0] chained;
+      wire [2:0] ahead_set;
+      genvar k;
+      for (k = 0; k < 3; k = k + 1) begin : g_operand
+        wire [1:0] bank = local_bank[k*2+:2];
+        assign chained[k] = wr_next_en[bank] & (wr_next_addr[bank*6+:6] == local_addr[k*6+:6]);
+      end
+      assign ahead_set = ahead_choice(local_en, local_en & chained, local_bank);
+      assign ahead_want[c*3+:3] = ahead_set & {3{ahead_direct[c]}};
+      assign ahead_bank[c*6+:6] = local_bank;
+      assign ahead_addr[c*18+:18] = local_addr;
     end
   endgenerate
 
-  // GROUP-OP PLACEMENT
-  wire [NC*4-1:0] rbusy_chain[0:NCLS];
-  wire [NC*4-1:0] wbusy_chain[0:NCLS];
-  wire [NC*4-1:0] p_rd_set[0:NCLS-1];
-  wire [NC*4*6-1:0] p_rd_addr[0:NCLS-1];
-  wire [NC*4-1:0] p_wr_set[0:NCLS-1];
-  wire [NC*4*6-1:0] p_wr_addr[0:NCLS-1];
-  wire [NC*4*4-1:0] p_wr_src[0:NCLS-1];
-  wire [NC*4-1:0] p_wr_old_en[0:NCLS-1];
-  wire [NC*4*2-1:0] p_wr_old_bank[0:NCLS-1];
-  wire [NC*4-1:0] p_wr_wake[0:NCLS-1];
-  wire [NC*4*2-1:0] p_wr_age[0:NCLS-1];
-  wire [4:0] p_wmax[0:NCLS-1];
-  wire [NC-1:0] p_xw_set[0:NCLS-1];
-  wire [3*NC-1:0] p_route_set[0:NCLS-1];
-  wire [3*NC*2-1:0] p_route_bank[0:NCLS-1];
-  wire [NC-1:0] p_evr_set[0:NCLS-1];
-  wire [NC-1:0] p_evd_set[0:NCLS-1];
-  wire [4:0] p_fu_off[0:NCLS-1];
-  wire [FU_W-1:0] p_fu_field[0:NCLS-1];
-  wire [14:0] p_route_param[0:NCLS-1];
-  wire [23:0] p_post[0:NCLS-1];
-  wire [NCLS-1:0] gop_killed;
-
-  reg [4:0] lastf_reg[0:NCLS-1];
-  reg [4:0] wmax_reg[0:NCLS-1];
-  reg [2:0] slot_reg;
-  wire [2:0] pop_slot = slot_reg + 3'd1;
-  wire [2:0] push_slot[0:NCLS-1];
-
-  assign rbusy_chain[0] = central_rd | hold_slots;
-  assign wbusy_chain[0] = cal_wr_en | central_wr;
-
-  generate
-    for (c = 0; c < NCLS; c = c + 1) begin : g_place
-      wire [`BV_GOP_W-1:0] gop = stage_gop[c*`BV_GOP_W+:`BV_GOP_W];
-      // Placement only ever sees its own stage, so its ready output is not needed.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire ready;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      bv_seq_place #(
-          .CLS(c)
-      ) u_place (
-          .s_valid      (stage_valid[c] & ~rst),
-          .s_gop        (gop),
-          .s_rbusy      (rbusy_chain[c]),
-          .s_wbusy      (wbusy_chain[c]),
-          .s_xwbusy     (cal_xw[c*NC+:NC]),
-          .s_evrbusy    (cal_evr[c*NC+:NC]),
-          .s_evdbusy    (cal_evd[c*NC+:NC]),
-          .s_routebusy  (cal_route_en[c*3*NC+:3*NC]),
-          .s_lastf      (lastf_reg[c]),
-          .s_wmax       (wmax_reg[c]),
-          .s_fubusy     (cal_fu[c*NC+:NC]),
-          .m_ready      (ready),
-          .m_accept     (accept[c]),
-          .m_rbusy      (rbusy_chain[c+1]),
-          .m_wbusy      (wbusy_chain[c+1]),
-          .m_rd_set     (p_rd_set[c]),
-          .m_rd_addr    (p_rd_addr[c]),
-          .m_wr_set     (p_wr_set[c]),
-          .m_wr_addr    (p_wr_addr[c]),
-          .m_wr_src     (p_wr_src[c]),
-          .m_wr_old_en  (p_wr_old_en[c]),
-          .m_wr_old_bank(p_wr_old_bank[c]),
-          .m_wr_wake    (p_wr_wake[c]),
-          .m_wr_age     (p_wr_age[c]),
-          .m_wmax       (p_wmax[c]),
-          .m_xw_set     (p_xw_set[c]),
-          .m_route_set  (p_route_set[c]),
-          .m_route_bank (p_route_bank[c]),
-          .m_evr_set    (p_evr_set[c]),
-          .m_evd_set    (p_evd_set[c]),
-          .m_fu_off     (p_fu_off[c]),
-          .m_fu_field   (p_fu_field[c]),
-          .m_route_param(p_route_param[c]),
-          .m_post       (p_post[c])
-      );
-
-      assign push_slot[c]  = slot_reg + p_fu_off[c][2:0];
-      assign gop_killed[c] = stage_killed[c];
-    end
-  endgenerate
-
-  // CALENDAR UPDATE
-  integer a_cls;
-  integer a_ch;
-  integer a_o;
-  integer a_b;
-  integer k_e;
-  integer k_cls;
-  integer k_o;
-  integer p_e;
-  integer fp_cls;
-  integer pn_cls;
-  reg [3:0] pn_st;
-  integer ps_cls;
-  integer ps_st;
-  integer cr_st;
-  integer cw_st;
-  integer cn_lane;
-  integer cn_b;
-  integer cn_cls;
-  integer cs_lane;
-  integer ev_cls;
-  integer ev_r;
-  reg [NC*4-1:0] add_rd_en;
-  reg [NC*4*6-1:0] add_rd_addr;
-  reg [NC*4-1:0] add_wr_en;
-  reg [NC*4*6-1:0] add_wr_addr;
-  reg [NC*4*4-1:0] add_wr_src;
-  reg [NC*4-1:0] add_wr_old_en;
-  reg [NC*4*2-1:0] add_wr_old_bank;
-  reg [NC*4-1:0] add_wr_wake;
-  reg [NC*4*2-1:0] add_wr_age;
-  reg [NC*4*5-1:0] add_wr_rob;
-  reg [NC*4-1:0] add_wr_gop;
-  reg [NCLS*NC-1:0] add_fu;
-  reg [NCLS*NC-1:0] add_xw;
-  reg [9*NC-1:0] add_route_en;
-  reg [9*NC*2-1:0] add_route_bank;
-  reg [9*NC*3-1:0] add_route_entry;
-  reg [NCLS*NC-1:0] add_evr;
-  reg [NCLS*NC*5-1:0] add_evr_rob;
-  reg [NCLS*NC-1:0] add_evd;
-  reg [NCLS*NC*5-1:0] add_evd_rob;
+  // A class takes its whole read-ahead set or none of it, in class order, one read per bank.
+  reg [NCLS*3-1:0] ahead_pick;
+  reg [3:0] ahead_taken;
+  reg [3:0] ahead_need;
+  reg ahead_clash;
+  integer ac0;
+  integer ak;
 
   always @(*) begin
-    add_rd_en       = 0;
-    add_rd_addr     = 0;
-    add_wr_en       = 0;
-    add_wr_addr     = 0;
-    add_wr_src      = 0;
-    add_wr_old_en   = 0;
-    add_wr_old_bank = 0;
-    add_wr_wake     = 0;
-    add_wr_age      = 0;
-    add_wr_rob      = 0;
-    add_wr_gop      = 0;
-    add_fu          = 0;
-    add_xw          = 0;
-    add_route_en    = 0;
-    add_route_bank  = 0;
-    add_route_entry = 0;
-    add_evr         = 0;
-    add_evr_rob     = 0;
-    add_evd         = 0;
-    add_evd_rob     = 0;
+    ahead_pick  = {NCLS * 3{1'b0}};
+    ahead_taken = rd_busy_reg[4+:4] | central_rd_request | stage_rd_next;
+    for (ac0 = 0; ac0 < NCLS; ac0 = ac0 + 1) begin
+      ahead_need  = 4'd0;
+      ahead_clash = 1'b0;
+      for (ak = 0; ak < 3; ak = ak + 1) begin
+        if (ahead_want[ac0*3+ak]) begin
+          if (ahead_taken[ahead_bank[(ac0*3+ak)*2+:2]]) ahead_clash = 1'b1;
+          ahead_need = ahead_need | (4'd1 << ahead_bank[(ac0*3+ak)*2+:2]);
+        end
+      end
+      if (!ahead_clash) begin
+        ahead_pick[ac0*3+:3] = ahead_want[ac0*3+:3];
+        ahead_taken = ahead_taken | ahead_need;
+      end
+    end
+  end
+
+  assign ahead_grant = ahead_pick;
+
+  // GROUP-OP PATTERNS
+  wire [NCLS*8-1:0] pat_rd_en;
+  wire [NCLS*40-1:0] pat_rd_off;
+  wire [NCLS*16-1:0] pat_rd_bank;
+  wire [NCLS*48-1:0] pat_rd_addr;
+  wire [NCLS*3-1:0] pat_route_en;
+  wire [NCLS*15-1:0] pat_route_off;
+  wire [NCLS*6-1:0] pat_route_bank;
+  wire [NCLS*4-1:0] pat_wr_en;
+  wire [NCLS*20-1:0] pat_wr_off;
+  wire [NCLS*8-1:0] pat_wr_bank;
+  wire [NCLS*16-1:0] pat_wr_src;
+  wire [NCLS*4-1:0] pat_wr_old_en;
+  wire [NCLS*8-1:0] pat_wr_old_bank;
+  wire [NCLS*4-1:0] pat_wr_wake;
+  wire [NCLS-1:0] pat_unit_write;
+  wire [NCLS-1:0] pat_post;
+  wire [NCLS-1:0] pat_divide;
+  wire [NCLS*5-1:0] pat_start;
+  wire [NCLS*5-1:0] pat_rd_last;
+  wire [NCLS*5-1:0] pat_wr_last;
+  wire [NCLS-1:0] pat_last;
+  localparam FIELD_W = `BV_LFU_MASKED + 1;
+  wire [NCLS*FIELD_W-1:0] pat_fu_field;
+  wire [NCLS*9*15-1:0] pat_operands;
+  wire [NCLS*9-1:0] pat_forms_ok;
+  wire [NCLS*8-1:0] pat_rd_local;
+  wire [NCLS*4-1:0] pat_base_delay;
+  wire [NCLS*15-1:0] pat_route_param;
+  wire [NCLS*24-1:0] pat_post_info;
+
+  generate
+    for (c = 0; c < NCLS; c = c + 1) begin : g_pattern
+      bv_seq_pattern #(
+          .CLS(c)
+      ) u_pattern (
+          .s_gop        (stage_gop[c*`BV_GOP_W+:`BV_GOP_W]),
+          .s_ahead      (stage_ahead[c*3+:3]),
+          .s_ahead_age  (stage_age[c*2+:2]),
+          .s_last_start (last_start_reg[c]),
+          .m_base_delay (pat_base_delay[c*4+:4]),
+          .m_rd_en      (pat_rd_en[c*8+:8]),
+          .m_rd_off     (pat_rd_off[c*40+:40]),
+          .m_rd_bank    (pat_rd_bank[c*16+:16]),
+          .m_rd_addr    (pat_rd_addr[c*48+:48]),
+          .m_route_en   (pat_route_en[c*3+:3]),
+          .m_route_off  (pat_route_off[c*15+:15]),
+          .m_route_bank (pat_route_bank[c*6+:6]),
+          .m_wr_en      (pat_wr_en[c*4+:4]),
+          .m_wr_off     (pat_wr_off[c*20+:20]),
+          .m_wr_bank    (pat_wr_bank[c*8+:8]),
+          .m_wr_src     (pat_wr_src[c*16+:16]),
+          .m_wr_old_en  (pat_wr_old_en[c*4+:4]),
+          .m_wr_old_bank(pat_wr_old_bank[c*8+:8]),
+          .m_wr_wake    (pat_wr_wake[c*4+:4]),
+          .m_unit_write (pat_unit_write[c]),
+          .m_post       (pat_post[c]),
+          .m_divide     (pat_divide[c]),
+          .m_start      (pat_start[c*5+:5]),
+          .m_rd_last    (pat_rd_last[c*5+:5]),
+          .m_wr_last    (pat_wr_last[c*5+:5]),
+          .m_last       (pat_last[c]),
+          .m_fu_field   (pat_fu_field[c*FIELD_W+:FIELD_W]),
+          .m_operands   (pat_operands[c*135+:135]),
+          .m_forms_ok   (pat_forms_ok[c*9+:9]),
+          .m_rd_local   (pat_rd_local[c*8+:8]),
+          .m_route_param(pat_route_param[c*15+:15]),
+          .m_post_info  (pat_post_info[c*24+:24])
+      );
+    end
+  endgenerate
+
+  // PLACEMENT
+  // Each class tests its pattern against the registered reservations and against the patterns
+  // of the classes ahead of it, in 27 forms: started now or up to two cycles later, with the
+  // lane-local reads as patterned or up to two cycles earlier, and the unit write at its latency
+  // or one or two cycles late.
+  localparam FORMS = 9;
+  localparam ALTS = FORMS * 3;
+  reg [H*4-1:0] rd_local_mask[0:NCLS-1];
+  reg [H*4-1:0] rd_other_mask[0:NCLS-1];
+  reg [H*4-1:0] wr_mask[0:NCLS-1][0:2];
+  reg [H-1:0] xw_mask[0:NCLS-1];
+  reg [NCLS*ALTS-1:0] fit;
+  reg [NCLS*ALTS-1:0] clear;
+  reg [H*4-1:0] rd_union[0:NCLS-1];
+  reg [H*4-1:0] wr_union[0:NCLS-1];
+  reg [NCLS-1:0] fit_any;
+  reg route_fail;
+  reg [NCLS*FORMS-1:0] own_fail;
+  reg [3:0] rd_next_mask;
+  reg [4:0] rd_last_reg[0:NCLS-1];
+  reg [4:0] wr_last_reg[0:NCLS-1];
+  reg [H*4-1:0] rd_alt;
+  reg [H*4-1:0] wr_alt;
+  reg [H-1:0] xw_alt;
+  reg first_taken;
+  wire [NCLS-1:0] track_room;
+  integer pc;
+  integer pr;
+  integer pa;
+  integer pf;
+  integer ph;
+  integer pch;
+  integer offset;
+  integer alt_start;
+  integer alt_delay;
+  integer route_offset;
+
+  always @(*) begin
+    rd_next_mask = 4'd0;
+    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+      rd_local_mask[pc] = {H * 4{1'b0}};
+      rd_other_mask[pc] = {H * 4{1'b0}};
+      xw_mask[pc] = {H{1'b0}};
+      for (pr = 0; pr < 8; pr = pr + 1) begin
+        offset = pat_rd_off[(pc*8+pr)*5+:5];
+        if (pat_rd_en[pc*8+pr] && pat_rd_local[pc*8+pr])
+          rd_local_mask[pc][offset*4+pat_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
+        if (pat_rd_en[pc*8+pr] && !pat_rd_local[pc*8+pr])
+          rd_other_mask[pc][offset*4+pat_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
+      end
+      // Banks this group-op may read next cycle in any form, kept clear of reads ahead
+      for (pr = 0; pr < 8; pr = pr + 1) begin
+        offset = pat_rd_off[(pc*8+pr)*5+:5] + pat_base_delay[pc*4+:4];
+        if (stage_valid[pc] && pat_rd_en[pc*8+pr] &&
+            (pat_rd_local[pc*8+pr] ? (offset <= 3) : (offset == 1))) begin
+          rd_next_mask[pat_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
+        end
+      end
+      for (pa = 0; pa < 3; pa = pa + 1) begin
+        wr_mask[pc][pa] = {H * 4{1'b0}};
+        for (pr = 0; pr < 4; pr = pr + 1) begin
+          offset = pat_wr_off[(pc*4+pr)*5+:5] + ((pr == 0 && pat_unit_write[pc]) ? pa : 0);
+          if (pat_wr_en[pc*4+pr]) wr_mask[pc][pa][offset*4+pat_wr_bank[(pc*4+pr)*2+:2]] = 1'b1;
+        end
+      end
+      for (pr = 0; pr < 4; pr = pr + 1) begin
+        if (pat_wr_en[pc*4+pr] && pat_post[pc]) xw_mask[pc][pat_wr_off[(pc*4+pr)*5+:5]] = 1'b1;
+      end
+    end
+  end
+
+  assign stage_rd_next = rd_next_mask;
+
+  wire [1:0] divider_of_class[0:NCLS-1];
+  assign divider_of_class[0] = 2'b00;
+  assign divider_of_class[1] = 2'b01;
+  assign divider_of_class[2] = 2'b10;
+
+  always @(*) begin
+    rd_alt = {H * 4{1'b0}};
+    wr_alt = {H * 4{1'b0}};
+    xw_alt = {H{1'b0}};
+    route_fail = 1'b0;
+    first_taken = 1'b0;
+    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+      rd_union[pc] = {H * 4{1'b0}};
+      wr_union[pc] = {H * 4{1'b0}};
+      for (pf = 0; pf < FORMS; pf = pf + 1) begin
+        alt_delay = pat_base_delay[pc*4+:4] + pf / 3;
+        alt_start = pat_start[pc*5+:5] + alt_delay;
+        rd_alt = ((rd_local_mask[pc] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
+                 (rd_other_mask[pc] << (alt_delay * 4));
+        xw_alt = xw_mask[pc] << alt_delay;
+        route_fail = 1'b0;
+        for (pch = 0; pch < 3; pch = pch + 1) begin
+          route_offset = pat_route_off[(pc*3+pch)*5+:5] + alt_delay;
+          if (pat_route_en[pc*3+pch] && route_en_reg[(pc*3+pch)*H+route_offset]) route_fail = 1'b1;
+        end
+        own_fail[pc*FORMS+pf] = (|(rd_alt & rd_blocked)) | route_fail |
+                                (|(xw_alt & xw_busy_reg[pc*H+:H])) | fu_busy_reg[pc*H+alt_start] |
+
+                                ~pat_forms_ok[pc*FORMS+pf];
+        for (pa = 0; pa < 3; pa = pa + 1) begin
+          wr_alt = wr_mask[pc][pa] << (alt_delay * 4);
+          fit[pc*ALTS+pf*3+pa] = stage_valid[pc] & ~stage_killed[pc] & ~own_fail[pc*FORMS+pf] &
+                                 ~(pat_divide[pc] & |(divider_busy & divider_of_class[pc])) &
+                                 ~(pat_last[pc] & ~track_room[pc]) &
+                                 ~(|(wr_alt & wr_blocked)) & ((pa == 0) | pat_unit_write[pc]);
+          if (fit[pc*ALTS+pf*3+pa]) begin
+            rd_union[pc] = rd_union[pc] | rd_alt;
+            wr_union[pc] = wr_union[pc] | wr_alt;
+          end
+        end
+      end
+      fit_any[pc] = |fit[pc*ALTS+:ALTS];
+    end
+
+    // The first class takes its first fitting form, so the others test against that form alone.
+    // Later classes are tested against every form that fits.
+    for (pf = 0; pf < FORMS; pf = pf + 1) begin
+      for (pa = 0; pa < 3; pa = pa + 1) begin
+        if (!first_taken && fit[pf*3+pa]) begin
+          first_taken = 1'b1;
+          alt_delay = pat_base_delay[3:0] + pf / 3;
+          rd_union[0] = ((rd_local_mask[0] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
+                        (rd_other_mask[0] << (alt_delay * 4));
+          wr_union[0] = wr_mask[0][pa] << (alt_delay * 4);
+        end
+      end
+    end
+
+    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+      for (pf = 0; pf < FORMS; pf = pf + 1) begin
+        alt_delay = pat_base_delay[pc*4+:4] + pf / 3;
+        rd_alt = ((rd_local_mask[pc] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
+                 (rd_other_mask[pc] << (alt_delay * 4));
+        for (pa = 0; pa < 3; pa = pa + 1) begin
+          wr_alt = wr_mask[pc][pa] << (alt_delay * 4);
+          clear[pc*ALTS+pf*3+pa] = fit[pc*ALTS+pf*3+pa];
+          for (ph = 0; ph < pc; ph = ph + 1) begin
+            if (fit_any[ph] && ((|(rd_alt & rd_union[ph])) || (|(wr_alt & wr_union[ph])))) begin
+              clear[pc*ALTS+pf*3+pa] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  wire [NCLS*2-1:0] late;
+  wire [NCLS*4-1:0] delay;
+  wire [NCLS*2-1:0] shift;
+  wire [NCLS*4-1:0] form_taken;
+  wire [NCLS*5-1:0] start;
+
+  generate
+    for (c = 0; c < NCLS; c = c + 1) begin : g_accept
+      wire [ALTS-1:0] ok = clear[c*ALTS+:ALTS];
+      // The last form and the latest write are taken when no earlier one fits.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [FORMS-1:0] form_ok;
+      genvar f;
+      for (f = 0; f < FORMS; f = f + 1) begin : g_form
+        assign form_ok[f] = |ok[f*3+:3];
+      end
+      reg [3:0] form;
+      integer f_pick;
+      always @(*) begin
+        form = 4'd8;
+        for (f_pick = FORMS - 1; f_pick >= 0; f_pick = f_pick - 1) begin
+          if (form_ok[f_pick]) form = f_pick[3:0];
+        end
+      end
+      wire [2:0] write_ok = ok[form*3+:3];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign accept[c] = |ok;
+      assign form_taken[c*4+:4] = form;
+      assign delay[c*4+:4] = pat_base_delay[c*4+:4] + ((form >= 4'd6) ? 4'd2 :
+                                                       (form >= 4'd3) ? 4'd1 : 4'd0);
+      assign shift[c*2+:2] = (form == 4'd2 || form == 4'd5 || form == 4'd8) ? 2'd2 :
+                             (form == 4'd1 || form == 4'd4 || form == 4'd7) ? 2'd1 : 2'd0;
+      assign late[c*2+:2] = write_ok[0] ? 2'd0 : write_ok[1] ? 2'd1 : 2'd2;
+      assign start[c*5+:5] = pat_start[c*5+:5] + {1'b0, delay[c*4+:4]};
+    end
+  endgenerate
+
+  // START SLOT RING
+  reg [2:0] slot_reg;
+  wire [2:0] pop_slot = slot_reg + 3'd1;
+  wire [NCLS*3-1:0] push_slot;
+
+  generate
+    for (c = 0; c < NCLS; c = c + 1) begin : g_push
+      assign push_slot[c*3+:3] = slot_reg + start[c*5+:3];
+    end
+  endgenerate
+
+  // RESERVATION UPDATE
+  reg [H*4-1:0] add_rd_en;
+  reg [H*4*6-1:0] add_rd_addr;
+  reg [H*4-1:0] add_wr_en;
+  reg [H*4*6-1:0] add_wr_addr;
+  reg [H*4*4-1:0] add_wr_src;
+  reg [H*4-1:0] add_wr_old_en;
+  reg [H*4*2-1:0] add_wr_old_bank;
+  reg [H*4-1:0] add_wr_wake;
+  reg [H*4*2-1:0] add_wr_age;
+  reg [H*4*5-1:0] add_wr_rob;
+  reg [H*4-1:0] add_wr_killable;
+  reg [NCLS*H-1:0] add_fu;
+  reg [NCLS*H-1:0] add_xw;
+  reg [9*H-1:0] add_route_en;
+  reg [9*H*2-1:0] add_route_bank;
+  reg [9*H*3-1:0] add_route_slot;
+  integer ac;
+  integer ar;
+  integer ap;
+  integer entry;
+  integer write_offset;
+  reg [4:0] rob;
+
+  always @(*) begin
+    add_rd_en       = {H * 4{1'b0}};
+    add_rd_addr     = {H * 4 * 6{1'b0}};
+    add_wr_en       = {H * 4{1'b0}};
+    add_wr_addr     = {H * 4 * 6{1'b0}};
+    add_wr_src      = {H * 4 * 4{1'b0}};
+    add_wr_old_en   = {H * 4{1'b0}};
+    add_wr_old_bank = {H * 4 * 2{1'b0}};
+    add_wr_wake     = {H * 4{1'b0}};
+    add_wr_age      = {H * 4 * 2{1'b0}};
+    add_wr_rob      = {H * 4 * 5{1'b0}};
+    add_wr_killable = {H * 4{1'b0}};
+    add_fu          = {NCLS * H{1'b0}};
+    add_xw          = {NCLS * H{1'b0}};
+    add_route_en    = {9 * H{1'b0}};
+    add_route_bank  = {9 * H * 2{1'b0}};
+    add_route_slot  = {9 * H * 3{1'b0}};
+    entry           = 0;
+    write_offset    = 0;
+    rob             = 5'd0;
 
     // central ports
     if (ld_wr_go) begin
-      add_wr_en[CW_LAT*4+ld_wr_bank] = 1'b1;
-      add_wr_addr[(CW_LAT*4+ld_wr_bank)*6+:6] = s_ld_wr_preg;
-      add_wr_src[(CW_LAT*4+ld_wr_bank)*4+:4] = `BV_WSRC_LD;
-      add_wr_wake[CW_LAT*4+ld_wr_bank] = s_ld_wr_final;
+      entry = CW_LAT * 4 + ld_wr_bank;
+      add_wr_en[entry] = 1'b1;
+      add_wr_addr[entry*6+:6] = s_ld_wr_preg;
+      add_wr_src[entry*4+:4] = `BV_WSRC_LD;
+      add_wr_wake[entry] = s_ld_wr_final;
     end
     if (pm_wr_go) begin
-      add_wr_en[CW_LAT*4+pm_wr_bank] = 1'b1;
-      add_wr_addr[(CW_LAT*4+pm_wr_bank)*6+:6] = s_pm_wr_preg;
-      add_wr_src[(CW_LAT*4+pm_wr_bank)*4+:4] = `BV_WSRC_PM;
-      add_wr_wake[CW_LAT*4+pm_wr_bank] = s_pm_wr_final;
+      entry = CW_LAT * 4 + pm_wr_bank;
+      add_wr_en[entry] = 1'b1;
+      add_wr_addr[entry*6+:6] = s_pm_wr_preg;
+      add_wr_src[entry*4+:4] = `BV_WSRC_PM;
+      add_wr_wake[entry] = s_pm_wr_final;
     end
     if (ld_rd_go && !s_ld_rd_zero) begin
       add_rd_en[4+ld_rd_bank] = 1'b1;
@@ -388,145 +701,186 @@ module bv_lane_seq (
       add_rd_addr[(4+pm_rd_bank)*6+:6] = s_pm_rd_preg;
     end
 
-    // group-ops; a group-op killed on arrival still runs but neither writes nor reports
-    for (a_cls = 0; a_cls < NCLS; a_cls = a_cls + 1) begin
-      if (accept[a_cls]) begin
-        add_rd_en = add_rd_en | p_rd_set[a_cls];
-        add_rd_addr = add_rd_addr | p_rd_addr[a_cls];
-        add_fu[a_cls*NC+{27'd0, p_fu_off[a_cls]}] = 1'b1;
-        add_xw[a_cls*NC+:NC] = p_xw_set[a_cls];
-        for (a_ch = 0; a_ch < 3; a_ch = a_ch + 1) begin
-          for (a_o = 0; a_o < NC; a_o = a_o + 1) begin
-            if (p_route_set[a_cls][a_ch*NC+a_o]) begin
-              add_route_en[(a_cls*3+a_ch)*NC+a_o] = 1'b1;
-              add_route_bank[((a_cls*3+a_ch)*NC+a_o)*2+:2] = p_route_bank[a_cls][(a_ch*NC+a_o)*2+:2];
-              add_route_entry[((a_cls*3+a_ch)*NC+a_o)*3+:3] = push_slot[a_cls];
-            end
+    // held divider results
+    for (ap = 0; ap < 2; ap = ap + 1) begin
+      if (divider_grant[ap]) begin
+        entry = CW_LAT * 4 + divider_request_bank[ap*2+:2];
+        add_wr_en[entry] = 1'b1;
+        add_wr_addr[entry*6+:6] = divider_pd[ap*6+:6];
+        add_wr_src[entry*4+:4] = (ap == 0) ? `BV_WSRC_DIV : `BV_WSRC_FDIV;
+        add_wr_wake[entry] = 1'b1;
+        add_wr_rob[entry*5+:5] = divider_rob[ap*5+:5];
+        add_wr_killable[entry] = 1'b1;
+      end
+    end
+
+    // reads ahead
+    for (ap = 0; ap < NCLS * 3; ap = ap + 1) begin
+      if (ahead_grant[ap]) begin
+        entry = 4 + ahead_bank[ap*2+:2];
+        add_rd_en[entry] = 1'b1;
+        add_rd_addr[entry*6+:6] = ahead_addr[ap*6+:6];
+      end
+    end
+
+    // group-ops
+    for (ac = 0; ac < NCLS; ac = ac + 1) begin
+      rob = stage_gop[ac*`BV_GOP_W+32+:5];
+      if (accept[ac]) begin
+        add_fu[ac*H+start[ac*5+:5]] = 1'b1;
+        for (ar = 0; ar < 8; ar = ar + 1) begin
+          if (pat_rd_en[ac*8+ar]) begin
+            entry = (pat_rd_off[(ac*8+ar)*5+:5] + delay[ac*4+:4] - (pat_rd_local[ac*8+ar] ? shift[ac*2+:2] : 2'd0)) * 4 +
+                    pat_rd_bank[(ac*8+ar)*2+:2];
+            add_rd_en[entry] = 1'b1;
+            add_rd_addr[entry*6+:6] = pat_rd_addr[(ac*8+ar)*6+:6];
           end
         end
-        if (!gop_killed[a_cls]) begin
-          add_wr_en = add_wr_en | p_wr_set[a_cls];
-          add_wr_addr = add_wr_addr | p_wr_addr[a_cls];
-          add_wr_src = add_wr_src | p_wr_src[a_cls];
-          add_wr_old_en = add_wr_old_en | p_wr_old_en[a_cls];
-          add_wr_old_bank = add_wr_old_bank | p_wr_old_bank[a_cls];
-          add_wr_wake = add_wr_wake | p_wr_wake[a_cls];
-          add_wr_age = add_wr_age | p_wr_age[a_cls];
-          add_wr_gop = add_wr_gop | p_wr_set[a_cls];
-          for (a_b = 0; a_b < NC * 4; a_b = a_b + 1) begin
-            if (p_wr_set[a_cls][a_b]) add_wr_rob[a_b*5+:5] = stage_gop[a_cls*`BV_GOP_W+32+:5];
+        for (ar = 0; ar < 3; ar = ar + 1) begin
+          if (pat_route_en[ac*3+ar]) begin
+            entry = (ac * 3 + ar) * H + pat_route_off[(ac*3+ar)*5+:5] + delay[ac*4+:4];
+            add_route_en[entry] = 1'b1;
+            add_route_bank[entry*2+:2] = pat_route_bank[(ac*3+ar)*2+:2];
+            add_route_slot[entry*3+:3] = push_slot[ac*3+:3];
           end
-          add_evr[a_cls*NC+:NC] = p_evr_set[a_cls];
-          add_evd[a_cls*NC+:NC] = p_evd_set[a_cls];
-          for (a_o = 0; a_o < NC; a_o = a_o + 1) begin
-            if (p_evr_set[a_cls][a_o])
-              add_evr_rob[(a_cls*NC+a_o)*5+:5] = stage_gop[a_cls*`BV_GOP_W+32+:5];
-            if (p_evd_set[a_cls][a_o])
-              add_evd_rob[(a_cls*NC+a_o)*5+:5] = stage_gop[a_cls*`BV_GOP_W+32+:5];
+        end
+        for (ar = 0; ar < 4; ar = ar + 1) begin
+          if (pat_wr_en[ac*4+ar]) begin
+            write_offset = pat_wr_off[(ac*4+ar)*5+:5] + delay[ac*4+:4] +
+                     ((ar == 0 && pat_unit_write[ac]) ? late[ac*2+:2] : 0);
+            entry = write_offset * 4 + pat_wr_bank[(ac*4+ar)*2+:2];
+            add_wr_en[entry] = 1'b1;
+            add_wr_addr[entry*6+:6] = stage_gop[ac*`BV_GOP_W+147+:6];
+            add_wr_src[entry*4+:4] = pat_wr_src[(ac*4+ar)*4+:4];
+            add_wr_old_en[entry] = pat_wr_old_en[ac*4+ar];
+            add_wr_old_bank[entry*2+:2] = pat_wr_old_bank[(ac*4+ar)*2+:2];
+            add_wr_wake[entry] = pat_wr_wake[ac*4+ar];
+            add_wr_age[entry*2+:2] = (ar == 0 && pat_unit_write[ac]) ? late[ac*2+:2] : 2'd0;
+            add_wr_rob[entry*5+:5] = rob;
+            add_wr_killable[entry] = 1'b1;
+            if (pat_post[ac]) add_xw[ac*H+write_offset] = 1'b1;
           end
         end
       end
     end
   end
 
-  // Each entry moves one step closer every cycle; killed writes and events are dropped on the way.
+  // Each entry moves one step closer every cycle; killed writes are dropped on the way.
+  integer ke;
 
   always @(posedge clk) begin
     if (rst) begin
-      cal_rd_en    <= 0;
-      cal_wr_en    <= 0;
-      cal_fu       <= 0;
-      cal_xw       <= 0;
-      cal_route_en <= 0;
-      cal_evr      <= 0;
-      cal_evd      <= 0;
+      rd_busy_reg  <= {H * 4{1'b0}};
+      wr_busy_reg  <= {H * 4{1'b0}};
+      fu_busy_reg  <= {NCLS * H{1'b0}};
+      xw_busy_reg  <= {NCLS * H{1'b0}};
+      route_en_reg <= {9 * H{1'b0}};
     end else begin
-      for (k_e = 0; k_e < NC * 4; k_e = k_e + 1) begin
-        if (k_e < (NC - 1) * 4) begin
-          cal_rd_en[k_e] <= cal_rd_en[k_e+4] | add_rd_en[k_e+4];
-          cal_wr_en[k_e] <= (cal_wr_en[k_e+4] & ~(cal_wr_gop[k_e+4] & kill_vec[cal_wr_rob[(k_e+4)*5+:5]])) |
-                          add_wr_en[k_e+4];
+      for (ke = 0; ke < H * 4; ke = ke + 1) begin
+        if (ke < (H - 1) * 4) begin
+          rd_busy_reg[ke] <= rd_busy_reg[ke+4] | add_rd_en[ke+4];
+          wr_busy_reg[ke] <= (wr_busy_reg[ke+4] &
+                              ~(wr_killable_reg[ke+4] & kill_vec[wr_rob_reg[(ke+4)*5+:5]])) |
+                             add_wr_en[ke+4];
         end else begin
-          cal_rd_en[k_e] <= 1'b0;
-          cal_wr_en[k_e] <= 1'b0;
+          rd_busy_reg[ke] <= 1'b0;
+          wr_busy_reg[ke] <= 1'b0;
         end
       end
-      for (k_cls = 0; k_cls < NCLS; k_cls = k_cls + 1) begin
-        for (k_o = 0; k_o < NC; k_o = k_o + 1) begin
-          if (k_o < NC - 1) begin
-            cal_fu[k_cls*NC+k_o] <= cal_fu[k_cls*NC+k_o+1] | add_fu[k_cls*NC+k_o+1];
-            cal_xw[k_cls*NC+k_o] <= cal_xw[k_cls*NC+k_o+1] | add_xw[k_cls*NC+k_o+1];
-            cal_evr[k_cls*NC+k_o] <= (cal_evr[k_cls*NC+k_o+1] & ~kill_vec[cal_evr_rob[(k_cls*NC+k_o+1)*5+:5]]) |
-                                 add_evr[k_cls*NC+k_o+1];
-            cal_evd[k_cls*NC+k_o] <= (cal_evd[k_cls*NC+k_o+1] & ~kill_vec[cal_evd_rob[(k_cls*NC+k_o+1)*5+:5]]) |
-                                 add_evd[k_cls*NC+k_o+1];
-          end else begin
-            cal_fu[k_cls*NC+k_o]  <= 1'b0;
-            cal_xw[k_cls*NC+k_o]  <= 1'b0;
-            cal_evr[k_cls*NC+k_o] <= 1'b0;
-            cal_evd[k_cls*NC+k_o] <= 1'b0;
-          end
+      for (ke = 0; ke < NCLS * H; ke = ke + 1) begin
+        if (ke % H != H - 1) begin
+          fu_busy_reg[ke] <= fu_busy_reg[ke+1] | add_fu[ke+1];
+          xw_busy_reg[ke] <= xw_busy_reg[ke+1] | add_xw[ke+1];
+        end else begin
+          fu_busy_reg[ke] <= 1'b0;
+          xw_busy_reg[ke] <= 1'b0;
         end
       end
-      for (k_e = 0; k_e < 9 * NC; k_e = k_e + 1) begin
-        if (k_e % NC != NC - 1) cal_route_en[k_e] <= cal_route_en[k_e+1] | add_route_en[k_e+1];
-        else cal_route_en[k_e] <= 1'b0;
+      for (ke = 0; ke < 9 * H; ke = ke + 1) begin
+        if (ke % H != H - 1) route_en_reg[ke] <= route_en_reg[ke+1] | add_route_en[ke+1];
+        else route_en_reg[ke] <= 1'b0;
       end
     end
   end
 
   // Payload fields need no reset; every use is qualified by an enable above.
   always @(posedge clk) begin
-    for (p_e = (NC - 1) * 4; p_e < NC * 4; p_e = p_e + 1) begin
-      cal_rd_addr[p_e*6+:6]     <= 6'd0;
-      cal_wr_addr[p_e*6+:6]     <= 6'd0;
-      cal_wr_src[p_e*4+:4]      <= 4'd0;
-      cal_wr_old_en[p_e]        <= 1'b0;
-      cal_wr_old_bank[p_e*2+:2] <= 2'd0;
-      cal_wr_wake[p_e]          <= 1'b0;
-      cal_wr_age[p_e*2+:2]      <= 2'd0;
-      cal_wr_rob[p_e*5+:5]      <= 5'd0;
-      cal_wr_gop[p_e]           <= 1'b0;
-    end
-    for (p_e = 0; p_e < (NC - 1) * 4; p_e = p_e + 1) begin
-      cal_rd_addr[p_e*6+:6]       <= add_rd_en[p_e+4] ? add_rd_addr[(p_e+4)*6+:6] : cal_rd_addr[(p_e+4)*6+:6];
-      cal_wr_addr[p_e*6+:6]       <= add_wr_en[p_e+4] ? add_wr_addr[(p_e+4)*6+:6] : cal_wr_addr[(p_e+4)*6+:6];
-      cal_wr_src[p_e*4+:4]        <= add_wr_en[p_e+4] ? add_wr_src[(p_e+4)*4+:4] : cal_wr_src[(p_e+4)*4+:4];
-      cal_wr_old_en[p_e] <= add_wr_en[p_e+4] ? add_wr_old_en[p_e+4] : cal_wr_old_en[p_e+4];
-      cal_wr_old_bank[p_e*2+:2]   <= add_wr_en[p_e+4] ? add_wr_old_bank[(p_e+4)*2+:2] :
-                                                    cal_wr_old_bank[(p_e+4)*2+:2];
-      cal_wr_wake[p_e] <= add_wr_en[p_e+4] ? add_wr_wake[p_e+4] : cal_wr_wake[p_e+4];
-      cal_wr_age[p_e*2+:2]        <= add_wr_en[p_e+4] ? add_wr_age[(p_e+4)*2+:2] : cal_wr_age[(p_e+4)*2+:2];
-      cal_wr_rob[p_e*5+:5]        <= add_wr_en[p_e+4] ? add_wr_rob[(p_e+4)*5+:5] : cal_wr_rob[(p_e+4)*5+:5];
-      cal_wr_gop[p_e] <= add_wr_en[p_e+4] ? add_wr_gop[p_e+4] : cal_wr_gop[p_e+4];
-    end
-    for (p_e = 0; p_e < 9 * NC; p_e = p_e + 1) begin
-      if (p_e % NC == NC - 1) begin
-        cal_route_bank[p_e*2+:2]  <= 2'd0;
-        cal_route_entry[p_e*3+:3] <= 3'd0;
+    for (ke = 0; ke < H * 4; ke = ke + 1) begin
+      if (ke < (H - 1) * 4) begin
+        rd_addr_reg[ke*6+:6] <= add_rd_en[ke+4] ? add_rd_addr[(ke+4)*6+:6] :
+                                                  rd_addr_reg[(ke+4)*6+:6];
+        if (add_wr_en[ke+4]) begin
+          wr_addr_reg[ke*6+:6]     <= add_wr_addr[(ke+4)*6+:6];
+          wr_src_reg[ke*4+:4]      <= add_wr_src[(ke+4)*4+:4];
+          wr_old_en_reg[ke]        <= add_wr_old_en[ke+4];
+          wr_old_bank_reg[ke*2+:2] <= add_wr_old_bank[(ke+4)*2+:2];
+          wr_wake_reg[ke]          <= add_wr_wake[ke+4];
+          wr_age_reg[ke*2+:2]      <= add_wr_age[(ke+4)*2+:2];
+          wr_rob_reg[ke*5+:5]      <= add_wr_rob[(ke+4)*5+:5];
+          wr_killable_reg[ke]      <= add_wr_killable[ke+4];
+        end else begin
+          wr_addr_reg[ke*6+:6]     <= wr_addr_reg[(ke+4)*6+:6];
+          wr_src_reg[ke*4+:4]      <= wr_src_reg[(ke+4)*4+:4];
+          wr_old_en_reg[ke]        <= wr_old_en_reg[ke+4];
+          wr_old_bank_reg[ke*2+:2] <= wr_old_bank_reg[(ke+4)*2+:2];
+          wr_wake_reg[ke]          <= wr_wake_reg[ke+4];
+          wr_age_reg[ke*2+:2]      <= wr_age_reg[(ke+4)*2+:2];
+          wr_rob_reg[ke*5+:5]      <= wr_rob_reg[(ke+4)*5+:5];
+          wr_killable_reg[ke]      <= wr_killable_reg[ke+4];
+        end
       end else begin
-        cal_route_bank[p_e*2+:2]  <= add_route_en[p_e+1] ? add_route_bank[(p_e+1)*2+:2] :
-                                                        cal_route_bank[(p_e+1)*2+:2];
-        cal_route_entry[p_e*3+:3] <= add_route_en[p_e+1] ? add_route_entry[(p_e+1)*3+:3] :
-                                                        cal_route_entry[(p_e+1)*3+:3];
+        rd_addr_reg[ke*6+:6]     <= 6'd0;
+        wr_addr_reg[ke*6+:6]     <= 6'd0;
+        wr_src_reg[ke*4+:4]      <= 4'd0;
+        wr_old_en_reg[ke]        <= 1'b0;
+        wr_old_bank_reg[ke*2+:2] <= 2'd0;
+        wr_wake_reg[ke]          <= 1'b0;
+        wr_age_reg[ke*2+:2]      <= 2'd0;
+        wr_rob_reg[ke*5+:5]      <= 5'd0;
+        wr_killable_reg[ke]      <= 1'b0;
       end
     end
-    for (p_e = 0; p_e < NCLS * NC; p_e = p_e + 1) begin
-      if (p_e % NC == NC - 1) begin
-        cal_evr_rob[p_e*5+:5] <= 5'd0;
-        cal_evd_rob[p_e*5+:5] <= 5'd0;
+    for (ke = 0; ke < 9 * H; ke = ke + 1) begin
+      if (ke % H == H - 1) begin
+        route_bank_reg[ke*2+:2] <= 2'd0;
+        route_slot_reg[ke*3+:3] <= 3'd0;
       end else begin
-        cal_evr_rob[p_e*5+:5] <= add_evr[p_e+1] ? add_evr_rob[(p_e+1)*5+:5] : cal_evr_rob[(p_e+1)*5+:5];
-        cal_evd_rob[p_e*5+:5] <= add_evd[p_e+1] ? add_evd_rob[(p_e+1)*5+:5] : cal_evd_rob[(p_e+1)*5+:5];
+        route_bank_reg[ke*2+:2] <= add_route_en[ke+1] ? add_route_bank[(ke+1)*2+:2] :
+                                                        route_bank_reg[(ke+1)*2+:2];
+        route_slot_reg[ke*3+:3] <= add_route_en[ke+1] ? add_route_slot[(ke+1)*3+:3] :
+                                                        route_slot_reg[(ke+1)*3+:3];
+      end
+    end
+  end
+
+  // CLASS HORIZONS
+  // The latest start, read and write of each class, counted down, order the mask packer and
+  // place every completion report after all earlier work of its class.
+  integer hc;
+
+  always @(posedge clk) begin
+    for (hc = 0; hc < NCLS; hc = hc + 1) begin
+      if (rst) begin
+        last_start_reg[hc] <= 5'd0;
+        rd_last_reg[hc] <= 5'd0;
+        wr_last_reg[hc] <= 5'd0;
+      end else begin
+        if (accept[hc] && start[hc*5+:5] > last_start_reg[hc])
+          last_start_reg[hc] <= start[hc*5+:5] - 5'd1;
+        else if (last_start_reg[hc] != 5'd0) last_start_reg[hc] <= last_start_reg[hc] - 5'd1;
+        if (accept[hc] && pat_rd_last[hc*5+:5] + delay[hc*4+:4] > rd_last_reg[hc])
+          rd_last_reg[hc] <= pat_rd_last[hc*5+:5] + delay[hc*4+:4] - 5'd1;
+        else if (rd_last_reg[hc] != 5'd0) rd_last_reg[hc] <= rd_last_reg[hc] - 5'd1;
+        if (accept[hc] && pat_wr_last[hc*5+:5] + delay[hc*4+:4] + late[hc*2+:2] > wr_last_reg[hc])
+          wr_last_reg[hc] <= pat_wr_last[hc*5+:5] + delay[hc*4+:4] + late[hc*2+:2] - 5'd1;
+        else if (wr_last_reg[hc] != 5'd0) wr_last_reg[hc] <= wr_last_reg[hc] - 5'd1;
       end
     end
   end
 
   // START SLOTS
-  // A class starts at most one group-op a cycle, so its payload waits in the slot of its start cycle.
-  // Eight slots suffice while no group-op starts more than nine cycles after acceptance, because a
-  // slot is then refilled no earlier than the cycle its previous payload is read. Each class keeps
-  // its own slot arrays to hold every array under the synthesis memory limit.
+  // A class starts at most one group-op a cycle, so its payload waits in the slot of its start
+  // cycle. Eight slots suffice while no group-op starts more than nine cycles after placement.
   // mask channels use 32 of their 128 bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [9*128-1:0] route_data;
@@ -550,12 +904,14 @@ module bv_lane_seq (
       reg [127:0] x2_mem[0:7];
       wire [2:0] route_now;
       wire [8:0] route_slot;
+      wire [2:0] slot_in = push_slot[c*3+:3];
+      wire [14:0] operands_taken = pat_operands[(c*FORMS+form_taken[c*4+:4])*15+:15];
       genvar ch;
       genvar ln;
 
       for (ch = 0; ch < 3; ch = ch + 1) begin : g_route
-        assign route_now[ch] = cal_route_en[(c*3+ch)*NC];
-        assign route_slot[ch*3+:3] = cal_route_entry[((c*3+ch)*NC)*3+:3];
+        assign route_now[ch] = route_en_reg[(c*3+ch)*H];
+        assign route_slot[ch*3+:3] = route_slot_reg[((c*3+ch)*H)*3+:3];
         assign route_param[(c*3+ch)*15+:15] = param_mem[route_slot[ch*3+:3]];
       end
 
@@ -565,13 +921,13 @@ module bv_lane_seq (
         if (route_now[2]) x2_mem[route_slot[8:6]] <= route_data[(c*3+2)*128+:128];
         // A payload may be pushed into the slot whose payload starts next; the push wins
         if (accept[c]) begin
-          field_mem[push_slot[c]] <= p_fu_field[c];
-          rob_mem[push_slot[c]]   <= stage_gop[c*`BV_GOP_W+32+:5];
-          param_mem[push_slot[c]] <= p_route_param[c];
-          post_mem[push_slot[c]]  <= p_post[c];
-          mask_mem[push_slot[c]]  <= 32'd0;
-          x1_mem[push_slot[c]]    <= 128'd0;
-          x2_mem[push_slot[c]]    <= 128'd0;
+          field_mem[slot_in] <= {operands_taken, pat_fu_field[c*FIELD_W+:FIELD_W]};
+          rob_mem[slot_in]   <= stage_gop[c*`BV_GOP_W+32+:5];
+          param_mem[slot_in] <= pat_route_param[c*15+:15];
+          post_mem[slot_in]  <= pat_post_info[c*24+:24];
+          mask_mem[slot_in]  <= 32'd0;
+          x1_mem[slot_in]    <= 128'd0;
+          x2_mem[slot_in]    <= 128'd0;
         end
       end
 
@@ -583,7 +939,7 @@ module bv_lane_seq (
       wire [127:0] x2_head = (route_now[2] && route_slot[8:6] == pop_slot) ?
           route_data[(c*3+2)*128+:128] : x2_mem[pop_slot];
 
-      assign pop[c] = cal_fu[c*NC+1];
+      assign pop[c] = fu_busy_reg[c*H+1];
       assign head_field[c*FU_W+:FU_W] = field_mem[pop_slot];
       assign head_rob[c*5+:5] = rob_mem[pop_slot];
       assign head_post[c*24+:24] = post_mem[pop_slot];
@@ -595,22 +951,16 @@ module bv_lane_seq (
     end
   endgenerate
 
+  integer fc;
+
   always @(posedge clk) begin
     if (rst) slot_reg <= 3'd0;
     else slot_reg <= slot_reg + 3'd1;
-    for (fp_cls = 0; fp_cls < NCLS; fp_cls = fp_cls + 1) begin
+    for (fc = 0; fc < NCLS; fc = fc + 1) begin
       if (rst) begin
-        lastf_reg[fp_cls]  <= 5'd0;
-        wmax_reg[fp_cls]   <= 5'd0;
-        fu_now_reg[fp_cls] <= {FU_W{1'b0}};
+        fu_now_reg[fc] <= {FU_W{1'b0}};
       end else begin
-        if (accept[fp_cls] && p_wmax[fp_cls] > wmax_reg[fp_cls])
-          wmax_reg[fp_cls] <= p_wmax[fp_cls] - 5'd1;
-        else if (wmax_reg[fp_cls] != 5'd0) wmax_reg[fp_cls] <= wmax_reg[fp_cls] - 5'd1;
-        if (accept[fp_cls] && p_fu_off[fp_cls] > lastf_reg[fp_cls])
-          lastf_reg[fp_cls] <= p_fu_off[fp_cls] - 5'd1;
-        else if (lastf_reg[fp_cls] != 5'd0) lastf_reg[fp_cls] <= lastf_reg[fp_cls] - 5'd1;
-        fu_now_reg[fp_cls] <= pop[fp_cls] ? head_field[fp_cls*FU_W+:FU_W] : {FU_W{1'b0}};
+        fu_now_reg[fc] <= pop[fc] ? head_field[fc*FU_W+:FU_W] : {FU_W{1'b0}};
       end
     end
   end
@@ -624,31 +974,35 @@ module bv_lane_seq (
   reg [NCLS-1:0] post_now_valid;
   reg [NCLS*24-1:0] post_now;
   reg [4:0] post_now_rob[0:NCLS-1];
+  integer pn;
+  integer ps;
+  reg [3:0] pt;
 
   always @(*) begin
-    for (pn_cls = 0; pn_cls < NCLS; pn_cls = pn_cls + 1) begin
-      pn_st = ((pn_cls == `BV_LCLS_INT) ? 4'd`BV_LAT_ALU : (pn_cls == `BV_LCLS_MUL) ? 4'd`BV_LAT_MUL : 4'd`BV_LAT_FMA) + 4'd3;
-      post_now_valid[pn_cls] = post_valid_reg[pn_cls][pn_st];
-      post_now[pn_cls*24+:24] = post_reg[pn_cls][pn_st];
-      post_now_rob[pn_cls] = post_rob_reg[pn_cls][pn_st];
+    for (pn = 0; pn < NCLS; pn = pn + 1) begin
+      pt = ((pn == `BV_LCLS_INT) ? `BV_LAT_ALU : (pn == `BV_LCLS_MUL) ? `BV_LAT_MUL : `BV_LAT_FMA) + 3;
+      post_now_valid[pn] = post_valid_reg[pn][pt];
+      post_now[pn*24+:24] = post_reg[pn][pt];
+      post_now_rob[pn] = post_rob_reg[pn][pt];
     end
   end
 
   always @(posedge clk) begin
-    for (ps_cls = 0; ps_cls < NCLS; ps_cls = ps_cls + 1) begin
+    for (pn = 0; pn < NCLS; pn = pn + 1) begin
       if (rst) begin
-        post_valid_reg[ps_cls] <= {PD{1'b0}};
+        post_valid_reg[pn] <= {PD{1'b0}};
       end else begin
-        post_valid_reg[ps_cls][0] <= pop[ps_cls] & ~kill_vec[head_rob[ps_cls*5+:5]];
-        for (ps_st = 1; ps_st < PD; ps_st = ps_st + 1) begin
-          post_valid_reg[ps_cls][ps_st] <= post_valid_reg[ps_cls][ps_st-1] & ~kill_vec[post_rob_reg[ps_cls][ps_st-1]];
+        post_valid_reg[pn][0] <= pop[pn] & ~kill_vec[head_rob[pn*5+:5]];
+        for (ps = 1; ps < PD; ps = ps + 1) begin
+          post_valid_reg[pn][ps] <= post_valid_reg[pn][ps-1] &
+                                    ~kill_vec[post_rob_reg[pn][ps-1]];
         end
       end
-      post_rob_reg[ps_cls][0] <= head_rob[ps_cls*5+:5];
-      post_reg[ps_cls][0] <= head_post[ps_cls*24+:24];
-      for (ps_st = 1; ps_st < PD; ps_st = ps_st + 1) begin
-        post_rob_reg[ps_cls][ps_st] <= post_rob_reg[ps_cls][ps_st-1];
-        post_reg[ps_cls][ps_st] <= post_reg[ps_cls][ps_st-1];
+      post_rob_reg[pn][0] <= head_rob[pn*5+:5];
+      post_reg[pn][0] <= head_post[pn*24+:24];
+      for (ps = 1; ps < PD; ps = ps + 1) begin
+        post_rob_reg[pn][ps] <= post_rob_reg[pn][ps-1];
+        post_reg[pn][ps] <= post_reg[pn][ps-1];
       end
     end
   end
@@ -662,61 +1016,53 @@ module bv_lane_seq (
   wire [NCLS*4*`BV_LXW_W-1:0] xwr;
   wire [NCLS-1:0] res_vxsat;
   wire [4:0] res_fflags;
+  wire [4:0] fdiv_fflags;
+  integer cr;
 
   always @(posedge clk) begin
     if (rst) begin
-      for (cr_st = 0; cr_st < CR_LAT; cr_st = cr_st + 1) crd_valid_reg[cr_st] <= 3'd0;
+      for (cr = 0; cr < CR_LAT; cr = cr + 1) crd_valid_reg[cr] <= 3'd0;
     end else begin
       crd_valid_reg[0] <= {pm_rd_go, st_rd_go, ld_rd_go};
-      for (cr_st = 1; cr_st < CR_LAT; cr_st = cr_st + 1)
-      crd_valid_reg[cr_st] <= crd_valid_reg[cr_st-1];
+      for (cr = 1; cr < CR_LAT; cr = cr + 1) crd_valid_reg[cr] <= crd_valid_reg[cr-1];
     end
     crd_zero_reg[0] <= {s_pm_rd_zero, s_st_rd_zero, s_ld_rd_zero};
     crd_bank_reg[0] <= {pm_rd_bank, st_rd_bank, ld_rd_bank};
-    for (cr_st = 1; cr_st < CR_LAT; cr_st = cr_st + 1) begin
-      crd_zero_reg[cr_st] <= crd_zero_reg[cr_st-1];
-      crd_bank_reg[cr_st] <= crd_bank_reg[cr_st-1];
+    for (cr = 1; cr < CR_LAT; cr = cr + 1) begin
+      crd_zero_reg[cr] <= crd_zero_reg[cr-1];
+      crd_bank_reg[cr] <= crd_bank_reg[cr-1];
     end
   end
 
+  wire [8:0] route_now_all;
+  wire [17:0] route_bank_now;
+
+  generate
+    for (c = 0; c < 9; c = c + 1) begin : g_route_now
+      assign route_now_all[c] = route_en_reg[c*H];
+      assign route_bank_now[c*2+:2] = route_bank_reg[(c*H)*2+:2];
+    end
+  endgenerate
+
   bv_seq_xlane u_xlane (
-      .clk(clk),
-      .rst(rst),
-      .s_lane_ret(s_lane_ret),
-      .s_route_en({
-        cal_route_en[8*NC],
-        cal_route_en[7*NC],
-        cal_route_en[6*NC],
-        cal_route_en[5*NC],
-        cal_route_en[4*NC],
-        cal_route_en[3*NC],
-        cal_route_en[2*NC],
-        cal_route_en[1*NC],
-        cal_route_en[0]
-      }),
-      .s_route_bank({
-        cal_route_bank[8*NC*2+:2],
-        cal_route_bank[7*NC*2+:2],
-        cal_route_bank[6*NC*2+:2],
-        cal_route_bank[5*NC*2+:2],
-        cal_route_bank[4*NC*2+:2],
-        cal_route_bank[3*NC*2+:2],
-        cal_route_bank[2*NC*2+:2],
-        cal_route_bank[1*NC*2+:2],
-        cal_route_bank[1:0]
-      }),
+      .clk          (clk),
+      .rst          (rst),
+      .s_lane_ret   (s_lane_ret),
+      .s_route_en   (route_now_all),
+      .s_route_bank (route_bank_now),
       .s_route_param(route_param),
-      .m_route_data(route_data),
-      .s_crd_en(crd_valid_reg[CR_LAT-1]),
-      .s_crd_zero(crd_zero_reg[CR_LAT-1]),
-      .s_crd_bank(crd_bank_reg[CR_LAT-1]),
-      .m_crd_valid(crd_valid),
-      .m_crd_data(crd_data),
-      .s_post_valid(post_now_valid),
-      .s_post(post_now),
-      .m_xwr(xwr),
-      .m_vxsat(res_vxsat),
-      .m_fflags(res_fflags)
+      .m_route_data (route_data),
+      .s_crd_en     (crd_valid_reg[CR_LAT-1]),
+      .s_crd_zero   (crd_zero_reg[CR_LAT-1]),
+      .s_crd_bank   (crd_bank_reg[CR_LAT-1]),
+      .m_crd_valid  (crd_valid),
+      .m_crd_data   (crd_data),
+      .s_post_valid (post_now_valid),
+      .s_post       (post_now),
+      .m_xwr        (xwr),
+      .m_vxsat      (res_vxsat),
+      .m_fflags     (res_fflags),
+      .m_fdiv_fflags(fdiv_fflags)
   );
 
   assign m_ld_rd_valid = crd_valid[0];
@@ -729,13 +1075,14 @@ module bv_lane_seq (
   // CENTRAL WRITE DATA
   reg [287:0] ld_wr_reg[0:CW_LAT-2];
   reg [287:0] pm_wr_reg[0:CW_LAT-2];
+  integer cw;
 
   always @(posedge clk) begin
     ld_wr_reg[0] <= {s_ld_wr_strb, s_ld_wr_data};
     pm_wr_reg[0] <= {s_pm_wr_strb, s_pm_wr_data};
-    for (cw_st = 1; cw_st < CW_LAT - 1; cw_st = cw_st + 1) begin
-      ld_wr_reg[cw_st] <= ld_wr_reg[cw_st-1];
-      pm_wr_reg[cw_st] <= pm_wr_reg[cw_st-1];
+    for (cw = 1; cw < CW_LAT - 1; cw = cw + 1) begin
+      ld_wr_reg[cw] <= ld_wr_reg[cw-1];
+      pm_wr_reg[cw] <= pm_wr_reg[cw-1];
     end
   end
 
@@ -743,75 +1090,77 @@ module bv_lane_seq (
   // Lane l runs every command l cycles after lane 0; killed writes are dropped between stages.
   reg [COMMON_W-1:0] common_reg[1:3];
   reg [19:0] chain_rob_reg[1:3];
-  reg [3:0] chain_gop_reg[1:3];
+  reg [3:0] chain_killable_reg[1:3];
   wire [COMMON_W-1:0] common[0:3];
   wire [19:0] chain_rob[0:3];
-  wire [3:0] chain_gop[0:3];
+  wire [3:0] chain_killable[0:3];
   reg [COMMON_W-1:0] common_next[1:3];
   reg [SPEC_W-1:0] spec_next[0:3];
+  integer sn;
+  integer sb;
+  integer sc;
 
   genvar bk;
   generate
     for (bk = 0; bk < 4; bk = bk + 1) begin : g_common
       assign common[0][`BV_LCMD_RD_LSB+bk*`BV_LRD_W+:`BV_LRD_W] = {
-        cal_rd_addr[bk*6+:6], cal_rd_en[bk]
+        rd_addr_reg[bk*6+:6], rd_busy_reg[bk]
       };
       assign common[0][`BV_LCMD_WR_LSB+bk*`BV_LWR_W+:`BV_LWR_W] = {
-        cal_wr_age[bk*2+:2],
-        cal_wr_old_bank[bk*2+:2],
-        cal_wr_old_en[bk],
-        cal_wr_src[bk*4+:4],
-        cal_wr_addr[bk*6+:6],
-        cal_wr_en[bk]
+        wr_age_reg[bk*2+:2],
+        wr_old_bank_reg[bk*2+:2],
+        wr_old_en_reg[bk],
+        wr_src_reg[bk*4+:4],
+        wr_addr_reg[bk*6+:6],
+        wr_busy_reg[bk]
       };
-      assign chain_rob[0][bk*5+:5] = cal_wr_rob[bk*5+:5];
-      assign chain_gop[0][bk] = cal_wr_gop[bk];
+      assign chain_rob[0][bk*5+:5] = wr_rob_reg[bk*5+:5];
+      assign chain_killable[0][bk] = wr_killable_reg[bk];
     end
     for (c = 0; c < NCLS; c = c + 1) begin : g_fu_now
       assign common[0][`BV_LCMD_FU_LSB+c*FU_W+:FU_W] = fu_now_reg[c];
     end
     for (c = 1; c < 4; c = c + 1) begin : g_chain
-      assign common[c]    = common_reg[c];
+      assign common[c] = common_reg[c];
       assign chain_rob[c] = chain_rob_reg[c];
-      assign chain_gop[c] = chain_gop_reg[c];
+      assign chain_killable[c] = chain_killable_reg[c];
     end
   endgenerate
 
-
   always @(*) begin
-    for (cn_lane = 1; cn_lane < 4; cn_lane = cn_lane + 1) begin
-      common_next[cn_lane] = common[cn_lane-1];
-      for (cn_b = 0; cn_b < 4; cn_b = cn_b + 1) begin
-        if (chain_gop[cn_lane-1][cn_b] && kill_vec[chain_rob[cn_lane-1][cn_b*5+:5]]) begin
-          common_next[cn_lane][`BV_LCMD_WR_LSB+cn_b*`BV_LWR_W] = 1'b0;
+    for (sn = 1; sn < 4; sn = sn + 1) begin
+      common_next[sn] = common[sn-1];
+      for (sb = 0; sb < 4; sb = sb + 1) begin
+        if (chain_killable[sn-1][sb] && kill_vec[chain_rob[sn-1][sb*5+:5]]) begin
+          common_next[sn][`BV_LCMD_WR_LSB+sb*`BV_LWR_W] = 1'b0;
         end
       end
     end
-    for (cn_lane = 0; cn_lane < 4; cn_lane = cn_lane + 1) begin
-      spec_next[cn_lane] = {SPEC_W{1'b0}};
-      for (cn_cls = 0; cn_cls < NCLS; cn_cls = cn_cls + 1) begin
-        spec_next[cn_lane][cn_cls*`BV_LXOP_W+:`BV_LXOP_W] = xop_next[(cn_lane*NCLS+cn_cls)*`BV_LXOP_W+:`BV_LXOP_W];
-        spec_next[cn_lane][`BV_LCMD_XWR_LSB-COMMON_W+cn_cls*`BV_LXW_W+:`BV_LXW_W] =
-            xwr[(cn_cls*4+cn_lane)*`BV_LXW_W+:`BV_LXW_W];
+    for (sn = 0; sn < 4; sn = sn + 1) begin
+      spec_next[sn] = {SPEC_W{1'b0}};
+      for (sc = 0; sc < NCLS; sc = sc + 1) begin
+        spec_next[sn][sc*`BV_LXOP_W+:`BV_LXOP_W] = xop_next[(sn*NCLS+sc)*`BV_LXOP_W+:`BV_LXOP_W];
+        spec_next[sn][`BV_LCMD_XWR_LSB-COMMON_W+sc*`BV_LXW_W+:`BV_LXW_W] =
+            xwr[(sc*4+sn)*`BV_LXW_W+:`BV_LXW_W];
       end
-      spec_next[cn_lane][`BV_LCMD_LDW_LSB-COMMON_W+:`BV_LCW_W] = {
-        ld_wr_reg[CW_LAT-2][256+cn_lane*8+:8], ld_wr_reg[CW_LAT-2][cn_lane*64+:64]
+      spec_next[sn][`BV_LCMD_LDW_LSB-COMMON_W+:`BV_LCW_W] = {
+        ld_wr_reg[CW_LAT-2][256+sn*8+:8], ld_wr_reg[CW_LAT-2][sn*64+:64]
       };
-      spec_next[cn_lane][`BV_LCMD_PMW_LSB-COMMON_W+:`BV_LCW_W] = {
-        pm_wr_reg[CW_LAT-2][256+cn_lane*8+:8], pm_wr_reg[CW_LAT-2][cn_lane*64+:64]
+      spec_next[sn][`BV_LCMD_PMW_LSB-COMMON_W+:`BV_LCW_W] = {
+        pm_wr_reg[CW_LAT-2][256+sn*8+:8], pm_wr_reg[CW_LAT-2][sn*64+:64]
       };
     end
   end
 
   always @(posedge clk) begin
-    for (cs_lane = 1; cs_lane < 4; cs_lane = cs_lane + 1) begin
+    for (sn = 1; sn < 4; sn = sn + 1) begin
       if (rst) begin
-        common_reg[cs_lane] <= {COMMON_W{1'b0}};
+        common_reg[sn] <= {COMMON_W{1'b0}};
       end else begin
-        common_reg[cs_lane] <= common_next[cs_lane];
+        common_reg[sn] <= common_next[sn];
       end
-      chain_rob_reg[cs_lane] <= chain_rob[cs_lane-1];
-      chain_gop_reg[cs_lane] <= chain_gop[cs_lane-1];
+      chain_rob_reg[sn] <= chain_rob[sn-1];
+      chain_killable_reg[sn] <= chain_killable[sn-1];
     end
   end
 
@@ -838,80 +1187,184 @@ module bv_lane_seq (
   // WAKEUPS
   generate
     for (bk = 0; bk < 4; bk = bk + 1) begin : g_wake
-      wire [5:0] preg = cal_wr_addr[(2*4+bk)*6+:6];
-      assign m_wake_valid[bk] = cal_wr_en[2*4+bk] & cal_wr_wake[2*4+bk] &
-                                ~(cal_wr_gop[2*4+bk] & kill_vec[cal_wr_rob[(2*4+bk)*5+:5]]);
-      assign m_wake_preg[bk*6+:6] = preg;
       localparam [1:0] BANK = bk;
+      localparam WAKE_ENTRY = `BV_WAKE_LEAD * 4 + bk;
+      wire [5:0] preg = wr_addr_reg[WAKE_ENTRY*6+:6];
+      assign m_wake_valid[bk] = wr_busy_reg[WAKE_ENTRY] & wr_wake_reg[WAKE_ENTRY] &
+                                ~(wr_killable_reg[WAKE_ENTRY] & kill_vec[wr_rob_reg[WAKE_ENTRY*5+:5]]);
+      assign m_wake_preg[bk*6+:6] = preg;
       assign m_wake_group[bk*2+:2] = BANK - preg[1:0];
     end
   endgenerate
 
+  // DIVIDERS
+  // The integer divider starts through the multiply slot and the FP divider through the FP slot.
+  // Each asks for a write slot at the central write offset once its result is held.
+  wire [3:0] divider_slot_busy = wr_busy_reg[CW_LAT*4+:4] | central_wr_request;
+
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : g_divider
+      localparam CLS = (c == 0) ? `BV_LCLS_MUL : `BV_LCLS_FP;
+      wire [1:0] sew = stage_gop[CLS*`BV_GOP_W+40+:2];
+      wire [4:0] div_rob = stage_gop[CLS*`BV_GOP_W+32+:5];
+      wire [5:0] pd = stage_gop[CLS*`BV_GOP_W+147+:6];
+      wire [1:0] gd = stage_gop[CLS*`BV_GOP_W+153+:2];
+      wire last = stage_gop[CLS*`BV_GOP_W+77];
+      wire [3:0] ahead_request = (c == 1 && divider_request[0]) ?
+          (4'd1 << divider_request_bank[1:0]) : 4'd0;
+
+      bv_seq_div #(
+          .FP(c)
+      ) u_div (
+          .clk           (clk),
+          .rst           (rst),
+          .s_kill_vec    (kill_vec),
+          .s_start_valid (accept[CLS] & pat_divide[CLS]),
+          .s_start_offset(start[CLS*5+:5]),
+          .s_sew         (sew),
+          .s_rob         (div_rob),
+          .s_pd          (pd),
+          .s_gd          (gd),
+          .s_last        (last),
+          .s_bank_busy   (divider_slot_busy | ahead_request),
+          .m_busy        (divider_busy[c]),
+          .m_request     (divider_request[c]),
+          .m_request_bank(divider_request_bank[c*2+:2]),
+          .m_grant       (divider_grant[c]),
+          .m_pd          (divider_pd[c*6+:6]),
+          .m_rob         (divider_rob[c*5+:5]),
+          .m_last        (divider_last[c])
+      );
+    end
+  endgenerate
+
   // COMPLETION EVENTS
+  wire [NCLS-1:0] track_busy;
   reg [31:0] vxsat_reg[0:NCLS-1];
   reg [4:0] fflags_reg[0:31];
 
   generate
-    for (c = 0; c < NCLS; c = c + 1) begin : g_event
-      wire [4:0] rdone_rob = cal_evr_rob[(c*NC)*5+:5];
-      wire [4:0] done_rob = cal_evd_rob[(c*NC)*5+:5];
-      assign m_rdone_valid[c] = cal_evr[c*NC] & ~kill_vec[rdone_rob];
-      assign m_rdone_rob[c*5+:5] = rdone_rob;
-      assign m_done_valid[c] = cal_evd[c*NC] & ~kill_vec[done_rob];
-      assign m_done_rob[c*5+:5] = done_rob;
-      assign m_done_vxsat[c] = vxsat_reg[c][done_rob];
-      assign m_done_fflags[c*5+:5] = (c == `BV_LCLS_FP) ? fflags_reg[done_rob] : 5'd0;
+    for (c = 0; c < NCLS; c = c + 1) begin : g_track
+      wire [4:0] own_rdone = pat_rd_last[c*5+:5] + delay[c*4+:4] + 5'd4;
+      wire [4:0] class_rdone = rd_last_reg[c] + 5'd4;
+      wire [4:0] rdone_wait = (own_rdone > class_rdone) ? own_rdone : class_rdone;
+      wire [4:0] own_done = pat_wr_last[c*5+:5] + delay[c*4+:4] + late[c*2+:2] + 5'd4;
+      wire [4:0] class_done = wr_last_reg[c] + 5'd4;
+      wire [4:0] write_done = (own_done > class_done) ? own_done : class_done;
+      wire [4:0] done_wait = (write_done > rdone_wait) ? write_done : rdone_wait + 5'd1;
+      wire held_valid;
+      wire [4:0] held_rob;
+
+      if (c == `BV_LCLS_MUL) begin : g_int_held
+        assign held_valid = divider_grant[0] & divider_last[0];
+        assign held_rob   = divider_rob[4:0];
+      end else if (c == `BV_LCLS_FP) begin : g_fp_held
+        assign held_valid = divider_grant[1] & divider_last[1];
+        assign held_rob   = divider_rob[9:5];
+      end else begin : g_no_held
+        assign held_valid = 1'b0;
+        assign held_rob   = 5'd0;
+      end
+
+      bv_seq_track u_track (
+          .clk              (clk),
+          .rst              (rst),
+          .s_kill_vec       (kill_vec),
+          .s_push_valid     (accept[c] & pat_last[c]),
+          .s_push_rob       (stage_gop[c*`BV_GOP_W+32+:5]),
+          .s_push_rdone_wait(rdone_wait),
+          .s_push_done_wait (done_wait),
+          .s_push_held      (pat_divide[c]),
+          .s_held_valid     (held_valid),
+          .s_held_rob       (held_rob),
+          .m_room           (track_room[c]),
+          .m_rdone_valid    (m_rdone_valid[c]),
+          .m_rdone_rob      (m_rdone_rob[c*5+:5]),
+          .m_done_valid     (m_done_valid[c]),
+          .m_done_rob       (m_done_rob[c*5+:5]),
+          .m_busy           (track_busy[c])
+      );
+
+      assign m_done_vxsat[c] = vxsat_reg[c][m_done_rob[c*5+:5]];
+      assign m_done_fflags[c*5+:5] = (c == `BV_LCLS_FP) ? fflags_reg[m_done_rob[c*5+:5]] : 5'd0;
     end
   endgenerate
 
+  // FP divider flags are taken from the aligned lane returns of the held write.
+  reg [FDIV_FLAGS_LAT-1:0] fdiv_valid_reg;
+  reg [4:0] fdiv_rob_reg[0:FDIV_FLAGS_LAT-1];
+  integer fd;
 
   always @(posedge clk) begin
-    for (ev_cls = 0; ev_cls < NCLS; ev_cls = ev_cls + 1) begin
-      for (ev_r = 0; ev_r < 32; ev_r = ev_r + 1) begin
-        if (rst || kill_vec[ev_r] || (cal_evd[ev_cls*NC] && cal_evd_rob[(ev_cls*NC)*5+:5] == ev_r[4:0])) begin
-          vxsat_reg[ev_cls][ev_r] <= 1'b0;
-        end else if (post_now_valid[ev_cls] && post_now_rob[ev_cls] == ev_r[4:0] && res_vxsat[ev_cls]) begin
-          vxsat_reg[ev_cls][ev_r] <= 1'b1;
+    if (rst) begin
+      fdiv_valid_reg <= {FDIV_FLAGS_LAT{1'b0}};
+    end else begin
+      fdiv_valid_reg[0] <= divider_grant[1] & ~kill_vec[divider_rob[9:5]];
+      for (fd = 1; fd < FDIV_FLAGS_LAT; fd = fd + 1) begin
+        fdiv_valid_reg[fd] <= fdiv_valid_reg[fd-1] & ~kill_vec[fdiv_rob_reg[fd-1]];
+      end
+    end
+    fdiv_rob_reg[0] <= divider_rob[9:5];
+    for (fd = 1; fd < FDIV_FLAGS_LAT; fd = fd + 1) fdiv_rob_reg[fd] <= fdiv_rob_reg[fd-1];
+  end
+
+  wire fdiv_now = fdiv_valid_reg[FDIV_FLAGS_LAT-1];
+  wire [4:0] fdiv_now_rob = fdiv_rob_reg[FDIV_FLAGS_LAT-1];
+  integer ec;
+  integer er;
+
+  always @(posedge clk) begin
+    for (ec = 0; ec < NCLS; ec = ec + 1) begin
+      for (er = 0; er < 32; er = er + 1) begin
+        if (rst || kill_vec[er] || (m_done_valid[ec] && m_done_rob[ec*5+:5] == er[4:0])) begin
+          vxsat_reg[ec][er] <= 1'b0;
+        end else if (post_now_valid[ec] && post_now_rob[ec] == er[4:0] && res_vxsat[ec]) begin
+          vxsat_reg[ec][er] <= 1'b1;
         end
       end
     end
-    for (ev_r = 0; ev_r < 32; ev_r = ev_r + 1) begin
-      if (rst || kill_vec[ev_r] ||
-          (cal_evd[`BV_LCLS_FP*NC] && cal_evd_rob[(`BV_LCLS_FP*NC)*5+:5] == ev_r[4:0])) begin
-        fflags_reg[ev_r] <= 5'd0;
-      end else if (post_now_valid[`BV_LCLS_FP] && post_now_rob[`BV_LCLS_FP] == ev_r[4:0]) begin
-        fflags_reg[ev_r] <= fflags_reg[ev_r] | res_fflags;
+    for (er = 0; er < 32; er = er + 1) begin
+      if (rst || kill_vec[er] ||
+          (m_done_valid[`BV_LCLS_FP] && m_done_rob[`BV_LCLS_FP*5+:5] == er[4:0])) begin
+        fflags_reg[er] <= 5'd0;
+      end else begin
+        fflags_reg[er] <= fflags_reg[er] |
+            ((post_now_valid[`BV_LCLS_FP] && post_now_rob[`BV_LCLS_FP] == er[4:0]) ? res_fflags : 5'd0) |
+            ((fdiv_now && fdiv_now_rob == er[4:0]) ? fdiv_fflags : 5'd0);
       end
     end
   end
 
   // IDLE
   reg busy_any;
-  integer i_idle;
-  integer c_idle;
-  integer l_idle;
-  integer b_idle;
+  integer il;
+  integer ib;
+  integer ic;
 
   always @(*) begin
-    busy_any = (|stage_valid) | (|cal_rd_en) | (|cal_wr_en) | (|cal_fu) | (|cal_route_en) |
-               (|cal_evr) | (|cal_evd) | (|crd_valid);
-    for (i_idle = 0; i_idle < CR_LAT; i_idle = i_idle + 1) begin
-      busy_any = busy_any | (|crd_valid_reg[i_idle]);
+    busy_any = (|stage_valid) | (|rd_busy_reg) | (|wr_busy_reg) | (|fu_busy_reg) |
+               (|route_en_reg) | (|crd_valid) | (|track_busy) | (|divider_busy) |
+               (|fdiv_valid_reg);
+    for (il = 0; il < CR_LAT; il = il + 1) begin
+      busy_any = busy_any | (|crd_valid_reg[il]);
     end
-    for (c_idle = 0; c_idle < NCLS; c_idle = c_idle + 1) begin
-      busy_any = busy_any | (|post_valid_reg[c_idle]) | fu_now_reg[c_idle][`BV_LFU_VALID];
+    for (ic = 0; ic < NCLS; ic = ic + 1) begin
+      busy_any = busy_any | (|post_valid_reg[ic]) | fu_now_reg[ic][`BV_LFU_VALID];
     end
-    for (l_idle = 1; l_idle < 4; l_idle = l_idle + 1) begin
-      for (b_idle = 0; b_idle < 4; b_idle = b_idle + 1) begin
-        busy_any = busy_any | common_reg[l_idle][`BV_LCMD_RD_LSB+b_idle*`BV_LRD_W] |
-                   common_reg[l_idle][`BV_LCMD_WR_LSB+b_idle*`BV_LWR_W];
+    for (il = 1; il < 4; il = il + 1) begin
+      for (ib = 0; ib < 4; ib = ib + 1) begin
+        busy_any = busy_any | common_reg[il][`BV_LCMD_RD_LSB+ib*`BV_LRD_W] |
+                   common_reg[il][`BV_LCMD_WR_LSB+ib*`BV_LWR_W];
       end
-      for (c_idle = 0; c_idle < NCLS; c_idle = c_idle + 1) begin
-        busy_any = busy_any | common_reg[l_idle][`BV_LCMD_FU_LSB+c_idle*FU_W];
+      for (ic = 0; ic < NCLS; ic = ic + 1) begin
+        busy_any = busy_any | common_reg[il][`BV_LCMD_FU_LSB+ic*FU_W];
       end
     end
   end
 
   assign m_idle = ~busy_any;
+
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on WIDTHEXPAND */
 
 endmodule

@@ -18,7 +18,8 @@ module bv_seq_xlane (
     input  wire [         `BV_LANE_CLASSES*24-1:0] s_post,
     output reg  [`BV_LANE_CLASSES*4*`BV_LXW_W-1:0] m_xwr,
     output wire [            `BV_LANE_CLASSES-1:0] m_vxsat,
-    output wire [                             4:0] m_fflags
+    output wire [                             4:0] m_fflags,
+    output wire [                             4:0] m_fdiv_fflags
 );
 
   // Bit positions are computed in integer width and cut to the field.
@@ -240,6 +241,12 @@ module bv_seq_xlane (
 
   assign m_fflags = aligned[0][`BV_LRET_FFLAGS_LSB+:5] | aligned[1][`BV_LRET_FFLAGS_LSB+:5] |
                     aligned[2][`BV_LRET_FFLAGS_LSB+:5] | aligned[3][`BV_LRET_FFLAGS_LSB+:5];
+
+  // Held divider flags, taken in the cycle their lane writes the held result
+  assign m_fdiv_fflags = aligned[0][`BV_LRET_FDIV_FLAGS_LSB+:5] |
+                         aligned[1][`BV_LRET_FDIV_FLAGS_LSB+:5] |
+                         aligned[2][`BV_LRET_FDIV_FLAGS_LSB+:5] |
+                         aligned[3][`BV_LRET_FDIV_FLAGS_LSB+:5];
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -1,60 +1,56 @@
 // Bound checks on the sequencer's slot reservations, central ports and idle output.
 module bv_lane_seq_chk #(
-    parameter NC = `BV_SEQ_HORIZON
+    parameter H = `BV_SEQ_HORIZON
 ) (
-    input logic            clk,
-    input logic            rst,
-    input logic [NC*4-1:0] cal_rd_en,
-    input logic [NC*4-1:0] cal_wr_en,
-    input logic [NC*4-1:0] add_rd_en,
-    input logic [NC*4-1:0] add_wr_en,
-    input logic [    23:0] rd_addr_now,
-    input logic [    23:0] wr_addr_now,
-    input logic [     2:0] accept,
-    input logic [    14:0] fu_off,
-    input logic [NC*4-1:0] rd_set0,
-    input logic [NC*4-1:0] rd_set1,
-    input logic [NC*4-1:0] rd_set2,
-    input logic [NC*4-1:0] wr_set0,
-    input logic [NC*4-1:0] wr_set1,
-    input logic [NC*4-1:0] wr_set2,
-    input logic [     2:0] rd_valid,
-    input logic [     2:0] rd_ready,
-    input logic [     2:0] rd_resp_valid,
-    input logic [     1:0] wr_ready,
-    input logic [     2:0] gop_ready,
-    input logic [     3:0] wake_valid,
-    input logic [     2:0] rdone_valid,
-    input logic [     2:0] done_valid,
-    input logic            idle
+    input logic           clk,
+    input logic           rst,
+    input logic [H*4-1:0] rd_busy,
+    input logic [H*4-1:0] wr_busy,
+    input logic [H*4-1:0] add_rd_en,
+    input logic [H*4-1:0] add_wr_en,
+    input logic [   23:0] rd_addr_now,
+    input logic [   23:0] wr_addr_now,
+    input logic [    2:0] accept,
+    input logic [   14:0] start,
+    input logic [    2:0] divide,
+    input logic [    1:0] divider_busy,
+    input logic [    2:0] rd_valid,
+    input logic [    2:0] rd_ready,
+    input logic [    2:0] rd_resp_valid,
+    input logic [    1:0] wr_ready,
+    input logic [    2:0] gop_ready,
+    input logic [    3:0] wake_valid,
+    input logic [    2:0] rdone_valid,
+    input logic [    2:0] done_valid,
+    input logic           idle
 );
 
   localparam RD_LATENCY = 6;
 
   // SLOT RESERVATIONS
   a_rd_slot_free :
-  assert property (@(posedge clk) disable iff (rst) (add_rd_en & cal_rd_en) == '0);
+  assert property (@(posedge clk) disable iff (rst) (add_rd_en & rd_busy) == '0);
   a_wr_slot_free :
-  assert property (@(posedge clk) disable iff (rst) (add_wr_en & cal_wr_en) == '0);
-  a_rd_slot_once :
-  assert property (@(posedge clk) disable iff (rst)
-      ((rd_set0 & rd_set1) | (rd_set0 & rd_set2) | (rd_set1 & rd_set2)) == '0);
-  a_wr_slot_once :
-  assert property (@(posedge clk) disable iff (rst)
-      ((wr_set0 & wr_set1) | (wr_set0 & wr_set2) | (wr_set1 & wr_set2)) == '0);
+  assert property (@(posedge clk) disable iff (rst) (add_wr_en & wr_busy) == '0);
 
   // A bank read in the cycle of a write to the same word returns the old word.
   for (genvar b = 0; b < 4; b++) begin : g_bank
     a_no_stale_read :
     assert property (@(posedge clk) disable iff (rst)
-        !(cal_rd_en[b] && cal_wr_en[b] && rd_addr_now[b*6+:6] == wr_addr_now[b*6+:6]));
+        !(rd_busy[b] && wr_busy[b] && rd_addr_now[b*6+:6] == wr_addr_now[b*6+:6]));
   end
 
   // The start slots hold eight group-ops, so no start may lie more than nine cycles ahead.
   for (genvar c = 0; c < 3; c++) begin : g_class
     a_start_ahead :
-    assert property (@(posedge clk) disable iff (rst) accept[c] |-> fu_off[c*5+:5] <= 9);
+    assert property (@(posedge clk) disable iff (rst) accept[c] |-> start[c*5+:5] <= 9);
   end
+
+  // A divider takes a new run only once the held result of the last run is written.
+  a_int_divider_free :
+  assert property (@(posedge clk) disable iff (rst) accept[1] && divide[1] |-> !divider_busy[0]);
+  a_fp_divider_free :
+  assert property (@(posedge clk) disable iff (rst) accept[2] && divide[2] |-> !divider_busy[1]);
 
   // CENTRAL READS
   for (genvar p = 0; p < 3; p++) begin : g_port
@@ -79,20 +75,16 @@ endmodule
 bind bv_lane_seq bv_lane_seq_chk u_chk (
     .clk          (clk),
     .rst          (rst),
-    .cal_rd_en    (cal_rd_en),
-    .cal_wr_en    (cal_wr_en),
+    .rd_busy      (rd_busy_reg),
+    .wr_busy      (wr_busy_reg),
     .add_rd_en    (add_rd_en),
     .add_wr_en    (add_wr_en),
-    .rd_addr_now  (cal_rd_addr[23:0]),
-    .wr_addr_now  (cal_wr_addr[23:0]),
+    .rd_addr_now  (rd_addr_reg[23:0]),
+    .wr_addr_now  (wr_addr_reg[23:0]),
     .accept       (accept),
-    .fu_off       ({p_fu_off[2], p_fu_off[1], p_fu_off[0]}),
-    .rd_set0      (p_rd_set[0]),
-    .rd_set1      (p_rd_set[1]),
-    .rd_set2      (p_rd_set[2]),
-    .wr_set0      (p_wr_set[0]),
-    .wr_set1      (p_wr_set[1]),
-    .wr_set2      (p_wr_set[2]),
+    .start        (start),
+    .divide       (pat_divide),
+    .divider_busy (divider_busy),
     .rd_valid     ({s_pm_rd_valid, s_st_rd_valid, s_ld_rd_valid}),
     .rd_ready     ({s_pm_rd_ready, s_st_rd_ready, s_ld_rd_ready}),
     .rd_resp_valid({m_pm_rd_valid, m_st_rd_valid, m_ld_rd_valid}),

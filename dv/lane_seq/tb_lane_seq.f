@@ -8,7 +8,9 @@ ${BV_ROOT}/rtl/bv_fpu_cvt.v
 ${BV_ROOT}/rtl/bv_fpu_div.v
 ${BV_ROOT}/rtl/bv_fpu.v
 ${BV_ROOT}/rtl/bv_lane.v
-${BV_ROOT}/rtl/bv_seq_place.v
+${BV_ROOT}/rtl/bv_seq_pattern.v
+${BV_ROOT}/rtl/bv_seq_track.v
+${BV_ROOT}/rtl/bv_seq_div.v
 ${BV_ROOT}/rtl/bv_seq_xlane.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/dv/lane_seq/bv_lane_seq_chk.sv

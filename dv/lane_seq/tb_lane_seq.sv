@@ -596,6 +596,9 @@ module tb_lane_seq;
                 startq[l][c].delete(i);
               end
             end
+            // A group-op killed before its placement is dropped and never starts.
+            while (g == null && startq[l][c].size() > 1 && startq[l][c][0].u.killed)
+              void'(startq[l][c].pop_front());
             if (g == null) begin
               g = startq[l][c].pop_front();
               void'(check_start(g, l, c, 1));

@@ -1,0 +1,431 @@
+// Fixed bank pattern of one group-op: read and write slots, start offset and start payload.
+`include "bv_defs.vh"
+
+module bv_seq_pattern #(
+    parameter CLS = 0
+) (
+    input  wire [`BV_GOP_W-1:0] s_gop,
+    input  wire [          2:0] s_ahead,      // operands already read into the collector
+    input  wire [          1:0] s_ahead_age,  // cycles the group-op has waited since that read
+    input  wire [          4:0] s_last_start,  // latest start of the class, from now
+    output wire [          3:0] m_base_delay,  // cycles the start waits for the class's last start
+    output reg  [          7:0] m_rd_en,
+    output reg  [       8*5-1:0] m_rd_off,
+    output reg  [       8*2-1:0] m_rd_bank,
+    output reg  [       8*6-1:0] m_rd_addr,
+    output wire [          2:0] m_route_en,
+    output wire [       3*5-1:0] m_route_off,
+    output wire [       3*2-1:0] m_route_bank,
+    output reg  [          3:0] m_wr_en,
+    output reg  [       4*5-1:0] m_wr_off,
+    output reg  [       4*2-1:0] m_wr_bank,
+    output reg  [       4*4-1:0] m_wr_src,
+    output reg  [          3:0] m_wr_old_en,
+    output reg  [       4*2-1:0] m_wr_old_bank,
+    output reg  [          3:0] m_wr_wake,
+    output wire                 m_unit_write,  // write 0 takes the result at the unit latency
+    output wire                 m_post,        // writes go through the lane-cross stage
+    output wire                 m_divide,
+    output wire [          4:0] m_start,
+    output wire [          4:0] m_rd_last,
+    output wire [          4:0] m_wr_last,
+    output wire                 m_last,
+    output wire [`BV_LFU_MASKED:0] m_fu_field,  // start payload below the operand selects
+    output reg  [       9*15-1:0] m_operands,  // operand selects of each start form
+    output reg  [          8:0] m_forms_ok,
+    output wire [          7:0] m_rd_local,  // reads that move with the read shift of a form
+    output wire [         14:0] m_route_param,
+    output wire [         23:0] m_post_info
+);
+
+  // Offsets are small sums that always stay inside the horizon.
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+
+  localparam XA = `BV_XLANE_AHEAD;
+  localparam [4:0] ALIGN = 5'd4;  // bank read to all four lane words in hand
+  localparam LAT = (CLS == `BV_LCLS_INT) ? `BV_LAT_ALU : (CLS == `BV_LCLS_MUL) ? `BV_LAT_MUL : `BV_LAT_FMA;
+  localparam [3:0] SRC_FU = `BV_WSRC_FU + CLS;
+  localparam [3:0] SRC_XWR = `BV_WSRC_XWR + CLS;
+
+  // GROUP-OP FIELDS
+  wire [31:0] insn = s_gop[`BV_GOP_INSN];
+  wire [2:0] shape = s_gop[`BV_GOP_SHAPE];
+  wire [2:0] sew = s_gop[`BV_GOP_SEW];
+  wire [10:0] vl = s_gop[`BV_GOP_VL];
+  wire [10:0] vstart = s_gop[`BV_GOP_VSTART];
+  wire [2:0] idx = s_gop[`BV_GOP_IDX];
+  wire [4:0] step = s_gop[`BV_GOP_STEP];
+  wire first = s_gop[`BV_GOP_FIRST];
+  wire last = s_gop[`BV_GOP_LAST];
+  wire [5:0] pd_reg_field = s_gop[`BV_GOP_PD];
+  wire [1:0] pd = pd_reg_field[1:0];
+  wire [1:0] gd = s_gop[`BV_GOP_GD];
+  wire [5:0] pold = s_gop[`BV_GOP_POLD];
+  wire zold = s_gop[`BV_GOP_ZOLD];
+  wire [5:0] p1 = s_gop[`BV_GOP_P1];
+  wire [1:0] g1 = s_gop[`BV_GOP_G1];
+  wire z1 = s_gop[`BV_GOP_Z1];
+  wire [5:0] p2 = s_gop[`BV_GOP_P2];
+  wire [1:0] g2 = s_gop[`BV_GOP_G2];
+  wire z2 = s_gop[`BV_GOP_Z2];
+  wire [5:0] pm = s_gop[`BV_GOP_PM];
+  wire zm = s_gop[`BV_GOP_ZM];
+  wire rd1 = s_gop[`BV_GOP_RD1];
+  wire rd2 = s_gop[`BV_GOP_RD2];
+  wire rdold = s_gop[`BV_GOP_RDOLD];
+  wire rdm = s_gop[`BV_GOP_RDM];
+  wire wr = s_gop[`BV_GOP_WR];
+
+  wire is_widen = (shape == `BV_SHAPE_WIDEN) | (shape == `BV_SHAPE_WIDEN_W);
+  wire is_narrow = (shape == `BV_SHAPE_NARROW);
+  wire is_maskgen = (shape == `BV_SHAPE_MASKGEN);
+  wire is_ext = (shape == `BV_SHAPE_EXT);
+  wire is_post = is_narrow | is_maskgen;
+
+  // Carry-in and merge operations take v0 as data, so no element is masked off.
+  wire [2:0] funct3 = insn[`BV_FUNCT3];
+  wire [5:0] funct6 = insn[`BV_FUNCT6];
+  wire opi = (funct3 == `BV_OPIVV) | (funct3 == `BV_OPIVX) | (funct3 == `BV_OPIVI);
+  wire mask_is_data = (opi & ((funct6 == `BV_F6_VADC) | (funct6 == `BV_F6_VMADC) |
+                              (funct6 == `BV_F6_VSBC) | (funct6 == `BV_F6_VMSBC) |
+                              (funct6 == `BV_F6_VMERGE))) |
+                      ((funct3 == `BV_OPFVF) & (funct6 == `BV_F6_VMERGE));
+
+  // ITERATIVE DIVIDES
+  wire opm = (funct3 == `BV_OPMVV) | (funct3 == `BV_OPMVX);
+  wire int_divide = opm & (funct6[5:2] == 4'b1000);
+  wire fp_divide = ((funct3 == `BV_OPFVV) & (funct6 == 6'b100000)) |
+                   ((funct3 == `BV_OPFVF) & ((funct6 == 6'b100000) | (funct6 == 6'b100001))) |
+                   ((funct3 == `BV_OPFVV) & (funct6 == 6'b010011) & (insn[`BV_VS1] == 5'd0));
+  wire divide = (CLS == `BV_LCLS_MUL) ? int_divide : (CLS == `BV_LCLS_FP) ? fp_divide : 1'b0;
+
+  // ELEMENT GEOMETRY
+  reg [1:0] ewl;
+  reg [1:0] fl;
+  reg [5:0] unit;
+
+  always @(*) begin
+    ewl  = sew[1:0];
+    fl   = 2'd1;
+    unit = {1'b0, idx, step[1:0]};
+    case (shape)
+      `BV_SHAPE_WIDEN, `BV_SHAPE_WIDEN_W: ewl = sew[1:0] + 2'd1;
+      `BV_SHAPE_NARROW: begin
+        ewl  = sew[1:0] + 2'd1;
+        unit = {idx, step[2:0]};
+      end
+      `BV_SHAPE_MASKGEN: unit = {1'b0, step};
+      `BV_SHAPE_EXT: begin
+        case (insn[19:16])
+          4'b0001: fl = 2'd3;
+          4'b0010: fl = 2'd2;
+          default: fl = 2'd1;
+        endcase
+      end
+      default: ;
+    endcase
+  end
+
+  wire [10:0] base = {5'd0, unit} << (3'd5 - {1'b0, ewl});
+  wire [4:0] part = {idx, step[1:0]} & ((5'd1 << fl) - 5'd1);
+  wire [2:0] q = is_ext ? part[2:0] : {2'd0, step[0]};
+
+  reg [31:0] body;
+  integer l;
+  integer j;
+  integer elem;
+
+  always @(*) begin
+    body = 32'd0;
+    for (l = 0; l < 4; l = l + 1) begin
+      for (j = 0; j < 8; j = j + 1) begin
+        elem = base + (l << (3 - ewl)) + j;
+        body[l*8+j] = (j < (8 >> ewl)) && (elem >= vstart) && (elem < vl);
+      end
+    end
+  end
+
+  // OPERANDS
+  // Operand 0 is vs1, 1 is vs2, 2 the old destination and 3 the v0 word.
+  wire cross1 = rd1 & (is_widen | is_narrow);
+  wire cross2 = rd2 & (is_widen | is_ext) & (shape != `BV_SHAPE_WIDEN_W);
+  wire [3:0] operand_en = {rdm & ~zm, rdold & ~zold & ~is_post, rd2 & ~z2, rd1 & ~z1};
+  wire [3:0] operand_cross = {1'b1, 1'b0, cross2, cross1};
+  wire [7:0] operand_bank = {pm[1:0] + base[9:8], pold[1:0] + gd, p2[1:0] + g2, p1[1:0] + g1};
+  wire [23:0] operand_addr = {pm, pold, p2, p1};
+  wire [3:0] cross_en = operand_en & operand_cross;
+  wire any_cross = |cross_en;
+
+  // Every operand of a group-op gets its own bank phase (bank minus read offset), so a stream of
+  // group-ops one cycle apart never meets itself. An operand read e cycles early is held in the
+  // collector. Lane-cross operands are ordered v0, vs1, vs2; lane-local ones vs1, vs2, old.
+  function [1:0] free_early;
+    input en_a;
+    input [1:0] key_a;
+    input en_b;
+    input [1:0] key_b;
+    input [1:0] bank;
+    begin
+      if (!(en_a && key_a == bank) && !(en_b && key_b == bank)) free_early = 2'd0;
+      else if (!(en_a && key_a == bank + 2'd1) && !(en_b && key_b == bank + 2'd1)) free_early = 2'd1;
+      else free_early = 2'd2;
+    end
+  endfunction
+
+  // largest early read of the enabled operands
+  function [1:0] spread;
+    input en_a;
+    input [1:0] early_a;
+    input en_b;
+    input [1:0] early_b;
+    reg [1:0] a;
+    reg [1:0] b;
+    begin
+      a = en_a ? early_a : 2'd0;
+      b = en_b ? early_b : 2'd0;
+      spread = (a > b) ? a : b;
+    end
+  endfunction
+
+  wire [1:0] cross_early_mask = 2'd0;
+  wire [1:0] cross_early_v1 = free_early(cross_en[3], operand_bank[7:6], 1'b0, 2'd0,
+                                         operand_bank[1:0]);
+  wire [1:0] cross_key_v1 = operand_bank[1:0] + cross_early_v1;
+  wire [1:0] cross_early_v2 = free_early(cross_en[3], operand_bank[7:6], cross_en[0], cross_key_v1,
+                                         operand_bank[3:2]);
+  wire [1:0] cross_spread = spread(cross_en[0], cross_early_v1, cross_en[1], cross_early_v2);
+
+  // Operands read ahead stay out of the pattern while the collector still holds them.
+  wire [2:0] local_en_all = operand_en[2:0] & ~operand_cross[2:0];
+  wire [2:0] local_en_pre = local_en_all & ~s_ahead;
+
+  wire [1:0] early_v2_pre = free_early(local_en_pre[0], operand_bank[1:0], 1'b0, 2'd0,
+                                       operand_bank[3:2]);
+  wire [1:0] key_v2_pre = operand_bank[3:2] + early_v2_pre;
+  wire [1:0] early_old_pre = free_early(local_en_pre[0], operand_bank[1:0], local_en_pre[1],
+                                        key_v2_pre, operand_bank[5:4]);
+  wire [1:0] spread_pre = spread(local_en_pre[1], early_v2_pre, local_en_pre[2], early_old_pre);
+
+  // A held operand waits start - 1 - read cycles, which the three hold stages must cover.
+  // Results through the lane-cross stage keep the order of their starts, so such a start waits
+  // for the latest start of its class.
+  function [3:0] wait_for;
+    input [4:0] start_at;
+    input [4:0] last_start;
+    begin
+      wait_for = (is_post && start_at <= last_start) ? last_start[3:0] + 4'd1 - start_at[3:0] :
+                                                       4'd0;
+    end
+  endfunction
+
+  wire [3:0] base_pre = wait_for(5'd2 + spread_pre, s_last_start);
+  wire [4:0] ahead_hold = {3'd0, spread_pre} + 5'd1 + {3'd0, s_ahead_age} + {1'b0, base_pre};
+  wire use_ahead = ~any_cross & (|(s_ahead & local_en_all)) & (ahead_hold <= 5'd3);
+  wire [2:0] ahead_used = s_ahead & local_en_all & {3{use_ahead}};
+  wire [2:0] local_en = local_en_all & ~ahead_used;
+  wire [3:0] local_skip = {1'b0, ahead_used};
+
+  wire [1:0] early_v1 = 2'd0;
+  wire [1:0] early_v2 = free_early(local_en[0], operand_bank[1:0], 1'b0, 2'd0, operand_bank[3:2]);
+  wire [1:0] key_v2 = operand_bank[3:2] + early_v2;
+  wire [1:0] early_old = free_early(local_en[0], operand_bank[1:0], local_en[1], key_v2,
+                                    operand_bank[5:4]);
+  wire [1:0] local_spread = spread(local_en[1], early_v2, local_en[2], early_old);
+
+  wire [4:0] start = any_cross ? (5'd2 + XA + cross_spread) : (5'd2 + local_spread);
+
+  reg [1:0] operand_early[0:3];
+
+  always @(*) begin
+    operand_early[0] = cross1 ? cross_early_v1 : early_v1;
+    operand_early[1] = cross2 ? cross_early_v2 : early_v2;
+    operand_early[2] = early_old;
+    operand_early[3] = cross_early_mask;
+  end
+
+  // WRITE LIST
+  // Writes sit at consecutive cycles from the first; only mask results use more than one.
+  wire [1:0] narrow_group = step[2:1];
+  wire [1:0] mask_group = base[9:8];
+  wire [8:0] mask_end = {1'b0, base[7:0]} + (9'd32 >> sew[1:0]);
+  wire mask_emit = (mask_end == 9'h100) | last;
+  reg [3:0] write_en;
+  reg [3:0] write_wake;
+  reg [7:0] write_group;
+  reg [3:0] write_copy;
+  reg [4:0] write_first;
+  integer w;
+
+  always @(*) begin
+    write_en    = 4'd0;
+    write_wake  = 4'd0;
+    write_copy  = 4'd0;
+    write_group = {2'd3, 2'd2, 2'd1, gd};
+    write_first = start + LAT;
+    if (is_narrow) begin
+      write_en[0]      = 1'b1;
+      write_wake[0]    = step[0];
+      write_group[1:0] = narrow_group;
+      write_first      = start + LAT + XA;
+    end else if (is_maskgen) begin
+      write_first = start + LAT + XA;
+      write_group[1:0] = mask_group;
+      write_en[0] = mask_emit;
+      write_wake[0] = 1'b1;
+      for (w = 1; w < 4; w = w + 1) begin
+        write_group[w*2+:2] = mask_group + w[1:0];
+        if (last && (mask_group + w) <= 3) begin
+          write_en[w]   = 1'b1;
+          write_wake[w] = 1'b1;
+          write_copy[w] = 1'b1;
+        end
+      end
+    end else begin
+      write_en[0]   = wr & ~divide;
+      write_wake[0] = 1'b1;
+    end
+  end
+
+  // READ AND WRITE SLOTS
+  // Reads 0 to 3 are the operands, reads 4 to 7 the old destination words of routed writes.
+  integer r;
+  reg [4:0] step_off;
+
+  always @(*) begin
+    step_off      = 5'd0;
+    m_rd_en       = 8'd0;
+    m_rd_off      = 40'd0;
+    m_rd_bank     = 16'd0;
+    m_rd_addr     = 48'd0;
+    m_wr_en       = 4'd0;
+    m_wr_off      = 20'd0;
+    m_wr_bank     = 8'd0;
+    m_wr_src      = 16'd0;
+    m_wr_old_en   = 4'd0;
+    m_wr_old_bank = 8'd0;
+    m_wr_wake     = 4'd0;
+    for (r = 0; r < 4; r = r + 1) begin
+      m_rd_en[r] = operand_en[r] & ~local_skip[r];
+      m_rd_off[r*5+:5] = start - 5'd1 - (operand_cross[r] ? XA : 0) - operand_early[r];
+      m_rd_bank[r*2+:2] = operand_bank[r*2+:2];
+      m_rd_addr[r*6+:6] = operand_addr[r*6+:6];
+    end
+    for (r = 0; r < 4; r = r + 1) begin
+      step_off = r[4:0];
+      m_wr_en[r] = write_en[r];
+      m_wr_off[r*5+:5] = write_first + step_off;
+      m_wr_bank[r*2+:2] = pd + write_group[r*2+:2];
+      m_wr_src[r*4+:4] = write_copy[r] ? `BV_WSRC_COPY : is_post ? SRC_XWR : SRC_FU;
+      m_wr_wake[r] = write_wake[r];
+      if (is_post && !zold) begin
+        m_wr_old_en[r] = write_en[r];
+        m_wr_old_bank[r*2+:2] = pold[1:0] + write_group[r*2+:2];
+        m_rd_en[4+r] = write_en[r];
+        m_rd_off[(4+r)*5+:5] = write_first + step_off - 5'd1;
+        m_rd_bank[(4+r)*2+:2] = pold[1:0] + write_group[r*2+:2];
+        m_rd_addr[(4+r)*6+:6] = pold;
+      end
+    end
+  end
+
+  assign m_rd_local = {5'd0, local_en};
+
+  // Routed operands reach the lanes ALIGN cycles after their bank read.
+  assign m_route_en = {cross_en[1], cross_en[0], cross_en[3]};
+  assign m_route_off = {m_rd_off[5+:5] + ALIGN, m_rd_off[0+:5] + ALIGN, m_rd_off[15+:5] + ALIGN};
+  assign m_route_bank = {operand_bank[3:2], operand_bank[1:0], operand_bank[7:6]};
+
+  // COMPLETION OFFSETS
+  wire [2:0] write_count = write_en[0] + write_en[1] + write_en[2] + write_en[3];
+  wire [4:0] post_last = write_first + {2'd0, write_count} - 5'd1;
+
+  assign m_unit_write = write_en[0] & ~is_post;
+  assign m_post = is_post;
+  assign m_divide = divide;
+  assign m_start = start;
+  assign m_last = last;
+  assign m_rd_last = (is_post && !zold && write_count != 3'd0) ? post_last - 5'd1 : start - 5'd1;
+  assign m_wr_last = (write_count != 3'd0) ? post_last : start;
+
+  // START PAYLOAD
+  function [4:0] operand_field;
+    input en;
+    input routed;
+    input [1:0] bank;
+    input [2:0] early;
+    begin
+      if (!en) operand_field = {2'd0, `BV_OPD_NONE};
+      else if (routed) operand_field = {2'd0, `BV_OPD_CROSS};
+      else if (early == 3'd3) operand_field = {bank, `BV_OPD_HOLD3};
+      else operand_field = {bank, `BV_OPD_DIRECT + early};
+    end
+  endfunction
+
+  // FORMS
+  // Form d*3+r starts d cycles after the base start and reads the lane-local operands r cycles
+  // earlier than the pattern, which moves their bank phases (d and r up to two). A held operand
+  // was read in the cycle after it was taken, start - 1 + age cycles ahead.
+  wire [3:0] base_delay = wait_for(start, s_last_start);
+  assign m_base_delay = base_delay;
+  wire [2:0] held_early = start[2:0] - 3'd1 + {1'b0, s_ahead_age} + base_delay[2:0];
+  reg [3*3-1:0] form_early;
+  reg [1:0] form_d;
+  reg [1:0] form_r;
+  integer form;
+  integer k;
+
+  always @(*) begin
+    m_forms_ok = 9'd0;
+    m_operands = 135'd0;
+    form_early = 9'd0;
+    form_d = 2'd0;
+    form_r = 2'd0;
+    for (form = 0; form < 9; form = form + 1) begin
+      form_d = (form >= 6) ? 2'd2 : (form >= 3) ? 2'd1 : 2'd0;
+      form_r = (form % 3 == 2) ? 2'd2 : (form % 3 == 1) ? 2'd1 : 2'd0;
+      for (k = 0; k < 3; k = k + 1) begin
+        if (ahead_used[k]) form_early[k*3+:3] = held_early + form_d;
+        else form_early[k*3+:3] = {1'b0, operand_early[k]} + form_r;
+      end
+      m_forms_ok[form] = ~(use_ahead & (ahead_hold + {3'd0, form_d} > 5'd3)) &
+                         ~((|local_en) & (form_r != 2'd0) &
+                           (({1'b0, local_spread} + {1'b0, form_r} > 3'd3) |
+                            ({1'b0, start} + {1'b0, base_delay} + {3'd0, form_d} <
+                             6'd2 + {4'd0, local_spread} + {4'd0, form_r}))) &
+                         ({1'b0, start} + {1'b0, base_delay} + {3'd0, form_d} <= 6'd9);
+      m_operands[form*15+:15] = {
+        operand_field(local_en_all[2], 1'b0, operand_bank[5:4], form_early[8:6]),
+        operand_field(operand_en[1] | cross2, cross2, operand_bank[3:2], form_early[5:3]),
+        operand_field(operand_en[0] | cross1, cross1, operand_bank[1:0], form_early[2:0])
+      };
+    end
+  end
+
+  wire masked = rdm & ~mask_is_data;
+  wire [2:0] rounding = (CLS == `BV_LCLS_FP) ? s_gop[`BV_GOP_FRM] : {1'b0, s_gop[`BV_GOP_VXRM]};
+
+  assign m_fu_field = {
+    masked,
+    body,
+    ewl,
+    base,
+    s_gop[`BV_GOP_SCALAR],
+    rounding,
+    sew,
+    insn,
+    1'b1
+  };
+
+  assign m_route_param = {ewl, base[7:0], fl, q};
+  assign m_post_info = {is_maskgen, is_narrow, sew, step, first, last, mask_emit, base};
+
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on WIDTHEXPAND */
+
+  // LMUL and the ROB index are not needed for the pattern
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [13:0] unused_fields = {s_gop[`BV_GOP_LMUL], s_gop[`BV_GOP_ROB], part[4:3], pd_reg_field[5:2]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
