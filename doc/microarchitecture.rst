@@ -28,7 +28,8 @@ Units
    * - Lane sequencer
      - ``bv_lane_seq``
      - bank read and write slots, skew chain, lane-cross stage, mask-result
-       packer, central register read and write ports, wakeups
+       packer, central register read and write ports, wakeups, divider
+       write-back, reads-done and done per micro-op
    * - Lane (x4)
      - ``bv_lane``
      - four 64 x 64 register-file banks, operand collector, ``bv_alu``,
@@ -278,14 +279,61 @@ Lane timing
 
 The sequencer takes group-ops into a two-entry stage per class, whose ready
 depends only on its occupancy, and places each one a cycle after the
-handshake. A group-op issued (placed) at t reads its bank at t+1 and starts
-its functional unit at t+2, or up to three cycles later when the sequencer staggers a stream to
-avoid a bank conflict. The operand collector holds early operands for that
-time. The ALU writes one cycle after its start, the multiplier three and the
-FMA five, each up to two cycles later when the write port of the bank is
-taken. Masked and lane-crossing group-ops pass through the lane-cross stage
-and take four more cycles. Wakeups are announced two cycles ahead of every
-write.
+handshake. A group-op placed at t reads its banks at t+1 and starts its
+functional unit at t+2. The ALU writes one cycle after its start, the
+multiplier three and the FMA five. Masked and lane-crossing group-ops read
+their routed operands four cycles earlier and start four cycles later.
+Wakeups are announced two cycles ahead of every write.
+
+Placement
+~~~~~~~~~
+
+Placement is a test of fixed patterns, not a search. The pattern of a
+group-op is worked out from its registered fields alone: which banks it reads
+and in which cycle, which bank its result writes and when, and its start cycle.
+Group g of register p sits in bank (p + g) mod 4, so an operand read at offset
+a has the bank phase (p - a) mod 4, and that phase stays the same along a
+stream of group-ops placed one a cycle. We give every operand of a group-op
+its own phase by reading the later ones one or two cycles early and holding
+them in the collector (``hold1`` to ``hold3``). A stream then never collides
+with itself.
+
+An operand that is not being chained (no write to its word is due in the
+cycle after the handshake) can also be read one cycle earlier still, in the
+cycle between the handshake and placement, into the collector. The choice is
+made at the handshake:
+
+* a group-op with a chained operand reads ahead as many of its other operands
+  as keep all phases distinct, so only the chained operand reads at W+1 and a
+  group still starts at W+2;
+* any other group-op reads ahead only as many as it needs for distinct phases;
+* a class reads ahead only while its starts are at most three cycles behind
+  placement, and takes its whole set of reads ahead or none.
+
+Each class tests its pattern in 27 forms: started now or up to two cycles
+later, with the lane-local reads as patterned or up to two cycles earlier,
+and the unit write at its latency or one or two cycles late (the lane keeps
+results two cycles). A form fits when none of its read, write, lane-cross and
+start slots is reserved in the registered state and none of its reads or
+writes falls in the same slot as the pattern of a class ahead of it. The
+integer class goes first, then multiply, then FP. The integer class takes
+its first fitting form, and the later classes test against that form. The FP
+class tests against every fitting form of the multiply class. A group-op that
+fits no form tries again next cycle, when every bank has rotated by one. No
+class's choice feeds another class's tests beyond that one step.
+
+The reservations cover 22 cycles, the longest pattern of the FP class through
+the lane-cross stage. A start more than nine cycles after placement is never
+taken, because the eight start slots per class rely on it. Results through
+the lane-cross stage (narrowing and mask-producing group-ops) start in the
+order of placement within their class, so the mask packer sees steps in
+order.
+
+Reads-done and done are tracked per micro-op, in eight entries per class. The
+last group-op of a micro-op records when its last read and its last write
+reach lane 3, no earlier than those of the group-ops placed before it in its
+class, and the reports go out in those cycles or after. A last group-op is not
+placed while its class has no free entry.
 
 .. list-table::
    :header-rows: 1
@@ -296,21 +344,73 @@ write.
      - accepted at t, bank read at t+1, 256-bit data returned at t+6
    * - central write
      - granted at t, written at t+3, wakeup at t+1 when ``final`` is set
+   * - held divider result
+     - granted at t, written at t+3, wakeup at t+1
    * - narrowing and mask-producing results
      - written four cycles after the functional-unit result
+   * - reads-done
+     - four cycles after the last bank read in lane 0
+   * - done
+     - four cycles after the last write in lane 0, and after reads-done
 
+Group-ops keep clear of every central request of the cycle, granted or not.
 A central read is never placed in the cycle in which its word is written,
 because the bank returns the old word there. A refused central read keeps new
 group-op reads off its bank until it is taken, so a steady stream cannot
-starve it. No group-op starts more than nine cycles after placement, and the
-eight start slots per class rely on that.
+starve it.
 
 Narrowing group-ops write half of destination group s/2 on every step (lanes
 2h and 2h+1), and only the odd step announces the group. The mask-result
 packer derives its destination groups from the step number, and the v0 word
-of a group-op follows from its element index. A kill drops every write of a
-killed group-op that has not yet reached a bank. A killed group-op still
-starts its functional unit, because lanes have no kill input.
+of a group-op follows from its element index. A kill drops a group-op still
+in the stage, every write of a killed group-op that has not yet reached a
+bank, and the functional-unit start of a killed group-op that has not yet
+reached lane 0. Lanes 1 to 3 still start a group-op that lane 0 started
+before the kill, because lanes have no kill input.
+
+Dividers
+~~~~~~~~
+
+The integer divider sits in ``bv_muldiv`` and is started through the
+multiply class, and the FP divide and square root sits in ``bv_fpu`` and is
+started through the FP class. The sequencer decodes a divide from the
+instruction: OPMVV or OPMVX with funct6 100000 to 100011 (vdivu, vdiv, vremu,
+vrem), OPFVV or OPFVF with funct6 100000 (vfdiv), OPFVF with 100001 (vfrdiv),
+and OPFVV with funct6 010011 and vs1 00000 (vfsqrt). A divide takes one group
+(the 64-bit word of each lane) per run, and its run length is fixed per SEW
+or format:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Run length in cycles (``bv_defs.vh``)
+   * - integer divide, SEW 8, 16, 32, 64
+     - ``BV_DIV_RUN_E8`` 6, ``BV_DIV_RUN_E16`` 10, ``BV_DIV_RUN_E32`` 18,
+       ``BV_DIV_RUN_E64`` 34
+   * - FP divide and square root, FP16, FP32, FP64
+     - ``BV_FDIV_RUN_H`` 10, ``BV_FDIV_RUN_S`` 16, ``BV_FDIV_RUN_D`` 32
+
+The unit merges the old destination and the active elements itself and holds
+the result, and the FPU also the flags of the active elements, until the next
+divide start in that lane. The write-back follows these rules:
+
+* a divide group-op is placed only while its divider is free, with no write
+  of its own in the pattern;
+* once the result is held in lane 0 at or before three cycles ahead, the
+  divider asks for a write slot three cycles ahead (source ``BV_WSRC_DIV`` or
+  ``BV_WSRC_FDIV``) under the bank rules of every other write, after the
+  central writes, and keeps asking until it gets one;
+* the divider counts as busy until two cycles after that grant, so the next
+  divide starts after the held write in every lane;
+* the FP flags are taken from the lane returns in the cycle each lane writes
+  the held result, and added to the micro-op's fflags;
+* done of a divide micro-op follows the held write of its last group by seven
+  cycles;
+* a kill abandons the run: the divider is free at once, the held write is
+  dropped, and a divide start still waiting in the start slots is dropped.
+
+The multiplier and the FMA keep taking group-ops while a divider runs.
 
 Register life
 -------------

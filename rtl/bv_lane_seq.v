@@ -100,9 +100,21 @@ module bv_lane_seq (
   wire [1:0] st_rd_bank = s_st_rd_preg[1:0] + s_st_rd_group;
   wire [1:0] pm_rd_bank = s_pm_rd_preg[1:0] + s_pm_rd_group;
 
-  wire ld_wr_free = ~wr_busy_reg[CW_LAT*4+ld_wr_bank];
-  wire pm_wr_free = ~wr_busy_reg[CW_LAT*4+pm_wr_bank] &
-                    ~(s_ld_wr_valid & (ld_wr_bank == pm_wr_bank));
+  // Group-op placement reads only registered state. A central port keeps clear of the banks the
+  // group-ops in the stage might take next cycle (the read banks of every operand, and the write
+  // bank of an integer result, the only one written three cycles after placement). A refused
+  // request holds its bank against new group-ops from the next cycle, and the port then ignores
+  // the stage for that bank, so neither side can starve the other.
+  reg [3:0] rd_hold_reg;
+  reg [3:0] wr_hold_reg;
+  wire [NCLS*4-1:0] stage_rd_banks;
+  wire [3:0] stage_wr_banks;
+  wire [3:0] stage_rd_any = stage_rd_banks[3:0] | stage_rd_banks[7:4] | stage_rd_banks[11:8];
+  wire [3:0] rd_taken1 = rd_busy_reg[4+:4] | (stage_rd_any & ~rd_hold_reg);
+  wire [3:0] wr_taken3 = wr_busy_reg[CW_LAT*4+:4] | (stage_wr_banks & ~wr_hold_reg);
+
+  wire ld_wr_free = ~wr_taken3[ld_wr_bank];
+  wire pm_wr_free = ~wr_taken3[pm_wr_bank] & ~(s_ld_wr_valid & (ld_wr_bank == pm_wr_bank));
   wire ld_wr_go = s_ld_wr_valid & ld_wr_free & ~rst;
   wire pm_wr_go = s_pm_wr_valid & pm_wr_free & ~rst;
 
@@ -125,7 +137,7 @@ module bv_lane_seq (
   wire st_rd_clear = s_st_rd_zero | ~stale(wr_next_en, wr_next_addr, st_rd_bank, s_st_rd_preg);
   wire pm_rd_clear = s_pm_rd_zero | ~stale(wr_next_en, wr_next_addr, pm_rd_bank, s_pm_rd_preg);
 
-  wire [3:0] rd_busy1 = rd_busy_reg[4+:4];
+  wire [3:0] rd_busy1 = rd_taken1;
   wire ld_rd_free = s_ld_rd_zero | ~rd_busy1[ld_rd_bank];
   wire ld_rd_go = s_ld_rd_valid & ld_rd_free & ld_rd_clear & ~rst;
   wire [3:0] rd_busy2 = rd_busy1 | ((ld_rd_go & ~s_ld_rd_zero) ? (4'd1 << ld_rd_bank) : 4'd0);
@@ -141,21 +153,29 @@ module bv_lane_seq (
   assign s_st_rd_ready = st_rd_free & st_rd_clear & ~rst;
   assign s_pm_rd_ready = pm_rd_free & pm_rd_clear & ~rst;
 
-  // Group-ops keep clear of every central request of this cycle, granted or not, so their
-  // placement does not wait on the central grants.
   wire [3:0] central_rd_request =
       ((s_ld_rd_valid & ~s_ld_rd_zero) ? (4'd1 << ld_rd_bank) : 4'd0) |
       ((s_st_rd_valid & ~s_st_rd_zero) ? (4'd1 << st_rd_bank) : 4'd0) |
       ((s_pm_rd_valid & ~s_pm_rd_zero) ? (4'd1 << pm_rd_bank) : 4'd0);
   wire [3:0] central_wr_request = (s_ld_wr_valid ? (4'd1 << ld_wr_bank) : 4'd0) |
                                   (s_pm_wr_valid ? (4'd1 << pm_wr_bank) : 4'd0);
+  wire [3:0] rd_refused = ((s_ld_rd_valid & ~s_ld_rd_zero & ~ld_rd_go) ? (4'd1 << ld_rd_bank) : 4'd0) |
+                          ((s_st_rd_valid & ~s_st_rd_zero & ~st_rd_go) ? (4'd1 << st_rd_bank) : 4'd0) |
+                          ((s_pm_rd_valid & ~s_pm_rd_zero & ~pm_rd_go) ? (4'd1 << pm_rd_bank) : 4'd0);
+  wire [3:0] wr_refused = ((s_ld_wr_valid & ~ld_wr_go) ? (4'd1 << ld_wr_bank) : 4'd0) |
+                          ((s_pm_wr_valid & ~pm_wr_go) ? (4'd1 << pm_wr_bank) : 4'd0);
 
-  // A refused central read keeps new group-op reads off its bank until it is taken, because slots
-  // booked ahead by a steady stream could otherwise refuse it for as long as the stream lasts.
-  wire [3:0] rd_hold = ((s_ld_rd_valid & ~s_ld_rd_zero & ~ld_rd_go) ? (4'd1 << ld_rd_bank) : 4'd0) |
-                       ((s_st_rd_valid & ~s_st_rd_zero & ~st_rd_go) ? (4'd1 << st_rd_bank) : 4'd0) |
-                       ((s_pm_rd_valid & ~s_pm_rd_zero & ~pm_rd_go) ? (4'd1 << pm_rd_bank) : 4'd0);
-  wire [H*4-1:0] rd_blocked = rd_busy_reg | {{(H - 2) {rd_hold}}, central_rd_request, 4'd0};
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_hold_reg <= 4'd0;
+      wr_hold_reg <= 4'd0;
+    end else begin
+      rd_hold_reg <= rd_refused;
+      wr_hold_reg <= wr_refused;
+    end
+  end
+
+  wire [H*4-1:0] rd_blocked = rd_busy_reg | {{(H - 1) {rd_hold_reg}}, 4'd0};
 
   // DIVIDER WRITE REQUESTS
   wire [1:0] divider_busy;
@@ -168,7 +188,7 @@ module bv_lane_seq (
   wire [3:0] divider_wr_request = (divider_request[0] ? (4'd1 << divider_request_bank[1:0]) : 4'd0) |
                                   (divider_request[1] ? (4'd1 << divider_request_bank[3:2]) : 4'd0);
   wire [H*4-1:0] wr_blocked = wr_busy_reg |
-                              ({{H * 4 - 4{1'b0}}, central_wr_request | divider_wr_request} << (CW_LAT * 4));
+                              ({{H * 4 - 4{1'b0}}, wr_hold_reg | divider_wr_request} << (CW_LAT * 4));
 
   // INPUT STAGE
   reg [4:0] last_start_reg[0:NCLS-1];
@@ -186,17 +206,56 @@ module bv_lane_seq (
   wire [NCLS*3*6-1:0] ahead_addr;
   wire [NCLS*3-1:0] ahead_want;
   wire [3:0] stage_rd_next;
+  wire [3:0] ahead_blocked = rd_busy_reg[4+:4] | central_rd_request | stage_rd_next;
+
+  // BANKS A STAGED GROUP-OP MAY TAKE NEXT CYCLE
+  // Lane-crossing and masked group-ops are taken to read any bank. The functions read a few
+  // fields of a whole group-op.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [3:0] read_banks;
+    input [`BV_GOP_W-1:0] gop;
+    reg [5:0] p1;
+    reg [5:0] p2;
+    reg [5:0] pold;
+    reg [2:0] shape;
+    begin
+      p1 = gop[`BV_GOP_P1];
+      p2 = gop[`BV_GOP_P2];
+      pold = gop[`BV_GOP_POLD];
+      shape = gop[`BV_GOP_SHAPE];
+      read_banks = 4'd0;
+      if (gop[`BV_GOP_RD1] && !gop[`BV_GOP_Z1])
+        read_banks = read_banks | (4'd1 << (p1[1:0] + gop[`BV_GOP_G1]));
+      if (gop[`BV_GOP_RD2] && !gop[`BV_GOP_Z2])
+        read_banks = read_banks | (4'd1 << (p2[1:0] + gop[`BV_GOP_G2]));
+      if (gop[`BV_GOP_RDOLD] && !gop[`BV_GOP_ZOLD])
+        read_banks = read_banks | (4'd1 << (pold[1:0] + gop[`BV_GOP_GD]));
+      if ((gop[`BV_GOP_RDM] && !gop[`BV_GOP_ZM]) || shape != `BV_SHAPE_ELEM) read_banks = 4'hf;
+    end
+  endfunction
+
+  function [3:0] write_bank;
+    input [`BV_GOP_W-1:0] gop;
+    reg [5:0] pd;
+    begin
+      pd = gop[`BV_GOP_PD];
+      write_bank = 4'd1 << (pd[1:0] + gop[`BV_GOP_GD]);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ-AHEAD CHOICE
   // A group-op reads its lane-local operands in the cycle after placement, or, for operands not
-  // being chained, one cycle earlier into the collector. The smallest early set that gives every
-  // operand its own bank phase (bank, less one if read after placement) is taken, so a stream of
-  // such group-ops one cycle apart never meets itself and a chained operand keeps its read in the
-  // cycle after the write.
+  // being chained, one cycle earlier into the collector. Of the early sets that give every operand
+  // its own bank phase (bank, less one if read after placement) and find their banks free, a
+  // group-op with a chained operand takes the largest and any other the smallest. A stream of such
+  // group-ops one cycle apart then never meets itself, and a chained operand keeps its read in the
+  // cycle after the write while that cycle stays free for the reads ahead of the next micro-op.
   function [2:0] ahead_choice;
     input [2:0] en;
     input [2:0] chained;
     input [5:0] bank;
+    input [3:0] taken;  // banks already read in the cycle after the handshake
     reg [2:0] set;
     reg [5:0] phase;
     reg found;
@@ -209,13 +268,20 @@ module bv_lane_seq (
       found = 1'b0;
       for (pick = 0; pick < 8; pick = pick + 1) begin
         case (pick)
-          3: set = 3'b100;
-          4: set = 3'b011;
-          default: set = pick[2:0];
+          0: set = 3'b111;
+          1: set = 3'b011;
+          2: set = 3'b101;
+          3: set = 3'b110;
+          4: set = 3'b001;
+          5: set = 3'b010;
+          6: set = 3'b100;
+          default: set = 3'b000;
         endcase
+        if (!(|chained)) set = ~set;
         clash = |(set & ~(en & ~chained));
         for (i = 0; i < 3; i = i + 1) begin
           phase[i*2+:2] = set[i] ? bank[i*2+:2] : bank[i*2+:2] - 2'd1;
+          if (set[i] && taken[bank[i*2+:2]]) clash = 1'b1;
         end
         for (i = 0; i < 3; i = i + 1) begin
           for (j = i + 1; j < 3; j = j + 1) begin
@@ -238,6 +304,11 @@ module bv_lane_seq (
       reg main_killed_reg;
       reg [2:0] main_ahead_reg;
       reg [1:0] main_age_reg;
+      reg [3:0] main_rd_banks_reg;
+      // only the integer class writes three cycles after placement
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [3:0] main_wr_bank_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
       reg [`BV_GOP_W-1:0] skid_gop_reg;
       reg skid_valid_reg;
       reg skid_killed_reg;
@@ -267,6 +338,8 @@ module bv_lane_seq (
           main_killed_reg <= skid_valid_reg ? skid_killed : in_killed;
           main_ahead_reg  <= skid_valid_reg ? 3'd0 : ahead_grant[c*3+:3];
           main_age_reg    <= 2'd0;
+          main_rd_banks_reg <= read_banks(skid_valid_reg ? skid_gop_reg : in_gop);
+          main_wr_bank_reg <= write_bank(skid_valid_reg ? skid_gop_reg : in_gop);
         end else begin
           main_killed_reg <= main_killed;
           if (main_age_reg != 2'd3) main_age_reg <= main_age_reg + 2'd1;
@@ -284,6 +357,10 @@ module bv_lane_seq (
       assign stage_killed[c] = main_killed;
       assign stage_ahead[c*3+:3] = main_ahead_reg;
       assign stage_age[c*2+:2] = main_age_reg;
+      assign stage_rd_banks[c*4+:4] = main_valid_reg ? main_rd_banks_reg : 4'd0;
+      if (c == `BV_LCLS_INT) begin : g_int_write
+        assign stage_wr_banks = main_valid_reg ? main_wr_bank_reg : 4'd0;
+      end
       assign s_gop_ready[c] = ~skid_valid_reg & ~rst;
       // Reads ahead only pay off while the class's starts are close behind placement, because the
       // collector holds an operand for three cycles at most.
@@ -323,7 +400,7 @@ module bv_lane_seq (
         wire [1:0] bank = local_bank[k*2+:2];
         assign chained[k] = wr_next_en[bank] & (wr_next_addr[bank*6+:6] == local_addr[k*6+:6]);
       end
-      assign ahead_set = ahead_choice(local_en, local_en & chained, local_bank);
+      assign ahead_set = ahead_choice(local_en, local_en & chained, local_bank, ahead_blocked);
       assign ahead_want[c*3+:3] = ahead_set & {3{ahead_direct[c]}};
       assign ahead_bank[c*6+:6] = local_bank;
       assign ahead_addr[c*18+:18] = local_addr;
@@ -340,7 +417,7 @@ module bv_lane_seq (
 
   always @(*) begin
     ahead_pick  = {NCLS * 3{1'b0}};
-    ahead_taken = rd_busy_reg[4+:4] | central_rd_request | stage_rd_next;
+    ahead_taken = ahead_blocked;
     for (ac0 = 0; ac0 < NCLS; ac0 = ac0 + 1) begin
       ahead_need  = 4'd0;
       ahead_clash = 1'b0;
@@ -582,7 +659,6 @@ module bv_lane_seq (
 
   wire [NCLS*2-1:0] late;
   wire [NCLS*4-1:0] delay;
-  wire [NCLS*2-1:0] shift;
   wire [NCLS*4-1:0] form_taken;
   wire [NCLS*5-1:0] start;
 
@@ -610,8 +686,6 @@ module bv_lane_seq (
       assign form_taken[c*4+:4] = form;
       assign delay[c*4+:4] = pat_base_delay[c*4+:4] + ((form >= 4'd6) ? 4'd2 :
                                                        (form >= 4'd3) ? 4'd1 : 4'd0);
-      assign shift[c*2+:2] = (form == 4'd2 || form == 4'd5 || form == 4'd8) ? 2'd2 :
-                             (form == 4'd1 || form == 4'd4 || form == 4'd7) ? 2'd1 : 2'd0;
       assign late[c*2+:2] = write_ok[0] ? 2'd0 : write_ok[1] ? 2'd1 : 2'd2;
       assign start[c*5+:5] = pat_start[c*5+:5] + {1'b0, delay[c*4+:4]};
     end
@@ -627,6 +701,146 @@ module bv_lane_seq (
       assign push_slot[c*3+:3] = slot_reg + start[c*5+:3];
     end
   endgenerate
+
+  // TAKEN FORMS
+  // The pattern of each class is laid out at its base offsets, and the taken form shifts it. The
+  // sources of one entry never overlap, so every payload is an OR of its sources.
+  reg [H*4-1:0] base_rd_local[0:NCLS-1];
+  reg [H*4*6-1:0] base_rd_local_addr[0:NCLS-1];
+  reg [H*4*6-1:0] base_rd_other_addr[0:NCLS-1];
+  reg [H*4*4-1:0] base_wr_src[0:NCLS-1][0:2];
+  reg [H*4-1:0] base_wr_old_en[0:NCLS-1][0:2];
+  reg [H*4*2-1:0] base_wr_old_bank[0:NCLS-1][0:2];
+  reg [H*4-1:0] base_wr_wake[0:NCLS-1][0:2];
+  reg [H*4*2-1:0] base_wr_age[0:NCLS-1][0:2];
+  reg [3*H-1:0] base_route_en[0:NCLS-1];
+  reg [3*H*2-1:0] base_route_bank[0:NCLS-1];
+  reg [H*4-1:0] take_rd_en[0:NCLS-1];
+  reg [H*4*6-1:0] take_rd_addr[0:NCLS-1];
+  reg [H*4-1:0] take_wr_en[0:NCLS-1];
+  reg [H*4*6-1:0] take_wr_addr[0:NCLS-1];
+  reg [H*4*4-1:0] take_wr_src[0:NCLS-1];
+  reg [H*4-1:0] take_wr_old_en[0:NCLS-1];
+  reg [H*4*2-1:0] take_wr_old_bank[0:NCLS-1];
+  reg [H*4-1:0] take_wr_wake[0:NCLS-1];
+  reg [H*4*2-1:0] take_wr_age[0:NCLS-1];
+  reg [H*4*5-1:0] take_wr_rob[0:NCLS-1];
+  reg [H-1:0] take_fu[0:NCLS-1];
+  reg [H-1:0] take_xw[0:NCLS-1];
+  reg [3*H-1:0] take_route_en[0:NCLS-1];
+  reg [3*H*2-1:0] take_route_bank[0:NCLS-1];
+  reg [3*H*3-1:0] take_route_slot[0:NCLS-1];
+  integer tc;
+  integer tr;
+  integer tl;
+  integer tf;
+  integer te;
+  integer base_entry;
+  integer take_delay;
+  reg [5:0] class_pd;
+  reg [4:0] class_rob;
+
+  always @(*) begin
+    take_delay = 0;
+    class_pd = 6'd0;
+    class_rob = 5'd0;
+    for (tc = 0; tc < NCLS; tc = tc + 1) begin
+      base_rd_local[tc] = {H * 4{1'b0}};
+      base_rd_local_addr[tc] = {H * 4 * 6{1'b0}};
+      base_rd_other_addr[tc] = {H * 4 * 6{1'b0}};
+      base_route_en[tc] = {3 * H{1'b0}};
+      base_route_bank[tc] = {3 * H * 2{1'b0}};
+      for (tr = 0; tr < 8; tr = tr + 1) begin
+        base_entry = pat_rd_off[(tc*8+tr)*5+:5] * 4 + pat_rd_bank[(tc*8+tr)*2+:2];
+        if (pat_rd_en[tc*8+tr] && pat_rd_local[tc*8+tr]) begin
+          base_rd_local[tc][base_entry] = 1'b1;
+          base_rd_local_addr[tc][base_entry*6+:6] = base_rd_local_addr[tc][base_entry*6+:6] |
+                                                     pat_rd_addr[(tc*8+tr)*6+:6];
+        end
+        if (pat_rd_en[tc*8+tr] && !pat_rd_local[tc*8+tr]) begin
+          base_rd_other_addr[tc][base_entry*6+:6] = base_rd_other_addr[tc][base_entry*6+:6] |
+                                                     pat_rd_addr[(tc*8+tr)*6+:6];
+        end
+      end
+      for (tr = 0; tr < 3; tr = tr + 1) begin
+        base_entry = tr * H + pat_route_off[(tc*3+tr)*5+:5];
+        if (pat_route_en[tc*3+tr]) begin
+          base_route_en[tc][base_entry] = 1'b1;
+          base_route_bank[tc][base_entry*2+:2] = pat_route_bank[(tc*3+tr)*2+:2];
+        end
+      end
+      for (tl = 0; tl < 3; tl = tl + 1) begin
+        base_wr_src[tc][tl] = {H * 4 * 4{1'b0}};
+        base_wr_old_en[tc][tl] = {H * 4{1'b0}};
+        base_wr_old_bank[tc][tl] = {H * 4 * 2{1'b0}};
+        base_wr_wake[tc][tl] = {H * 4{1'b0}};
+        base_wr_age[tc][tl] = {H * 4 * 2{1'b0}};
+        for (tr = 0; tr < 4; tr = tr + 1) begin
+          base_entry = (pat_wr_off[(tc*4+tr)*5+:5] + ((tr == 0 && pat_unit_write[tc]) ? tl : 0)) * 4 +
+                       pat_wr_bank[(tc*4+tr)*2+:2];
+          if (pat_wr_en[tc*4+tr]) begin
+            base_wr_src[tc][tl][base_entry*4+:4] = pat_wr_src[(tc*4+tr)*4+:4];
+            base_wr_old_en[tc][tl][base_entry] = pat_wr_old_en[tc*4+tr];
+            base_wr_old_bank[tc][tl][base_entry*2+:2] = pat_wr_old_bank[(tc*4+tr)*2+:2];
+            base_wr_wake[tc][tl][base_entry] = pat_wr_wake[tc*4+tr];
+            base_wr_age[tc][tl][base_entry*2+:2] = (tr == 0 && pat_unit_write[tc]) ? tl[1:0] : 2'd0;
+          end
+        end
+      end
+    end
+
+    for (tc = 0; tc < NCLS; tc = tc + 1) begin
+      take_rd_en[tc] = {H * 4{1'b0}};
+      take_rd_addr[tc] = {H * 4 * 6{1'b0}};
+      take_wr_en[tc] = {H * 4{1'b0}};
+      take_wr_src[tc] = {H * 4 * 4{1'b0}};
+      take_wr_old_en[tc] = {H * 4{1'b0}};
+      take_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
+      take_wr_wake[tc] = {H * 4{1'b0}};
+      take_wr_age[tc] = {H * 4 * 2{1'b0}};
+      take_xw[tc] = {H{1'b0}};
+      take_route_en[tc] = {3 * H{1'b0}};
+      take_route_bank[tc] = {3 * H * 2{1'b0}};
+      take_fu[tc] = {H{1'b0}};
+      take_wr_addr[tc] = {H * 4 * 6{1'b0}};
+      take_wr_rob[tc] = {H * 4 * 5{1'b0}};
+      take_route_slot[tc] = {3 * H * 3{1'b0}};
+      for (tf = 0; tf < FORMS; tf = tf + 1) begin
+        if (accept[tc] && form_taken[tc*4+:4] == tf) begin
+          take_delay = pat_base_delay[tc*4+:4] + tf / 3;
+          take_rd_en[tc] = ((base_rd_local[tc] << (take_delay * 4)) >> ((tf % 3) * 4)) |
+                           (rd_other_mask[tc] << (take_delay * 4));
+          take_rd_addr[tc] = ((base_rd_local_addr[tc] << (take_delay * 24)) >> ((tf % 3) * 24)) |
+                             (base_rd_other_addr[tc] << (take_delay * 24));
+          take_xw[tc] = xw_mask[tc] << take_delay;
+          for (tr = 0; tr < 3; tr = tr + 1) begin
+            take_route_en[tc][tr*H+:H] = base_route_en[tc][tr*H+:H] << take_delay;
+            take_route_bank[tc][tr*H*2+:H*2] = base_route_bank[tc][tr*H*2+:H*2] << (take_delay * 2);
+          end
+          take_fu[tc] = {{H - 1{1'b0}}, 1'b1} << (pat_start[tc*5+:5] + take_delay);
+          for (tl = 0; tl < 3; tl = tl + 1) begin
+            if (late[tc*2+:2] == tl) begin
+              take_wr_en[tc] = wr_mask[tc][tl] << (take_delay * 4);
+              take_wr_src[tc] = base_wr_src[tc][tl] << (take_delay * 16);
+              take_wr_old_en[tc] = base_wr_old_en[tc][tl] << (take_delay * 4);
+              take_wr_old_bank[tc] = base_wr_old_bank[tc][tl] << (take_delay * 8);
+              take_wr_wake[tc] = base_wr_wake[tc][tl] << (take_delay * 4);
+              take_wr_age[tc] = base_wr_age[tc][tl] << (take_delay * 8);
+            end
+          end
+        end
+      end
+      class_pd = stage_gop[tc*`BV_GOP_W+147+:6];
+      class_rob = stage_gop[tc*`BV_GOP_W+32+:5];
+      for (te = 0; te < 3 * H; te = te + 1) begin
+        if (take_route_en[tc][te]) take_route_slot[tc][te*3+:3] = push_slot[tc*3+:3];
+      end
+      for (te = 0; te < H * 4; te = te + 1) begin
+        take_wr_addr[tc][te*6+:6] = take_wr_en[tc][te] ? class_pd : 6'd0;
+        take_wr_rob[tc][te*5+:5] = take_wr_en[tc][te] ? class_rob : 5'd0;
+      end
+    end
+  end
 
   // RESERVATION UPDATE
   reg [H*4-1:0] add_rd_en;
@@ -646,11 +860,8 @@ module bv_lane_seq (
   reg [9*H*2-1:0] add_route_bank;
   reg [9*H*3-1:0] add_route_slot;
   integer ac;
-  integer ar;
   integer ap;
   integer entry;
-  integer write_offset;
-  reg [4:0] rob;
 
   always @(*) begin
     add_rd_en       = {H * 4{1'b0}};
@@ -670,35 +881,33 @@ module bv_lane_seq (
     add_route_bank  = {9 * H * 2{1'b0}};
     add_route_slot  = {9 * H * 3{1'b0}};
     entry           = 0;
-    write_offset    = 0;
-    rob             = 5'd0;
 
     // central ports
     if (ld_wr_go) begin
       entry = CW_LAT * 4 + ld_wr_bank;
       add_wr_en[entry] = 1'b1;
-      add_wr_addr[entry*6+:6] = s_ld_wr_preg;
-      add_wr_src[entry*4+:4] = `BV_WSRC_LD;
-      add_wr_wake[entry] = s_ld_wr_final;
+      add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_ld_wr_preg;
+      add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_LD;
+      add_wr_wake[entry] = add_wr_wake[entry] | s_ld_wr_final;
     end
     if (pm_wr_go) begin
       entry = CW_LAT * 4 + pm_wr_bank;
       add_wr_en[entry] = 1'b1;
-      add_wr_addr[entry*6+:6] = s_pm_wr_preg;
-      add_wr_src[entry*4+:4] = `BV_WSRC_PM;
-      add_wr_wake[entry] = s_pm_wr_final;
+      add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_pm_wr_preg;
+      add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_PM;
+      add_wr_wake[entry] = add_wr_wake[entry] | s_pm_wr_final;
     end
     if (ld_rd_go && !s_ld_rd_zero) begin
       add_rd_en[4+ld_rd_bank] = 1'b1;
-      add_rd_addr[(4+ld_rd_bank)*6+:6] = s_ld_rd_preg;
+      add_rd_addr[(4+ld_rd_bank)*6+:6] = add_rd_addr[(4+ld_rd_bank)*6+:6] | s_ld_rd_preg;
     end
     if (st_rd_go && !s_st_rd_zero) begin
       add_rd_en[4+st_rd_bank] = 1'b1;
-      add_rd_addr[(4+st_rd_bank)*6+:6] = s_st_rd_preg;
+      add_rd_addr[(4+st_rd_bank)*6+:6] = add_rd_addr[(4+st_rd_bank)*6+:6] | s_st_rd_preg;
     end
     if (pm_rd_go && !s_pm_rd_zero) begin
       add_rd_en[4+pm_rd_bank] = 1'b1;
-      add_rd_addr[(4+pm_rd_bank)*6+:6] = s_pm_rd_preg;
+      add_rd_addr[(4+pm_rd_bank)*6+:6] = add_rd_addr[(4+pm_rd_bank)*6+:6] | s_pm_rd_preg;
     end
 
     // held divider results
@@ -706,10 +915,10 @@ module bv_lane_seq (
       if (divider_grant[ap]) begin
         entry = CW_LAT * 4 + divider_request_bank[ap*2+:2];
         add_wr_en[entry] = 1'b1;
-        add_wr_addr[entry*6+:6] = divider_pd[ap*6+:6];
-        add_wr_src[entry*4+:4] = (ap == 0) ? `BV_WSRC_DIV : `BV_WSRC_FDIV;
+        add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | divider_pd[ap*6+:6];
+        add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | ((ap == 0) ? `BV_WSRC_DIV : `BV_WSRC_FDIV);
         add_wr_wake[entry] = 1'b1;
-        add_wr_rob[entry*5+:5] = divider_rob[ap*5+:5];
+        add_wr_rob[entry*5+:5] = add_wr_rob[entry*5+:5] | divider_rob[ap*5+:5];
         add_wr_killable[entry] = 1'b1;
       end
     end
@@ -719,49 +928,28 @@ module bv_lane_seq (
       if (ahead_grant[ap]) begin
         entry = 4 + ahead_bank[ap*2+:2];
         add_rd_en[entry] = 1'b1;
-        add_rd_addr[entry*6+:6] = ahead_addr[ap*6+:6];
+        add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | ahead_addr[ap*6+:6];
       end
     end
 
-    // group-ops
+    // group-ops, each entry filled by at most one source
     for (ac = 0; ac < NCLS; ac = ac + 1) begin
-      rob = stage_gop[ac*`BV_GOP_W+32+:5];
-      if (accept[ac]) begin
-        add_fu[ac*H+start[ac*5+:5]] = 1'b1;
-        for (ar = 0; ar < 8; ar = ar + 1) begin
-          if (pat_rd_en[ac*8+ar]) begin
-            entry = (pat_rd_off[(ac*8+ar)*5+:5] + delay[ac*4+:4] - (pat_rd_local[ac*8+ar] ? shift[ac*2+:2] : 2'd0)) * 4 +
-                    pat_rd_bank[(ac*8+ar)*2+:2];
-            add_rd_en[entry] = 1'b1;
-            add_rd_addr[entry*6+:6] = pat_rd_addr[(ac*8+ar)*6+:6];
-          end
-        end
-        for (ar = 0; ar < 3; ar = ar + 1) begin
-          if (pat_route_en[ac*3+ar]) begin
-            entry = (ac * 3 + ar) * H + pat_route_off[(ac*3+ar)*5+:5] + delay[ac*4+:4];
-            add_route_en[entry] = 1'b1;
-            add_route_bank[entry*2+:2] = pat_route_bank[(ac*3+ar)*2+:2];
-            add_route_slot[entry*3+:3] = push_slot[ac*3+:3];
-          end
-        end
-        for (ar = 0; ar < 4; ar = ar + 1) begin
-          if (pat_wr_en[ac*4+ar]) begin
-            write_offset = pat_wr_off[(ac*4+ar)*5+:5] + delay[ac*4+:4] +
-                     ((ar == 0 && pat_unit_write[ac]) ? late[ac*2+:2] : 0);
-            entry = write_offset * 4 + pat_wr_bank[(ac*4+ar)*2+:2];
-            add_wr_en[entry] = 1'b1;
-            add_wr_addr[entry*6+:6] = stage_gop[ac*`BV_GOP_W+147+:6];
-            add_wr_src[entry*4+:4] = pat_wr_src[(ac*4+ar)*4+:4];
-            add_wr_old_en[entry] = pat_wr_old_en[ac*4+ar];
-            add_wr_old_bank[entry*2+:2] = pat_wr_old_bank[(ac*4+ar)*2+:2];
-            add_wr_wake[entry] = pat_wr_wake[ac*4+ar];
-            add_wr_age[entry*2+:2] = (ar == 0 && pat_unit_write[ac]) ? late[ac*2+:2] : 2'd0;
-            add_wr_rob[entry*5+:5] = rob;
-            add_wr_killable[entry] = 1'b1;
-            if (pat_post[ac]) add_xw[ac*H+write_offset] = 1'b1;
-          end
-        end
-      end
+      add_rd_en       = add_rd_en | take_rd_en[ac];
+      add_rd_addr     = add_rd_addr | take_rd_addr[ac];
+      add_wr_en       = add_wr_en | take_wr_en[ac];
+      add_wr_addr     = add_wr_addr | take_wr_addr[ac];
+      add_wr_src      = add_wr_src | take_wr_src[ac];
+      add_wr_old_en   = add_wr_old_en | take_wr_old_en[ac];
+      add_wr_old_bank = add_wr_old_bank | take_wr_old_bank[ac];
+      add_wr_wake     = add_wr_wake | take_wr_wake[ac];
+      add_wr_age      = add_wr_age | take_wr_age[ac];
+      add_wr_rob      = add_wr_rob | take_wr_rob[ac];
+      add_wr_killable = add_wr_killable | take_wr_en[ac];
+      add_fu[ac*H+:H] = take_fu[ac];
+      add_xw[ac*H+:H] = take_xw[ac];
+      add_route_en[ac*3*H+:3*H] = take_route_en[ac];
+      add_route_bank[ac*3*H*2+:3*H*2] = take_route_bank[ac];
+      add_route_slot[ac*3*H*3+:3*H*3] = take_route_slot[ac];
     end
   end
 
@@ -939,7 +1127,19 @@ module bv_lane_seq (
       wire [127:0] x2_head = (route_now[2] && route_slot[8:6] == pop_slot) ?
           route_data[(c*3+2)*128+:128] : x2_mem[pop_slot];
 
-      assign pop[c] = fu_busy_reg[c*H+1];
+      // A start whose micro-op is killed while it waits here does not reach the lanes, so a
+      // divider freed by the kill cannot be restarted under a newer run.
+      reg [7:0] slot_killed_reg;
+      integer sk;
+
+      always @(posedge clk) begin
+        for (sk = 0; sk < 8; sk = sk + 1) begin
+          if (rst || (accept[c] && slot_in == sk[2:0])) slot_killed_reg[sk] <= 1'b0;
+          else if (kill_vec[rob_mem[sk]]) slot_killed_reg[sk] <= 1'b1;
+        end
+      end
+
+      assign pop[c] = fu_busy_reg[c*H+1] & ~slot_killed_reg[pop_slot] & ~kill_vec[rob_mem[pop_slot]];
       assign head_field[c*FU_W+:FU_W] = field_mem[pop_slot];
       assign head_rob[c*5+:5] = rob_mem[pop_slot];
       assign head_post[c*24+:24] = post_mem[pop_slot];

@@ -187,6 +187,51 @@ module tb_lane_seq;
     end
   end
 
+  // DIVIDER STAND-IN
+  // The lane dividers are placeholders, so each lane's held results come from this model: a value
+  // computed from the start operands, readable from run length cycles after the start until the
+  // next start, and a poison word before that.
+  localparam logic [63:0] POISON = 64'hbad0_bad0_bad0_bad0;
+  logic [63:0] div_hold[4][2];
+  logic [4:0] fdiv_flags_hold[4];
+  logic [63:0] div_value[4][2];
+  logic [4:0] div_flags[4];
+  int div_ready[4][2];
+  int div_uid[4][2];
+  int div_start_count = 0;
+  int div_write_count = 0;
+
+  for (genvar l = 0; l < 4; l++) begin : g_standin
+    initial begin
+      force g_lane[l].u_lane.div_data = div_hold[l][0];
+      force g_lane[l].u_lane.fdiv_data = div_hold[l][1];
+      force g_lane[l].u_lane.fdiv_fflags = fdiv_flags_hold[l];
+    end
+  end
+
+  function automatic int div_run(int d, int sew);
+    if (d == 0) begin
+      case (sew)
+        0: return `BV_DIV_RUN_E8;
+        1: return `BV_DIV_RUN_E16;
+        2: return `BV_DIV_RUN_E32;
+        default: return `BV_DIV_RUN_E64;
+      endcase
+    end
+    case (sew)
+      1: return `BV_FDIV_RUN_H;
+      2: return `BV_FDIV_RUN_S;
+      default: return `BV_FDIV_RUN_D;
+    endcase
+  endfunction
+
+  function automatic void standin_update();
+    for (int l = 0; l < 4; l++) begin
+      for (int d = 0; d < 2; d++) div_hold[l][d] = (cycle >= div_ready[l][d]) ? div_value[l][d] : POISON;
+      fdiv_flags_hold[l] = (cycle >= div_ready[l][1]) ? div_flags[l] : 5'h1f;
+    end
+  endfunction
+
   // Register-file probe: lane l, bank b, word p.
   function automatic logic [63:0] probe(int l, int b, int p);
     case (l * 4 + b)
@@ -253,6 +298,8 @@ module tb_lane_seq;
     bit killed;
     int kill_at;
     bit rdone_seen;
+    bit divide;
+    bit [4:0] fflags;
     bit done_seen;
     int writes_seen;
     int last_start3;
@@ -303,6 +350,10 @@ module tb_lane_seq;
   int pending_stable[$];
   bit mix_mode = 0;
   int mix_kind = 0;
+  bit directed = 0;
+  int dir_wr_preg[$];
+  int dir_wr_group[$];
+  int combo_gap = 0;
 
   // LAYOUT RULES
   function automatic int uop_ewl(Uop u);
@@ -478,6 +529,30 @@ module tb_lane_seq;
     return u.zold ? 64'd0 : word(u.pold, g, l);
   endfunction
 
+  // A divide start loads the stand-in of its lane and expects the held result to be written once,
+  // at or after the end of the run and before that divider's next start.
+  task automatic standin_start(Gop g, int l, int c);
+    Uop u = g.u;
+    int d = c - 1;
+    logic [63:0] value = fu_vs1[l][c] ^ {fu_vs2[l][c][62:0], fu_vs2[l][c][63]} ^ ~fu_vd[l][c] ^
+                         {56'd0, fu_active[l][c]} ^ {u.id[15:0], 48'd0};
+    if (u.killed) return;
+    if (div_uid[l][d] >= 0) begin
+      errors++;
+      $display("ERROR cycle %0d lane %0d: divider %0d restarted before its held result was written",
+               cycle, l, d);
+    end
+    div_uid[l][d] = u.id;
+    div_start_count++;
+    div_value[l][d] = value;
+    div_ready[l][d] = cycle + div_run(d, u.sew) - 1;
+    if (d == 1) begin
+      div_flags[l] = value[4:0] ^ value[9:5];
+      if (!u.killed) u.fflags |= div_flags[l];
+    end
+    push_exp(u.pd, g.gd, l, value, '1, 1'b1, u.id);
+  endtask
+
   // EXPECTED WRITES
   task automatic result_done(Gop g, int l);
     Uop u = g.u;
@@ -607,6 +682,10 @@ module tb_lane_seq;
             if (l == 0 && measuring) begin
               start_delay_sum += cycle - g.issue;
               start_count++;
+              if (directed && g.u.deps.size() > 0) begin
+                int gap = cycle - (wake_cycle[g.p1][g.g1] + 2);
+                if (gap > combo_gap) combo_gap = gap;
+              end
               if (mix_kind == 2 && g.u.deps.size() > 0) begin
                 int gap = cycle - (wake_cycle[g.p1][g.g1] + 2);
                 chain_gap_sum += gap;
@@ -614,8 +693,12 @@ module tb_lane_seq;
                 if (gap > chain_gap_max) chain_gap_max = gap;
               end
             end
-            resq[l][c].push_back(g);
-            res_due[l][c].push_back(cycle + LAT[c]);
+            if (g.u.divide) begin
+              standin_start(g, l, c);
+            end else begin
+              resq[l][c].push_back(g);
+              res_due[l][c].push_back(cycle + LAT[c]);
+            end
           end
         end
       end
@@ -639,7 +722,7 @@ module tb_lane_seq;
                    done_rob[c*5+:5], (u == null) ? -1 : u.writes_seen);
         end else begin
           u.done_seen = 1;
-          if (done_vxsat[c] !== u.vxsat || done_fflags[c*5+:5] !== 5'd0) begin
+          if (done_vxsat[c] !== u.vxsat || done_fflags[c*5+:5] !== u.fflags) begin
             errors++;
             $display("ERROR cycle %0d class %0d: done flags of rob %0d", cycle, c, u.rob);
           end
@@ -671,6 +754,12 @@ module tb_lane_seq;
             end
             rf[p][g][l*64+:64] = (rf[p][g][l*64+:64] & ~e.mask) | (e.data & e.mask);
             if (e.uid >= 0) all_uops[e.uid].writes_seen++;
+            for (int d = 0; d < 2; d++) begin
+              if (e.uid >= 0 && div_uid[l][d] == e.uid) begin
+                div_uid[l][d] = -1;
+                div_write_count++;
+              end
+            end
             if (l == 0 && e.final_ && wake_cycle[p][g] != cycle - 2) begin
               errors++;
               $display(
@@ -755,6 +844,7 @@ module tb_lane_seq;
       end
     end
 
+    standin_update();
     if (mix_mode && measuring) begin
       for (int c = 0; c < 3; c++) begin
         if (gop_valid[c] && !gop_ready[c]) mix_stall++;
@@ -862,6 +952,31 @@ module tb_lane_seq;
       u.insn[19:15] = (u.fl == 1) ? `BV_VXUNARY0_VZEXT_VF2 : (u.fl == 2) ? `BV_VXUNARY0_VZEXT_VF4 :
                                                                           `BV_VXUNARY0_VZEXT_VF8;
     end
+    // Some multiply-class and FP micro-ops are divides, which run on the iterative units.
+    if (c != 0 && u.shape == `BV_SHAPE_ELEM && $urandom_range(5) == 0) begin
+      u.divide = 1;
+      if (c == 1) begin
+        u.insn[`BV_FUNCT3] = `BV_OPMVV;
+        u.insn[`BV_FUNCT6] = {4'b1000, 2'($urandom)};
+      end else begin
+        u.sew = $urandom_range(1, 3);
+        case ($urandom_range(2))
+          0: begin
+            u.insn[`BV_FUNCT3] = `BV_OPFVV;
+            u.insn[`BV_FUNCT6] = 6'b100000;
+          end
+          1: begin
+            u.insn[`BV_FUNCT3] = `BV_OPFVF;
+            u.insn[`BV_FUNCT6] = 6'b100001;
+          end
+          default: begin
+            u.insn[`BV_FUNCT3] = `BV_OPFVV;
+            u.insn[`BV_FUNCT6] = 6'b010011;
+            u.insn[`BV_VS1] = 5'd0;
+          end
+        endcase
+      end
+    end
     u.scalar = {$urandom, $urandom};
     u.rm = $urandom_range(7);
     u.last_start3 = -1;
@@ -899,6 +1014,9 @@ module tb_lane_seq;
     int pd = pick_free();
     if (pd < 0) return 0;
     if (mix_mode) begin
+      u.divide = 0;
+      u.insn[`BV_FUNCT6] = 6'b000000;
+      u.insn[`BV_FUNCT3] = `BV_OPIVV;
       u.shape = `BV_SHAPE_ELEM;
       u.nsteps = 4;
       u.sew = 3;
@@ -1065,6 +1183,14 @@ module tb_lane_seq;
     end
     for (int port = 0; port < 2; port++) begin
       wr_valid[port] = 1'b0;
+      if (directed && port == 0 && dir_wr_preg.size() > 0) begin
+        wr_valid[0] = 1'b1;
+        wr_preg[0] = dir_wr_preg[0];
+        wr_group[0] = dir_wr_group[0];
+        wr_data[0] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        wr_strb[0] = 32'hffffffff;
+        wr_final[0] = 1'b1;
+      end
       if (mix_mode) continue;
       if (cw_preg[port] < 0 && !stop_new && $urandom_range(15) == 0) begin
         cw_preg[port] = pick_free();
@@ -1097,6 +1223,11 @@ module tb_lane_seq;
           logic [63:0] m;
           for (int i = 0; i < 64; i++) m[i] = wr_strb[port][l*8+i/8];
           push_exp(p, g, l, wr_data[port][l*64+:64], m, wr_final[port], -1);
+        end
+        if (directed) begin
+          void'(dir_wr_preg.pop_front());
+          void'(dir_wr_group.pop_front());
+          continue;
         end
         cw_parts[port]--;
         if (cw_parts[port] == 0) begin
@@ -1206,6 +1337,7 @@ module tb_lane_seq;
         u.killed = 1;
         u.kill_at = cycle;
         state[u.pd] = SPENT;
+        for (int l = 0; l < 4; l++) for (int d = 0; d < 2; d++) if (div_uid[l][d] == u.id) div_uid[l][d] = -1;
         kill_cycle_of[u.pd] = cycle;
         for (int g = 0; g < 4; g++)
         for (int l = 0; l < 4; l++) begin
@@ -1217,6 +1349,7 @@ module tb_lane_seq;
   endtask
 
   task automatic model_reset();
+    for (int l = 0; l < 4; l++) for (int d = 0; d < 2; d++) div_uid[l][d] = -1;
     foreach (active[i]) begin
       state[active[i].pd]   = FREE;
       free_at[active[i].pd] = cycle + 40;
@@ -1251,6 +1384,117 @@ module tb_lane_seq;
       if (state[p] == SPENT) state[p] = FREE;
     end
     common_hist.delete();
+  endtask
+
+  // CHAINING OVER BANK PHASES
+  // Two consecutive FP micro-ops chained on a load-like stream that writes X then Y one group a
+  // cycle. Each reads its chained source, a second source and its old destination. The sweep
+  // covers every bank of Y against X and of each micro-op's other two registers against its
+  // chained source (4^5 cases), and every chained group must start within two cycles of its write.
+  function automatic Uop chain_uop(int p1, int p2, int pold, int pd, int producer);
+    Uop u = new();
+    u.id = next_id++;
+    u.cls = 2;
+    u.rob = next_rob;
+    next_rob = (next_rob + 1) % 32;
+    u.shape = `BV_SHAPE_ELEM;
+    u.sew = 3;
+    u.vl = 1024;
+    u.vstart = 0;
+    u.k = 0;
+    u.nsrc = 1;
+    u.nsteps = 4;
+    u.fl = 1;
+    u.insn = {6'b000000, 1'b1, 5'd0, 5'd0, `BV_OPIVV, 5'd0, `BV_OP_V};
+    u.rd1 = 1;
+    u.rd2 = 1;
+    u.rdold = 1;
+    u.p1[0] = p1;
+    u.p2[0] = p2;
+    u.p2[1] = p2;
+    u.pold = pold;
+    u.pm = p2;
+    u.pd = pd;
+    u.last_start3 = -1;
+    u.kill_at = 1 << 30;
+    u.deps.push_back(producer);
+    readers[p1]++;
+    readers[p2] += 2;
+    readers[pold]++;
+    readers[p2]++;
+    active.push_back(u);
+    all_uops[u.id] = u;
+    return u;
+  endfunction
+
+  task automatic chain_phases();
+    int late_cases = 0;
+    int worst = 0;
+    int cases = 0;
+    stop_new = 1;
+    directed = 1;
+    mix_mode = 1;
+    mix_kind = 2;
+    for (int code = 0; code < 1024; code++) begin
+      int x = 40 + 4 * (code % 2);
+      int y = 48 + (code % 4);
+      int a = 0 + ((code / 4) % 4);
+      int b = 8 + ((code / 16) % 4);
+      int c2 = 16 + ((code / 64) % 4);
+      int d = 24 + ((code / 256) % 4);
+      int pd0 = 52 + ((code / 4) % 4);
+      int pd1 = 56 + ((code / 16) % 4);
+      int t = 0;
+      Uop u0, u1;
+      set_fresh(x);
+      set_fresh(y);
+      set_fresh(pd0);
+      set_fresh(pd1);
+      u0 = chain_uop(x, a, b, pd0, -1);
+      u1 = chain_uop(y, c2, d, pd1, -1);
+      for (int g = 0; g < 4; g++) begin
+        dir_wr_preg.push_back(x);
+        dir_wr_group.push_back(g);
+      end
+      for (int g = 0; g < 4; g++) begin
+        dir_wr_preg.push_back(y);
+        dir_wr_group.push_back(g);
+      end
+      combo_gap = 0;
+      measuring = 1;
+      while ((active.size() > 0 || dir_wr_preg.size() > 0) && t < 300) begin
+        step_cycle(1);
+        t++;
+      end
+      measuring = 0;
+      if (active.size() > 0) begin
+        errors++;
+        $display("ERROR case %0d: micro-ops not done", code);
+        break;
+      end
+      cases++;
+      if (combo_gap > worst) worst = combo_gap;
+      if (combo_gap > 2) begin
+        late_cases++;
+        if (late_cases <= 16)
+          $display("  late case: x%%4 %0d y%%4 %0d | %0d %0d | %0d %0d -> write to start %0d", x % 4,
+                   y % 4, a % 4, b % 4, c2 % 4, d % 4, combo_gap);
+      end
+      state[x] = FREE;
+      state[y] = FREE;
+      state[pd0] = FREE;
+      state[pd1] = FREE;
+      for (int i = 0; i < 4; i++) step_cycle(1);
+    end
+    $display("MEASURE chain_phases cases=%0d late=%0d worst_write_to_start=%0d", cases, late_cases,
+             worst);
+    if (late_cases > 0) begin
+      errors++;
+      $display("ERROR: chained starts later than two cycles after the write in %0d cases", late_cases);
+    end
+    directed = 0;
+    mix_mode = 0;
+    stop_new = 0;
   endtask
 
   // MAIN
@@ -1319,6 +1563,15 @@ module tb_lane_seq;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     total_cycles = 4000;
+    for (int l = 0; l < 4; l++) begin
+      for (int d = 0; d < 2; d++) begin
+        div_uid[l][d] = -1;
+        div_ready[l][d] = 1 << 30;
+        div_value[l][d] = POISON;
+      end
+      div_flags[l] = '0;
+    end
+    standin_update();
     void'($value$plusargs("cycles=%d", total_cycles));
     gop_valid = '0;
     gop = '0;
@@ -1378,7 +1631,7 @@ module tb_lane_seq;
     for (int p = 0; p < 64; p++) state[p] = (p < 40) ? STABLE : FREE;
 
     // random traffic with a reset in the middle
-    rate_only = $test$plusargs("rate");
+    rate_only = $test$plusargs("rate") || $test$plusargs("chain_phases");
     reset_at  = total_cycles / 2 + $urandom_range(200);
     for (int i = 0; i < (rate_only ? 0 : total_cycles); i++) begin
       if (i == reset_at) begin
@@ -1402,7 +1655,7 @@ module tb_lane_seq;
     drain();
 
     // sustained mixed streams
-    for (int kind = 0; kind < (rate_only ? 3 : 0); kind++) begin
+    for (int kind = 0; kind < ($test$plusargs("rate") ? 3 : 0); kind++) begin
       mix_mode = 1;
       mix_kind = kind;
       for (int i = 0; i < 60; i++) step_cycle(1);
@@ -1441,6 +1694,8 @@ module tb_lane_seq;
       drain();
     end
 
+    if ($test$plusargs("chain_phases")) chain_phases();
+
     // register file against the model
     for (int p = 0; p < 64; p++) begin
       if (state[p] != STABLE) continue;
@@ -1465,6 +1720,7 @@ module tb_lane_seq;
     $display(
         "central reads of announced groups %0d, steered onto a busy bank %0d, longest wait %0d",
         rd_fresh_count, rd_clash_count, rd_wait_max);
+    $display("divider starts %0d, held results written %0d", div_start_count, div_write_count);
     if (errors == 0) $display("PASS tb_lane_seq seed %0d", seed);
     else $display("FAIL tb_lane_seq seed %0d errors %0d", seed, errors);
     $finish;
