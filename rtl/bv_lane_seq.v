@@ -660,6 +660,8 @@ module bv_lane_seq (
   wire [NCLS*2-1:0] late;
   wire [NCLS*4-1:0] delay;
   wire [NCLS*4-1:0] form_taken;
+  wire [NCLS*2-1:0] delay_extra;
+  wire [NCLS*2-1:0] shift_taken;
   wire [NCLS*5-1:0] start;
 
   generate
@@ -684,8 +686,10 @@ module bv_lane_seq (
       /* verilator lint_on UNUSEDSIGNAL */
       assign accept[c] = |ok;
       assign form_taken[c*4+:4] = form;
-      assign delay[c*4+:4] = pat_base_delay[c*4+:4] + ((form >= 4'd6) ? 4'd2 :
-                                                       (form >= 4'd3) ? 4'd1 : 4'd0);
+      assign delay_extra[c*2+:2] = (form >= 4'd6) ? 2'd2 : (form >= 4'd3) ? 2'd1 : 2'd0;
+      assign shift_taken[c*2+:2] = (form == 4'd2 || form == 4'd5 || form == 4'd8) ? 2'd2 :
+                                   (form == 4'd1 || form == 4'd4 || form == 4'd7) ? 2'd1 : 2'd0;
+      assign delay[c*4+:4] = pat_base_delay[c*4+:4] + {2'd0, delay_extra[c*2+:2]};
       assign late[c*2+:2] = write_ok[0] ? 2'd0 : write_ok[1] ? 2'd1 : 2'd2;
       assign start[c*5+:5] = pat_start[c*5+:5] + {1'b0, delay[c*4+:4]};
     end
@@ -733,15 +737,18 @@ module bv_lane_seq (
   integer tc;
   integer tr;
   integer tl;
-  integer tf;
   integer te;
   integer base_entry;
   integer take_delay;
+  integer take_shift;
+  reg [1:0] take_late;
   reg [5:0] class_pd;
   reg [4:0] class_rob;
 
   always @(*) begin
     take_delay = 0;
+    take_shift = 0;
+    take_late = 2'd0;
     class_pd = 6'd0;
     class_rob = 5'd0;
     for (tc = 0; tc < NCLS; tc = tc + 1) begin
@@ -790,46 +797,42 @@ module bv_lane_seq (
     end
 
     for (tc = 0; tc < NCLS; tc = tc + 1) begin
-      take_rd_en[tc] = {H * 4{1'b0}};
-      take_rd_addr[tc] = {H * 4 * 6{1'b0}};
-      take_wr_en[tc] = {H * 4{1'b0}};
-      take_wr_src[tc] = {H * 4 * 4{1'b0}};
-      take_wr_old_en[tc] = {H * 4{1'b0}};
-      take_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
-      take_wr_wake[tc] = {H * 4{1'b0}};
-      take_wr_age[tc] = {H * 4 * 2{1'b0}};
-      take_xw[tc] = {H{1'b0}};
-      take_route_en[tc] = {3 * H{1'b0}};
-      take_route_bank[tc] = {3 * H * 2{1'b0}};
-      take_fu[tc] = {H{1'b0}};
+      take_delay = pat_base_delay[tc*4+:4] + delay_extra[tc*2+:2];
+      take_shift = shift_taken[tc*2+:2];
+      take_late = late[tc*2+:2];
+      take_rd_en[tc] = ((base_rd_local[tc] << (take_delay * 4)) >> (take_shift * 4)) |
+                       (rd_other_mask[tc] << (take_delay * 4));
+      take_rd_addr[tc] = ((base_rd_local_addr[tc] << (take_delay * 24)) >> (take_shift * 24)) |
+                         (base_rd_other_addr[tc] << (take_delay * 24));
+      take_xw[tc] = xw_mask[tc] << take_delay;
+      for (tr = 0; tr < 3; tr = tr + 1) begin
+        take_route_en[tc][tr*H+:H] = base_route_en[tc][tr*H+:H] << take_delay;
+        take_route_bank[tc][tr*H*2+:H*2] = base_route_bank[tc][tr*H*2+:H*2] << (take_delay * 2);
+      end
+      take_fu[tc] = {{H - 1{1'b0}}, 1'b1} << start[tc*5+:5];
+      take_wr_en[tc] = wr_mask[tc][take_late] << (take_delay * 4);
+      take_wr_src[tc] = base_wr_src[tc][take_late] << (take_delay * 16);
+      take_wr_old_en[tc] = base_wr_old_en[tc][take_late] << (take_delay * 4);
+      take_wr_old_bank[tc] = base_wr_old_bank[tc][take_late] << (take_delay * 8);
+      take_wr_wake[tc] = base_wr_wake[tc][take_late] << (take_delay * 4);
+      take_wr_age[tc] = base_wr_age[tc][take_late] << (take_delay * 8);
+      if (!accept[tc]) begin
+        take_rd_en[tc] = {H * 4{1'b0}};
+        take_rd_addr[tc] = {H * 4 * 6{1'b0}};
+        take_wr_en[tc] = {H * 4{1'b0}};
+        take_wr_src[tc] = {H * 4 * 4{1'b0}};
+        take_wr_old_en[tc] = {H * 4{1'b0}};
+        take_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
+        take_wr_wake[tc] = {H * 4{1'b0}};
+        take_wr_age[tc] = {H * 4 * 2{1'b0}};
+        take_xw[tc] = {H{1'b0}};
+        take_route_en[tc] = {3 * H{1'b0}};
+        take_route_bank[tc] = {3 * H * 2{1'b0}};
+        take_fu[tc] = {H{1'b0}};
+      end
       take_wr_addr[tc] = {H * 4 * 6{1'b0}};
       take_wr_rob[tc] = {H * 4 * 5{1'b0}};
       take_route_slot[tc] = {3 * H * 3{1'b0}};
-      for (tf = 0; tf < FORMS; tf = tf + 1) begin
-        if (accept[tc] && form_taken[tc*4+:4] == tf) begin
-          take_delay = pat_base_delay[tc*4+:4] + tf / 3;
-          take_rd_en[tc] = ((base_rd_local[tc] << (take_delay * 4)) >> ((tf % 3) * 4)) |
-                           (rd_other_mask[tc] << (take_delay * 4));
-          take_rd_addr[tc] = ((base_rd_local_addr[tc] << (take_delay * 24)) >> ((tf % 3) * 24)) |
-                             (base_rd_other_addr[tc] << (take_delay * 24));
-          take_xw[tc] = xw_mask[tc] << take_delay;
-          for (tr = 0; tr < 3; tr = tr + 1) begin
-            take_route_en[tc][tr*H+:H] = base_route_en[tc][tr*H+:H] << take_delay;
-            take_route_bank[tc][tr*H*2+:H*2] = base_route_bank[tc][tr*H*2+:H*2] << (take_delay * 2);
-          end
-          take_fu[tc] = {{H - 1{1'b0}}, 1'b1} << (pat_start[tc*5+:5] + take_delay);
-          for (tl = 0; tl < 3; tl = tl + 1) begin
-            if (late[tc*2+:2] == tl) begin
-              take_wr_en[tc] = wr_mask[tc][tl] << (take_delay * 4);
-              take_wr_src[tc] = base_wr_src[tc][tl] << (take_delay * 16);
-              take_wr_old_en[tc] = base_wr_old_en[tc][tl] << (take_delay * 4);
-              take_wr_old_bank[tc] = base_wr_old_bank[tc][tl] << (take_delay * 8);
-              take_wr_wake[tc] = base_wr_wake[tc][tl] << (take_delay * 4);
-              take_wr_age[tc] = base_wr_age[tc][tl] << (take_delay * 8);
-            end
-          end
-        end
-      end
       class_pd = stage_gop[tc*`BV_GOP_W+147+:6];
       class_rob = stage_gop[tc*`BV_GOP_W+32+:5];
       for (te = 0; te < 3 * H; te = te + 1) begin
@@ -1042,8 +1045,15 @@ module bv_lane_seq (
   end
 
   // CLASS HORIZONS
-  // The latest start, read and write of each class, counted down, order the mask packer and
-  // place every completion report after all earlier work of its class.
+  // The latest start of each class, counted down, orders the mask packer. The latest read and
+  // write of each class place every completion report after all earlier work of its class. They
+  // take each placement a cycle later, from registers, off the placement path.
+  reg [NCLS-1:0] placed_reg;
+  reg [NCLS-1:0] placed_last_reg;
+  reg [NCLS-1:0] placed_held_reg;
+  reg [4:0] placed_rob_reg[0:NCLS-1];
+  reg [4:0] placed_rd_last_reg[0:NCLS-1];
+  reg [4:0] placed_wr_last_reg[0:NCLS-1];
   integer hc;
 
   always @(posedge clk) begin
@@ -1052,17 +1062,24 @@ module bv_lane_seq (
         last_start_reg[hc] <= 5'd0;
         rd_last_reg[hc] <= 5'd0;
         wr_last_reg[hc] <= 5'd0;
+        placed_reg[hc] <= 1'b0;
       end else begin
         if (accept[hc] && start[hc*5+:5] > last_start_reg[hc])
           last_start_reg[hc] <= start[hc*5+:5] - 5'd1;
         else if (last_start_reg[hc] != 5'd0) last_start_reg[hc] <= last_start_reg[hc] - 5'd1;
-        if (accept[hc] && pat_rd_last[hc*5+:5] + delay[hc*4+:4] > rd_last_reg[hc])
-          rd_last_reg[hc] <= pat_rd_last[hc*5+:5] + delay[hc*4+:4] - 5'd1;
+        placed_reg[hc] <= accept[hc];
+        if (placed_reg[hc] && placed_rd_last_reg[hc] > rd_last_reg[hc] + 5'd1)
+          rd_last_reg[hc] <= placed_rd_last_reg[hc] - 5'd2;
         else if (rd_last_reg[hc] != 5'd0) rd_last_reg[hc] <= rd_last_reg[hc] - 5'd1;
-        if (accept[hc] && pat_wr_last[hc*5+:5] + delay[hc*4+:4] + late[hc*2+:2] > wr_last_reg[hc])
-          wr_last_reg[hc] <= pat_wr_last[hc*5+:5] + delay[hc*4+:4] + late[hc*2+:2] - 5'd1;
+        if (placed_reg[hc] && placed_wr_last_reg[hc] > wr_last_reg[hc] + 5'd1)
+          wr_last_reg[hc] <= placed_wr_last_reg[hc] - 5'd2;
         else if (wr_last_reg[hc] != 5'd0) wr_last_reg[hc] <= wr_last_reg[hc] - 5'd1;
       end
+      placed_last_reg[hc] <= pat_last[hc];
+      placed_held_reg[hc] <= pat_divide[hc];
+      placed_rob_reg[hc] <= stage_gop[hc*`BV_GOP_W+32+:5];
+      placed_rd_last_reg[hc] <= pat_rd_last[hc*5+:5] + delay[hc*4+:4];
+      placed_wr_last_reg[hc] <= pat_wr_last[hc*5+:5] + delay[hc*4+:4] + {3'd0, late[hc*2+:2]};
     end
   end
 
@@ -1445,10 +1462,11 @@ module bv_lane_seq (
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_track
-      wire [4:0] own_rdone = pat_rd_last[c*5+:5] + delay[c*4+:4] + 5'd4;
+      // offsets of the group-op placed last cycle, seen from this cycle
+      wire [4:0] own_rdone = placed_rd_last_reg[c] + 5'd3;
       wire [4:0] class_rdone = rd_last_reg[c] + 5'd4;
       wire [4:0] rdone_wait = (own_rdone > class_rdone) ? own_rdone : class_rdone;
-      wire [4:0] own_done = pat_wr_last[c*5+:5] + delay[c*4+:4] + late[c*2+:2] + 5'd4;
+      wire [4:0] own_done = placed_wr_last_reg[c] + 5'd3;
       wire [4:0] class_done = wr_last_reg[c] + 5'd4;
       wire [4:0] write_done = (own_done > class_done) ? own_done : class_done;
       wire [4:0] done_wait = (write_done > rdone_wait) ? write_done : rdone_wait + 5'd1;
@@ -1470,11 +1488,11 @@ module bv_lane_seq (
           .clk              (clk),
           .rst              (rst),
           .s_kill_vec       (kill_vec),
-          .s_push_valid     (accept[c] & pat_last[c]),
-          .s_push_rob       (stage_gop[c*`BV_GOP_W+32+:5]),
+          .s_push_valid     (placed_reg[c] & placed_last_reg[c] & ~kill_vec[placed_rob_reg[c]]),
+          .s_push_rob       (placed_rob_reg[c]),
           .s_push_rdone_wait(rdone_wait),
           .s_push_done_wait (done_wait),
-          .s_push_held      (pat_divide[c]),
+          .s_push_held      (placed_held_reg[c]),
           .s_held_valid     (held_valid),
           .s_held_rob       (held_rob),
           .m_room           (track_room[c]),

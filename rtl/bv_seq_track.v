@@ -74,7 +74,9 @@ module bv_seq_track #(
     end
   end
 
-  assign m_room = |(~used_reg);
+  // Pushes come a cycle after placement, so a last group-op is placed only while two entries
+  // are free.
+  assign m_room = |(~used_reg & ~free_first);
   assign m_rdone_valid = found_rdone;
   assign m_rdone_rob = rdone_rob;
   assign m_done_valid = found_done;
