@@ -329,11 +329,12 @@ the lane-cross stage (narrowing and mask-producing group-ops) start in the
 order of placement within their class, so the mask packer sees steps in
 order.
 
-Reads-done and done are tracked per micro-op, in eight entries per class. The
-last group-op of a micro-op records when its last read and its last write
-reach lane 3, no earlier than those of the group-ops placed before it in its
-class, and the reports go out in those cycles or after. A last group-op is not
-placed while its class has no free entry.
+Reads-done and done are tracked per micro-op, in eight entries per class. A
+cycle after the last group-op of a micro-op is placed, its entry records when
+its last read and its last write reach lane 3, no earlier than those of the
+group-ops placed before it in its class, and the reports go out in those
+cycles or after. Because of that cycle, a last group-op is placed only while
+its class has two free entries.
 
 .. list-table::
    :header-rows: 1
@@ -353,11 +354,15 @@ placed while its class has no free entry.
    * - done
      - four cycles after the last write in lane 0, and after reads-done
 
-Group-ops keep clear of every central request of the cycle, granted or not.
-A central read is never placed in the cycle in which its word is written,
-because the bank returns the old word there. A refused central read keeps new
-group-op reads off its bank until it is taken, so a steady stream cannot
-starve it.
+Placement reads only registered state. A central port keeps clear of the
+banks that the group-ops in the stage might take next cycle: the read bank of
+every operand (any bank for a masked or lane-crossing group-op), and the write
+bank of an integer result, the only result written three cycles after
+placement. A refused central request holds its bank against new group-ops from
+the next cycle (reads at every offset, writes three cycles ahead), and while
+the hold lasts the port ignores the stage for that bank, so neither side can
+starve the other. A central read is never placed in the cycle in which its
+word is written, because the bank returns the old word there.
 
 Narrowing group-ops write half of destination group s/2 on every step (lanes
 2h and 2h+1), and only the odd step announces the group. The mask-result
@@ -397,7 +402,7 @@ divide start in that lane. The write-back follows these rules:
 
 * a divide group-op is placed only while its divider is free, with no write
   of its own in the pattern;
-* once the result is held in lane 0 at or before three cycles ahead, the
+* from the cycle in which lane 0 will hold the result three cycles later, the
   divider asks for a write slot three cycles ahead (source ``BV_WSRC_DIV`` or
   ``BV_WSRC_FDIV``) under the bank rules of every other write, after the
   central writes, and keeps asking until it gets one;
@@ -405,8 +410,8 @@ divide start in that lane. The write-back follows these rules:
   divide starts after the held write in every lane;
 * the FP flags are taken from the lane returns in the cycle each lane writes
   the held result, and added to the micro-op's fflags;
-* done of a divide micro-op follows the held write of its last group by seven
-  cycles;
+* done of a divide micro-op comes four cycles after the held write of its last
+  group in lane 0;
 * a kill abandons the run: the divider is free at once, the held write is
   dropped, and a divide start still waiting in the start slots is dropped.
 

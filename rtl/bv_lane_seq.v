@@ -956,6 +956,21 @@ module bv_lane_seq (
     end
   end
 
+  // Slots taken this cycle by each kind of source, kept apart by construction. Only the bound
+  // checker reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] ahead_next_banks = ahead_taken & ~ahead_blocked;
+  wire [3:0] central_next_banks = rd_busy3 & ~rd_busy1 |
+                                  ((pm_rd_go & ~s_pm_rd_zero) ? (4'd1 << pm_rd_bank) : 4'd0);
+  wire [3:0] placed_next_banks = take_rd_en[0][4+:4] | take_rd_en[1][4+:4] | take_rd_en[2][4+:4];
+  wire [3:0] central_write_banks = (ld_wr_go ? (4'd1 << ld_wr_bank) : 4'd0) |
+                                   (pm_wr_go ? (4'd1 << pm_wr_bank) : 4'd0);
+  wire [3:0] divider_write_banks = (divider_grant[0] ? (4'd1 << divider_request_bank[1:0]) : 4'd0) |
+                                   (divider_grant[1] ? (4'd1 << divider_request_bank[3:2]) : 4'd0);
+  wire [3:0] placed_write_banks = take_wr_en[0][CW_LAT*4+:4] | take_wr_en[1][CW_LAT*4+:4] |
+                                  take_wr_en[2][CW_LAT*4+:4];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Each entry moves one step closer every cycle; killed writes are dropped on the way.
   integer ke;
 

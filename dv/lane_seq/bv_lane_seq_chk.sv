@@ -14,6 +14,12 @@ module bv_lane_seq_chk #(
     input logic [   14:0] start,
     input logic [    2:0] divide,
     input logic [    1:0] divider_busy,
+    input logic [    3:0] ahead_next,
+    input logic [    3:0] central_next,
+    input logic [    3:0] placed_next,
+    input logic [    3:0] central_write,
+    input logic [    3:0] divider_write,
+    input logic [    3:0] placed_write,
     input logic [    2:0] rd_valid,
     input logic [    2:0] rd_ready,
     input logic [    2:0] rd_resp_valid,
@@ -32,6 +38,17 @@ module bv_lane_seq_chk #(
   assert property (@(posedge clk) disable iff (rst) (add_rd_en & rd_busy) == '0);
   a_wr_slot_free :
   assert property (@(posedge clk) disable iff (rst) (add_wr_en & wr_busy) == '0);
+
+  // Reads taken in one cycle for the next cycle, and writes taken three cycles ahead, come from
+  // sources that never meet in one bank.
+  a_next_reads_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      (ahead_next & central_next) == '0 && (ahead_next & placed_next) == '0 &&
+      (central_next & placed_next) == '0);
+  a_writes_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      (central_write & divider_write) == '0 && (central_write & placed_write) == '0 &&
+      (divider_write & placed_write) == '0);
 
   // A bank read in the cycle of a write to the same word returns the old word.
   for (genvar b = 0; b < 4; b++) begin : g_bank
@@ -85,6 +102,12 @@ bind bv_lane_seq bv_lane_seq_chk u_chk (
     .start        (start),
     .divide       (pat_divide),
     .divider_busy (divider_busy),
+    .ahead_next   (ahead_next_banks),
+    .central_next (central_next_banks),
+    .placed_next  (placed_next_banks),
+    .central_write(central_write_banks),
+    .divider_write(divider_write_banks),
+    .placed_write (placed_write_banks),
     .rd_valid     ({s_pm_rd_valid, s_st_rd_valid, s_ld_rd_valid}),
     .rd_ready     ({s_pm_rd_ready, s_st_rd_ready, s_ld_rd_ready}),
     .rd_resp_valid({m_pm_rd_valid, m_st_rd_valid, m_ld_rd_valid}),
