@@ -310,6 +310,12 @@ made at the handshake:
 * a class reads ahead only while its starts are at most three cycles behind
   placement, and takes its whole set of reads ahead or none.
 
+A group-op is seen one cycle before placement, so an operand can be read at
+most one cycle ahead of the others. Where no choice gives distinct phases
+(three operands in one bank, for instance), or the reads ahead of a micro-op's
+first group-op would meet the last reads of the micro-op before it, the chained
+group-op starts later than W+2. ``lane_seq_chain_phases`` counts these cases.
+
 Each class tests its pattern in 27 forms: started now or up to two cycles
 later, with the lane-local reads as patterned or up to two cycles earlier,
 and the unit write at its latency or one or two cycles late (the lane keeps
