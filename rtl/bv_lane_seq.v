@@ -437,6 +437,7 @@ module bv_lane_seq (
   assign ahead_grant = ahead_pick;
 
   // GROUP-OP PATTERNS
+  localparam FORMS = 9;  // start forms per class, see bv_seq_place
   wire [NCLS*8-1:0] pat_rd_en;
   wire [NCLS*40-1:0] pat_rd_off;
   wire [NCLS*16-1:0] pat_rd_bank;
@@ -509,191 +510,92 @@ module bv_lane_seq (
   endgenerate
 
   // PLACEMENT
-  // Each class tests its pattern against the registered reservations and against the patterns
-  // of the classes ahead of it, in 27 forms: started now or up to two cycles later, with the
-  // lane-local reads as patterned or up to two cycles earlier, and the unit write at its latency
-  // or one or two cycles late.
-  localparam FORMS = 9;
-  localparam ALTS = FORMS * 3;
-  reg [H*4-1:0] rd_local_mask[0:NCLS-1];
-  reg [H*4-1:0] rd_other_mask[0:NCLS-1];
-  reg [H*4-1:0] wr_mask[0:NCLS-1][0:2];
-  reg [H-1:0] xw_mask[0:NCLS-1];
-  reg [NCLS*ALTS-1:0] fit;
-  reg [NCLS*ALTS-1:0] clear;
-  reg [H*4-1:0] rd_union[0:NCLS-1];
-  reg [H*4-1:0] wr_union[0:NCLS-1];
-  reg [NCLS-1:0] fit_any;
-  reg route_fail;
-  reg [NCLS*FORMS-1:0] own_fail;
-  reg [3:0] rd_next_mask;
   reg [4:0] rd_last_reg[0:NCLS-1];
   reg [4:0] wr_last_reg[0:NCLS-1];
-  reg [H*4-1:0] rd_alt;
-  reg [H*4-1:0] wr_alt;
-  reg [H-1:0] xw_alt;
-  reg first_taken;
   wire [NCLS-1:0] track_room;
-  integer pc;
-  integer pr;
-  integer pa;
-  integer pf;
-  integer ph;
-  integer pch;
-  integer offset;
-  integer alt_start;
-  integer alt_delay;
-  integer route_offset;
-
-  always @(*) begin
-    rd_next_mask = 4'd0;
-    for (pc = 0; pc < NCLS; pc = pc + 1) begin
-      rd_local_mask[pc] = {H * 4{1'b0}};
-      rd_other_mask[pc] = {H * 4{1'b0}};
-      xw_mask[pc] = {H{1'b0}};
-      for (pr = 0; pr < 8; pr = pr + 1) begin
-        offset = pat_rd_off[(pc*8+pr)*5+:5];
-        if (pat_rd_en[pc*8+pr] && pat_rd_local[pc*8+pr])
-          rd_local_mask[pc][offset*4+pat_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
-        if (pat_rd_en[pc*8+pr] && !pat_rd_local[pc*8+pr])
-          rd_other_mask[pc][offset*4+pat_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
-      end
-      // Banks this group-op may read next cycle in any form, kept clear of reads ahead
-      for (pr = 0; pr < 8; pr = pr + 1) begin
-        offset = pat_rd_off[(pc*8+pr)*5+:5] + pat_base_delay[pc*4+:4];
-        if (stage_valid[pc] && pat_rd_en[pc*8+pr] &&
-            (pat_rd_local[pc*8+pr] ? (offset <= 3) : (offset == 1))) begin
-          rd_next_mask[pat_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
-        end
-      end
-      for (pa = 0; pa < 3; pa = pa + 1) begin
-        wr_mask[pc][pa] = {H * 4{1'b0}};
-        for (pr = 0; pr < 4; pr = pr + 1) begin
-          offset = pat_wr_off[(pc*4+pr)*5+:5] + ((pr == 0 && pat_unit_write[pc]) ? pa : 0);
-          if (pat_wr_en[pc*4+pr]) wr_mask[pc][pa][offset*4+pat_wr_bank[(pc*4+pr)*2+:2]] = 1'b1;
-        end
-      end
-      for (pr = 0; pr < 4; pr = pr + 1) begin
-        if (pat_wr_en[pc*4+pr] && pat_post[pc]) xw_mask[pc][pat_wr_off[(pc*4+pr)*5+:5]] = 1'b1;
-      end
-    end
-  end
-
-  assign stage_rd_next = rd_next_mask;
-
-  wire [1:0] divider_of_class[0:NCLS-1];
-  assign divider_of_class[0] = 2'b00;
-  assign divider_of_class[1] = 2'b01;
-  assign divider_of_class[2] = 2'b10;
-
-  always @(*) begin
-    rd_alt = {H * 4{1'b0}};
-    wr_alt = {H * 4{1'b0}};
-    xw_alt = {H{1'b0}};
-    route_fail = 1'b0;
-    first_taken = 1'b0;
-    for (pc = 0; pc < NCLS; pc = pc + 1) begin
-      rd_union[pc] = {H * 4{1'b0}};
-      wr_union[pc] = {H * 4{1'b0}};
-      for (pf = 0; pf < FORMS; pf = pf + 1) begin
-        alt_delay = pat_base_delay[pc*4+:4] + pf / 3;
-        alt_start = pat_start[pc*5+:5] + alt_delay;
-        rd_alt = ((rd_local_mask[pc] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
-                 (rd_other_mask[pc] << (alt_delay * 4));
-        xw_alt = xw_mask[pc] << alt_delay;
-        route_fail = 1'b0;
-        for (pch = 0; pch < 3; pch = pch + 1) begin
-          route_offset = pat_route_off[(pc*3+pch)*5+:5] + alt_delay;
-          if (pat_route_en[pc*3+pch] && route_en_reg[(pc*3+pch)*H+route_offset]) route_fail = 1'b1;
-        end
-        own_fail[pc*FORMS+pf] = (|(rd_alt & rd_blocked)) | route_fail |
-                                (|(xw_alt & xw_busy_reg[pc*H+:H])) | fu_busy_reg[pc*H+alt_start] |
-
-                                ~pat_forms_ok[pc*FORMS+pf];
-        for (pa = 0; pa < 3; pa = pa + 1) begin
-          wr_alt = wr_mask[pc][pa] << (alt_delay * 4);
-          fit[pc*ALTS+pf*3+pa] = stage_valid[pc] & ~stage_killed[pc] & ~own_fail[pc*FORMS+pf] &
-                                 ~(pat_divide[pc] & |(divider_busy & divider_of_class[pc])) &
-                                 ~(pat_last[pc] & ~track_room[pc]) &
-                                 ~(|(wr_alt & wr_blocked)) & ((pa == 0) | pat_unit_write[pc]);
-          if (fit[pc*ALTS+pf*3+pa]) begin
-            rd_union[pc] = rd_union[pc] | rd_alt;
-            wr_union[pc] = wr_union[pc] | wr_alt;
-          end
-        end
-      end
-      fit_any[pc] = |fit[pc*ALTS+:ALTS];
-    end
-
-    // The first class takes its first fitting form, so the others test against that form alone.
-    // Later classes are tested against every form that fits.
-    for (pf = 0; pf < FORMS; pf = pf + 1) begin
-      for (pa = 0; pa < 3; pa = pa + 1) begin
-        if (!first_taken && fit[pf*3+pa]) begin
-          first_taken = 1'b1;
-          alt_delay = pat_base_delay[3:0] + pf / 3;
-          rd_union[0] = ((rd_local_mask[0] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
-                        (rd_other_mask[0] << (alt_delay * 4));
-          wr_union[0] = wr_mask[0][pa] << (alt_delay * 4);
-        end
-      end
-    end
-
-    for (pc = 0; pc < NCLS; pc = pc + 1) begin
-      for (pf = 0; pf < FORMS; pf = pf + 1) begin
-        alt_delay = pat_base_delay[pc*4+:4] + pf / 3;
-        rd_alt = ((rd_local_mask[pc] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
-                 (rd_other_mask[pc] << (alt_delay * 4));
-        for (pa = 0; pa < 3; pa = pa + 1) begin
-          wr_alt = wr_mask[pc][pa] << (alt_delay * 4);
-          clear[pc*ALTS+pf*3+pa] = fit[pc*ALTS+pf*3+pa];
-          for (ph = 0; ph < pc; ph = ph + 1) begin
-            if (fit_any[ph] && ((|(rd_alt & rd_union[ph])) || (|(wr_alt & wr_union[ph])))) begin
-              clear[pc*ALTS+pf*3+pa] = 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  wire [NCLS*2-1:0] late;
-  wire [NCLS*4-1:0] delay;
   wire [NCLS*4-1:0] form_taken;
-  wire [NCLS*2-1:0] delay_extra;
-  wire [NCLS*2-1:0] shift_taken;
+  wire [NCLS*4-1:0] delay;
+  wire [NCLS*2-1:0] late;
   wire [NCLS*5-1:0] start;
+  wire [NCLS*H*4-1:0] take_rd_en;
+  wire [NCLS*H*24-1:0] take_rd_addr;
+  wire [NCLS*H*4-1:0] take_wr_en;
+  wire [NCLS*H*24-1:0] take_wr_addr;
+  wire [NCLS*H*16-1:0] take_wr_src;
+  wire [NCLS*H*4-1:0] take_wr_old_en;
+  wire [NCLS*H*8-1:0] take_wr_old_bank;
+  wire [NCLS*H*4-1:0] take_wr_wake;
+  wire [NCLS*H*8-1:0] take_wr_age;
+  wire [NCLS*H*20-1:0] take_wr_rob;
+  wire [NCLS*H-1:0] take_fu;
+  wire [NCLS*H-1:0] take_xw;
+  wire [NCLS*3*H-1:0] take_route_en;
+  wire [NCLS*3*H*2-1:0] take_route_bank;
+  wire [NCLS*6-1:0] stage_pd;
+  wire [NCLS*5-1:0] stage_rob;
 
   generate
-    for (c = 0; c < NCLS; c = c + 1) begin : g_accept
-      wire [ALTS-1:0] ok = clear[c*ALTS+:ALTS];
-      // The last form and the latest write are taken when no earlier one fits.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [FORMS-1:0] form_ok;
-      genvar f;
-      for (f = 0; f < FORMS; f = f + 1) begin : g_form
-        assign form_ok[f] = |ok[f*3+:3];
-      end
-      reg [3:0] form;
-      integer f_pick;
-      always @(*) begin
-        form = 4'd8;
-        for (f_pick = FORMS - 1; f_pick >= 0; f_pick = f_pick - 1) begin
-          if (form_ok[f_pick]) form = f_pick[3:0];
-        end
-      end
-      wire [2:0] write_ok = ok[form*3+:3];
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign accept[c] = |ok;
-      assign form_taken[c*4+:4] = form;
-      assign delay_extra[c*2+:2] = (form >= 4'd6) ? 2'd2 : (form >= 4'd3) ? 2'd1 : 2'd0;
-      assign shift_taken[c*2+:2] = (form == 4'd2 || form == 4'd5 || form == 4'd8) ? 2'd2 :
-                                   (form == 4'd1 || form == 4'd4 || form == 4'd7) ? 2'd1 : 2'd0;
-      assign delay[c*4+:4] = pat_base_delay[c*4+:4] + {2'd0, delay_extra[c*2+:2]};
-      assign late[c*2+:2] = write_ok[0] ? 2'd0 : write_ok[1] ? 2'd1 : 2'd2;
-      assign start[c*5+:5] = pat_start[c*5+:5] + {1'b0, delay[c*4+:4]};
+    for (c = 0; c < NCLS; c = c + 1) begin : g_stage_fields
+      assign stage_pd[c*6+:6] = stage_gop[c*`BV_GOP_W+147+:6];
+      assign stage_rob[c*5+:5] = stage_gop[c*`BV_GOP_W+32+:5];
     end
   endgenerate
+
+  bv_seq_place u_place (
+      .s_valid       (stage_valid),
+      .s_killed      (stage_killed),
+      .s_pd          (stage_pd),
+      .s_rob         (stage_rob),
+      .s_rd_en       (pat_rd_en),
+      .s_rd_off      (pat_rd_off),
+      .s_rd_bank     (pat_rd_bank),
+      .s_rd_addr     (pat_rd_addr),
+      .s_rd_local    (pat_rd_local),
+      .s_route_en    (pat_route_en),
+      .s_route_off   (pat_route_off),
+      .s_route_bank  (pat_route_bank),
+      .s_wr_en       (pat_wr_en),
+      .s_wr_off      (pat_wr_off),
+      .s_wr_bank     (pat_wr_bank),
+      .s_wr_src      (pat_wr_src),
+      .s_wr_old_en   (pat_wr_old_en),
+      .s_wr_old_bank (pat_wr_old_bank),
+      .s_wr_wake     (pat_wr_wake),
+      .s_unit_write  (pat_unit_write),
+      .s_post        (pat_post),
+      .s_divide      (pat_divide),
+      .s_start       (pat_start),
+      .s_last        (pat_last),
+      .s_base_delay  (pat_base_delay),
+      .s_forms_ok    (pat_forms_ok),
+      .s_rd_blocked  (rd_blocked),
+      .s_wr_blocked  (wr_blocked),
+      .s_xw_busy     (xw_busy_reg),
+      .s_fu_busy     (fu_busy_reg),
+      .s_route_busy  (route_en_reg),
+      .s_divider_busy(divider_busy),
+      .s_track_room  (track_room),
+      .m_accept      (accept),
+      .m_form        (form_taken),
+      .m_delay       (delay),
+      .m_late        (late),
+      .m_start       (start),
+      .m_rd_next     (stage_rd_next),
+      .m_rd_en       (take_rd_en),
+      .m_rd_addr     (take_rd_addr),
+      .m_wr_en       (take_wr_en),
+      .m_wr_addr     (take_wr_addr),
+      .m_wr_src      (take_wr_src),
+      .m_wr_old_en   (take_wr_old_en),
+      .m_wr_old_bank (take_wr_old_bank),
+      .m_wr_wake     (take_wr_wake),
+      .m_wr_age      (take_wr_age),
+      .m_wr_rob      (take_wr_rob),
+      .m_fu          (take_fu),
+      .m_xw          (take_xw),
+      .m_route_en    (take_route_en),
+      .m_route_bank  (take_route_bank)
+  );
 
   // START SLOT RING
   reg [2:0] slot_reg;
@@ -706,142 +608,14 @@ module bv_lane_seq (
     end
   endgenerate
 
-  // TAKEN FORMS
-  // The pattern of each class is laid out at its base offsets, and the taken form shifts it. The
-  // sources of one entry never overlap, so every payload is an OR of its sources.
-  reg [H*4-1:0] base_rd_local[0:NCLS-1];
-  reg [H*4*6-1:0] base_rd_local_addr[0:NCLS-1];
-  reg [H*4*6-1:0] base_rd_other_addr[0:NCLS-1];
-  reg [H*4*4-1:0] base_wr_src[0:NCLS-1][0:2];
-  reg [H*4-1:0] base_wr_old_en[0:NCLS-1][0:2];
-  reg [H*4*2-1:0] base_wr_old_bank[0:NCLS-1][0:2];
-  reg [H*4-1:0] base_wr_wake[0:NCLS-1][0:2];
-  reg [H*4*2-1:0] base_wr_age[0:NCLS-1][0:2];
-  reg [3*H-1:0] base_route_en[0:NCLS-1];
-  reg [3*H*2-1:0] base_route_bank[0:NCLS-1];
-  reg [H*4-1:0] take_rd_en[0:NCLS-1];
-  reg [H*4*6-1:0] take_rd_addr[0:NCLS-1];
-  reg [H*4-1:0] take_wr_en[0:NCLS-1];
-  reg [H*4*6-1:0] take_wr_addr[0:NCLS-1];
-  reg [H*4*4-1:0] take_wr_src[0:NCLS-1];
-  reg [H*4-1:0] take_wr_old_en[0:NCLS-1];
-  reg [H*4*2-1:0] take_wr_old_bank[0:NCLS-1];
-  reg [H*4-1:0] take_wr_wake[0:NCLS-1];
-  reg [H*4*2-1:0] take_wr_age[0:NCLS-1];
-  reg [H*4*5-1:0] take_wr_rob[0:NCLS-1];
-  reg [H-1:0] take_fu[0:NCLS-1];
-  reg [H-1:0] take_xw[0:NCLS-1];
-  reg [3*H-1:0] take_route_en[0:NCLS-1];
-  reg [3*H*2-1:0] take_route_bank[0:NCLS-1];
-  reg [3*H*3-1:0] take_route_slot[0:NCLS-1];
-  integer tc;
-  integer tr;
-  integer tl;
-  integer te;
-  integer base_entry;
-  integer take_delay;
-  integer take_shift;
-  reg [1:0] take_late;
-  reg [5:0] class_pd;
-  reg [4:0] class_rob;
+  // Routed operands land in the start slot of their group-op.
+  reg [NCLS*3*H*3-1:0] take_route_slot;
+  integer rs;
 
   always @(*) begin
-    take_delay = 0;
-    take_shift = 0;
-    take_late = 2'd0;
-    class_pd = 6'd0;
-    class_rob = 5'd0;
-    for (tc = 0; tc < NCLS; tc = tc + 1) begin
-      base_rd_local[tc] = {H * 4{1'b0}};
-      base_rd_local_addr[tc] = {H * 4 * 6{1'b0}};
-      base_rd_other_addr[tc] = {H * 4 * 6{1'b0}};
-      base_route_en[tc] = {3 * H{1'b0}};
-      base_route_bank[tc] = {3 * H * 2{1'b0}};
-      for (tr = 0; tr < 8; tr = tr + 1) begin
-        base_entry = pat_rd_off[(tc*8+tr)*5+:5] * 4 + pat_rd_bank[(tc*8+tr)*2+:2];
-        if (pat_rd_en[tc*8+tr] && pat_rd_local[tc*8+tr]) begin
-          base_rd_local[tc][base_entry] = 1'b1;
-          base_rd_local_addr[tc][base_entry*6+:6] = base_rd_local_addr[tc][base_entry*6+:6] |
-                                                     pat_rd_addr[(tc*8+tr)*6+:6];
-        end
-        if (pat_rd_en[tc*8+tr] && !pat_rd_local[tc*8+tr]) begin
-          base_rd_other_addr[tc][base_entry*6+:6] = base_rd_other_addr[tc][base_entry*6+:6] |
-                                                     pat_rd_addr[(tc*8+tr)*6+:6];
-        end
-      end
-      for (tr = 0; tr < 3; tr = tr + 1) begin
-        base_entry = tr * H + pat_route_off[(tc*3+tr)*5+:5];
-        if (pat_route_en[tc*3+tr]) begin
-          base_route_en[tc][base_entry] = 1'b1;
-          base_route_bank[tc][base_entry*2+:2] = pat_route_bank[(tc*3+tr)*2+:2];
-        end
-      end
-      for (tl = 0; tl < 3; tl = tl + 1) begin
-        base_wr_src[tc][tl] = {H * 4 * 4{1'b0}};
-        base_wr_old_en[tc][tl] = {H * 4{1'b0}};
-        base_wr_old_bank[tc][tl] = {H * 4 * 2{1'b0}};
-        base_wr_wake[tc][tl] = {H * 4{1'b0}};
-        base_wr_age[tc][tl] = {H * 4 * 2{1'b0}};
-        for (tr = 0; tr < 4; tr = tr + 1) begin
-          base_entry = (pat_wr_off[(tc*4+tr)*5+:5] + ((tr == 0 && pat_unit_write[tc]) ? tl : 0)) * 4 +
-                       pat_wr_bank[(tc*4+tr)*2+:2];
-          if (pat_wr_en[tc*4+tr]) begin
-            base_wr_src[tc][tl][base_entry*4+:4] = pat_wr_src[(tc*4+tr)*4+:4];
-            base_wr_old_en[tc][tl][base_entry] = pat_wr_old_en[tc*4+tr];
-            base_wr_old_bank[tc][tl][base_entry*2+:2] = pat_wr_old_bank[(tc*4+tr)*2+:2];
-            base_wr_wake[tc][tl][base_entry] = pat_wr_wake[tc*4+tr];
-            base_wr_age[tc][tl][base_entry*2+:2] = (tr == 0 && pat_unit_write[tc]) ? tl[1:0] : 2'd0;
-          end
-        end
-      end
-    end
-
-    for (tc = 0; tc < NCLS; tc = tc + 1) begin
-      take_delay = pat_base_delay[tc*4+:4] + delay_extra[tc*2+:2];
-      take_shift = shift_taken[tc*2+:2];
-      take_late = late[tc*2+:2];
-      take_rd_en[tc] = ((base_rd_local[tc] << (take_delay * 4)) >> (take_shift * 4)) |
-                       (rd_other_mask[tc] << (take_delay * 4));
-      take_rd_addr[tc] = ((base_rd_local_addr[tc] << (take_delay * 24)) >> (take_shift * 24)) |
-                         (base_rd_other_addr[tc] << (take_delay * 24));
-      take_xw[tc] = xw_mask[tc] << take_delay;
-      for (tr = 0; tr < 3; tr = tr + 1) begin
-        take_route_en[tc][tr*H+:H] = base_route_en[tc][tr*H+:H] << take_delay;
-        take_route_bank[tc][tr*H*2+:H*2] = base_route_bank[tc][tr*H*2+:H*2] << (take_delay * 2);
-      end
-      take_fu[tc] = {{H - 1{1'b0}}, 1'b1} << start[tc*5+:5];
-      take_wr_en[tc] = wr_mask[tc][take_late] << (take_delay * 4);
-      take_wr_src[tc] = base_wr_src[tc][take_late] << (take_delay * 16);
-      take_wr_old_en[tc] = base_wr_old_en[tc][take_late] << (take_delay * 4);
-      take_wr_old_bank[tc] = base_wr_old_bank[tc][take_late] << (take_delay * 8);
-      take_wr_wake[tc] = base_wr_wake[tc][take_late] << (take_delay * 4);
-      take_wr_age[tc] = base_wr_age[tc][take_late] << (take_delay * 8);
-      if (!accept[tc]) begin
-        take_rd_en[tc] = {H * 4{1'b0}};
-        take_rd_addr[tc] = {H * 4 * 6{1'b0}};
-        take_wr_en[tc] = {H * 4{1'b0}};
-        take_wr_src[tc] = {H * 4 * 4{1'b0}};
-        take_wr_old_en[tc] = {H * 4{1'b0}};
-        take_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
-        take_wr_wake[tc] = {H * 4{1'b0}};
-        take_wr_age[tc] = {H * 4 * 2{1'b0}};
-        take_xw[tc] = {H{1'b0}};
-        take_route_en[tc] = {3 * H{1'b0}};
-        take_route_bank[tc] = {3 * H * 2{1'b0}};
-        take_fu[tc] = {H{1'b0}};
-      end
-      take_wr_addr[tc] = {H * 4 * 6{1'b0}};
-      take_wr_rob[tc] = {H * 4 * 5{1'b0}};
-      take_route_slot[tc] = {3 * H * 3{1'b0}};
-      class_pd = stage_gop[tc*`BV_GOP_W+147+:6];
-      class_rob = stage_gop[tc*`BV_GOP_W+32+:5];
-      for (te = 0; te < 3 * H; te = te + 1) begin
-        if (take_route_en[tc][te]) take_route_slot[tc][te*3+:3] = push_slot[tc*3+:3];
-      end
-      for (te = 0; te < H * 4; te = te + 1) begin
-        take_wr_addr[tc][te*6+:6] = take_wr_en[tc][te] ? class_pd : 6'd0;
-        take_wr_rob[tc][te*5+:5] = take_wr_en[tc][te] ? class_rob : 5'd0;
-      end
+    take_route_slot = {NCLS * 3 * H * 3{1'b0}};
+    for (rs = 0; rs < NCLS * 3 * H; rs = rs + 1) begin
+      if (take_route_en[rs]) take_route_slot[rs*3+:3] = push_slot[(rs/(3*H))*3+:3];
     end
   end
 
@@ -937,23 +711,23 @@ module bv_lane_seq (
 
     // group-ops, each entry filled by at most one source
     for (ac = 0; ac < NCLS; ac = ac + 1) begin
-      add_rd_en       = add_rd_en | take_rd_en[ac];
-      add_rd_addr     = add_rd_addr | take_rd_addr[ac];
-      add_wr_en       = add_wr_en | take_wr_en[ac];
-      add_wr_addr     = add_wr_addr | take_wr_addr[ac];
-      add_wr_src      = add_wr_src | take_wr_src[ac];
-      add_wr_old_en   = add_wr_old_en | take_wr_old_en[ac];
-      add_wr_old_bank = add_wr_old_bank | take_wr_old_bank[ac];
-      add_wr_wake     = add_wr_wake | take_wr_wake[ac];
-      add_wr_age      = add_wr_age | take_wr_age[ac];
-      add_wr_rob      = add_wr_rob | take_wr_rob[ac];
-      add_wr_killable = add_wr_killable | take_wr_en[ac];
-      add_fu[ac*H+:H] = take_fu[ac];
-      add_xw[ac*H+:H] = take_xw[ac];
-      add_route_en[ac*3*H+:3*H] = take_route_en[ac];
-      add_route_bank[ac*3*H*2+:3*H*2] = take_route_bank[ac];
-      add_route_slot[ac*3*H*3+:3*H*3] = take_route_slot[ac];
+      add_rd_en       = add_rd_en | take_rd_en[ac*H*4+:H*4];
+      add_rd_addr     = add_rd_addr | take_rd_addr[ac*H*24+:H*24];
+      add_wr_en       = add_wr_en | take_wr_en[ac*H*4+:H*4];
+      add_wr_addr     = add_wr_addr | take_wr_addr[ac*H*24+:H*24];
+      add_wr_src      = add_wr_src | take_wr_src[ac*H*16+:H*16];
+      add_wr_old_en   = add_wr_old_en | take_wr_old_en[ac*H*4+:H*4];
+      add_wr_old_bank = add_wr_old_bank | take_wr_old_bank[ac*H*8+:H*8];
+      add_wr_wake     = add_wr_wake | take_wr_wake[ac*H*4+:H*4];
+      add_wr_age      = add_wr_age | take_wr_age[ac*H*8+:H*8];
+      add_wr_rob      = add_wr_rob | take_wr_rob[ac*H*20+:H*20];
+      add_wr_killable = add_wr_killable | take_wr_en[ac*H*4+:H*4];
     end
+    add_fu = take_fu;
+    add_xw = take_xw;
+    add_route_en = take_route_en;
+    add_route_bank = take_route_bank;
+    add_route_slot = take_route_slot;
   end
 
   // Slots taken this cycle by each kind of source, kept apart by construction. Only the bound
@@ -962,13 +736,13 @@ module bv_lane_seq (
   wire [3:0] ahead_next_banks = ahead_taken & ~ahead_blocked;
   wire [3:0] central_next_banks = rd_busy3 & ~rd_busy1 |
                                   ((pm_rd_go & ~s_pm_rd_zero) ? (4'd1 << pm_rd_bank) : 4'd0);
-  wire [3:0] placed_next_banks = take_rd_en[0][4+:4] | take_rd_en[1][4+:4] | take_rd_en[2][4+:4];
+  wire [3:0] placed_next_banks = take_rd_en[4+:4] | take_rd_en[H*4+4+:4] | take_rd_en[2*H*4+4+:4];
   wire [3:0] central_write_banks = (ld_wr_go ? (4'd1 << ld_wr_bank) : 4'd0) |
                                    (pm_wr_go ? (4'd1 << pm_wr_bank) : 4'd0);
   wire [3:0] divider_write_banks = (divider_grant[0] ? (4'd1 << divider_request_bank[1:0]) : 4'd0) |
                                    (divider_grant[1] ? (4'd1 << divider_request_bank[3:2]) : 4'd0);
-  wire [3:0] placed_write_banks = take_wr_en[0][CW_LAT*4+:4] | take_wr_en[1][CW_LAT*4+:4] |
-                                  take_wr_en[2][CW_LAT*4+:4];
+  wire [3:0] placed_write_banks = take_wr_en[CW_LAT*4+:4] | take_wr_en[H*4+CW_LAT*4+:4] |
+                                  take_wr_en[2*H*4+CW_LAT*4+:4];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Each entry moves one step closer every cycle; killed writes are dropped on the way.

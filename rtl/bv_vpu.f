@@ -11,6 +11,7 @@ ${BV_ROOT}/rtl/bv_dispatch.v
 ${BV_ROOT}/rtl/bv_sched_queue.v
 ${BV_ROOT}/rtl/bv_sched.v
 ${BV_ROOT}/rtl/bv_seq_pattern.v
+${BV_ROOT}/rtl/bv_seq_place.v
 ${BV_ROOT}/rtl/bv_seq_track.v
 ${BV_ROOT}/rtl/bv_seq_div.v
 ${BV_ROOT}/rtl/bv_seq_xlane.v
