@@ -285,6 +285,22 @@ multiplier three and the FMA five. Masked and lane-crossing group-ops read
 their routed operands four cycles earlier and start four cycles later.
 Wakeups are announced two cycles ahead of every write.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Part of the sequencer
+   * - ``bv_seq_pattern``
+     - the fixed pattern of one staged group-op, per class
+   * - ``bv_seq_place``
+     - the form tests of the three classes and the slots of the taken forms
+   * - ``bv_seq_track``
+     - reads-done and done of each micro-op, per class
+   * - ``bv_seq_div``
+     - write-back of one held divider result
+   * - ``bv_seq_xlane``
+     - the lane-cross stage and the mask-result packer
+
 Placement
 ~~~~~~~~~
 
