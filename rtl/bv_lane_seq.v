@@ -438,35 +438,35 @@ module bv_lane_seq (
 
   // GROUP-OP PATTERNS
   localparam FORMS = 9;  // start forms per class, see bv_seq_place
-  wire [NCLS*8-1:0] pat_rd_en;
-  wire [NCLS*40-1:0] pat_rd_off;
-  wire [NCLS*16-1:0] pat_rd_bank;
-  wire [NCLS*48-1:0] pat_rd_addr;
-  wire [NCLS*3-1:0] pat_route_en;
-  wire [NCLS*15-1:0] pat_route_off;
-  wire [NCLS*6-1:0] pat_route_bank;
-  wire [NCLS*4-1:0] pat_wr_en;
-  wire [NCLS*20-1:0] pat_wr_off;
-  wire [NCLS*8-1:0] pat_wr_bank;
-  wire [NCLS*16-1:0] pat_wr_src;
-  wire [NCLS*4-1:0] pat_wr_old_en;
-  wire [NCLS*8-1:0] pat_wr_old_bank;
-  wire [NCLS*4-1:0] pat_wr_wake;
-  wire [NCLS-1:0] pat_unit_write;
-  wire [NCLS-1:0] pat_post;
-  wire [NCLS-1:0] pat_divide;
-  wire [NCLS*5-1:0] pat_start;
-  wire [NCLS*5-1:0] pat_rd_last;
-  wire [NCLS*5-1:0] pat_wr_last;
-  wire [NCLS-1:0] pat_last;
+  wire [NCLS*8-1:0] pattern_rd_en;
+  wire [NCLS*40-1:0] pattern_rd_off;
+  wire [NCLS*16-1:0] pattern_rd_bank;
+  wire [NCLS*48-1:0] pattern_rd_addr;
+  wire [NCLS*3-1:0] pattern_route_en;
+  wire [NCLS*15-1:0] pattern_route_off;
+  wire [NCLS*6-1:0] pattern_route_bank;
+  wire [NCLS*4-1:0] pattern_wr_en;
+  wire [NCLS*20-1:0] pattern_wr_off;
+  wire [NCLS*8-1:0] pattern_wr_bank;
+  wire [NCLS*16-1:0] pattern_wr_src;
+  wire [NCLS*4-1:0] pattern_wr_old_en;
+  wire [NCLS*8-1:0] pattern_wr_old_bank;
+  wire [NCLS*4-1:0] pattern_wr_wake;
+  wire [NCLS-1:0] pattern_unit_write;
+  wire [NCLS-1:0] pattern_post;
+  wire [NCLS-1:0] pattern_divide;
+  wire [NCLS*5-1:0] pattern_start;
+  wire [NCLS*5-1:0] pattern_rd_last;
+  wire [NCLS*5-1:0] pattern_wr_last;
+  wire [NCLS-1:0] pattern_last;
   localparam FIELD_W = `BV_LFU_MASKED + 1;
-  wire [NCLS*FIELD_W-1:0] pat_fu_field;
-  wire [NCLS*9*15-1:0] pat_operands;
-  wire [NCLS*9-1:0] pat_forms_ok;
-  wire [NCLS*8-1:0] pat_rd_local;
-  wire [NCLS*4-1:0] pat_base_delay;
-  wire [NCLS*15-1:0] pat_route_param;
-  wire [NCLS*24-1:0] pat_post_info;
+  wire [NCLS*FIELD_W-1:0] pattern_fu_field;
+  wire [NCLS*9*15-1:0] pattern_operands;
+  wire [NCLS*9-1:0] pattern_forms_ok;
+  wire [NCLS*8-1:0] pattern_rd_local;
+  wire [NCLS*4-1:0] pattern_base_delay;
+  wire [NCLS*15-1:0] pattern_route_param;
+  wire [NCLS*24-1:0] pattern_post_info;
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_pattern
@@ -477,34 +477,34 @@ module bv_lane_seq (
           .s_ahead      (stage_ahead[c*3+:3]),
           .s_ahead_age  (stage_age[c*2+:2]),
           .s_last_start (last_start_reg[c]),
-          .m_base_delay (pat_base_delay[c*4+:4]),
-          .m_rd_en      (pat_rd_en[c*8+:8]),
-          .m_rd_off     (pat_rd_off[c*40+:40]),
-          .m_rd_bank    (pat_rd_bank[c*16+:16]),
-          .m_rd_addr    (pat_rd_addr[c*48+:48]),
-          .m_route_en   (pat_route_en[c*3+:3]),
-          .m_route_off  (pat_route_off[c*15+:15]),
-          .m_route_bank (pat_route_bank[c*6+:6]),
-          .m_wr_en      (pat_wr_en[c*4+:4]),
-          .m_wr_off     (pat_wr_off[c*20+:20]),
-          .m_wr_bank    (pat_wr_bank[c*8+:8]),
-          .m_wr_src     (pat_wr_src[c*16+:16]),
-          .m_wr_old_en  (pat_wr_old_en[c*4+:4]),
-          .m_wr_old_bank(pat_wr_old_bank[c*8+:8]),
-          .m_wr_wake    (pat_wr_wake[c*4+:4]),
-          .m_unit_write (pat_unit_write[c]),
-          .m_post       (pat_post[c]),
-          .m_divide     (pat_divide[c]),
-          .m_start      (pat_start[c*5+:5]),
-          .m_rd_last    (pat_rd_last[c*5+:5]),
-          .m_wr_last    (pat_wr_last[c*5+:5]),
-          .m_last       (pat_last[c]),
-          .m_fu_field   (pat_fu_field[c*FIELD_W+:FIELD_W]),
-          .m_operands   (pat_operands[c*135+:135]),
-          .m_forms_ok   (pat_forms_ok[c*9+:9]),
-          .m_rd_local   (pat_rd_local[c*8+:8]),
-          .m_route_param(pat_route_param[c*15+:15]),
-          .m_post_info  (pat_post_info[c*24+:24])
+          .m_base_delay (pattern_base_delay[c*4+:4]),
+          .m_rd_en      (pattern_rd_en[c*8+:8]),
+          .m_rd_off     (pattern_rd_off[c*40+:40]),
+          .m_rd_bank    (pattern_rd_bank[c*16+:16]),
+          .m_rd_addr    (pattern_rd_addr[c*48+:48]),
+          .m_route_en   (pattern_route_en[c*3+:3]),
+          .m_route_off  (pattern_route_off[c*15+:15]),
+          .m_route_bank (pattern_route_bank[c*6+:6]),
+          .m_wr_en      (pattern_wr_en[c*4+:4]),
+          .m_wr_off     (pattern_wr_off[c*20+:20]),
+          .m_wr_bank    (pattern_wr_bank[c*8+:8]),
+          .m_wr_src     (pattern_wr_src[c*16+:16]),
+          .m_wr_old_en  (pattern_wr_old_en[c*4+:4]),
+          .m_wr_old_bank(pattern_wr_old_bank[c*8+:8]),
+          .m_wr_wake    (pattern_wr_wake[c*4+:4]),
+          .m_unit_write (pattern_unit_write[c]),
+          .m_post       (pattern_post[c]),
+          .m_divide     (pattern_divide[c]),
+          .m_start      (pattern_start[c*5+:5]),
+          .m_rd_last    (pattern_rd_last[c*5+:5]),
+          .m_wr_last    (pattern_wr_last[c*5+:5]),
+          .m_last       (pattern_last[c]),
+          .m_fu_field   (pattern_fu_field[c*FIELD_W+:FIELD_W]),
+          .m_operands   (pattern_operands[c*135+:135]),
+          .m_forms_ok   (pattern_forms_ok[c*9+:9]),
+          .m_rd_local   (pattern_rd_local[c*8+:8]),
+          .m_route_param(pattern_route_param[c*15+:15]),
+          .m_post_info  (pattern_post_info[c*24+:24])
       );
     end
   endgenerate
@@ -536,7 +536,7 @@ module bv_lane_seq (
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_stage_fields
-      assign stage_pd[c*6+:6] = stage_gop[c*`BV_GOP_W+147+:6];
+      assign stage_pd[c*6+:6]  = stage_gop[c*`BV_GOP_W+147+:6];
       assign stage_rob[c*5+:5] = stage_gop[c*`BV_GOP_W+32+:5];
     end
   endgenerate
@@ -546,28 +546,28 @@ module bv_lane_seq (
       .s_killed      (stage_killed),
       .s_pd          (stage_pd),
       .s_rob         (stage_rob),
-      .s_rd_en       (pat_rd_en),
-      .s_rd_off      (pat_rd_off),
-      .s_rd_bank     (pat_rd_bank),
-      .s_rd_addr     (pat_rd_addr),
-      .s_rd_local    (pat_rd_local),
-      .s_route_en    (pat_route_en),
-      .s_route_off   (pat_route_off),
-      .s_route_bank  (pat_route_bank),
-      .s_wr_en       (pat_wr_en),
-      .s_wr_off      (pat_wr_off),
-      .s_wr_bank     (pat_wr_bank),
-      .s_wr_src      (pat_wr_src),
-      .s_wr_old_en   (pat_wr_old_en),
-      .s_wr_old_bank (pat_wr_old_bank),
-      .s_wr_wake     (pat_wr_wake),
-      .s_unit_write  (pat_unit_write),
-      .s_post        (pat_post),
-      .s_divide      (pat_divide),
-      .s_start       (pat_start),
-      .s_last        (pat_last),
-      .s_base_delay  (pat_base_delay),
-      .s_forms_ok    (pat_forms_ok),
+      .s_rd_en       (pattern_rd_en),
+      .s_rd_off      (pattern_rd_off),
+      .s_rd_bank     (pattern_rd_bank),
+      .s_rd_addr     (pattern_rd_addr),
+      .s_rd_local    (pattern_rd_local),
+      .s_route_en    (pattern_route_en),
+      .s_route_off   (pattern_route_off),
+      .s_route_bank  (pattern_route_bank),
+      .s_wr_en       (pattern_wr_en),
+      .s_wr_off      (pattern_wr_off),
+      .s_wr_bank     (pattern_wr_bank),
+      .s_wr_src      (pattern_wr_src),
+      .s_wr_old_en   (pattern_wr_old_en),
+      .s_wr_old_bank (pattern_wr_old_bank),
+      .s_wr_wake     (pattern_wr_wake),
+      .s_unit_write  (pattern_unit_write),
+      .s_post        (pattern_post),
+      .s_divide      (pattern_divide),
+      .s_start       (pattern_start),
+      .s_last        (pattern_last),
+      .s_base_delay  (pattern_base_delay),
+      .s_forms_ok    (pattern_forms_ok),
       .s_rd_blocked  (rd_blocked),
       .s_wr_blocked  (wr_blocked),
       .s_xw_busy     (xw_busy_reg),
@@ -864,11 +864,11 @@ module bv_lane_seq (
           wr_last_reg[hc] <= placed_wr_last_reg[hc] - 5'd2;
         else if (wr_last_reg[hc] != 5'd0) wr_last_reg[hc] <= wr_last_reg[hc] - 5'd1;
       end
-      placed_last_reg[hc] <= pat_last[hc];
-      placed_held_reg[hc] <= pat_divide[hc];
+      placed_last_reg[hc] <= pattern_last[hc];
+      placed_held_reg[hc] <= pattern_divide[hc];
       placed_rob_reg[hc] <= stage_gop[hc*`BV_GOP_W+32+:5];
-      placed_rd_last_reg[hc] <= pat_rd_last[hc*5+:5] + delay[hc*4+:4];
-      placed_wr_last_reg[hc] <= pat_wr_last[hc*5+:5] + delay[hc*4+:4] + {3'd0, late[hc*2+:2]};
+      placed_rd_last_reg[hc] <= pattern_rd_last[hc*5+:5] + delay[hc*4+:4];
+      placed_wr_last_reg[hc] <= pattern_wr_last[hc*5+:5] + delay[hc*4+:4] + {3'd0, late[hc*2+:2]};
     end
   end
 
@@ -899,7 +899,7 @@ module bv_lane_seq (
       wire [2:0] route_now;
       wire [8:0] route_slot;
       wire [2:0] slot_in = push_slot[c*3+:3];
-      wire [14:0] operands_taken = pat_operands[(c*FORMS+form_taken[c*4+:4])*15+:15];
+      wire [14:0] operands_taken = pattern_operands[(c*FORMS+form_taken[c*4+:4])*15+:15];
       genvar ch;
       genvar ln;
 
@@ -915,10 +915,10 @@ module bv_lane_seq (
         if (route_now[2]) x2_mem[route_slot[8:6]] <= route_data[(c*3+2)*128+:128];
         // A payload may be pushed into the slot whose payload starts next; the push wins
         if (accept[c]) begin
-          field_mem[slot_in] <= {operands_taken, pat_fu_field[c*FIELD_W+:FIELD_W]};
+          field_mem[slot_in] <= {operands_taken, pattern_fu_field[c*FIELD_W+:FIELD_W]};
           rob_mem[slot_in]   <= stage_gop[c*`BV_GOP_W+32+:5];
-          param_mem[slot_in] <= pat_route_param[c*15+:15];
-          post_mem[slot_in]  <= pat_post_info[c*24+:24];
+          param_mem[slot_in] <= pattern_route_param[c*15+:15];
+          post_mem[slot_in]  <= pattern_post_info[c*24+:24];
           mask_mem[slot_in]  <= 32'd0;
           x1_mem[slot_in]    <= 128'd0;
           x2_mem[slot_in]    <= 128'd0;
@@ -1000,8 +1000,7 @@ module bv_lane_seq (
       end else begin
         post_valid_reg[pn][0] <= pop[pn] & ~kill_vec[head_rob[pn*5+:5]];
         for (ps = 1; ps < PD; ps = ps + 1) begin
-          post_valid_reg[pn][ps] <= post_valid_reg[pn][ps-1] &
-                                    ~kill_vec[post_rob_reg[pn][ps-1]];
+          post_valid_reg[pn][ps] <= post_valid_reg[pn][ps-1] & ~kill_vec[post_rob_reg[pn][ps-1]];
         end
       end
       post_rob_reg[pn][0] <= head_rob[pn*5+:5];
@@ -1040,7 +1039,7 @@ module bv_lane_seq (
     end
   end
 
-  wire [8:0] route_now_all;
+  wire [ 8:0] route_now_all;
   wire [17:0] route_bank_now;
 
   generate
@@ -1225,7 +1224,7 @@ module bv_lane_seq (
           .clk           (clk),
           .rst           (rst),
           .s_kill_vec    (kill_vec),
-          .s_start_valid (accept[CLS] & pat_divide[CLS]),
+          .s_start_valid (accept[CLS] & pattern_divide[CLS]),
           .s_start_offset(start[CLS*5+:5]),
           .s_sew         (sew),
           .s_rob         (div_rob),

@@ -4,38 +4,38 @@
 module bv_seq_pattern #(
     parameter CLS = 0
 ) (
-    input  wire [`BV_GOP_W-1:0] s_gop,
-    input  wire [          2:0] s_ahead,      // operands already read into the collector
-    input  wire [          1:0] s_ahead_age,  // cycles the group-op has waited since that read
-    input  wire [          4:0] s_last_start,  // latest start of the class, from now
-    output wire [          3:0] m_base_delay,  // cycles the start waits for the class's last start
-    output reg  [          7:0] m_rd_en,
-    output reg  [       8*5-1:0] m_rd_off,
-    output reg  [       8*2-1:0] m_rd_bank,
-    output reg  [       8*6-1:0] m_rd_addr,
-    output wire [          2:0] m_route_en,
-    output wire [       3*5-1:0] m_route_off,
-    output wire [       3*2-1:0] m_route_bank,
-    output reg  [          3:0] m_wr_en,
-    output reg  [       4*5-1:0] m_wr_off,
-    output reg  [       4*2-1:0] m_wr_bank,
-    output reg  [       4*4-1:0] m_wr_src,
-    output reg  [          3:0] m_wr_old_en,
-    output reg  [       4*2-1:0] m_wr_old_bank,
-    output reg  [          3:0] m_wr_wake,
-    output wire                 m_unit_write,  // write 0 takes the result at the unit latency
-    output wire                 m_post,        // writes go through the lane-cross stage
-    output wire                 m_divide,
-    output wire [          4:0] m_start,
-    output wire [          4:0] m_rd_last,
-    output wire [          4:0] m_wr_last,
-    output wire                 m_last,
+    input wire [`BV_GOP_W-1:0] s_gop,
+    input wire [2:0] s_ahead,  // operands already read into the collector
+    input wire [1:0] s_ahead_age,  // cycles the group-op has waited since that read
+    input wire [4:0] s_last_start,  // latest start of the class, from now
+    output wire [3:0] m_base_delay,  // cycles the start waits for the class's last start
+    output reg [7:0] m_rd_en,
+    output reg [8*5-1:0] m_rd_off,
+    output reg [8*2-1:0] m_rd_bank,
+    output reg [8*6-1:0] m_rd_addr,
+    output wire [2:0] m_route_en,
+    output wire [3*5-1:0] m_route_off,
+    output wire [3*2-1:0] m_route_bank,
+    output reg [3:0] m_wr_en,
+    output reg [4*5-1:0] m_wr_off,
+    output reg [4*2-1:0] m_wr_bank,
+    output reg [4*4-1:0] m_wr_src,
+    output reg [3:0] m_wr_old_en,
+    output reg [4*2-1:0] m_wr_old_bank,
+    output reg [3:0] m_wr_wake,
+    output wire m_unit_write,  // write 0 takes the result at the unit latency
+    output wire m_post,  // writes go through the lane-cross stage
+    output wire m_divide,
+    output wire [4:0] m_start,
+    output wire [4:0] m_rd_last,
+    output wire [4:0] m_wr_last,
+    output wire m_last,
     output wire [`BV_LFU_MASKED:0] m_fu_field,  // start payload below the operand selects
-    output reg  [       9*15-1:0] m_operands,  // operand selects of each start form
-    output reg  [          8:0] m_forms_ok,
-    output wire [          7:0] m_rd_local,  // reads that move with the read shift of a form
-    output wire [         14:0] m_route_param,
-    output wire [         23:0] m_post_info
+    output reg [9*15-1:0] m_operands,  // operand selects of each start form
+    output reg [8:0] m_forms_ok,
+    output wire [7:0] m_rd_local,  // reads that move with the read shift of a form
+    output wire [14:0] m_route_param,
+    output wire [23:0] m_post_info
 );
 
   // Offsets are small sums that always stay inside the horizon.
@@ -168,7 +168,8 @@ module bv_seq_pattern #(
     input [1:0] bank;
     begin
       if (!(en_a && key_a == bank) && !(en_b && key_b == bank)) free_early = 2'd0;
-      else if (!(en_a && key_a == bank + 2'd1) && !(en_b && key_b == bank + 2'd1)) free_early = 2'd1;
+      else if (!(en_a && key_a == bank + 2'd1) && !(en_b && key_b == bank + 2'd1))
+        free_early = 2'd1;
       else free_early = 2'd2;
     end
   endfunction
@@ -189,22 +190,26 @@ module bv_seq_pattern #(
   endfunction
 
   wire [1:0] cross_early_mask = 2'd0;
-  wire [1:0] cross_early_v1 = free_early(cross_en[3], operand_bank[7:6], 1'b0, 2'd0,
-                                         operand_bank[1:0]);
+  wire [1:0] cross_early_v1 = free_early(
+      cross_en[3], operand_bank[7:6], 1'b0, 2'd0, operand_bank[1:0]
+  );
   wire [1:0] cross_key_v1 = operand_bank[1:0] + cross_early_v1;
-  wire [1:0] cross_early_v2 = free_early(cross_en[3], operand_bank[7:6], cross_en[0], cross_key_v1,
-                                         operand_bank[3:2]);
+  wire [1:0] cross_early_v2 = free_early(
+      cross_en[3], operand_bank[7:6], cross_en[0], cross_key_v1, operand_bank[3:2]
+  );
   wire [1:0] cross_spread = spread(cross_en[0], cross_early_v1, cross_en[1], cross_early_v2);
 
   // Operands read ahead stay out of the pattern while the collector still holds them.
   wire [2:0] local_en_all = operand_en[2:0] & ~operand_cross[2:0];
   wire [2:0] local_en_pre = local_en_all & ~s_ahead;
 
-  wire [1:0] early_v2_pre = free_early(local_en_pre[0], operand_bank[1:0], 1'b0, 2'd0,
-                                       operand_bank[3:2]);
+  wire [1:0] early_v2_pre = free_early(
+      local_en_pre[0], operand_bank[1:0], 1'b0, 2'd0, operand_bank[3:2]
+  );
   wire [1:0] key_v2_pre = operand_bank[3:2] + early_v2_pre;
-  wire [1:0] early_old_pre = free_early(local_en_pre[0], operand_bank[1:0], local_en_pre[1],
-                                        key_v2_pre, operand_bank[5:4]);
+  wire [1:0] early_old_pre = free_early(
+      local_en_pre[0], operand_bank[1:0], local_en_pre[1], key_v2_pre, operand_bank[5:4]
+  );
   wire [1:0] spread_pre = spread(local_en_pre[1], early_v2_pre, local_en_pre[2], early_old_pre);
 
   // A held operand waits start - 1 - read cycles, which the three hold stages must cover.
@@ -229,8 +234,9 @@ module bv_seq_pattern #(
   wire [1:0] early_v1 = 2'd0;
   wire [1:0] early_v2 = free_early(local_en[0], operand_bank[1:0], 1'b0, 2'd0, operand_bank[3:2]);
   wire [1:0] key_v2 = operand_bank[3:2] + early_v2;
-  wire [1:0] early_old = free_early(local_en[0], operand_bank[1:0], local_en[1], key_v2,
-                                    operand_bank[5:4]);
+  wire [1:0] early_old = free_early(
+      local_en[0], operand_bank[1:0], local_en[1], key_v2, operand_bank[5:4]
+  );
   wire [1:0] local_spread = spread(local_en[1], early_v2, local_en[2], early_old);
 
   wire [4:0] start = any_cross ? (5'd2 + XA + cross_spread) : (5'd2 + local_spread);
@@ -329,11 +335,11 @@ module bv_seq_pattern #(
     end
   end
 
-  assign m_rd_local = {5'd0, local_en};
+  assign m_rd_local   = {5'd0, local_en};
 
   // Routed operands reach the lanes ALIGN cycles after their bank read.
-  assign m_route_en = {cross_en[1], cross_en[0], cross_en[3]};
-  assign m_route_off = {m_rd_off[5+:5] + ALIGN, m_rd_off[0+:5] + ALIGN, m_rd_off[15+:5] + ALIGN};
+  assign m_route_en   = {cross_en[1], cross_en[0], cross_en[3]};
+  assign m_route_off  = {m_rd_off[5+:5] + ALIGN, m_rd_off[0+:5] + ALIGN, m_rd_off[15+:5] + ALIGN};
   assign m_route_bank = {operand_bank[3:2], operand_bank[1:0], operand_bank[7:6]};
 
   // COMPLETION OFFSETS
@@ -405,17 +411,7 @@ module bv_seq_pattern #(
   wire masked = rdm & ~mask_is_data;
   wire [2:0] rounding = (CLS == `BV_LCLS_FP) ? s_gop[`BV_GOP_FRM] : {1'b0, s_gop[`BV_GOP_VXRM]};
 
-  assign m_fu_field = {
-    masked,
-    body,
-    ewl,
-    base,
-    s_gop[`BV_GOP_SCALAR],
-    rounding,
-    sew,
-    insn,
-    1'b1
-  };
+  assign m_fu_field = {masked, body, ewl, base, s_gop[`BV_GOP_SCALAR], rounding, sew, insn, 1'b1};
 
   assign m_route_param = {ewl, base[7:0], fl, q};
   assign m_post_info = {is_maskgen, is_narrow, sew, step, first, last, mask_emit, base};
@@ -425,7 +421,9 @@ module bv_seq_pattern #(
 
   // LMUL and the ROB index are not needed for the pattern
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [13:0] unused_fields = {s_gop[`BV_GOP_LMUL], s_gop[`BV_GOP_ROB], part[4:3], pd_reg_field[5:2]};
+  wire [13:0] unused_fields = {
+    s_gop[`BV_GOP_LMUL], s_gop[`BV_GOP_ROB], part[4:3], pd_reg_field[5:2]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -4,45 +4,45 @@
 module bv_seq_place #(
     parameter H = `BV_SEQ_HORIZON
 ) (
-    input  wire [  `BV_LANE_CLASSES-1:0] s_valid,
-    input  wire [  `BV_LANE_CLASSES-1:0] s_killed,
-    input  wire [`BV_LANE_CLASSES*6-1:0] s_pd,
-    input  wire [`BV_LANE_CLASSES*5-1:0] s_rob,
-    input  wire [  `BV_LANE_CLASSES*8-1:0] s_rd_en,
-    input  wire [ `BV_LANE_CLASSES*40-1:0] s_rd_off,
-    input  wire [ `BV_LANE_CLASSES*16-1:0] s_rd_bank,
-    input  wire [ `BV_LANE_CLASSES*48-1:0] s_rd_addr,
-    input  wire [  `BV_LANE_CLASSES*8-1:0] s_rd_local,
-    input  wire [  `BV_LANE_CLASSES*3-1:0] s_route_en,
-    input  wire [ `BV_LANE_CLASSES*15-1:0] s_route_off,
-    input  wire [  `BV_LANE_CLASSES*6-1:0] s_route_bank,
-    input  wire [  `BV_LANE_CLASSES*4-1:0] s_wr_en,
-    input  wire [ `BV_LANE_CLASSES*20-1:0] s_wr_off,
-    input  wire [  `BV_LANE_CLASSES*8-1:0] s_wr_bank,
-    input  wire [ `BV_LANE_CLASSES*16-1:0] s_wr_src,
-    input  wire [  `BV_LANE_CLASSES*4-1:0] s_wr_old_en,
-    input  wire [  `BV_LANE_CLASSES*8-1:0] s_wr_old_bank,
-    input  wire [  `BV_LANE_CLASSES*4-1:0] s_wr_wake,
-    input  wire [    `BV_LANE_CLASSES-1:0] s_unit_write,
-    input  wire [    `BV_LANE_CLASSES-1:0] s_post,
-    input  wire [    `BV_LANE_CLASSES-1:0] s_divide,
-    input  wire [  `BV_LANE_CLASSES*5-1:0] s_start,
-    input  wire [    `BV_LANE_CLASSES-1:0] s_last,
-    input  wire [  `BV_LANE_CLASSES*4-1:0] s_base_delay,
-    input  wire [  `BV_LANE_CLASSES*9-1:0] s_forms_ok,
-    input  wire [                 H*4-1:0] s_rd_blocked,
-    input  wire [                 H*4-1:0] s_wr_blocked,
-    input  wire [  `BV_LANE_CLASSES*H-1:0] s_xw_busy,
-    input  wire [  `BV_LANE_CLASSES*H-1:0] s_fu_busy,
-    input  wire [                 9*H-1:0] s_route_busy,
-    input  wire [                     1:0] s_divider_busy,
-    input  wire [    `BV_LANE_CLASSES-1:0] s_track_room,
-    output wire [    `BV_LANE_CLASSES-1:0] m_accept,
-    output wire [  `BV_LANE_CLASSES*4-1:0] m_form,
-    output wire [  `BV_LANE_CLASSES*4-1:0] m_delay,
-    output wire [  `BV_LANE_CLASSES*2-1:0] m_late,
-    output wire [  `BV_LANE_CLASSES*5-1:0] m_start,
-    output wire [                     3:0] m_rd_next,  // banks a staged group-op may read next cycle
+    input wire [`BV_LANE_CLASSES-1:0] s_valid,
+    input wire [`BV_LANE_CLASSES-1:0] s_killed,
+    input wire [`BV_LANE_CLASSES*6-1:0] s_pd,
+    input wire [`BV_LANE_CLASSES*5-1:0] s_rob,
+    input wire [`BV_LANE_CLASSES*8-1:0] s_rd_en,
+    input wire [`BV_LANE_CLASSES*40-1:0] s_rd_off,
+    input wire [`BV_LANE_CLASSES*16-1:0] s_rd_bank,
+    input wire [`BV_LANE_CLASSES*48-1:0] s_rd_addr,
+    input wire [`BV_LANE_CLASSES*8-1:0] s_rd_local,
+    input wire [`BV_LANE_CLASSES*3-1:0] s_route_en,
+    input wire [`BV_LANE_CLASSES*15-1:0] s_route_off,
+    input wire [`BV_LANE_CLASSES*6-1:0] s_route_bank,
+    input wire [`BV_LANE_CLASSES*4-1:0] s_wr_en,
+    input wire [`BV_LANE_CLASSES*20-1:0] s_wr_off,
+    input wire [`BV_LANE_CLASSES*8-1:0] s_wr_bank,
+    input wire [`BV_LANE_CLASSES*16-1:0] s_wr_src,
+    input wire [`BV_LANE_CLASSES*4-1:0] s_wr_old_en,
+    input wire [`BV_LANE_CLASSES*8-1:0] s_wr_old_bank,
+    input wire [`BV_LANE_CLASSES*4-1:0] s_wr_wake,
+    input wire [`BV_LANE_CLASSES-1:0] s_unit_write,
+    input wire [`BV_LANE_CLASSES-1:0] s_post,
+    input wire [`BV_LANE_CLASSES-1:0] s_divide,
+    input wire [`BV_LANE_CLASSES*5-1:0] s_start,
+    input wire [`BV_LANE_CLASSES-1:0] s_last,
+    input wire [`BV_LANE_CLASSES*4-1:0] s_base_delay,
+    input wire [`BV_LANE_CLASSES*9-1:0] s_forms_ok,
+    input wire [H*4-1:0] s_rd_blocked,
+    input wire [H*4-1:0] s_wr_blocked,
+    input wire [`BV_LANE_CLASSES*H-1:0] s_xw_busy,
+    input wire [`BV_LANE_CLASSES*H-1:0] s_fu_busy,
+    input wire [9*H-1:0] s_route_busy,
+    input wire [1:0] s_divider_busy,
+    input wire [`BV_LANE_CLASSES-1:0] s_track_room,
+    output wire [`BV_LANE_CLASSES-1:0] m_accept,
+    output wire [`BV_LANE_CLASSES*4-1:0] m_form,
+    output wire [`BV_LANE_CLASSES*4-1:0] m_delay,
+    output wire [`BV_LANE_CLASSES*2-1:0] m_late,
+    output wire [`BV_LANE_CLASSES*5-1:0] m_start,
+    output wire [3:0] m_rd_next,  // banks a staged group-op may read next cycle
     output wire [`BV_LANE_CLASSES*H*4-1:0] m_rd_en,
     output wire [`BV_LANE_CLASSES*H*24-1:0] m_rd_addr,
     output wire [`BV_LANE_CLASSES*H*4-1:0] m_wr_en,
@@ -53,8 +53,8 @@ module bv_seq_place #(
     output wire [`BV_LANE_CLASSES*H*4-1:0] m_wr_wake,
     output wire [`BV_LANE_CLASSES*H*8-1:0] m_wr_age,
     output wire [`BV_LANE_CLASSES*H*20-1:0] m_wr_rob,
-    output wire [  `BV_LANE_CLASSES*H-1:0] m_fu,
-    output wire [  `BV_LANE_CLASSES*H-1:0] m_xw,
+    output wire [`BV_LANE_CLASSES*H-1:0] m_fu,
+    output wire [`BV_LANE_CLASSES*H-1:0] m_xw,
     output wire [`BV_LANE_CLASSES*3*H-1:0] m_route_en,
     output wire [`BV_LANE_CLASSES*3*H*2-1:0] m_route_bank
 );
@@ -217,7 +217,7 @@ module bv_seq_place #(
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_accept
-      wire [ALTS-1:0] ok = clear[c*ALTS+:ALTS];
+      wire [ ALTS-1:0] ok = clear[c*ALTS+:ALTS];
       // The last form and the latest write are taken when no earlier one fits.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [FORMS-1:0] form_ok;
@@ -287,9 +287,9 @@ module bv_seq_place #(
   always @(*) begin
     take_delay = 0;
     take_shift = 0;
-    take_late = 2'd0;
-    class_pd = 6'd0;
-    class_rob = 5'd0;
+    take_late  = 2'd0;
+    class_pd   = 6'd0;
+    class_rob  = 5'd0;
     for (tc = 0; tc < NCLS; tc = tc + 1) begin
       base_rd_local[tc] = {H * 4{1'b0}};
       base_rd_local_addr[tc] = {H * 4 * 6{1'b0}};
@@ -375,7 +375,7 @@ module bv_seq_place #(
       class_rob = s_rob[tc*5+:5];
       for (te = 0; te < H * 4; te = te + 1) begin
         take_wr_addr[tc][te*6+:6] = take_wr_en[tc][te] ? class_pd : 6'd0;
-        take_wr_rob[tc][te*5+:5] = take_wr_en[tc][te] ? class_rob : 5'd0;
+        take_wr_rob[tc][te*5+:5]  = take_wr_en[tc][te] ? class_rob : 5'd0;
       end
     end
   end

@@ -2,8 +2,8 @@
 `include "bv_defs.vh"
 
 module bv_seq_track #(
-    parameter ENTRIES = 8,
-    parameter HELD_WAIT = 7  // divider write grant to done
+    parameter ENTRIES   = 8,
+    parameter HELD_WAIT = 7   // divider write grant to done
 ) (
     input  wire        clk,
     input  wire        rst,
@@ -58,8 +58,7 @@ module bv_seq_track #(
         found_free = 1'b1;
         free_first[e] = 1'b1;
       end
-      if (!found_rdone && rdone_pending_reg[e] && rdone_count_reg[e] == 5'd0 &&
-          !killed[e]) begin
+      if (!found_rdone && rdone_pending_reg[e] && rdone_count_reg[e] == 5'd0 && !killed[e]) begin
         found_rdone = 1'b1;
         rdone_pick[e] = 1'b1;
         rdone_rob = rob_reg[e];

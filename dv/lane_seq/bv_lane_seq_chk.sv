@@ -100,7 +100,7 @@ bind bv_lane_seq bv_lane_seq_chk u_chk (
     .wr_addr_now  (wr_addr_reg[23:0]),
     .accept       (accept),
     .start        (start),
-    .divide       (pat_divide),
+    .divide       (pattern_divide),
     .divider_busy (divider_busy),
     .ahead_next   (ahead_next_banks),
     .central_next (central_next_banks),

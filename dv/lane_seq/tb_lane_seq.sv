@@ -227,7 +227,8 @@ module tb_lane_seq;
 
   function automatic void standin_update();
     for (int l = 0; l < 4; l++) begin
-      for (int d = 0; d < 2; d++) div_hold[l][d] = (cycle >= div_ready[l][d]) ? div_value[l][d] : POISON;
+      for (int d = 0; d < 2; d++)
+      div_hold[l][d] = (cycle >= div_ready[l][d]) ? div_value[l][d] : POISON;
       fdiv_flags_hold[l] = (cycle >= div_ready[l][1]) ? div_flags[l] : 5'h1f;
     end
   endfunction
@@ -673,7 +674,7 @@ module tb_lane_seq;
             end
             // A group-op killed before its placement is dropped and never starts.
             while (g == null && startq[l][c].size() > 1 && startq[l][c][0].u.killed)
-              void'(startq[l][c].pop_front());
+            void'(startq[l][c].pop_front());
             if (g == null) begin
               g = startq[l][c].pop_front();
               void'(check_start(g, l, c, 1));
@@ -960,7 +961,9 @@ module tb_lane_seq;
         u.insn[`BV_FUNCT6] = {4'b1000, 2'($urandom)};
       end else begin
         u.sew = $urandom_range(1, 3);
-        case ($urandom_range(2))
+        case ($urandom_range(
+            2
+        ))
           0: begin
             u.insn[`BV_FUNCT3] = `BV_OPFVV;
             u.insn[`BV_FUNCT6] = 6'b100000;
@@ -1187,7 +1190,9 @@ module tb_lane_seq;
         wr_valid[0] = 1'b1;
         wr_preg[0] = dir_wr_preg[0];
         wr_group[0] = dir_wr_group[0];
-        wr_data[0] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        wr_data[0] = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
         wr_strb[0] = 32'hffffffff;
         wr_final[0] = 1'b1;
       end
@@ -1337,7 +1342,8 @@ module tb_lane_seq;
         u.killed = 1;
         u.kill_at = cycle;
         state[u.pd] = SPENT;
-        for (int l = 0; l < 4; l++) for (int d = 0; d < 2; d++) if (div_uid[l][d] == u.id) div_uid[l][d] = -1;
+        for (int l = 0; l < 4; l++)
+        for (int d = 0; d < 2; d++) if (div_uid[l][d] == u.id) div_uid[l][d] = -1;
         kill_cycle_of[u.pd] = cycle;
         for (int g = 0; g < 4; g++)
         for (int l = 0; l < 4; l++) begin
@@ -1477,11 +1483,19 @@ module tb_lane_seq;
       if (combo_gap > 2) begin
         late_cases++;
         if (late_cases <= 16)
-          $display("  late case: x%%4 %0d y%%4 %0d | %0d %0d | %0d %0d -> write to start %0d", x % 4,
-                   y % 4, a % 4, b % 4, c2 % 4, d % 4, combo_gap);
+          $display(
+              "  late case: x%%4 %0d y%%4 %0d | %0d %0d | %0d %0d -> write to start %0d",
+              x % 4,
+              y % 4,
+              a % 4,
+              b % 4,
+              c2 % 4,
+              d % 4,
+              combo_gap
+          );
       end
-      state[x] = FREE;
-      state[y] = FREE;
+      state[x]   = FREE;
+      state[y]   = FREE;
       state[pd0] = FREE;
       state[pd1] = FREE;
       for (int i = 0; i < 4; i++) step_cycle(1);
@@ -1490,7 +1504,8 @@ module tb_lane_seq;
              worst);
     if (late_cases > 0) begin
       errors++;
-      $display("ERROR: chained starts later than two cycles after the write in %0d cases", late_cases);
+      $display("ERROR: chained starts later than two cycles after the write in %0d cases",
+               late_cases);
     end
     directed = 0;
     mix_mode = 0;
@@ -1565,7 +1580,7 @@ module tb_lane_seq;
     total_cycles = 4000;
     for (int l = 0; l < 4; l++) begin
       for (int d = 0; d < 2; d++) begin
-        div_uid[l][d] = -1;
+        div_uid[l][d]   = -1;
         div_ready[l][d] = 1 << 30;
         div_value[l][d] = POISON;
       end
