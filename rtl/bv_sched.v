@@ -61,6 +61,23 @@ module bv_sched (
     end
   end
 
+  // FILL OF A NEW ENTRY
+  // Each source slot of the incoming micro-op reads its four bits from the next-state board, so
+  // a wake in the entry-write cycle is not lost.
+  localparam SLOTS = 33;
+  wire [`BV_PLIST_W-1:0] in_list1 = s_uop[`BV_UOP_P1];
+  wire [`BV_PLIST_W-1:0] in_list2 = s_uop[`BV_UOP_P2];
+  wire [`BV_PLIST_W-1:0] in_list_old = s_uop[`BV_UOP_POLD];
+  wire [`BV_PLIST_W-1:0] in_list3 = s_uop[`BV_UOP_P3];
+  wire [6*SLOTS-1:0] in_regs = {s_uop[`BV_UOP_PM], in_list3, in_list_old, in_list2, in_list1};
+  wire [4*SLOTS-1:0] fill;
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_fill
+      assign fill[4*s+:4] = board_next[{in_regs[6*s+:6], 2'b00}+:4];
+    end
+  endgenerate
+
   // CLASS ROUTING
   wire [2:0] cls = s_uop[`BV_UOP_CLS];
   wire [5:0] in_ready;
@@ -95,7 +112,10 @@ module bv_sched (
           .s_uop         (s_uop),
           .s_kill        (s_kill),
           .s_kill_mask   (s_kill_mask),
-          .s_board       (board_reg),
+          .s_fill        (fill),
+          .s_wake_valid  (s_wake_valid),
+          .s_wake_preg   (s_wake_preg),
+          .s_wake_group  (s_wake_group),
           .m_valid       (m_gop_valid[c]),
           .m_ready       (m_gop_ready[c]),
           .m_uop         (unused_uop[c]),
@@ -121,7 +141,10 @@ module bv_sched (
       .s_uop         (s_uop),
       .s_kill        (s_kill),
       .s_kill_mask   (s_kill_mask),
-      .s_board       (board_reg),
+      .s_fill        (fill),
+      .s_wake_valid  (s_wake_valid),
+      .s_wake_preg   (s_wake_preg),
+      .s_wake_group  (s_wake_group),
       .m_valid       (m_ld_valid),
       .m_ready       (m_ld_ready),
       .m_uop         (m_ld_uop),
@@ -142,7 +165,10 @@ module bv_sched (
       .s_uop         (s_uop),
       .s_kill        (s_kill),
       .s_kill_mask   (s_kill_mask),
-      .s_board       (board_reg),
+      .s_fill        (fill),
+      .s_wake_valid  (s_wake_valid),
+      .s_wake_preg   (s_wake_preg),
+      .s_wake_group  (s_wake_group),
       .m_valid       (m_st_valid),
       .m_ready       (m_st_ready),
       .m_uop         (m_st_uop),
@@ -165,7 +191,10 @@ module bv_sched (
       .s_uop         (s_uop),
       .s_kill        (s_kill),
       .s_kill_mask   (s_kill_mask),
-      .s_board       (board_reg),
+      .s_fill        (fill),
+      .s_wake_valid  (s_wake_valid),
+      .s_wake_preg   (s_wake_preg),
+      .s_wake_group  (s_wake_group),
       .m_valid       (m_pm_valid),
       .m_ready       (m_pm_ready),
       .m_uop         (m_pm_uop),

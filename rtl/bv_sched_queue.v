@@ -2,16 +2,23 @@
 `include "bv_defs.vh"
 
 module bv_sched_queue #(
-    parameter KIND = 0  // 0 stepping, 1 load, 2 store, 3 permute
+    parameter KIND  = 0,  // 0 stepping, 1 load, 2 store, 3 permute
+    parameter SLOTS = 33
 ) (
     input  wire                 clk,
     input  wire                 rst,
     input  wire                 s_valid,
     output wire                 s_ready,
     input  wire [`BV_UOP_W-1:0] s_uop,
+    // Each kind keeps only the slots it reads.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  SLOTS*4-1:0] s_fill,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [          3:0] s_wake_valid,
+    input  wire [         23:0] s_wake_preg,
+    input  wire [          7:0] s_wake_group,
     input  wire                 s_kill,
     input  wire [         31:0] s_kill_mask,
-    input  wire [        255:0] s_board,
     output wire                 m_valid,
     input  wire                 m_ready,
     output wire [`BV_UOP_W-1:0] m_uop,
@@ -22,6 +29,27 @@ module bv_sched_queue #(
 );
 
   localparam N = `BV_IQ_DEPTH;
+
+  // SOURCE SLOTS
+  // Slot s names one source register and keeps its four group ready bits: the P1 list in
+  // slots 0 to 7, P2 in 8 to 15, old destinations in 16 to 23, P3 in 24 to 31 and v0 in 32.
+  localparam SLOT_P1 = 0;
+  localparam SLOT_P2 = 8;
+  localparam SLOT_OLD = 16;
+  localparam SLOT_P3 = 24;
+  localparam SLOT_PM = 32;
+
+  function slot_used;
+    input integer slot;
+    begin
+      case (KIND)
+        0: slot_used = (slot <= SLOT_OLD) || (slot == SLOT_PM);
+        1: slot_used = ((slot >= SLOT_P2) && (slot < SLOT_P3)) || (slot == SLOT_PM);
+        2: slot_used = ((slot >= SLOT_P2) && (slot < SLOT_OLD)) || (slot >= SLOT_P3);
+        default: slot_used = (slot < SLOT_P3) || (slot == SLOT_PM);
+      endcase
+    end
+  endfunction
 
   function [5:0] list_entry;
     input [`BV_PLIST_W-1:0] list;
@@ -39,17 +67,79 @@ module bv_sched_queue #(
     end
   endfunction
 
-  reg  [`BV_UOP_W-1:0] uop_reg   [0:N-1];
-  reg  [          4:0] step_reg  [0:N-1];
-  reg  [         63:0] need_reg  [0:N-1];  // whole-register sources
+  reg  [`BV_UOP_W-1:0] uop_reg                  [0:N-1];
+  reg  [          4:0] step_reg                 [0:N-1];
+  reg  [    SLOTS-1:0] need_reg                 [0:N-1];  // source slots of a whole entry
   reg  [        N-1:0] valid_reg;
+  wire [  SLOTS*4-1:0] ready_bits               [0:N-1];
 
-  // REGISTER READY VECTOR
-  wire [         63:0] full;
-  genvar p;
+  // WAKE GROUPS
+  // Bit w of wake_hot[g] is set when wake port w carries group g.
+  wire [          3:0] wake_hot                 [0:3];
+  genvar g;
+  genvar w;
   generate
-    for (p = 0; p < 64; p = p + 1) begin : g_full
-      assign full[p] = &s_board[4*p+:4];
+    for (g = 0; g < 4; g = g + 1) begin : g_wake_group
+      for (w = 0; w < 4; w = w + 1) begin : g_port
+        assign wake_hot[g][w] = s_wake_valid[w] & (s_wake_group[2*w+:2] == g);
+      end
+    end
+  endgenerate
+
+  // FREE SLOT
+  reg  [ `BV_IQ_W-1:0] free_slot;
+  integer a;
+  integer b;
+  always @(*) begin
+    free_slot = {`BV_IQ_W{1'b0}};
+    for (a = N - 1; a >= 0; a = a - 1) begin
+      if (!valid_reg[a]) free_slot = a[`BV_IQ_W-1:0];
+    end
+  end
+
+  wire in_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
+  wire push = s_valid & s_ready & ~in_killed;
+
+  // READY BITS
+  // A new entry takes its bits from the fill, which already holds this cycle's wakes. After
+  // that each bit is set by a wake of its register and group and never cleared, because a
+  // register is not reallocated while an entry that reads it is held.
+  genvar i;
+  genvar s;
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_ready
+      wire write = push & (free_slot == i);
+      wire [`BV_PLIST_W-1:0] list1 = uop_reg[i][`BV_UOP_P1];
+      wire [`BV_PLIST_W-1:0] list2 = uop_reg[i][`BV_UOP_P2];
+      wire [`BV_PLIST_W-1:0] list_old = uop_reg[i][`BV_UOP_POLD];
+      wire [`BV_PLIST_W-1:0] list3 = uop_reg[i][`BV_UOP_P3];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [4*`BV_PLIST_W+5:0] regs = {uop_reg[i][`BV_UOP_PM], list3, list_old, list2, list1};
+      /* verilator lint_on UNUSEDSIGNAL */
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+        if (slot_used(s)) begin : g_used
+          wire [5:0] preg = regs[6*s+:6];
+          wire [3:0] match;
+          wire [3:0] set;
+          reg  [3:0] ready_reg;
+          for (w = 0; w < 4; w = w + 1) begin : g_match
+            assign match[w] = (s_wake_preg[6*w+:6] == preg);
+          end
+          for (g = 0; g < 4; g = g + 1) begin : g_set
+            assign set[g] = |(match & wake_hot[g]);
+          end
+          always @(posedge clk) begin
+            if (write) begin
+              ready_reg <= s_fill[4*s+:4];
+            end else begin
+              ready_reg <= ready_reg | set;
+            end
+          end
+          assign ready_bits[i][4*s+:4] = ready_reg;
+        end else begin : g_unused
+          assign ready_bits[i][4*s+:4] = 4'b1111;
+        end
+      end
     end
   endgenerate
 
@@ -61,10 +151,14 @@ module bv_sched_queue #(
   wire [        N-1:0] whole_ready;
   wire [`BV_GOP_W-1:0] gop         [0:N-1];
 
-  genvar i;
   generate
     for (i = 0; i < N; i = i + 1) begin : g_entry
       wire [`BV_ROB_W-1:0] rob = uop_reg[i][`BV_UOP_ROB];
+      wire [SLOTS*4-1:0] ready = ready_bits[i];
+      wire [SLOTS-1:0] full;
+      for (s = 0; s < SLOTS; s = s + 1) begin : g_full
+        assign full[s] = &ready[4*s+:4];
+      end
       assign killed[i] = s_kill & s_kill_mask[rob];
       assign whole_ready[i] = ~|(need_reg[i] & ~full);
 
@@ -151,10 +245,14 @@ module bv_sched_queue #(
         wire [5:0] pm = uop_reg[i][`BV_UOP_PM];
 
         // READINESS
-        wire ok1 = ~rd1 | s_board[{p1, g1}];
-        wire ok2 = ~rd2 | s_board[{p2, g2}];
-        wire ok_old = s_board[{pold, gd}];
-        wire ok_mask = ~rdm | s_board[{pm, mask_word}];
+        wire [31:0] ready1 = ready[4*SLOT_P1+:32];
+        wire [31:0] ready2 = ready[4*SLOT_P2+:32];
+        wire [3:0] ready_old = ready[4*SLOT_OLD+:4];
+        wire [3:0] ready_mask = ready[4*SLOT_PM+:4];
+        wire ok1 = ~rd1 | ready1[{slot1, g1}];
+        wire ok2 = ~rd2 | ready2[{slot2, g2}];
+        wire ok_old = ready_old[gd];
+        wire ok_mask = ~rdm | ready_mask[mask_word];
         assign step_ready[i] = ok1 & ok2 & ok_old & ok_mask;
 
         // GROUP-OP
@@ -208,8 +306,6 @@ module bv_sched_queue #(
   // Bit b of row a is set when entry a is older than entry b.
   reg [N-1:0] older_reg[0:N-1];
   reg [N-1:0] older[0:N-1];
-  integer a;
-  integer b;
   always @(*) begin
     for (a = 0; a < N; a = a + 1) begin
       for (b = 0; b < N; b = b + 1) begin
@@ -273,10 +369,10 @@ module bv_sched_queue #(
   wire take = m_valid & m_ready;
 
   // SOURCE NEEDS OF A NEW ENTRY
-  wire [63:0] in_need;
+  wire [SLOTS-1:0] in_need;
   generate
     if (KIND == 0) begin : g_no_need
-      assign in_need = 64'd0;
+      assign in_need = {SLOTS{1'b0}};
     end else begin : g_need
       wire [2:0] in_funct3 = s_uop[`BV_FUNCT3];
       wire [5:0] in_funct6 = s_uop[`BV_FUNCT6];
@@ -308,40 +404,26 @@ module bv_sched_queue #(
       wire [3:0] in_count1 = ~in_vector_vs1 ? 4'd0 : in_gather ? in_lmul_regs : 4'd1;
       wire [3:0] in_count2 = in_scalar_in ? 4'd0 : in_single_vs2 ? 4'd1 : in_lmul_regs;
 
-      reg [63:0] need;
+      reg [SLOTS-1:0] need;
       integer r;
       always @(*) begin
-        need = 64'd0;
+        need = {SLOTS{1'b0}};
         for (r = 0; r < `BV_MAXREG; r = r + 1) begin
           if (KIND == 3) begin
-            if (r < in_count1) need[list_entry(s_uop[`BV_UOP_P1], r[2:0])] = 1'b1;
-            if (r < in_count2) need[list_entry(s_uop[`BV_UOP_P2], r[2:0])] = 1'b1;
-            if (r < in_nreg) need[list_entry(s_uop[`BV_UOP_POLD], r[2:0])] = 1'b1;
+            need[SLOT_P1+r]  = (r < in_count1);
+            need[SLOT_P2+r]  = (r < in_count2);
+            need[SLOT_OLD+r] = (r < in_nreg);
           end else begin
-            if (r < in_nidx) need[list_entry(s_uop[`BV_UOP_P2], r[2:0])] = 1'b1;
-            if ((KIND == 1) && (r < in_nreg)) need[list_entry(s_uop[`BV_UOP_POLD], r[2:0])] = 1'b1;
-            if ((KIND == 2) && (r < in_nreg)) need[list_entry(s_uop[`BV_UOP_P3], r[2:0])] = 1'b1;
+            need[SLOT_P2+r] = (r < in_nidx);
+            if (KIND == 1) need[SLOT_OLD+r] = (r < in_nreg);
+            if (KIND == 2) need[SLOT_P3+r] = (r < in_nreg);
           end
         end
-        if (!s_uop[`BV_VM]) begin
-          need[s_uop[`BV_UOP_PM]] = 1'b1;
-        end
+        need[SLOT_PM] = ~s_uop[`BV_VM];
       end
       assign in_need = need;
     end
   endgenerate
-
-  // FREE SLOT
-  reg [`BV_IQ_W-1:0] free_slot;
-  always @(*) begin
-    free_slot = {`BV_IQ_W{1'b0}};
-    for (a = N - 1; a >= 0; a = a - 1) begin
-      if (!valid_reg[a]) free_slot = a[`BV_IQ_W-1:0];
-    end
-  end
-
-  wire in_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
-  wire push = s_valid & s_ready & ~in_killed;
 
   // ENTRY STATE
   reg [N-1:0] valid_next;

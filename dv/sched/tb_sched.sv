@@ -365,6 +365,10 @@ module tb_sched;
   int directed_first_step4 = -1;
   int directed_compare_start = -1;
   int directed_producer1_done = -1;
+  int fill_uid = -1;  // micro-op whose entry-write cycle carries the wake
+  int fill_preg;
+  int fill_group;
+  int fill_cases = 0;
   int store_case_rob[2] = '{-1, -1};
   int store_case_sent = -1;
   int store_case_written = -1;
@@ -908,6 +912,21 @@ module tb_sched;
     if (s_uop_valid) s_uop = pending[0].uop;
     else s_uop = {$urandom, $urandom, $urandom};
 
+    // The fill case offers its micro-op to an empty queue together with the wake of its register.
+    if (fill_uid >= 0 && pending.size() != 0 && pending[0].uid == fill_uid) begin
+      s_uop_valid = pending_clear.size() == 0 && !s_sbclr_valid && n < 4;
+      s_uop = {$urandom, $urandom, $urandom};
+    end
+    if (fill_uid >= 0 && pending.size() != 0 && pending[0].uid == fill_uid && s_uop_valid) begin
+      s_uop = pending[0].uop;
+      s_wake_valid[n] = 1;
+      s_wake_preg[6*n+:6] = fill_preg;
+      s_wake_group[2*n+:2] = fill_group;
+      for (int g = 0; g < 4; g++)
+        if (g != fill_group) add_wake(fill_preg, g, 2, fld_rob(pending[0].uop));
+      fill_uid = -1;
+    end
+
     // backpressure
     for (int c = 0; c < 3; c++) m_gop_ready[c] = ($urandom % 100) < ready_bias;
     m_ld_ready = ($urandom % 100) < ready_bias;
@@ -1014,6 +1033,112 @@ module tb_sched;
     end
   endtask
 
+  // DIRECTED: WAKE IN THE ENTRY-WRITE CYCLE
+  // One micro-op per queue kind, source slot and group. Every source names a ready register
+  // except the slot under test, which names a freshly cleared register. The wake of that group
+  // comes in the cycle the entry is written and the other groups follow, so the entry issues
+  // only if the write took the wake.
+  task automatic fill_case(int cls, int slot, int group);
+    entry_t e;
+    logic [`BV_UOP_W-1:0] u;
+    logic [`BV_PLIST_W-1:0] lists[4];
+    logic [`BV_PLIST_W-1:0] pd;
+    int ready_reg = -1;
+    int x;
+    int nsrc;
+    int ndest;
+    int rob = rob_tail;
+    foreach (live_regs[i]) begin
+      int p = live_regs[i];
+      if (board[p*4] && board[p*4+1] && board[p*4+2] && board[p*4+3]) ready_reg = p;
+    end
+    x = alloc_reg(rob);
+    for (int l = 0; l < 4; l++) lists[l] = {8{ready_reg[5:0]}};
+    if (slot < 32) lists[slot/8][6*(slot%8)+:6] = x;
+    u = '0;
+    u[`BV_VM] = 1'b0;
+    u[`BV_UOP_ROB] = rob;
+    u[`BV_UOP_CLS] = cls;
+    u[`BV_UOP_SEW] = `BV_SEW_8;
+    u[`BV_UOP_LMUL] = `BV_LMUL_8;
+    u[`BV_UOP_P1] = lists[0];
+    u[`BV_UOP_P2] = lists[1];
+    u[`BV_UOP_POLD] = lists[2];
+    u[`BV_UOP_P3] = lists[3];
+    u[`BV_UOP_PM] = (slot == 32) ? x : ready_reg;
+    e.need.delete();
+    e.rd1 = 0;
+    e.rd2 = 0;
+    nsrc = 8;
+    case (cls)
+      `BV_CLS_LD, `BV_CLS_ST: begin
+        u[6:0] = (cls == `BV_CLS_LD) ? `BV_OP_LOAD_FP : `BV_OP_STORE_FP;
+        u[`BV_UOP_SHAPE] = `BV_SHAPE_MEM;
+        u[`BV_UOP_NIDX] = nsrc;
+        u[`BV_UOP_NREG] = nsrc;
+        for (int j = 0; j < nsrc; j++) e.need.push_back(list_at(lists[1], j));
+        for (int j = 0; j < nsrc; j++) e.need.push_back(list_at(lists[(cls == `BV_CLS_LD) ? 2 : 3], j));
+        ndest = (cls == `BV_CLS_LD) ? nsrc : 0;
+      end
+      `BV_CLS_PERM: begin
+        u[6:0] = `BV_OP_V;
+        u[`BV_FUNCT3] = `BV_OPIVV;
+        u[`BV_FUNCT6] = `BV_F6_VRGATHER;
+        u[`BV_UOP_SHAPE] = `BV_SHAPE_WHOLE;
+        u[`BV_UOP_NREG] = nsrc;
+        for (int l = 0; l < 3; l++) for (int j = 0; j < nsrc; j++) e.need.push_back(list_at(lists[l], j));
+        ndest = nsrc;
+      end
+      default: begin
+        u[6:0] = `BV_OP_V;
+        u[`BV_FUNCT3] = `BV_OPIVV;
+        u[`BV_FUNCT6] = `BV_F6_VMSEQ;
+        u[`BV_UOP_SHAPE] = `BV_SHAPE_MASKGEN;
+        u[`BV_UOP_NREG] = 1;
+        e.rd1 = 1;
+        e.rd2 = 1;
+        ndest = 1;
+      end
+    endcase
+    if (cls != `BV_CLS_INT) e.need.push_back(u[`BV_UOP_PM]);
+    pd = '0;
+    for (int j = 0; j < ndest; j++) pd[6*j+:6] = alloc_reg(rob);
+    u[`BV_UOP_PD] = pd;
+    e.uop = u;
+    e.step = 0;
+    e.uid = next_uid++;
+    pending.push_back(e);
+    rob_tail = (rob_tail + 1) % 32;
+    fill_uid = e.uid;
+    fill_preg = x;
+    fill_group = group;
+    for (int i = 0; i < 300; i++) begin
+      drive_cycle(0, 0);
+      if (fill_uid < 0 && pending.size() == 0 && wakes.size() == 0 && m_idle) break;
+    end
+    if (fill_uid >= 0 || pending.size() != 0 || !m_idle)
+      fail($sformatf(
+           "fill case class %0d slot %0d group %0d did not issue (offered %b, queued %0d, wakes %0d)",
+           cls, slot, group, fill_uid < 0, pending.size(), wakes.size()));
+    fill_cases++;
+    for (int i = 0; i < 64; i++) recycle();
+  endtask
+
+  task automatic directed_fill;
+    // slots read by each kind: P1 0-7, P2 8-15, old destination 16-23, P3 24-31, v0 32
+    for (int g = 0; g < 4; g++) begin
+      for (int s = 0; s <= 16; s++) fill_case(`BV_CLS_INT, s, g);
+      fill_case(`BV_CLS_INT, 32, g);
+      for (int s = 8; s < 24; s++) fill_case(`BV_CLS_LD, s, g);
+      fill_case(`BV_CLS_LD, 32, g);
+      for (int s = 8; s < 16; s++) fill_case(`BV_CLS_ST, s, g);
+      for (int s = 24; s <= 32; s++) fill_case(`BV_CLS_ST, s, g);
+      for (int s = 0; s < 24; s++) fill_case(`BV_CLS_PERM, s, g);
+      fill_case(`BV_CLS_PERM, 32, g);
+    end
+    $display("directed: %0d micro-ops written in the cycle of their source wake", fill_cases);
+  endtask
+
   // RESET IN MID-TRAFFIC
   // The unit and every model behind it start again from their reset state.
   task automatic reset_midway;
@@ -1109,6 +1234,16 @@ module tb_sched;
           store_case_sent
       );
     store_case_rob = '{-1, -1};
+
+    // wakes in the entry-write cycle, every kind, slot and group
+    ready_bias = 100;
+    directed_fill();
+    ready_bias = 90;
+    if ($test$plusargs("fill_only")) begin
+      if (errors == 0 && fill_cases == 308) $display("PASS tb_sched fill seed=%0d cases=%0d", seed, fill_cases);
+      else $error("FAIL tb_sched fill seed=%0d errors=%0d cases=%0d", seed, errors, fill_cases);
+      $finish;
+    end
 
     // random traffic in phases of backpressure
     for (int i = 0; i < run_cycles; i++) begin
