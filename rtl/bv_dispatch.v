@@ -191,7 +191,8 @@ module bv_dispatch #(
   wire [8:0] commit_vtype;
   wire [10:0] commit_vl;
   wire [`BV_ROB_DEPTH-1:0] rob_done;
-  wire [`BV_ROB_DEPTH-1:0] rob_rdone_prefix;
+  wire [`BV_PREGS-1:0] reading;
+  wire stage_ready;
   wire rob_empty;
   wire lookup_live;
   wire [TAG_W-1:0] lookup_tag;
@@ -236,7 +237,7 @@ module bv_dispatch #(
   wire handshake_alloc = load ? (load_left != 8'd0) : vd_write;
   wire uop_valid = live & has_uop & entry_ok & ~(load & load_many) &
                    (~handshake_alloc | cand_valid);
-  wire uop_fire = uop_valid & m_uop_ready;
+  wire uop_fire = uop_valid & stage_ready;
   wire alloc_fire = prep_alloc | (uop_fire & handshake_alloc);
   wire [2:0] alloc_j = load ? load_j : cur_k;
   wire [4:0] alloc_areg = vd + {2'b00, alloc_j};
@@ -424,8 +425,95 @@ module bv_dispatch #(
     uop[`BV_UOP_ZM] = zm;
   end
 
-  assign m_uop_valid = uop_valid;
-  assign m_uop = uop;
+  // OUTPUT STAGE
+  // Two registers between dispatch and the queues, so the instruction port never waits on the
+  // scheduler's ready in the same cycle. Killed micro-ops are dropped here in the cycle of the
+  // kill broadcast, as the queues drop them at their input. An instruction counts as dispatched
+  // when its last micro-op leaves this stage, so it is never reported, or retired, while a
+  // micro-op of it is still held here.
+  reg out_valid_reg;
+  reg [`BV_UOP_W-1:0] out_uop_reg;
+  reg out_last_reg;
+  reg out_known_reg;  // trap-free at dispatch
+  reg spare_valid_reg;
+  reg [`BV_UOP_W-1:0] spare_uop_reg;
+  reg spare_last_reg;
+  reg spare_known_reg;
+  wire out_kill = m_kill & m_kill_mask[out_uop_reg[`BV_UOP_ROB]];
+  wire spare_kill = m_kill & m_kill_mask[spare_uop_reg[`BV_UOP_ROB]];
+  wire out_live = out_valid_reg & ~out_kill;
+  wire spare_live = spare_valid_reg & ~spare_kill;
+  wire out_free = ~out_live | m_uop_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg   <= 1'b0;
+      spare_valid_reg <= 1'b0;
+    end else if (out_free) begin
+      out_valid_reg   <= spare_live | uop_fire;
+      spare_valid_reg <= 1'b0;
+    end else begin
+      spare_valid_reg <= spare_live | uop_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_free) begin
+      out_uop_reg   <= spare_valid_reg ? spare_uop_reg : uop;
+      out_last_reg  <= spare_valid_reg ? spare_last_reg : last_uop;
+      out_known_reg <= spare_valid_reg ? spare_known_reg : ~(load | store);
+    end
+    if (!out_free && uop_fire) begin
+      spare_uop_reg   <= uop;
+      spare_last_reg  <= last_uop;
+      spare_known_reg <= ~(load | store);
+    end
+  end
+
+  assign stage_ready = ~spare_valid_reg;
+  assign m_uop_valid = out_live;
+  assign m_uop = out_uop_reg;
+
+  // READ RECORD
+  // The registers a micro-op reads go into its ROB entry's read set one cycle after it leaves
+  // the decode stage. Its instruction cannot retire, and so cannot put its own old registers
+  // up for release, before then.
+  localparam READ_SLOTS = 4 * `BV_MAXREG + 1;
+  reg [READ_SLOTS-1:0] read_use;
+  always @(*) begin
+    for (j = 0; j < `BV_MAXREG; j = j + 1) begin
+      read_use[j] = (j < p1_count);
+      read_use[`BV_MAXREG+j] = (j < p2_count);
+      read_use[2*`BV_MAXREG+j] = (j < p3_count);
+      read_use[3*`BV_MAXREG+j] = load ? (j < nreg) : (vd_write & (j == 0));
+    end
+    read_use[4*`BV_MAXREG] = ~d_insn_reg[`BV_VM];
+  end
+
+  reg read_valid_reg;
+  reg [`BV_ROB_W-1:0] read_rob_reg;
+  reg [READ_SLOTS-1:0] read_use_reg;
+  reg [6*READ_SLOTS-1:0] read_regs_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= uop_fire;
+    end
+    if (uop_fire) begin
+      read_rob_reg  <= rob_index;
+      read_use_reg  <= read_use;
+      read_regs_reg <= {pm, pold_list, p3_list, p2_list, p1_list};
+    end
+  end
+
+  reg [`BV_PREGS-1:0] read_set;
+  always @(*) begin
+    read_set = {`BV_PREGS{1'b0}};
+    for (j = 0; j < READ_SLOTS; j = j + 1) begin
+      if (read_use_reg[j]) read_set[read_regs_reg[6*j+:6]] = 1'b1;
+    end
+  end
   assign m_sbclr_valid = alloc_fire;
   assign m_sbclr_preg = cand;
 
@@ -464,7 +552,7 @@ module bv_dispatch #(
       .s_retire_new      (commit_new),
       .s_retire_old      (commit_old),
       .s_rob_done        (rob_done),
-      .s_rob_rdone_prefix(rob_rdone_prefix),
+      .s_reading         (reading),
       .s_kill            (s_kill),
       .m_recovering      (recovering),
       .m_map             (map),
@@ -497,9 +585,15 @@ module bv_dispatch #(
       .s_dest_old          (alloc_old),
       .s_uop_valid         (uop_fire),
       .s_uop_rob           (rob_index),
-      .s_finish_valid      (finish),
+      .s_finish_valid      (finish & (illegal | ~has_uop)),
       .s_finish_rob        (rob_index),
       .s_finish_known      (illegal | ~(load | store)),
+      .s_last_valid        (m_uop_valid & m_uop_ready & out_last_reg),
+      .s_last_rob          (out_uop_reg[`BV_UOP_ROB]),
+      .s_last_known        (out_known_reg),
+      .s_read_valid        (read_valid_reg),
+      .s_read_rob          (read_rob_reg),
+      .s_read_set          (read_set),
       .m_status_valid      (m_status_valid),
       .m_status_ready      (m_status_ready),
       .m_status_tag        (m_status_tag),
@@ -567,7 +661,7 @@ module bv_dispatch #(
       .m_lookup_tag        (lookup_tag),
       .s_awaiting_count    (awaiting_count),
       .m_done              (rob_done),
-      .m_rdone_prefix      (rob_rdone_prefix),
+      .m_reading           (reading),
       .m_empty             (rob_empty)
   );
 
@@ -631,6 +725,6 @@ module bv_dispatch #(
 
   // IDLE
   assign m_idle = rob_empty & ~d_valid_reg & ~cfg_result_valid_reg & ~result_valid_reg &
-                  ~recovering & ~m_kill;
+                  ~recovering & ~m_kill & ~out_valid_reg & ~spare_valid_reg;
 
 endmodule

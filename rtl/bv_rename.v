@@ -18,7 +18,7 @@ module bv_rename (
     input  wire [         `BV_PLIST_W-1:0] s_retire_old,
     // ROB state used by release
     input  wire [       `BV_ROB_DEPTH-1:0] s_rob_done,
-    input  wire [       `BV_ROB_DEPTH-1:0] s_rob_rdone_prefix,
+    input  wire [           `BV_PREGS-1:0] s_reading,
     // kill recovery
     input  wire                            s_kill,
     output wire                            m_recovering,
@@ -38,7 +38,6 @@ module bv_rename (
   reg [`BV_PREGS-1:0] pending_reg;  // allocated, writer not yet done
   reg [`BV_ROB_W-1:0] owner_reg[0:`BV_PREGS-1];  // ROB entry that writes it
   reg [`BV_PREGS-1:0] awaiting_reg;
-  reg [`BV_ROB_W-1:0] replacer_reg[0:`BV_PREGS-1];  // ROB entry that replaced it
   reg recover_reg;
 
   integer i;
@@ -61,24 +60,31 @@ module bv_rename (
   end
 
   // RELEASE
-  // An old register is released once its replacer has retired, the replacer and every older
-  // entry are reads-done, the replacer is done and the register's own writer is done.
-  reg [`BV_PREGS-1:0] release_ok;
+  // An old register is released once its replacer has retired (it is awaiting), no ROB entry
+  // still has it in its read set, and its own writer is done, so all four groups are written.
+  wire [`BV_PREGS-1:0] release_ok = awaiting_reg & ~s_reading & ~pending_reg;
+
+  // COMMITTED MAP
+  // Recovery restores the map and rebuilds the free list from the next-state committed map, so
+  // a retirement in the kill cycle or in the recovery cycle is kept.
+  reg [`BV_PREG_W-1:0] commit_next[0:`BV_AREGS-1];
+  reg [`BV_PREGS-1:0] committed_next;
   always @(*) begin
-    for (i = 0; i < `BV_PREGS; i = i + 1) begin
-      release_ok[i] = awaiting_reg[i] & s_rob_rdone_prefix[replacer_reg[i]] &
-                      s_rob_done[replacer_reg[i]] & ~pending_reg[i];
+    for (i = 0; i < `BV_AREGS; i = i + 1) begin
+      commit_next[i] = commit_reg[i];
+    end
+    for (j = 0; j < 8; j = j + 1) begin
+      if (s_retire_valid && s_retire_mask[j]) begin
+        commit_next[s_retire_vd+j[`BV_AREG_W-1:0]] = s_retire_new[j*`BV_PREG_W+:`BV_PREG_W];
+      end
+    end
+    committed_next = {`BV_PREGS{1'b0}};
+    for (i = 0; i < `BV_AREGS; i = i + 1) begin
+      committed_next[commit_next[i]] = 1'b1;
     end
   end
 
   // FREE LIST
-  reg [`BV_PREGS-1:0] committed;
-  always @(*) begin
-    committed = {`BV_PREGS{1'b0}};
-    for (i = 0; i < `BV_AREGS; i = i + 1) begin
-      committed[commit_reg[i]] = 1'b1;
-    end
-  end
 
   wire [`BV_PREGS-1:0] awaiting_next = (awaiting_reg & ~release_ok) | retire_old_hit;
 
@@ -109,7 +115,7 @@ module bv_rename (
       recover_reg <= s_kill;
       if (recover_reg) begin
         // rebuild as the complement of committed and awaiting
-        free_reg <= ~(committed | awaiting_next);
+        free_reg <= ~(committed_next | awaiting_next);
         cand_valid_reg <= 1'b0;
       end else begin
         free_reg <= (free_reg & ~pick_hit) | release_ok;
@@ -135,15 +141,13 @@ module bv_rename (
     end else begin
       if (recover_reg) begin
         for (i = 0; i < `BV_AREGS; i = i + 1) begin
-          map_reg[i] <= commit_reg[i];
+          map_reg[i] <= commit_next[i];
         end
       end else if (alloc) begin
         map_reg[s_alloc_areg] <= cand_reg;
       end
-      for (j = 0; j < 8; j = j + 1) begin
-        if (s_retire_valid && s_retire_mask[j]) begin
-          commit_reg[s_retire_vd+j[`BV_AREG_W-1:0]] <= s_retire_new[j*`BV_PREG_W+:`BV_PREG_W];
-        end
+      for (i = 0; i < `BV_AREGS; i = i + 1) begin
+        commit_reg[i] <= commit_next[i];
       end
     end
   end
@@ -163,11 +167,10 @@ module bv_rename (
     end
   end
 
-  // Owner and replacer indices are read only while the matching flag is set.
+  // An owner index is read only while the register is pending.
   always @(posedge clk) begin
     if (alloc) begin
       owner_reg[cand_reg] <= s_alloc_rob;
-      replacer_reg[map_reg[s_alloc_areg]] <= s_alloc_rob;
     end
   end
 

@@ -29,6 +29,14 @@ module bv_rob #(
     input  wire                          s_finish_valid,
     input  wire [         `BV_ROB_W-1:0] s_finish_rob,
     input  wire                          s_finish_known,
+    // last micro-op of an instruction handed to the queues
+    input  wire                          s_last_valid,
+    input  wire [         `BV_ROB_W-1:0] s_last_rob,
+    input  wire                          s_last_known,
+    // registers read by one micro-op, recorded a cycle after it leaves dispatch
+    input  wire                          s_read_valid,
+    input  wire [         `BV_ROB_W-1:0] s_read_rob,
+    input  wire [         `BV_PREGS-1:0] s_read_set,
     // status to the core
     output wire                          m_status_valid,
     input  wire                          m_status_ready,
@@ -102,7 +110,7 @@ module bv_rob #(
     // state for register release
     input  wire [                   6:0] s_awaiting_count,
     output wire [     `BV_ROB_DEPTH-1:0] m_done,
-    output wire [     `BV_ROB_DEPTH-1:0] m_rdone_prefix,
+    output wire [         `BV_PREGS-1:0] m_reading,
     output wire                          m_empty
 );
 
@@ -134,6 +142,7 @@ module bv_rob #(
   reg [`BV_PREG_W-1:0] old_reg[0:DEPTH*8-1];
   reg [8:0] cfg_vtype_reg[0:DEPTH-1];  // vtype after the instruction
   reg [10:0] cfg_vl_reg[0:DEPTH-1];
+  reg [`BV_PREGS-1:0] read_set_reg[0:DEPTH-1];
 
   // POINTERS
   reg [PTR_W-1:0] head_reg;
@@ -202,23 +211,6 @@ module bv_rob #(
     for (e = 0; e < DEPTH; e = e + 1) begin
       rdone_vec[e] = valid_reg[e] & dispatched_reg[e] & (rdones_reg[e] + rdone_add[e] == uops_reg[e]);
       done_vec[e] = valid_reg[e] & dispatched_reg[e] & (dones_reg[e] + done_add[e] == uops_reg[e]);
-    end
-  end
-
-  // The prefix is formed in age order, rotated so that the head sits at bit 0.
-  reg [DEPTH-1:0] rdone_aged;
-  reg [DEPTH-1:0] prefix_aged;
-  reg [DEPTH-1:0] rdone_prefix;
-  always @(*) begin
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      rdone_aged[e] = rdone_vec[head+e[`BV_ROB_W-1:0]];
-    end
-    prefix_aged[0] = rdone_aged[0];
-    for (e = 1; e < DEPTH; e = e + 1) begin
-      prefix_aged[e] = prefix_aged[e-1] & rdone_aged[e];
-    end
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      rdone_prefix[head+e[`BV_ROB_W-1:0]] = prefix_aged[e];
     end
   end
 
@@ -309,6 +301,10 @@ module bv_rob #(
             dispatched_reg[e] <= 1'b1;
             if (s_finish_known) known_reg[e] <= 1'b1;
           end
+          if (s_last_valid && s_last_rob == e[4:0]) begin
+            dispatched_reg[e] <= 1'b1;
+            if (s_last_known) known_reg[e] <= 1'b1;
+          end
           if ((s_ld_status_valid && s_ld_status_rob == e[4:0]) ||
               (s_st_status_valid && s_st_status_rob == e[4:0])) begin
             known_reg[e] <= 1'b1;
@@ -380,6 +376,28 @@ module bv_rob #(
     end
   end
 
+  // READ SETS
+  // A set is cleared when its entry is reads-done, killed, released or taken again. The record
+  // of a micro-op comes before any of its reads can finish, so it is never cleared early, and a
+  // record for an entry killed in the cycle before is dropped.
+  reg [`BV_PREGS-1:0] reading;
+  always @(*) begin
+    reading = {`BV_PREGS{1'b0}};
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      reading = reading | read_set_reg[e];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (rst || rdone_vec[e] || kill_hit[e] || release_hit[e] || alloc_hit[e]) begin
+        read_set_reg[e] <= {`BV_PREGS{1'b0}};
+      end else if (s_read_valid && s_read_rob == e[`BV_ROB_W-1:0] && valid_reg[e]) begin
+        read_set_reg[e] <= read_set_reg[e] | s_read_set;
+      end
+    end
+  end
+
   // BROADCASTS
   always @(posedge clk) begin
     if (rst) begin
@@ -439,7 +457,7 @@ module bv_rob #(
   assign m_lookup_live = valid_reg[s_lookup_rob] & ~kill_hit[s_lookup_rob];
   assign m_lookup_tag = tag_reg[s_lookup_rob];
   assign m_done = done_vec;
-  assign m_rdone_prefix = rdone_prefix;
+  assign m_reading = reading;
   assign m_empty = (count == 0);
 
 endmodule

@@ -7,7 +7,7 @@ module bv_preg_chk (
     input wire [  5:0] cand_reg,
     input wire         cand_valid_reg,
     input wire [ 63:0] free_reg,
-    input wire [ 63:0] committed,
+    input wire [  5:0] commit_reg    [0:31],
     input wire [ 63:0] awaiting_reg,
     input wire [191:0] m_map,
     input wire         s_retire_valid,
@@ -15,6 +15,13 @@ module bv_preg_chk (
     input wire [ 47:0] s_retire_new,
     input wire         s_kill
 );
+
+  // COMMITTED MAP AS A SET
+  reg [63:0] committed;
+  always @(*) begin
+    committed = 64'd0;
+    for (int a = 0; a < 32; a++) committed[commit_reg[a]] = 1'b1;
+  end
 
   // SHADOW OF UNRETIRED OWNERSHIP
   reg [63:0] inflight;
@@ -95,7 +102,7 @@ bind bv_rename bv_preg_chk u_bv_preg_chk (
     .cand_reg      (cand_reg),
     .cand_valid_reg(cand_valid_reg),
     .free_reg      (free_reg),
-    .committed     (committed),
+    .commit_reg    (commit_reg),
     .awaiting_reg  (awaiting_reg),
     .m_map         (m_map),
     .s_retire_valid(s_retire_valid),

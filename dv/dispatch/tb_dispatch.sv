@@ -12,7 +12,7 @@ module tb_dispatch;
   integer seed;
   integer errors = 0;
   integer cycle = 0;
-  integer mode;  // 0 random, 1 directed
+  integer mode;  // 0 random, 1 directed, 2 kills placed on releases
 
   // DUT PORTS
   reg s_insn_valid;
@@ -289,6 +289,7 @@ module tb_dispatch;
   integer ins_newp[MAXI][8];
   integer ins_oldp[MAXI][8];
   integer ins_long[MAXI];
+  bit [63:0] ins_reads[MAXI];  // registers its micro-ops read, from the reference lists
 
   integer n_ins = 0;  // next instruction id
   integer oldest_live = 0;  // first id not yet released or killed
@@ -318,6 +319,10 @@ module tb_dispatch;
 
   // COVERAGE COUNTS
   integer cov_kill_retire = 0;
+  integer cov_release_kill = 0;  // a register released in the kill cycle
+  integer cov_release_recovery = 0;  // a register released in the recovery cycle
+  integer kill_quiet_until = 0;
+  bit kill_late = 0;
   integer cov_kill_report = 0;
   integer cov_kill_full = 0;
   integer cov_rob_full = 0;
@@ -1187,6 +1192,7 @@ module tb_dispatch;
                expect_p
                ));
         if (((u[`BV_UOP_ZOLD] >> j) & 1'b1) != !tb_written[expect_p]) fail("zold tag");
+        ins_reads[id][expect_p] = 1'b1;
         ins_areg[id][ins_nalloc[id]] = areg;
         ins_newp[id][ins_nalloc[id]] = p;
         ins_oldp[id][ins_nalloc[id]] = expect_p;
@@ -1203,11 +1209,11 @@ module tb_dispatch;
     if (o.nr != 0) s2log = dlog;
     if (o.src1 != SRC_NONE) begin
       if (o.shape == `BV_SHAPE_MASKGEN)
-        check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, regs_of(s1log), "p1");
+        check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, regs_of(s1log), "p1", id);
       else if (o.shape == `BV_SHAPE_WIDEN || o.shape == `BV_SHAPE_WIDEN_W)
-        check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k / 2, 1, "p1");
-      else if (o.shape == `BV_SHAPE_WHOLE) check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, 1, "p1");
-      else check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k, 1, "p1");
+        check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k / 2, 1, "p1", id);
+      else if (o.shape == `BV_SHAPE_WHOLE) check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, 1, "p1", id);
+      else check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k, 1, "p1", id);
     end else if (u[`BV_UOP_P1] != 0) fail("p1 not empty");
     if (o.src2 != SRC_NONE) begin
       count2 = 1;
@@ -1220,10 +1226,11 @@ module tb_dispatch;
         first2 = vs2 + 2 * k;
         count2 = (s2log > 0) ? 2 : 1;
       end else if (o.shape == `BV_SHAPE_EXT) first2 = vs2 + (k >> o.ext_log);
-      check_list(u[`BV_UOP_P2], u[`BV_UOP_Z2], first2, count2, "p2");
+      check_list(u[`BV_UOP_P2], u[`BV_UOP_Z2], first2, count2, "p2", id);
     end else if (u[`BV_UOP_P2] != 0) fail("p2 not empty");
-    if (o.store) check_list(u[`BV_UOP_P3], u[`BV_UOP_Z3], vd, regs_of(dlog), "p3");
+    if (o.store) check_list(u[`BV_UOP_P3], u[`BV_UOP_Z3], vd, regs_of(dlog), "p3", id);
     if (u[`BV_UOP_PM] != tb_map[0]) fail("mask register");
+    if (!o.bits[25]) ins_reads[id][tb_map[0]] = 1'b1;
     if (u[`BV_UOP_ZM] != !tb_written[tb_map[0]]) fail("mask zero tag");
 
     // rename after the sources were read
@@ -1234,12 +1241,14 @@ module tb_dispatch;
     end
   endtask
 
-  task automatic check_list(reg [47:0] plist, reg [7:0] zlist, int first, int count, string name);
+  task automatic check_list(reg [47:0] plist, reg [7:0] zlist, int first, int count, string name,
+                            int id);
     int j, p, want;
     for (j = 0; j < 8; j++) begin
       p = plist >> (6 * j) & 6'h3f;
       if (j < count) begin
         want = tb_map[(first+j)%32];
+        ins_reads[id][want] = 1'b1;
         if (p != want)
           fail($sformatf("%s entry %0d is p%0d expected p%0d (v%0d)", name, j, p, want, first + j));
         if (zlist[j] != !tb_written[want]) fail($sformatf("%s zero tag of p%0d", name, want));
@@ -1269,15 +1278,17 @@ module tb_dispatch;
     return ins_dones[i] == ins_uops[i] && ins_seen[i] == ins_uops[i];
   endfunction
 
-  // Releases old registers whose conditions hold in the reference; the design may be later, never earlier.
+  // Releases old registers whose conditions hold in the reference; the design may be later, never
+  // earlier. A register waits for every live instruction that reads it to be reads-done and for
+  // its writer to be done.
   task automatic model_release();
-    int p, r, i;
+    int p, i;
     bit ok;
     for (p = 0; p < 64; p++) begin
       if (!tb_awaiting[p]) continue;
-      r  = tb_replacer[p];
-      ok = ins_done(r);
-      for (i = oldest_live; i <= r && ok; i++) if (ins_state[i] != 4 && !ins_rdone(i)) ok = 0;
+      ok = 1;
+      for (i = oldest_live; i < n_ins && ok; i++)
+      if (ins_state[i] != 4 && ins_reads[i][p] && !ins_rdone(i)) ok = 0;
       if (tb_writer[p] >= 0 && !ins_done(tb_writer[p])) ok = 0;
       if (ok) tb_awaiting[p] = 0;
     end
@@ -1451,6 +1462,7 @@ module tb_dispatch;
     ins_fflags[id] = 0;
     ins_vxsat[id] = 0;
     ins_nalloc[id] = 0;
+    ins_reads[id] = 0;
     ins_status_known[id] = 0;
     ins_trap[id] = 0;
     ins_result_due[id] = 0;
@@ -1716,6 +1728,7 @@ module tb_dispatch;
       drop_killed(status_q);
       drop_killed(result_q);
       kill_cycle = cycle;
+      kill_quiet_until = cycle + 40;
       restored_seen = 0;
       stop_send = 0;
       kill_at = -1;
@@ -1985,7 +1998,64 @@ module tb_dispatch;
       end
     end
     drive_events();
+    if (mode == 2 && !s_kill) place_kill();
   endtask
+
+  // KILLS PLACED ON RELEASES
+  // A register whose last reader becomes reads-done in this cycle is released by the design in
+  // the next cycle. The kill goes into this cycle, so the release falls in the recovery cycle, or
+  // into the next one, so it falls in the kill cycle. The two placements alternate.
+  function automatic bit release_next();
+    int extra[int];
+    bit ok;
+    for (int k = 0; k < 6; k++) begin
+      bit fired;
+      case (k)
+        0, 1, 2: fired = s_seq_rdone_valid[k];
+        3: fired = s_ld_rdone_valid;
+        4: fired = s_st_rdone_valid;
+        default: fired = s_pm_rdone_valid;
+      endcase
+      if (fired) extra[port_id[0][k]] = extra.exists(port_id[0][k]) ? extra[port_id[0][k]] + 1 : 1;
+    end
+    if (extra.num() == 0) return 0;
+    for (int p = 0; p < 64; p++) begin
+      bit waits_now = 0;
+      if (!tb_awaiting[p]) continue;
+      if (tb_writer[p] >= 0 && !ins_done(tb_writer[p])) continue;
+      ok = 1;
+      for (int i = oldest_live; i < n_ins && ok; i++) begin
+        if (ins_state[i] == 4 || !ins_reads[i][p] || ins_rdone(i)) continue;
+        waits_now = 1;
+        if (!(extra.exists(i) && ins_seen[i] == ins_uops[i] &&
+              ins_rdones[i] + extra[i] == ins_uops[i]))
+          ok = 0;
+      end
+      if (ok && waits_now) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic place_kill();
+    if (kill_at >= 0 || cycle < kill_quiet_until || !release_next()) return;
+    kill_late = !kill_late;
+    if (kill_late) begin
+      kill_at = cycle + 1;
+      return;
+    end
+    s_kill = 1;
+    s_insn_valid = 0;
+    if (pending_id >= 0) ins_state[pending_id] = 4;
+    pending_id = -1;
+  endtask
+
+  c_release_in_kill :
+  cover property (@(posedge clk) disable iff (rst) s_kill && u_dut.u_rename.release_ok != 0)
+    cov_release_kill++;
+  c_release_in_recovery :
+  cover property (@(posedge clk) disable iff (rst)
+                  u_dut.u_rename.recover_reg && u_dut.u_rename.release_ok != 0)
+    cov_release_recovery++;
 
   // MAIN
   integer i;
@@ -2116,6 +2186,10 @@ module tb_dispatch;
     foreach (cov_illegal[s]) $display("illegal: %-24s %0d", s, cov_illegal[s]);
     foreach (cov_cfg[s]) $display("vsetvl: %s", s);
     $display("split shapes covered: %0d", cov_split.num());
+    $display("releases in the kill cycle %0d, in the recovery cycle %0d", cov_release_kill,
+             cov_release_recovery);
+    if (mode == 2 && (cov_release_kill == 0 || cov_release_recovery == 0 || cov_kill_retire == 0))
+      fail("a kill never met a release in its kill or recovery cycle, or a retirement");
     if (errors == 0 && dones_seen > 100) $display("PASS tb_dispatch seed=%0d", seed);
     else $display("FAIL tb_dispatch seed=%0d errors=%0d", seed, errors);
     if (errors != 0) $error("FAIL");

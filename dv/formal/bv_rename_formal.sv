@@ -12,7 +12,7 @@ module bv_rename_formal (
     input wire [  `BV_PLIST_W-1:0] s_retire_new,
     input wire [  `BV_PLIST_W-1:0] s_retire_old,
     input wire [`BV_ROB_DEPTH-1:0] s_rob_done,
-    input wire [`BV_ROB_DEPTH-1:0] s_rob_rdone_prefix,
+    input wire [    `BV_PREGS-1:0] s_reading,
     input wire                     s_kill
 );
 
@@ -48,7 +48,7 @@ module bv_rename_formal (
       .s_retire_new      (s_retire_new),
       .s_retire_old      (s_retire_old),
       .s_rob_done        (s_rob_done),
-      .s_rob_rdone_prefix(s_rob_rdone_prefix),
+      .s_reading         (s_reading),
       .s_kill            (s_kill),
       .m_recovering      (recovering),
       .m_map             (map),
@@ -73,6 +73,13 @@ module bv_rename_formal (
   cover property (@(posedge clk) !unit_rst && awaiting_count < awaiting_last_reg);
   c_recovery :
   cover property (@(posedge clk) !unit_rst && recovering && awaiting_count != 7'd0);
+  c_retire_in_kill :
+  cover property (@(posedge clk) !unit_rst && s_kill && s_retire_valid && s_retire_mask != 8'd0);
+  c_release_in_kill :
+  cover property (@(posedge clk) !unit_rst && recovering && awaiting_count < awaiting_last_reg);
+  c_release_in_recovery :
+  cover property (@(posedge clk) !unit_rst && recovered_reg && !recovering &&
+                  awaiting_count < awaiting_last_reg);
   c_list_empty :
   cover property (@(posedge clk) !unit_rst && offered_reg && !cand_valid && !recovering &&
                   !recovered_reg);

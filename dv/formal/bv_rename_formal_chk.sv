@@ -11,7 +11,6 @@ module bv_rename_formal_chk (
     input wire [          `BV_PREG_W-1:0] cand_reg,
     input wire                            recover_reg,
     input wire [           `BV_PREGS-1:0] free_reg,
-    input wire [           `BV_PREGS-1:0] committed,
     input wire [           `BV_PREGS-1:0] awaiting_reg,
     input wire [`BV_AREGS*`BV_PREG_W-1:0] m_map,
     input wire [          `BV_PREG_W-1:0] commit_reg    [0:`BV_AREGS-1],
@@ -44,6 +43,12 @@ module bv_rename_formal_chk (
       assign commit_map[g*PW+:PW] = commit_reg[g];
     end
   endgenerate
+
+  reg [P-1:0] committed;
+  always @(*) begin
+    committed = {P{1'b0}};
+    for (int a = 0; a < A; a = a + 1) committed[commit_reg[a]] = 1'b1;
+  end
 
   wire [P-1:0] one_preg = {{(P - 1) {1'b0}}, 1'b1};
   wire [A-1:0] one_areg = {{(A - 1) {1'b0}}, 1'b1};
@@ -252,7 +257,6 @@ bind bv_rename bv_rename_formal_chk u_bv_rename_formal_chk (
     .cand_reg      (cand_reg),
     .recover_reg   (recover_reg),
     .free_reg      (free_reg),
-    .committed     (committed),
     .awaiting_reg  (awaiting_reg),
     .m_map         (m_map),
     .commit_reg    (commit_reg),
