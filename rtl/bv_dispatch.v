@@ -126,52 +126,79 @@ module bv_dispatch #(
 
   wire [            8:0] vtype;
   wire [           10:0] vl;
-  wire                   illegal;
-  wire                   cfg;
-  wire [            2:0] cls;
-  wire [            2:0] shape;
-  wire                   load;
-  wire                   store;
-  wire                   vd_write;
-  wire [            7:0] uop_mask;
-  wire [            3:0] nreg;
-  wire [            2:0] eew;
-  wire [            2:0] lmul;
-  wire [           10:0] vl_eff;
-  wire [            1:0] scalar_sel;
-  wire [            3:0] p1_count;
-  wire [            1:0] p1_shift;
-  wire [            3:0] p2_count;
-  wire [            1:0] p2_shift;
-  wire                   p2_pair;
-  wire [            3:0] p3_count;
+
+  // DECODE AT ACCEPTANCE
+  // The incoming instruction is decoded against the current vtype and vl and the result is held
+  // with it, which keeps decode off the renaming path. The port is closed for one cycle after a
+  // vsetvl so that the next instruction sees its vtype.
+  localparam DECODED_W = 59;
+  wire in_illegal;
+  wire in_cfg;
+  wire [2:0] in_cls;
+  wire [2:0] in_shape;
+  wire in_load;
+  wire in_store;
+  wire in_vd_write;
+  wire [7:0] in_uop_mask;
+  wire [3:0] in_nreg;
+  wire [2:0] in_eew;
+  wire [2:0] in_lmul;
+  wire [10:0] in_vl_eff;
+  wire [1:0] in_scalar_sel;
+  wire [3:0] in_p1_count;
+  wire [1:0] in_p1_shift;
+  wire [3:0] in_p2_count;
+  wire [1:0] in_p2_shift;
+  wire in_p2_pair;
+  wire [3:0] in_p3_count;
+  wire illegal;
+  wire cfg;
+  wire [2:0] cls;
+  wire [2:0] shape;
+  wire load;
+  wire store;
+  wire vd_write;
+  wire [7:0] uop_mask;
+  wire [3:0] nreg;
+  wire [2:0] eew;
+  wire [2:0] lmul;
+  wire [10:0] vl_eff;
+  wire [1:0] scalar_sel;
+  wire [3:0] p1_count;
+  wire [1:0] p1_shift;
+  wire [3:0] p2_count;
+  wire [1:0] p2_shift;
+  wire p2_pair;
+  wire [3:0] p3_count;
+  reg [DECODED_W-1:0] decoded_reg;
+
 
   bv_decode u_decode (
-      .s_insn      (d_insn_reg),
+      .s_insn      (s_insn_bits),
       .s_vill      (vtype[8]),
       .s_vsew      (vtype[`BV_VSEW]),
       .s_vlmul     (vtype[`BV_VLMUL]),
       .s_vl        (vl),
-      .s_vstart    (d_vstart_reg),
-      .m_illegal   (illegal),
-      .m_cfg       (cfg),
-      .m_cls       (cls),
-      .m_shape     (shape),
-      .m_load      (load),
-      .m_store     (store),
-      .m_vd_write  (vd_write),
-      .m_uop_mask  (uop_mask),
-      .m_nreg      (nreg),
-      .m_eew       (eew),
-      .m_lmul      (lmul),
-      .m_vl        (vl_eff),
-      .m_scalar_sel(scalar_sel),
-      .m_p1_count  (p1_count),
-      .m_p1_shift  (p1_shift),
-      .m_p2_count  (p2_count),
-      .m_p2_shift  (p2_shift),
-      .m_p2_pair   (p2_pair),
-      .m_p3_count  (p3_count)
+      .s_vstart    (s_insn_vstart),
+      .m_illegal   (in_illegal),
+      .m_cfg       (in_cfg),
+      .m_cls       (in_cls),
+      .m_shape     (in_shape),
+      .m_load      (in_load),
+      .m_store     (in_store),
+      .m_vd_write  (in_vd_write),
+      .m_uop_mask  (in_uop_mask),
+      .m_nreg      (in_nreg),
+      .m_eew       (in_eew),
+      .m_lmul      (in_lmul),
+      .m_vl        (in_vl_eff),
+      .m_scalar_sel(in_scalar_sel),
+      .m_p1_count  (in_p1_count),
+      .m_p1_shift  (in_p1_shift),
+      .m_p2_count  (in_p2_count),
+      .m_p2_shift  (in_p2_shift),
+      .m_p2_pair   (in_p2_pair),
+      .m_p3_count  (in_p3_count)
   );
 
   // SUBUNITS
@@ -181,7 +208,7 @@ module bv_dispatch #(
   wire [`BV_PREG_W-1:0] cand;
   wire recovering;
   wire [`BV_AREGS*`BV_PREG_W-1:0] map;
-  wire [`BV_PREGS-1:0] written;
+  wire [`BV_AREGS-1:0] map_written;
   wire [6:0] awaiting_count;
   wire commit_valid;
   wire [`BV_AREG_W-1:0] commit_vd;
@@ -244,8 +271,57 @@ module bv_dispatch #(
   wire finish = d_valid_reg & ~recovering & entry_ok & (illegal | ~has_uop | (uop_fire & last_uop));
   wire rob_alloc = d_valid_reg & ~recovering & ~d_rob_valid_reg & rob_room;
 
-  assign s_insn_ready = open & ~recovering & (~d_valid_reg | finish);
+  wire cfg_held = d_valid_reg & cfg & ~illegal;
+  assign s_insn_ready = open & ~recovering & (~d_valid_reg | (finish & ~cfg_held));
   wire accept = s_insn_valid & s_insn_ready;
+
+  always @(posedge clk) begin
+    if (accept) begin
+      decoded_reg <= {
+        in_illegal,
+        in_cfg,
+        in_cls,
+        in_shape,
+        in_load,
+        in_store,
+        in_vd_write,
+        in_uop_mask,
+        in_nreg,
+        in_eew,
+        in_lmul,
+        in_vl_eff,
+        in_scalar_sel,
+        in_p1_count,
+        in_p1_shift,
+        in_p2_count,
+        in_p2_shift,
+        in_p2_pair,
+        in_p3_count
+      };
+    end
+  end
+
+  assign {
+    illegal,
+    cfg,
+    cls,
+    shape,
+    load,
+    store,
+    vd_write,
+    uop_mask,
+    nreg,
+    eew,
+    lmul,
+    vl_eff,
+    scalar_sel,
+    p1_count,
+    p1_shift,
+    p2_count,
+    p2_shift,
+    p2_pair,
+    p3_count
+  } = decoded_reg;
 
   // An instruction offered in a kill cycle is younger than the kill, so it is dropped.
   always @(posedge clk) begin
@@ -297,12 +373,12 @@ module bv_dispatch #(
   endfunction
 
   wire [`BV_PREG_W-1:0] alloc_old = lookup(map, alloc_areg);
-  wire alloc_zold = ~written[alloc_old];
+  wire alloc_zold = ~map_written[alloc_areg];
 
   always @(posedge clk) begin
     if (alloc_fire && load && d_alloc_reg == 8'd0) begin
       d_pm_reg <= lookup(map, 5'd0);
-      d_zm_reg <= ~written[lookup(map, 5'd0)];
+      d_zm_reg <= ~map_written[0];
     end
     if (alloc_fire && load) begin
       d_pd_reg[alloc_j*`BV_PREG_W+:`BV_PREG_W] <= cand;
@@ -323,7 +399,6 @@ module bv_dispatch #(
   reg [7:0] z3_list;
   reg [4:0] p1_base;
   reg [4:0] p2_base;
-  reg [`BV_PREG_W-1:0] preg;
   integer j;
 
   always @(*) begin
@@ -354,7 +429,6 @@ module bv_dispatch #(
 
     p1_base = vs1 + {2'b00, cur_k >> p1_shift};
     p2_base = p2_pair ? (vs2 + {1'b0, cur_k, 1'b0}) : (vs2 + {2'b00, cur_k >> p2_shift});
-    preg = {`BV_PREG_W{1'b0}};
     p1_list = {`BV_PLIST_W{1'b0}};
     z1_list = 8'd0;
     p2_list = {`BV_PLIST_W{1'b0}};
@@ -363,19 +437,16 @@ module bv_dispatch #(
     z3_list = 8'd0;
     for (j = 0; j < 8; j = j + 1) begin
       if (j < p1_count) begin
-        preg = lookup(map, p1_base + j[4:0]);
-        p1_list[j*`BV_PREG_W+:`BV_PREG_W] = preg;
-        z1_list[j] = ~written[preg];
+        p1_list[j*`BV_PREG_W+:`BV_PREG_W] = lookup(map, p1_base + j[4:0]);
+        z1_list[j] = ~map_written[p1_base+j[4:0]];
       end
       if (j < p2_count) begin
-        preg = lookup(map, p2_base + j[4:0]);
-        p2_list[j*`BV_PREG_W+:`BV_PREG_W] = preg;
-        z2_list[j] = ~written[preg];
+        p2_list[j*`BV_PREG_W+:`BV_PREG_W] = lookup(map, p2_base + j[4:0]);
+        z2_list[j] = ~map_written[p2_base+j[4:0]];
       end
       if (j < p3_count) begin
-        preg = lookup(map, vd + j[4:0]);
-        p3_list[j*`BV_PREG_W+:`BV_PREG_W] = preg;
-        z3_list[j] = ~written[preg];
+        p3_list[j*`BV_PREG_W+:`BV_PREG_W] = lookup(map, vd + j[4:0]);
+        z3_list[j] = ~map_written[vd+j[4:0]];
       end
     end
   end
@@ -387,7 +458,7 @@ module bv_dispatch #(
   // A load may have renamed v0 during its own allocation cycles.
   wire early_mask = load & (d_alloc_reg != 8'd0);
   wire [`BV_PREG_W-1:0] pm = early_mask ? d_pm_reg : lookup(map, 5'd0);
-  wire zm = early_mask ? d_zm_reg : ~written[pm];
+  wire zm = early_mask ? d_zm_reg : ~map_written[0];
 
   reg [`BV_UOP_W-1:0] uop;
   always @(*) begin
@@ -556,7 +627,7 @@ module bv_dispatch #(
       .s_kill            (s_kill),
       .m_recovering      (recovering),
       .m_map             (map),
-      .m_written         (written),
+      .m_map_written     (map_written),
       .m_awaiting_count  (awaiting_count)
   );
 

@@ -24,7 +24,7 @@ module bv_rename (
     output wire                            m_recovering,
     // lookups
     output wire [`BV_AREGS*`BV_PREG_W-1:0] m_map,
-    output wire [           `BV_PREGS-1:0] m_written,
+    output wire [           `BV_AREGS-1:0] m_map_written,
     output wire [                     6:0] m_awaiting_count
 );
 
@@ -34,7 +34,8 @@ module bv_rename (
   reg [`BV_PREGS-1:0] free_reg;
   reg cand_valid_reg;
   reg [`BV_PREG_W-1:0] cand_reg;
-  reg [`BV_PREGS-1:0] written_reg;
+  reg [`BV_PREGS-1:0] written_reg;  // allocated since reset
+  reg [`BV_AREGS-1:0] map_written_reg;  // the same flag of each table entry
   reg [`BV_PREGS-1:0] pending_reg;  // allocated, writer not yet done
   reg [`BV_ROB_W-1:0] owner_reg[0:`BV_PREGS-1];  // ROB entry that writes it
   reg [`BV_PREGS-1:0] awaiting_reg;
@@ -152,14 +153,32 @@ module bv_rename (
     end
   end
 
+  // WRITTEN FLAGS
+  // A register reads as zero until it is first allocated after reset. Dispatch reads the flag
+  // of each table entry from a copy kept beside the table, which saves a lookup after the map
+  // lookup. The copy is rebuilt with the table in recovery.
+  always @(posedge clk) begin
+    if (rst) begin
+      written_reg <= {`BV_PREGS{1'b0}};
+      map_written_reg <= {`BV_AREGS{1'b0}};
+    end else begin
+      written_reg <= written_reg | alloc_hit;
+      if (recover_reg) begin
+        for (i = 0; i < `BV_AREGS; i = i + 1) begin
+          map_written_reg[i] <= written_reg[commit_next[i]];
+        end
+      end else if (alloc) begin
+        map_written_reg[s_alloc_areg] <= 1'b1;
+      end
+    end
+  end
+
   // REGISTER STATE
   always @(posedge clk) begin
     if (rst) begin
-      written_reg  <= {`BV_PREGS{1'b0}};
       pending_reg  <= {`BV_PREGS{1'b0}};
       awaiting_reg <= {`BV_PREGS{1'b0}};
     end else begin
-      written_reg <= written_reg | alloc_hit;
       for (i = 0; i < `BV_PREGS; i = i + 1) begin
         pending_reg[i] <= alloc_hit[i] | (pending_reg[i] & ~s_rob_done[owner_reg[i]]);
       end
@@ -192,7 +211,7 @@ module bv_rename (
 
   assign m_cand_valid = cand_valid_reg & ~recover_reg;
   assign m_cand = cand_reg;
-  assign m_written = written_reg;
+  assign m_map_written = map_written_reg;
   assign m_recovering = recover_reg;
   assign m_awaiting_count = awaiting_count;
 

@@ -388,9 +388,20 @@ module bv_rob #(
     end
   end
 
+  // The clear of a finished entry is registered once to keep the completion events off the wide
+  // set, which delays its release by a cycle. A new entry clears at once.
+  reg [DEPTH-1:0] read_clear_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      read_clear_reg <= {DEPTH{1'b0}};
+    end else begin
+      read_clear_reg <= rdone_vec | kill_hit | release_hit;
+    end
+  end
+
   always @(posedge clk) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
-      if (rst || rdone_vec[e] || kill_hit[e] || release_hit[e] || alloc_hit[e]) begin
+      if (rst || read_clear_reg[e] || alloc_hit[e]) begin
         read_set_reg[e] <= {`BV_PREGS{1'b0}};
       end else if (s_read_valid && s_read_rob == e[`BV_ROB_W-1:0] && valid_reg[e]) begin
         read_set_reg[e] <= read_set_reg[e] | s_read_set;

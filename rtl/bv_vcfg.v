@@ -77,9 +77,10 @@ module bv_vcfg (
         commit_vtype_reg <= s_commit_vtype;
         commit_vl_reg <= s_commit_vl;
       end
+      // Recovery takes the next-state committed values, as the rename table does.
       if (s_recover) begin
-        spec_vtype_reg <= commit_vtype_reg;
-        spec_vl_reg <= commit_vl_reg;
+        spec_vtype_reg <= s_commit_valid ? s_commit_vtype : commit_vtype_reg;
+        spec_vl_reg <= s_commit_valid ? s_commit_vl : commit_vl_reg;
       end else if (s_set_valid) begin
         spec_vtype_reg <= m_new_vtype;
         spec_vl_reg <= new_vl;

@@ -31,7 +31,7 @@ module bv_rename_formal (
   wire [          `BV_PREG_W-1:0] cand;
   wire                            recovering;
   wire [`BV_AREGS*`BV_PREG_W-1:0] map;
-  wire [           `BV_PREGS-1:0] written;
+  wire [           `BV_AREGS-1:0] map_written;
   wire [                     6:0] awaiting_count;
 
   bv_rename u_rename (
@@ -52,7 +52,7 @@ module bv_rename_formal (
       .s_kill            (s_kill),
       .m_recovering      (recovering),
       .m_map             (map),
-      .m_written         (written),
+      .m_map_written     (map_written),
       .m_awaiting_count  (awaiting_count)
   );
 
