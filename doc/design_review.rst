@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
-A second reading of the plan added six more cases (rows 14 to 19). Each row
-gives the failing case in our terms, its severity, what was changed, and the
+A second reading of the plan added six more cases (rows 14 to 19), and the
+review of the changes made after the first synthesis added the rows from 20
+on. Each row gives the failing case in our terms, its severity, what was changed, and the
 test or run that covers it. A row whose feature is not built in this release
 says so, and its rule is already in the specification.
 
@@ -99,8 +100,8 @@ says so, and its rule is already in the specification.
      - ``vluxei64`` at e32, m4 with a ``vfmacc`` stream: release waited for
        the gather to be done, so FP slots fell to 53 to 67%.
      - high
-     - An old register is freed once its replacer has retired, it and every
-       older instruction are reads-done, and its own groups are written.
+     - An old register is freed once its replacer has retired, no ROB
+       entry's read set holds it, and its own writer is done.
      - not built yet (gathers and FP trap as illegal); the release rule is
        checked by ``dispatch_random_s1`` to ``_s3``
    * - 12
@@ -158,9 +159,11 @@ says so, and its rule is already in the specification.
      - A long gather held back register release for every younger FMA, so
        the independence target would be missed by about ten points.
      - high
-     - Not fixed in this release: a per-register count of pending readers is
-       the planned fix. Listed in the known issues.
-     - not built yet (gathers and FP trap as illegal)
+     - Release is per register: each ROB entry keeps a 64-bit read set,
+       cleared when it is reads-done or killed, and an old register waits
+       only for the read sets that hold it.
+     - ``dispatch_random_s1`` to ``_s3`` (reference release from read
+       sets); gathers and FP are not built yet
    * - 19
      - 32 instructions reported trap-free before any retired, then all
        retired behind a long ``vfdiv``: the cap of 24 never applied, and a
@@ -170,3 +173,46 @@ says so, and its rule is already in the specification.
        entries, and likewise the registers they replace, before each status
        report.
      - ``dispatch_directed``, ``dispatch_random_s1`` to ``_s3``
+   * - 20
+     - ``vfsqrt.v`` at e64, m8, then 31 vsetvl, all reported while the core
+       waits on a scalar miss, then all retired: 32 entries stay unreleased
+       behind the square root and a kill frees nothing. Four m8 ``vmv.v.i``
+       reported behind two m8 square roots leave 32 registers awaiting.
+     - high
+     - The cap is counted at report time: entries reported but not released,
+       and registers awaiting release plus the old registers of reported,
+       unretired instructions, each at most 24 with the instruction being
+       reported.
+     - ``dispatch_directed`` (retirement held back, then released behind
+       long-running instructions, with the cap checked at every report and
+       the reserves at every kill), ``dispatch_random_s1`` to ``_s3``;
+       ``top_perf_kill``. FP divide and square root are not built yet, so
+       the top-level form of the case is not run.
+   * - 21
+     - ``vle64.v v8; vfadd.vv v9,v8,v10``: the load's wake of v8 group 0
+       comes in the cycle the ``vfadd`` entry is written. The entry took its
+       bits from the scoreboard before the wake and did not yet match wakes,
+       so it never became ready.
+     - high
+     - Every entry holds four ready bits per source slot, filled from the
+       next-state scoreboard (this cycle's wakes included) and then set by
+       the four wake ports. No ready state is handed to the sequencer. A
+       bound checker asserts that no valid entry holds a clear bit that the
+       scoreboard holds set.
+     - ``sched_fill_wake`` (a wake in the entry-write cycle for every queue
+       kind, source slot and group); the checker runs in every scheduler test
+   * - 23
+     - ``vmul.vv v4,v1,v1`` reads P5, ``vadd.vv v1,v2,v3`` replaces it, both
+       retired. The last read of the ``vmul`` frees P5 in cycle k and a kill
+       in cycle k rebuilds the free list from the state before that release,
+       so P5 is lost. A retirement in the kill cycle frees its new registers
+       while they are committed.
+     - high
+     - A retirement and a kill in one cycle are taken in that order. The
+       recovery cycle restores the table, the written flags and vtype from
+       the next-state committed values and rebuilds the free list from the
+       next-state committed map and awaiting set.
+     - ``dispatch_kill_release`` (kills placed so that releases fall in the
+       kill cycle and in the recovery cycle, with retirements in the kill
+       cycle); the rename proof (``dv/formal/README.rst``) with kills,
+       retirements and releases free in time

@@ -66,6 +66,26 @@ Unit interfaces
 Every unit boundary is a valid/ready or valid-only bus of named ports. The
 field layouts are in ``rtl/bv_defs.vh`` (``BV_UOP_*`` and ``BV_GOP_*``).
 
+Dispatch pipeline
+~~~~~~~~~~~~~~~~~
+
+An instruction is decoded in the cycle it is accepted on ``s_insn``, against
+the speculative vtype and vl, and held with its decoded fields in the decode
+stage. There it takes its ROB entry and its registers and emits one micro-op
+a cycle into an output stage of two registers, which drives ``uop`` to the
+scheduler. The instruction port therefore depends only on the decode stage
+and on the occupancy of the output stage, never on the scheduler's ready in
+the same cycle. A micro-op reaches its queue one cycle after it leaves the
+decode stage.
+
+* After a legal vsetvl the port stays closed for one cycle, so that the next
+  instruction is decoded against the new vtype.
+* An instruction counts as dispatched when its last micro-op leaves the output
+  stage. It cannot be reported, or retired, while one of its micro-ops is
+  still held there.
+* A micro-op held in the output stage is dropped in the cycle of the kill
+  broadcast when its ROB bit is set, as the queues drop it at their input.
+
 Broadcasts from dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -198,6 +218,29 @@ selected in the cycle after the announcement is issued by the sequencer one
 cycle later, reads the bank in the cycle after the write and starts its
 functional unit two cycles after the write.
 
+No queue entry reads the scoreboard after it is written. Each entry holds
+four ready bits for every source register it can name, in 33 slots: the P1,
+P2, old-destination and P3 lists and v0. A queue keeps only the slots its
+kind reads (the stepping queues P1, P2, the first old destination and v0,
+the load queue P2, the old destinations and v0, the store queue P2, P3 and
+v0, the permute queue P1, P2, the old destinations and v0).
+
+* When an entry is written, each slot takes its four bits from the
+  next-state scoreboard: the current bits with this cycle's four wakes set
+  and this cycle's ``sbclr`` applied. A wake in the entry-write cycle is
+  therefore never lost.
+* Afterwards each wake port compares its 6-bit register and 2-bit group with
+  every slot and sets the matching bit. Bits are never cleared, because a
+  register is not allocated again while an entry that reads it is held.
+* A stepping entry is ready when the bits of the groups its next step reads
+  are set. A whole entry is ready when every group of every slot it needs is
+  set.
+
+The queue hands the sequencer only group-ops whose groups are ready, so no
+ready state crosses to the sequencer. A checker bound into every queue
+(``dv/sched/bv_sched_ready_chk.sv``) asserts in every cycle that no valid
+entry holds a clear bit for a group that the scoreboard holds set.
+
 Central register ports
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -319,14 +362,46 @@ After reset architectural register i maps to physical register i, and
 physical registers 32 to 63 are free. Position j of an entry's register list
 names the physical register allocated for vd + j together with the mapping it
 replaced. Retirement is in program order for every architectural register, so
-the replaced register is always the committed one. Each allocation takes one free register
-a cycle. An old register is released once the instruction that replaced it
-has retired, that instruction and every older one are reads-done, the
-replacing instruction is done, and the register's own last writer is done.
-Done events carry only the ROB index, so release waits for the whole replacing
-instruction. Status reports are withheld while retired-unreleased entries plus
-reported-unretired entries would exceed 24, or the registers awaiting release
-plus those the reported entries will release would exceed 24.
+the replaced register is always the committed one. Each allocation takes one
+free register a cycle.
+
+Release is decided per register. Every ROB entry keeps a 64-bit read set, the
+physical registers its micro-ops read: the P1, P2 and P3 lists up to their
+counts, the old destinations and v0 when the instruction is masked. Dispatch
+records the registers of a micro-op in the cycle after it leaves the decode
+stage, which is before the instruction can be reported, so before it can
+retire. A set is cleared in the cycle after its entry becomes reads-done, is
+killed or is released, and at once when the entry is taken again. An old
+register is released once
+
+* the instruction that replaced it has retired (the register is awaiting
+  release),
+* no read set holds it, and
+* its own writer is done, so its four groups are written.
+
+Only the replacer and older instructions can read an old register, so a long
+gather holds the registers it reads and its own destinations, and never those
+of independent instructions ahead of it or behind it. Two things keep release
+later than the rule alone: the clear of a read set is registered, and a done
+event counts only once the whole writing instruction is done.
+
+Status reports are withheld while the entries reported but not released would
+exceed 24, or the registers awaiting release plus the old registers of the
+reported but unretired instructions would exceed 24, both counted with the
+instruction about to be reported.
+
+Kill recovery
+~~~~~~~~~~~~~
+
+A retirement and a kill in the same cycle are taken in that order: the
+retiring entry is not in the kill mask, and its mappings enter the committed
+map at the end of the kill cycle. Recovery takes the cycle after the kill. In
+that cycle the rename table, its written flags and the speculative vtype and
+vl are loaded from the next-state committed values, and the free list is
+rebuilt as the complement of the next-state committed map and awaiting set.
+A release or retirement in the kill cycle or in the recovery cycle is
+therefore kept. The instruction port is ready again two cycles after the kill
+(``top_perf_kill``).
 
 Permute unit
 ------------
