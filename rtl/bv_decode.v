@@ -670,7 +670,9 @@ module bv_decode (
     m_vd_write = has_dest & ~scalar_only;
     m_eew = dest_eew[2:0];
     m_vl = vl_eff;
-    if (m_cfg | m_illegal) begin
+    // An illegal instruction sends no micro-op whatever its mask, so the mask skips the legality
+    // checks, which are the deepest logic here.
+    if (m_cfg) begin
       m_uop_mask = 8'd0;
     end else if (split_shape) begin
       m_uop_mask = body;

@@ -201,11 +201,22 @@ module bv_rename (
     end
   endgenerate
 
-  reg [6:0] awaiting_count;
+  // The count is formed from the next state and registered with the set, which keeps the
+  // population count off the status report path.
+  reg [6:0] awaiting_count_next;
+  reg [6:0] awaiting_count_reg;
   always @(*) begin
-    awaiting_count = 7'd0;
+    awaiting_count_next = 7'd0;
     for (i = 0; i < `BV_PREGS; i = i + 1) begin
-      awaiting_count = awaiting_count + {6'd0, awaiting_reg[i]};
+      awaiting_count_next = awaiting_count_next + {6'd0, awaiting_next[i]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      awaiting_count_reg <= 7'd0;
+    end else begin
+      awaiting_count_reg <= awaiting_count_next;
     end
   end
 
@@ -213,6 +224,6 @@ module bv_rename (
   assign m_cand = cand_reg;
   assign m_map_written = map_written_reg;
   assign m_recovering = recover_reg;
-  assign m_awaiting_count = awaiting_count;
+  assign m_awaiting_count = awaiting_count_reg;
 
 endmodule

@@ -2160,7 +2160,7 @@ module tb_dispatch;
       $display(
           "  head %0d retire %0d report %0d tail %0d awaiting %0d olds %0d valid %h retired %h done %h rdone %h wait %h known %h",
           u_dut.u_rob.head_reg, u_dut.u_rob.retire_reg, u_dut.u_rob.report_reg,
-          u_dut.u_rob.tail_reg, u_dut.u_rename.awaiting_count, u_dut.u_rob.olds_reported_reg,
+          u_dut.u_rob.tail_reg, u_dut.u_rename.awaiting_count_reg, u_dut.u_rob.olds_reported_reg,
           u_dut.u_rob.valid_reg, u_dut.u_rob.retired_reg, u_dut.u_rob.done_vec,
           u_dut.u_rob.rdone_vec, u_dut.u_rob.result_wait_reg, u_dut.u_rob.known_reg);
       $display("  next_retire %0d state %0d n_ins %0d oldest %0d", next_retire,

@@ -12,6 +12,7 @@ module bv_rename_formal_chk (
     input wire                            recover_reg,
     input wire [           `BV_PREGS-1:0] free_reg,
     input wire [           `BV_PREGS-1:0] awaiting_reg,
+    input wire [                     6:0] awaiting_count_reg,
     input wire [`BV_AREGS*`BV_PREG_W-1:0] m_map,
     input wire [          `BV_PREG_W-1:0] commit_reg    [0:`BV_AREGS-1],
     input wire                            s_retire_valid,
@@ -230,6 +231,8 @@ module bv_rename_formal_chk (
   assert property (@(posedge clk) rst || !recover_reg || (!cand_valid_reg && inflight_reg == {P{1'b0}}));
   a_table_mapped :
   assert property (@(posedge clk) rst || (in_table & ~(committed | inflight_reg | reclaim_reg)) == {P{1'b0}});
+  a_awaiting_count :
+  assert property (@(posedge clk) rst || $countones(awaiting_reg) == awaiting_count_reg);
   a_committed_distinct :
   assert property (@(posedge clk) rst || $countones(committed) == A);
 
@@ -258,6 +261,7 @@ bind bv_rename bv_rename_formal_chk u_bv_rename_formal_chk (
     .recover_reg   (recover_reg),
     .free_reg      (free_reg),
     .awaiting_reg  (awaiting_reg),
+    .awaiting_count_reg(awaiting_count_reg),
     .m_map         (m_map),
     .commit_reg    (commit_reg),
     .s_retire_valid(s_retire_valid),
