@@ -264,7 +264,9 @@ permute units one pair each. Dispatch counts the micro-ops of each
 instruction. The load and store units send one status report per instruction
 (trap or trap-free, cause, tval, vstart and, for fault-only-first, the new vl)
 once every request has been translated or the first fault is known. A store
-is done when its last write has its B response.
+is done when its last write has its B response. The ROB registers every
+completion and status event once as it arrives, so an event counts in the
+cycle after it is sent.
 
 Translation requests
 ~~~~~~~~~~~~~~~~~~~~
@@ -382,8 +384,8 @@ register is released once
 Only the replacer and older instructions can read an old register, so a long
 gather holds the registers it reads and its own destinations, and never those
 of independent instructions ahead of it or behind it. Two things keep release
-later than the rule alone: the clear of a read set is registered, and a done
-event counts only once the whole writing instruction is done.
+later than the rule alone: the clear of a read set is registered, and the
+writer counts as done only once the whole writing instruction is done.
 
 Status reports are withheld while the entries reported but not released would
 exceed 24, or the registers awaiting release plus the old registers of the
