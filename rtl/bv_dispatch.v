@@ -585,8 +585,23 @@ module bv_dispatch #(
       if (read_use_reg[j]) read_set[read_regs_reg[6*j+:6]] = 1'b1;
     end
   end
-  assign m_sbclr_valid = alloc_fire;
-  assign m_sbclr_preg = cand;
+  // SCOREBOARD CLEAR
+  // The clear leaves a cycle after the allocation, together with the earliest micro-op that can
+  // carry the register, and still ahead of any micro-op that reads it. A register allocated in
+  // the kill cycle is freed again by recovery, so its clear is dropped.
+  reg sbclr_valid_reg;
+  reg [`BV_PREG_W-1:0] sbclr_preg_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      sbclr_valid_reg <= 1'b0;
+    end else begin
+      sbclr_valid_reg <= alloc_fire & ~s_kill;
+    end
+    sbclr_preg_reg <= cand;
+  end
+
+  assign m_sbclr_valid = sbclr_valid_reg;
+  assign m_sbclr_preg = sbclr_preg_reg;
 
   // VTYPE AND VL
   wire legal_cfg = cfg & ~illegal;

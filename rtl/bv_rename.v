@@ -201,22 +201,28 @@ module bv_rename (
     end
   endgenerate
 
-  // The count is formed from the next state and registered with the set, which keeps the
-  // population count off the status report path.
-  reg [6:0] awaiting_count_next;
-  reg [6:0] awaiting_count_reg;
+  // The count follows the set: old registers of a retirement come in, released ones go out. A
+  // retirement never names a register that is already awaiting, so no register is counted
+  // twice. This keeps the retirement lists off the count.
+  reg [6:0] released_count;
+  reg [3:0] retired_count;
   always @(*) begin
-    awaiting_count_next = 7'd0;
+    released_count = 7'd0;
     for (i = 0; i < `BV_PREGS; i = i + 1) begin
-      awaiting_count_next = awaiting_count_next + {6'd0, awaiting_next[i]};
+      released_count = released_count + {6'd0, release_ok[i]};
+    end
+    retired_count = 4'd0;
+    for (j = 0; j < 8; j = j + 1) begin
+      retired_count = retired_count + {3'd0, s_retire_valid & s_retire_mask[j]};
     end
   end
 
+  reg [6:0] awaiting_count_reg;
   always @(posedge clk) begin
     if (rst) begin
       awaiting_count_reg <= 7'd0;
     end else begin
-      awaiting_count_reg <= awaiting_count_next;
+      awaiting_count_reg <= awaiting_count_reg - released_count + {3'd0, retired_count};
     end
   end
 
