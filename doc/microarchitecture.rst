@@ -166,8 +166,10 @@ never-written tags:
 ``NREG`` counts the registers in the destination or data list and ``NIDX``
 those in the index list. PM is v0, and its tag ZM. A tag bit set means the
 register has never been written since reset and reads as zero. Dispatch also
-pulses ``sbclr`` with each newly allocated physical register, which clears its
-four ready bits before any micro-op that reads it reaches the scheduler.
+pulses ``sbclr`` from a register in the cycle after each allocation, which
+clears the four ready bits of the new physical register before any micro-op
+that reads it reaches the scheduler. An allocation in a kill cycle sends no
+clear, because recovery frees the register again.
 
 Group stepping and readiness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
