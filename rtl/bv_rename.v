@@ -86,7 +86,6 @@ module bv_rename (
   end
 
   // FREE LIST
-
   wire [`BV_PREGS-1:0] awaiting_next = (awaiting_reg & ~release_ok) | retire_old_hit;
 
   reg pick_valid;

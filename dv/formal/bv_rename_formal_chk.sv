@@ -87,6 +87,18 @@ module bv_rename_formal_chk (
 
   wire [7:0] retire_on = s_retire_valid ? s_retire_mask : 8'd0;
 
+  // Two list positions of one retire never name the same architectural register. At full size
+  // this holds by construction; at the tiny size positions j and j + 4 would alias.
+  reg retire_distinct;
+  always @(*) begin
+    retire_distinct = 1'b1;
+    for (int j = 0; j < 8; j = j + 1) begin
+      for (int k = j + 1; k < 8; k = k + 1) begin
+        if (retire_on[j] && retire_on[k] && j[AW-1:0] == k[AW-1:0]) retire_distinct = 1'b0;
+      end
+    end
+  end
+
   // ALLOCATION RANK
   wire [PW-1:0] alloc_prior = m_map[s_alloc_areg*PW+:PW];
   wire [RW-1:0] alloc_rank = (alloc_prior == commit_map[s_alloc_areg*PW+:PW]) ? {{(RW - 1) {1'b0}}, 1'b1} :
@@ -187,6 +199,9 @@ module bv_rename_formal_chk (
   // dispatch takes only an offered candidate
   m_alloc_offered :
   assume property (@(posedge clk) rst || !s_alloc_valid || m_cand_valid);
+  // a retire names each architectural register once
+  m_retire_distinct :
+  assume property (@(posedge clk) rst || retire_distinct);
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_retire
       // the ROB lists only registers allocated since the last kill
@@ -206,6 +221,8 @@ module bv_rename_formal_chk (
 `else
   a_alloc_offered :
   assert property (@(posedge clk) rst || !s_alloc_valid || m_cand_valid);
+  a_retire_distinct :
+  assert property (@(posedge clk) rst || retire_distinct);
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_retire
       a_retire_in_flight :

@@ -1,4 +1,3 @@
-// Checks that every queue entry's ready bits cover the scoreboard, bound into each issue queue.
 `include "bv_defs.vh"
 
 module bv_sched_ready_chk #(
