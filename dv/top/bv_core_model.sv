@@ -91,11 +91,27 @@ module bv_core_model #(
     bit          vxsat_before;
     bit          vxsat_after;
     bit [1023:0] mask;
+    int          write_first;
+    int          write_count;
   } insn_t;
+
+  // Vector register written by an instruction, as Spike logged it
+  typedef struct {
+    int          vreg;
+    bit [1023:0] value;
+  } vreg_write_t;
+
+  // Retirement in the order the unit took it, for the register write check
+  typedef struct {
+    int     insn;
+    bit     trapped;
+    longint sent_cycle;
+  } retire_event_t;
 
   typedef enum {
     REC_INSN,
     REC_STORE,
+    REC_LOAD,
     REC_FLUSH
   } record_kind_t;
 
@@ -125,8 +141,12 @@ module bv_core_model #(
   localparam int IN_FLIGHT_MAX = 64;
 
   insn_t insns[$];
+  vreg_write_t vreg_writes[$];
   record_t records[$];
+  retire_event_t retire_events[$];
+  int done_events;
   bit [1023:0] final_vreg[32];
+  bit [255:0] ambiguous_bytes[longint unsigned];  // values an unordered scatter may leave
   int final_count;
 
   flight_t unretired[$];
@@ -161,6 +181,10 @@ module bv_core_model #(
   int done_count;
   int trap_count;
   int scalar_then_load;  // vector loads sent right after a scalar store to their line
+  int scalar_loads;
+  int ambiguous_taken;
+  int load_after_store;  // scalar loads that waited for a vector store's done report
+  bit load_blocked;
   int wrong_record;  // next record to send down the wrong path
   int wrong_sent;
   int wrong_offer_record;
@@ -253,6 +277,8 @@ module bv_core_model #(
           );
           if (count != 29) fail($sformatf("malformed V record after seq %0d", insns.size()));
           insn.mask = v0;
+          insn.write_first = vreg_writes.size();
+          insn.write_count = writes;
           records.push_back('{kind: REC_INSN, index: insns.size(), addr: 0, bytes: 0, data: 0
                             });
           insns.push_back(insn);
@@ -260,6 +286,7 @@ module bv_core_model #(
         "W": begin
           void'($fscanf(fd, "%h %h", vreg, value));
           if (vreg == 0) v0 = value;
+          vreg_writes.push_back('{vreg: vreg, value: value});
         end
         "S": begin
           record_t store;
@@ -267,6 +294,13 @@ module bv_core_model #(
           store.index = 0;
           void'($fscanf(fd, "%h %h %h", store.addr, store.bytes, store.data));
           records.push_back(store);
+        end
+        "L": begin
+          record_t load;
+          load.kind  = REC_LOAD;
+          load.index = 0;
+          void'($fscanf(fd, "%h %h %h", load.addr, load.bytes, load.data));
+          records.push_back(load);
         end
         "F": begin
           record_t flush;
@@ -280,6 +314,12 @@ module bv_core_model #(
           void'($fscanf(fd, "%h %h", vreg, value));
           final_vreg[vreg] = value;
           final_count++;
+        end
+        "A": begin
+          longint unsigned addr;
+          bit [255:0] values;
+          void'($fscanf(fd, "%h %h", addr, values));
+          ambiguous_bytes[addr] = values;
         end
         "E": ;
         default: fail($sformatf("unknown trace record %s", kind));
@@ -347,6 +387,12 @@ module bv_core_model #(
 
   function automatic bit memory_not_done();
     foreach (retired[i]) if (insns[retired[i].insn].mem != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit store_not_done();
+    foreach (retired[i]) if (insns[retired[i].insn].mem == 2) return 1'b1;
+    foreach (unretired[i]) if (insns[unretired[i].insn].mem == 2) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -479,6 +525,7 @@ module bv_core_model #(
     entry = retired.pop_front();
     expected = insns[entry.insn];
     done_count++;
+    done_events++;
     if (s_done_tag != entry.tag)
       fail_insn(entry.insn, $sformatf("done tag %h, expected %h", s_done_tag, entry.tag));
     if ((s_done_fflags & ~expected.fflags_after) != 0 ||
@@ -513,6 +560,7 @@ module bv_core_model #(
     retire_count++;
     if (entry.trapped) trap_retired = 1'b1;
     retired.push_back(entry);
+    retire_events.push_back('{insn: entry.insn, trapped: entry.trapped, sent_cycle: entry.sent_cycle});
   endtask
 
   task automatic apply_kill();
@@ -578,14 +626,39 @@ module bv_core_model #(
     return 1'b1;
   endfunction
 
+  function automatic void perform_load(int record);
+    bit [63:0] seen = bv_mem_pkg::mem_read64(records[record].addr);
+    if (records[record].bytes < 8) seen &= (64'd1 << (8 * records[record].bytes)) - 1;
+    scalar_loads++;
+    if (seen != records[record].data)
+      fail($sformatf(
+           "scalar load of %0d bytes at %h reads %h, Spike read %h",
+           records[record].bytes,
+           records[record].addr,
+           seen,
+           records[record].data
+           ));
+  endfunction
+
   // Scalar stores and fences wait until every older vector instruction has
   // retired, and stores also for the done of older vector memory accesses, so
-  // nothing killed later can be older than them.
+  // nothing killed later can be older than them. A scalar load goes as early
+  // as the interface allows, right after the done of every older vector
+  // store, and must read what Spike read. A kill can send it again.
   task automatic apply_scalar_records();
-    while (next_record < records.size() && records[next_record].kind == REC_STORE &&
-           unretired.size() == 0 && !memory_not_done()) begin
-      bv_mem_pkg::mem_write64(records[next_record].addr, records[next_record].data,
-                              records[next_record].bytes);
+    bit [63:0] seen;
+    while (next_record < records.size()) begin
+      if (records[next_record].kind == REC_STORE && unretired.size() == 0 && !memory_not_done())
+        bv_mem_pkg::mem_write64(records[next_record].addr, records[next_record].data,
+                                records[next_record].bytes);
+      else if (records[next_record].kind == REC_LOAD && !store_not_done()) begin
+        if (load_blocked) load_after_store++;
+        load_blocked = 1'b0;
+        perform_load(next_record);
+      end else begin
+        if (records[next_record].kind == REC_LOAD) load_blocked = 1'b1;
+        break;
+      end
       next_record++;
       last_progress = cycle;
     end
@@ -680,6 +753,8 @@ module bv_core_model #(
   task automatic reset_state();
     unretired.delete();
     retired.delete();
+    retire_events.delete();
+    done_events   = 0;
     next_record   = 0;
     next_tag      = '0;
     wrong_sent    = wrong_path_max;
@@ -696,23 +771,34 @@ module bv_core_model #(
     m_flush_valid  <= 1'b0;
     s_status_ready <= 1'b0;
 
-    // offer the first instruction at once, so it meets the first cycle after reset
-    m_insn_valid   <= records.size() > 0 && records[0].kind == REC_INSN;
-    if (records.size() > 0 && records[0].kind == REC_INSN) begin
-      m_insn_bits   <= insns[0].bits;
+    // Scalar loads of the start-up code go at once, and the first instruction
+    // is offered so that it meets the first cycle after reset.
+    while (next_record < records.size() && records[next_record].kind == REC_LOAD) begin
+      perform_load(next_record);
+      next_record++;
+    end
+    m_insn_valid <= first_offer_due();
+    if (first_offer_due()) begin
+      m_insn_bits   <= insns[records[next_record].index].bits;
       m_insn_tag    <= '0;
-      m_insn_rs1    <= insns[0].rs1;
-      m_insn_rs2    <= insns[0].rs2;
-      m_insn_frs1   <= insns[0].frs1;
-      m_insn_frm    <= insns[0].frm;
-      m_insn_vxrm   <= insns[0].vxrm;
-      m_insn_vstart <= insns[0].vstart;
-      m_insn_priv   <= insns[0].priv;
-      m_insn_sum    <= insns[0].sum;
-      m_insn_mxr    <= insns[0].mxr;
-      insn_mask     <= insns[0].mask;
+      m_insn_rs1    <= insns[records[next_record].index].rs1;
+      m_insn_rs2    <= insns[records[next_record].index].rs2;
+      m_insn_frs1   <= insns[records[next_record].index].frs1;
+      m_insn_frm    <= insns[records[next_record].index].frm;
+      m_insn_vxrm   <= insns[records[next_record].index].vxrm;
+      m_insn_vstart <= insns[records[next_record].index].vstart;
+      m_insn_priv   <= insns[records[next_record].index].priv;
+      m_insn_sum    <= insns[records[next_record].index].sum;
+      m_insn_mxr    <= insns[records[next_record].index].mxr;
+      insn_mask     <= insns[records[next_record].index].mask;
     end
   endtask
+
+  function automatic bit first_offer_due();
+    int record = 0;
+    while (record < records.size() && records[record].kind == REC_LOAD) record++;
+    return record < records.size() && records[record].kind == REC_INSN;
+  endfunction
 
   // CYCLE
   always @(posedge clk) begin
@@ -812,7 +898,9 @@ module bv_core_model #(
         expect_byte = 8'(parse_hex(token));
         seen = bv_mem_pkg::mem_read_byte(addr);
         expected_addr[addr] = 1'b1;
-        if (seen != expect_byte) begin
+        if (seen != expect_byte && ambiguous_bytes.exists(addr) && ambiguous_bytes[addr][seen])
+          ambiguous_taken++;
+        else if (seen != expect_byte) begin
           if (mismatches < 16)
             fail($sformatf("memory %h is %h, Spike has %h", addr, seen, expect_byte));
           mismatches++;
@@ -833,6 +921,9 @@ module bv_core_model #(
           addr
       ));
     if (mismatches > 0) fail($sformatf("%0d memory bytes differ from Spike", mismatches));
+    if (ambiguous_bytes.size() > 0)
+      $display("core: %0d bytes written twice by unordered scatters, %0d hold another element's value",
+               ambiguous_bytes.size(), ambiguous_taken);
     return mismatches;
   endfunction
 
@@ -847,6 +938,7 @@ module bv_core_model #(
   task automatic report();
     $display("core: %0d sent records, %0d retired, %0d traps, %0d kills, %0d results, %0d done",
              next_record, retire_count, trap_count, kill_count, result_count, done_count);
+    $display("core: %0d scalar loads checked", scalar_loads);
     if (wrong_path_max > 0)
       $display("core: %0d instructions sent on the wrong path", wrong_path_count);
   endtask
