@@ -18,13 +18,13 @@ module bv_rename (
     input  wire [         `BV_PLIST_W-1:0] s_retire_old,
     // ROB state used by release
     input  wire [       `BV_ROB_DEPTH-1:0] s_rob_done,
-    input  wire [       `BV_ROB_DEPTH-1:0] s_rob_rdone_prefix,
+    input  wire [           `BV_PREGS-1:0] s_reading,
     // kill recovery
     input  wire                            s_kill,
     output wire                            m_recovering,
     // lookups
     output wire [`BV_AREGS*`BV_PREG_W-1:0] m_map,
-    output wire [           `BV_PREGS-1:0] m_written,
+    output wire [           `BV_AREGS-1:0] m_map_written,
     output wire [                     6:0] m_awaiting_count
 );
 
@@ -34,11 +34,11 @@ module bv_rename (
   reg [`BV_PREGS-1:0] free_reg;
   reg cand_valid_reg;
   reg [`BV_PREG_W-1:0] cand_reg;
-  reg [`BV_PREGS-1:0] written_reg;
+  reg [`BV_PREGS-1:0] written_reg;  // allocated since reset
+  reg [`BV_AREGS-1:0] map_written_reg;  // the same flag of each table entry
   reg [`BV_PREGS-1:0] pending_reg;  // allocated, writer not yet done
   reg [`BV_ROB_W-1:0] owner_reg[0:`BV_PREGS-1];  // ROB entry that writes it
   reg [`BV_PREGS-1:0] awaiting_reg;
-  reg [`BV_ROB_W-1:0] replacer_reg[0:`BV_PREGS-1];  // ROB entry that replaced it
   reg recover_reg;
 
   integer i;
@@ -61,25 +61,31 @@ module bv_rename (
   end
 
   // RELEASE
-  // An old register is released once its replacer has retired, the replacer and every older
-  // entry are reads-done, the replacer is done and the register's own writer is done.
-  reg [`BV_PREGS-1:0] release_ok;
+  // An old register is released once its replacer has retired (it is awaiting), no ROB entry
+  // still has it in its read set, and its own writer is done, so all four groups are written.
+  wire [`BV_PREGS-1:0] release_ok = awaiting_reg & ~s_reading & ~pending_reg;
+
+  // COMMITTED MAP
+  // Recovery restores the map and rebuilds the free list from the next-state committed map, so
+  // a retirement in the kill cycle or in the recovery cycle is kept.
+  reg [`BV_PREG_W-1:0] commit_next[0:`BV_AREGS-1];
+  reg [`BV_PREGS-1:0] committed_next;
   always @(*) begin
-    for (i = 0; i < `BV_PREGS; i = i + 1) begin
-      release_ok[i] = awaiting_reg[i] & s_rob_rdone_prefix[replacer_reg[i]] &
-                      s_rob_done[replacer_reg[i]] & ~pending_reg[i];
+    for (i = 0; i < `BV_AREGS; i = i + 1) begin
+      commit_next[i] = commit_reg[i];
+    end
+    for (j = 0; j < 8; j = j + 1) begin
+      if (s_retire_valid && s_retire_mask[j]) begin
+        commit_next[s_retire_vd+j[`BV_AREG_W-1:0]] = s_retire_new[j*`BV_PREG_W+:`BV_PREG_W];
+      end
+    end
+    committed_next = {`BV_PREGS{1'b0}};
+    for (i = 0; i < `BV_AREGS; i = i + 1) begin
+      committed_next[commit_next[i]] = 1'b1;
     end
   end
 
   // FREE LIST
-  reg [`BV_PREGS-1:0] committed;
-  always @(*) begin
-    committed = {`BV_PREGS{1'b0}};
-    for (i = 0; i < `BV_AREGS; i = i + 1) begin
-      committed[commit_reg[i]] = 1'b1;
-    end
-  end
-
   wire [`BV_PREGS-1:0] awaiting_next = (awaiting_reg & ~release_ok) | retire_old_hit;
 
   reg pick_valid;
@@ -109,7 +115,7 @@ module bv_rename (
       recover_reg <= s_kill;
       if (recover_reg) begin
         // rebuild as the complement of committed and awaiting
-        free_reg <= ~(committed | awaiting_next);
+        free_reg <= ~(committed_next | awaiting_next);
         cand_valid_reg <= 1'b0;
       end else begin
         free_reg <= (free_reg & ~pick_hit) | release_ok;
@@ -135,15 +141,33 @@ module bv_rename (
     end else begin
       if (recover_reg) begin
         for (i = 0; i < `BV_AREGS; i = i + 1) begin
-          map_reg[i] <= commit_reg[i];
+          map_reg[i] <= commit_next[i];
         end
       end else if (alloc) begin
         map_reg[s_alloc_areg] <= cand_reg;
       end
-      for (j = 0; j < 8; j = j + 1) begin
-        if (s_retire_valid && s_retire_mask[j]) begin
-          commit_reg[s_retire_vd+j[`BV_AREG_W-1:0]] <= s_retire_new[j*`BV_PREG_W+:`BV_PREG_W];
+      for (i = 0; i < `BV_AREGS; i = i + 1) begin
+        commit_reg[i] <= commit_next[i];
+      end
+    end
+  end
+
+  // WRITTEN FLAGS
+  // A register reads as zero until it is first allocated after reset. Dispatch reads the flag
+  // of each table entry from a copy kept beside the table, which saves a lookup after the map
+  // lookup. The copy is rebuilt with the table in recovery.
+  always @(posedge clk) begin
+    if (rst) begin
+      written_reg <= {`BV_PREGS{1'b0}};
+      map_written_reg <= {`BV_AREGS{1'b0}};
+    end else begin
+      written_reg <= written_reg | alloc_hit;
+      if (recover_reg) begin
+        for (i = 0; i < `BV_AREGS; i = i + 1) begin
+          map_written_reg[i] <= written_reg[commit_next[i]];
         end
+      end else if (alloc) begin
+        map_written_reg[s_alloc_areg] <= 1'b1;
       end
     end
   end
@@ -151,11 +175,9 @@ module bv_rename (
   // REGISTER STATE
   always @(posedge clk) begin
     if (rst) begin
-      written_reg  <= {`BV_PREGS{1'b0}};
       pending_reg  <= {`BV_PREGS{1'b0}};
       awaiting_reg <= {`BV_PREGS{1'b0}};
     end else begin
-      written_reg <= written_reg | alloc_hit;
       for (i = 0; i < `BV_PREGS; i = i + 1) begin
         pending_reg[i] <= alloc_hit[i] | (pending_reg[i] & ~s_rob_done[owner_reg[i]]);
       end
@@ -163,11 +185,10 @@ module bv_rename (
     end
   end
 
-  // Owner and replacer indices are read only while the matching flag is set.
+  // An owner index is read only while the register is pending.
   always @(posedge clk) begin
     if (alloc) begin
       owner_reg[cand_reg] <= s_alloc_rob;
-      replacer_reg[map_reg[s_alloc_areg]] <= s_alloc_rob;
     end
   end
 
@@ -179,18 +200,35 @@ module bv_rename (
     end
   endgenerate
 
-  reg [6:0] awaiting_count;
+  // The count follows the set: old registers of a retirement come in, released ones go out. A
+  // retirement never names a register that is already awaiting, so no register is counted
+  // twice. This keeps the retirement lists off the count.
+  reg [6:0] released_count;
+  reg [3:0] retired_count;
   always @(*) begin
-    awaiting_count = 7'd0;
+    released_count = 7'd0;
     for (i = 0; i < `BV_PREGS; i = i + 1) begin
-      awaiting_count = awaiting_count + {6'd0, awaiting_reg[i]};
+      released_count = released_count + {6'd0, release_ok[i]};
+    end
+    retired_count = 4'd0;
+    for (j = 0; j < 8; j = j + 1) begin
+      retired_count = retired_count + {3'd0, s_retire_valid & s_retire_mask[j]};
+    end
+  end
+
+  reg [6:0] awaiting_count_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      awaiting_count_reg <= 7'd0;
+    end else begin
+      awaiting_count_reg <= awaiting_count_reg - released_count + {3'd0, retired_count};
     end
   end
 
   assign m_cand_valid = cand_valid_reg & ~recover_reg;
   assign m_cand = cand_reg;
-  assign m_written = written_reg;
+  assign m_map_written = map_written_reg;
   assign m_recovering = recover_reg;
-  assign m_awaiting_count = awaiting_count;
+  assign m_awaiting_count = awaiting_count_reg;
 
 endmodule

@@ -12,7 +12,7 @@ module bv_rename_formal (
     input wire [  `BV_PLIST_W-1:0] s_retire_new,
     input wire [  `BV_PLIST_W-1:0] s_retire_old,
     input wire [`BV_ROB_DEPTH-1:0] s_rob_done,
-    input wire [`BV_ROB_DEPTH-1:0] s_rob_rdone_prefix,
+    input wire [    `BV_PREGS-1:0] s_reading,
     input wire                     s_kill
 );
 
@@ -31,7 +31,7 @@ module bv_rename_formal (
   wire [          `BV_PREG_W-1:0] cand;
   wire                            recovering;
   wire [`BV_AREGS*`BV_PREG_W-1:0] map;
-  wire [           `BV_PREGS-1:0] written;
+  wire [           `BV_AREGS-1:0] map_written;
   wire [                     6:0] awaiting_count;
 
   bv_rename u_rename (
@@ -48,11 +48,11 @@ module bv_rename_formal (
       .s_retire_new      (s_retire_new),
       .s_retire_old      (s_retire_old),
       .s_rob_done        (s_rob_done),
-      .s_rob_rdone_prefix(s_rob_rdone_prefix),
+      .s_reading         (s_reading),
       .s_kill            (s_kill),
       .m_recovering      (recovering),
       .m_map             (map),
-      .m_written         (written),
+      .m_map_written     (map_written),
       .m_awaiting_count  (awaiting_count)
   );
 
@@ -73,6 +73,13 @@ module bv_rename_formal (
   cover property (@(posedge clk) !unit_rst && awaiting_count < awaiting_last_reg);
   c_recovery :
   cover property (@(posedge clk) !unit_rst && recovering && awaiting_count != 7'd0);
+  c_retire_in_kill :
+  cover property (@(posedge clk) !unit_rst && s_kill && s_retire_valid && s_retire_mask != 8'd0);
+  c_release_in_kill :
+  cover property (@(posedge clk) !unit_rst && recovering && awaiting_count < awaiting_last_reg);
+  c_release_in_recovery :
+  cover property (@(posedge clk) !unit_rst && recovered_reg && !recovering &&
+                  awaiting_count < awaiting_last_reg);
   c_list_empty :
   cover property (@(posedge clk) !unit_rst && offered_reg && !cand_valid && !recovering &&
                   !recovered_reg);

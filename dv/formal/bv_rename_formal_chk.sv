@@ -11,8 +11,8 @@ module bv_rename_formal_chk (
     input wire [          `BV_PREG_W-1:0] cand_reg,
     input wire                            recover_reg,
     input wire [           `BV_PREGS-1:0] free_reg,
-    input wire [           `BV_PREGS-1:0] committed,
     input wire [           `BV_PREGS-1:0] awaiting_reg,
+    input wire [                     6:0] awaiting_count_reg,
     input wire [`BV_AREGS*`BV_PREG_W-1:0] m_map,
     input wire [          `BV_PREG_W-1:0] commit_reg    [0:`BV_AREGS-1],
     input wire                            s_retire_valid,
@@ -44,6 +44,12 @@ module bv_rename_formal_chk (
       assign commit_map[g*PW+:PW] = commit_reg[g];
     end
   endgenerate
+
+  reg [P-1:0] committed;
+  always @(*) begin
+    committed = {P{1'b0}};
+    for (int a = 0; a < A; a = a + 1) committed[commit_reg[a]] = 1'b1;
+  end
 
   wire [P-1:0] one_preg = {{(P - 1) {1'b0}}, 1'b1};
   wire [A-1:0] one_areg = {{(A - 1) {1'b0}}, 1'b1};
@@ -80,6 +86,18 @@ module bv_rename_formal_chk (
   end
 
   wire [7:0] retire_on = s_retire_valid ? s_retire_mask : 8'd0;
+
+  // Two list positions of one retire never name the same architectural register. At full size
+  // this holds by construction; at the tiny size positions j and j + 4 would alias.
+  reg retire_distinct;
+  always @(*) begin
+    retire_distinct = 1'b1;
+    for (int j = 0; j < 8; j = j + 1) begin
+      for (int k = j + 1; k < 8; k = k + 1) begin
+        if (retire_on[j] && retire_on[k] && j[AW-1:0] == k[AW-1:0]) retire_distinct = 1'b0;
+      end
+    end
+  end
 
   // ALLOCATION RANK
   wire [PW-1:0] alloc_prior = m_map[s_alloc_areg*PW+:PW];
@@ -181,6 +199,9 @@ module bv_rename_formal_chk (
   // dispatch takes only an offered candidate
   m_alloc_offered :
   assume property (@(posedge clk) rst || !s_alloc_valid || m_cand_valid);
+  // a retire names each architectural register once
+  m_retire_distinct :
+  assume property (@(posedge clk) rst || retire_distinct);
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_retire
       // the ROB lists only registers allocated since the last kill
@@ -200,6 +221,8 @@ module bv_rename_formal_chk (
 `else
   a_alloc_offered :
   assert property (@(posedge clk) rst || !s_alloc_valid || m_cand_valid);
+  a_retire_distinct :
+  assert property (@(posedge clk) rst || retire_distinct);
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_retire
       a_retire_in_flight :
@@ -225,6 +248,8 @@ module bv_rename_formal_chk (
   assert property (@(posedge clk) rst || !recover_reg || (!cand_valid_reg && inflight_reg == {P{1'b0}}));
   a_table_mapped :
   assert property (@(posedge clk) rst || (in_table & ~(committed | inflight_reg | reclaim_reg)) == {P{1'b0}});
+  a_awaiting_count :
+  assert property (@(posedge clk) rst || $countones(awaiting_reg) == awaiting_count_reg);
   a_committed_distinct :
   assert property (@(posedge clk) rst || $countones(committed) == A);
 
@@ -252,8 +277,8 @@ bind bv_rename bv_rename_formal_chk u_bv_rename_formal_chk (
     .cand_reg      (cand_reg),
     .recover_reg   (recover_reg),
     .free_reg      (free_reg),
-    .committed     (committed),
     .awaiting_reg  (awaiting_reg),
+    .awaiting_count_reg(awaiting_count_reg),
     .m_map         (m_map),
     .commit_reg    (commit_reg),
     .s_retire_valid(s_retire_valid),
