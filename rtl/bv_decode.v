@@ -159,6 +159,9 @@ module bv_decode (
   reg fp_sew;
   reg [10:0] vl_eff;
   reg [4:0] ext_log;
+  reg indexed;
+  reg segmented;
+  reg signed [4:0] idx_log;
 
   always @(*) begin
     known = 1'b0;
@@ -184,6 +187,9 @@ module bv_decode (
     fp_sew = 1'b0;
     vl_eff = s_vl;
     ext_log = 5'd0;
+    indexed = 1'b0;
+    segmented = 1'b0;
+    idx_log = 5'sd0;
     m_cfg = 1'b0;
     m_cls = `BV_CLS_INT;
     m_shape = `BV_SHAPE_ELEM;
@@ -552,7 +558,8 @@ module bv_decode (
       if (mop == `BV_MOP_UNIT) begin
         if (lumop == `BV_LUMOP_PLAIN) begin
           known = ~mew;
-          if (nf != 3'd0) feature = FEAT_SEGMENT;
+          segmented = (nf != 3'd0);
+          if (segmented) feature = FEAT_SEGMENT;
         end else if (lumop == `BV_LUMOP_WHOLE) begin
           known = ~mew & whole_nf_ok & (m_load | (mem_eew == 3'd0));
           uses_vtype = 1'b0;
@@ -564,13 +571,22 @@ module bv_decode (
           dest_log = 5'sd0;
         end else begin
           // fault-only-first
-          known   = ~mew & m_load & (lumop == `BV_LUMOP_FF);
-          feature = (nf != 3'd0) ? FEAT_SEGMENT : FEAT_FAULT_FIRST;
+          known = ~mew & m_load & (lumop == `BV_LUMOP_FF);
+          segmented = (nf != 3'd0);
+          feature = segmented ? FEAT_SEGMENT : FEAT_FAULT_FIRST;
         end
       end else begin
         // strided and indexed
         known = ~mew;
-        feature = (nf != 3'd0) ? FEAT_SEGMENT : (mop == `BV_MOP_STRIDED) ? FEAT_STRIDED : FEAT_INDEXED;
+        segmented = (nf != 3'd0);
+        feature = segmented ? FEAT_SEGMENT : (mop == `BV_MOP_STRIDED) ? FEAT_STRIDED : FEAT_INDEXED;
+        // Indexed data takes SEW and LMUL from vtype, and the width field sizes the indices.
+        if (mop[0]) begin
+          indexed = 1'b1;
+          idx_log = {2'b00, mem_eew} - sew_log + lmul_log;
+          dest_eew = sew_log;
+          dest_log = lmul_log;
+        end
       end
       m_lmul = dest_log[2:0];
       // A store reads its data group and never writes a register.
@@ -613,6 +629,24 @@ module bv_decode (
       s2_rule_eff, vd, dest_log, vs2, s2_log
   )));
 
+  // MEMORY GROUPS
+  // Field f of a segment access sits at vd + f x EMUL, with a fractional EMUL counted as one
+  // register. For stores the data groups are sources and only alignment and range apply.
+  wire [6:0] mem_regs = {3'd0, {1'b0, nf} + 4'd1} << ((dest_log > 5'sd0) ? dest_log[1:0] : 2'd0);
+  wire [3:0] idx_regs = group_regs(idx_log);
+  wire seg_bad = segmented & ((mem_regs > 7'd8) | ({2'b00, vd} + mem_regs > 7'd32));
+  wire idx_bad = indexed & ((idx_log > 5'sd3) | (idx_log < -5'sd3) | misaligned(vs2, idx_log));
+
+  // An index group wider than the data may overlap only at its lowest register, a narrower one
+  // only the top of the data group, and a segment load may not overlap it at all.
+  wire [1:0] idx_rule = ({2'b00, mem_eew} > sew_log) ? OV_LOW :
+                        ({2'b00, mem_eew} < sew_log) ? OV_WIDEN : OV_NONE;
+  wire idx_overlap_bad = indexed & m_load & (segmented ? overlaps(
+      vd, mem_regs[3:0], vs2, idx_regs
+  ) : overlap_illegal(
+      idx_rule, vd, dest_log, vs2, idx_log
+  ));
+
   wire mask_overlap_bad = ~vm & vector_dest & (vd == 5'd0);
   wire vm_bad = (vm_must_be_1 & ~vm) | (vm_must_be_0 & vm);
   wire vstart_bad = need_vstart0 & (s_vstart != 11'd0);
@@ -630,13 +664,13 @@ module bv_decode (
                  (feature == FEAT_IOTA) |
                  (feature == FEAT_FP_REDUCTION) |
                  ((feature == FEAT_STRIDED) & m_store) |
-                 (feature == FEAT_INDEXED) |
-                 (feature == FEAT_SEGMENT) |
-                 (feature == FEAT_FAULT_FIRST);
+                 ((feature == FEAT_INDEXED) & m_store) |
+                 ((feature == FEAT_SEGMENT) & m_store);
 
   always @(*) begin
     m_illegal = ~known | vtype_bad | (~m_cfg & (range_bad | align_bad | overlap_bad |
-                mask_overlap_bad | vm_bad | vstart_bad | sew_bad | field_nonzero)) | unbuilt;
+                mask_overlap_bad | vm_bad | vstart_bad | sew_bad | field_nonzero | seg_bad |
+                idx_bad | idx_overlap_bad)) | unbuilt;
   end
 
   // SPLIT PLAN
@@ -679,16 +713,18 @@ module bv_decode (
     end else begin
       m_uop_mask = {7'd0, single_uop};
     end
-    m_nreg = (m_shape == `BV_SHAPE_MEM) ? dest_regs : {3'd0, m_vd_write};
+    m_nreg = (m_shape != `BV_SHAPE_MEM) ? {3'd0, m_vd_write} :
+             segmented ? mem_regs[3:0] : dest_regs;
     m_p1_count = use_s1 ? ((m_shape == `BV_SHAPE_MASKGEN) ? s1_regs : 4'd1) : 4'd0;
     m_p1_shift = ((m_shape == `BV_SHAPE_WIDEN) | (m_shape == `BV_SHAPE_WIDEN_W)) ? 2'd1 : 2'd0;
-    m_p2_count = ~use_s2 ? 4'd0 :
+    m_p2_count = indexed ? idx_regs :
+                 ~use_s2 ? 4'd0 :
                  ((m_shape == `BV_SHAPE_MASKGEN) | (m_shape == `BV_SHAPE_WHOLE)) ? s2_regs :
                  ((m_shape == `BV_SHAPE_NARROW) && (s2_log > 5'sd0)) ? 4'd2 : 4'd1;
     m_p2_shift = (m_shape == `BV_SHAPE_WIDEN) ? 2'd1 :
                  (m_shape == `BV_SHAPE_EXT) ? ext_log[1:0] : 2'd0;
     m_p2_pair = (m_shape == `BV_SHAPE_NARROW);
-    m_p3_count = m_store ? dest_regs : 4'd0;
+    m_p3_count = m_store ? m_nreg : 4'd0;
   end
 
 endmodule

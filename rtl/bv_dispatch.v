@@ -271,8 +271,30 @@ module bv_dispatch #(
   wire finish = d_valid_reg & ~recovering & entry_ok & (illegal | ~has_uop | (uop_fire & last_uop));
   wire rob_alloc = d_valid_reg & ~recovering & ~d_rob_valid_reg & rob_room;
 
+  // FAULT-ONLY-FIRST HOLD
+  // Younger instructions wait until the load's status has set the speculative vl, because a
+  // trimmed vl changes how they split.
+  wire ff_form = load & (d_insn_reg[`BV_MOP] == `BV_MOP_UNIT) &
+                 (d_insn_reg[`BV_LUMOP] == `BV_LUMOP_FF);
+  wire ff_held = d_valid_reg & ff_form & ~illegal & has_uop;
+  reg ff_wait_reg;
+  reg [`BV_ROB_W-1:0] ff_rob_reg;
+  wire ff_status = ff_wait_reg & s_ld_status_valid & (s_ld_status_rob == ff_rob_reg);
+
+  always @(posedge clk) begin
+    if (rst || s_kill) begin
+      ff_wait_reg <= 1'b0;
+    end else if (finish && ff_held) begin
+      ff_wait_reg <= 1'b1;
+    end else if (ff_status) begin
+      ff_wait_reg <= 1'b0;
+    end
+    if (finish) ff_rob_reg <= rob_index;
+  end
+
   wire cfg_held = d_valid_reg & cfg & ~illegal;
-  assign s_insn_ready = open & ~recovering & (~d_valid_reg | (finish & ~cfg_held));
+  assign s_insn_ready = open & ~recovering & ~ff_wait_reg &
+                        (~d_valid_reg | (finish & ~cfg_held & ~ff_held));
   wire accept = s_insn_valid & s_insn_ready;
 
   always @(posedge clk) begin
@@ -474,7 +496,7 @@ module bv_dispatch #(
     uop[`BV_UOP_VSTART] = d_vstart_reg;
     uop[`BV_UOP_IDX] = cur_k;
     uop[`BV_UOP_NREG] = nreg;
-    uop[`BV_UOP_NIDX] = 4'd0;
+    uop[`BV_UOP_NIDX] = (load | store) ? p2_count : 4'd0;
     uop[`BV_UOP_NF] = (load | store) ? d_insn_reg[`BV_NF] : 3'd0;
     uop[`BV_UOP_SCALAR] = scalar;
     uop[`BV_UOP_RS2] = d_rs2_reg;
@@ -613,6 +635,8 @@ module bv_dispatch #(
       .s_rs1         (d_rs1_reg),
       .s_rs2         (d_rs2_reg),
       .s_set_valid   (finish & legal_cfg & ~s_kill),
+      .s_trim_valid  (ff_status & s_ld_status_vl_valid & ~s_kill),
+      .s_trim_vl     (s_ld_status_vl),
       .s_commit_valid(commit_valid),
       .s_commit_vtype(commit_vtype),
       .s_commit_vl   (commit_vl),

@@ -378,6 +378,7 @@ module bv_rob #(
         vstart_reg[e] <= ld_status_vstart_reg;
         vl_valid_reg[e] <= ld_status_vl_valid_reg;
         vl_reg[e] <= ld_status_vl_reg;
+        if (ld_status_vl_valid_reg) cfg_vl_reg[e] <= ld_status_vl_reg;
       end else if (st_status_valid_reg && st_status_rob_reg == e[4:0]) begin
         trap_reg[e]   <= st_status_trap_reg;
         cause_reg[e]  <= st_status_cause_reg;

@@ -9,6 +9,8 @@ module bv_vcfg (
     input  wire [ 63:0] s_rs1,
     input  wire [ 63:0] s_rs2,
     input  wire         s_set_valid,
+    input  wire         s_trim_valid,
+    input  wire [ 10:0] s_trim_vl,
     input  wire         s_commit_valid,
     input  wire [  8:0] s_commit_vtype,
     input  wire [ 10:0] s_commit_vl,
@@ -81,6 +83,8 @@ module bv_vcfg (
       if (s_recover) begin
         spec_vtype_reg <= s_commit_valid ? s_commit_vtype : commit_vtype_reg;
         spec_vl_reg <= s_commit_valid ? s_commit_vl : commit_vl_reg;
+      end else if (s_trim_valid) begin
+        spec_vl_reg <= s_trim_vl;
       end else if (s_set_valid) begin
         spec_vtype_reg <= m_new_vtype;
         spec_vl_reg <= new_vl;
