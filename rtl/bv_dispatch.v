@@ -123,6 +123,8 @@ module bv_dispatch #(
   reg  [            7:0] d_zold_reg;
   reg  [ `BV_PREG_W-1:0] d_pm_reg;  // v0 as seen before the first load allocation
   reg                    d_zm_reg;
+  reg  [`BV_PLIST_W-1:0] d_p2_reg;  // index registers, likewise
+  reg  [            7:0] d_z2_reg;
 
   wire [            8:0] vtype;
   wire [           10:0] vl;
@@ -272,14 +274,15 @@ module bv_dispatch #(
   wire rob_alloc = d_valid_reg & ~recovering & ~d_rob_valid_reg & rob_room;
 
   // FAULT-ONLY-FIRST HOLD
-  // Younger instructions wait until the load's status has set the speculative vl, because a
-  // trimmed vl changes how they split.
+  // Younger instructions wait until the load's status has gone to the core and set the
+  // speculative vl, because a trimmed vl changes how they split. Waiting for the core's
+  // handshake rather than the load unit's report keeps the core's vl in step with ours.
   wire ff_form = load & (d_insn_reg[`BV_MOP] == `BV_MOP_UNIT) &
                  (d_insn_reg[`BV_LUMOP] == `BV_LUMOP_FF);
   wire ff_held = d_valid_reg & ff_form & ~illegal & has_uop;
   reg ff_wait_reg;
-  reg [`BV_ROB_W-1:0] ff_rob_reg;
-  wire ff_status = ff_wait_reg & s_ld_status_valid & (s_ld_status_rob == ff_rob_reg);
+  reg [TAG_W-1:0] ff_tag_reg;
+  wire ff_status = ff_wait_reg & m_status_valid & m_status_ready & (m_status_tag == ff_tag_reg);
 
   always @(posedge clk) begin
     if (rst || s_kill) begin
@@ -289,7 +292,7 @@ module bv_dispatch #(
     end else if (ff_status) begin
       ff_wait_reg <= 1'b0;
     end
-    if (finish) ff_rob_reg <= rob_index;
+    if (finish) ff_tag_reg <= d_tag_reg;
   end
 
   wire cfg_held = d_valid_reg & cfg & ~illegal;
@@ -477,10 +480,19 @@ module bv_dispatch #(
   wire [63:0] scalar = (scalar_sel == 2'd0) ? d_rs1_reg :
                        (scalar_sel == 2'd1) ? d_frs1_reg :
                        (scalar_sel == 2'd2) ? {{59{vs1[4]}}, vs1} : {59'd0, vs1};
-  // A load may have renamed v0 during its own allocation cycles.
+  // A load may have renamed v0 or its index registers during its own allocation cycles.
   wire early_mask = load & (d_alloc_reg != 8'd0);
   wire [`BV_PREG_W-1:0] pm = early_mask ? d_pm_reg : lookup(map, 5'd0);
   wire zm = early_mask ? d_zm_reg : ~map_written[0];
+  always @(posedge clk) begin
+    if (alloc_fire && load && d_alloc_reg == 8'd0) begin
+      d_p2_reg <= p2_list;
+      d_z2_reg <= z2_list;
+    end
+  end
+
+  wire [`BV_PLIST_W-1:0] p2_sent = early_mask ? d_p2_reg : p2_list;
+  wire [7:0] z2_sent = early_mask ? d_z2_reg : z2_list;
 
   reg [`BV_UOP_W-1:0] uop;
   always @(*) begin
@@ -508,12 +520,12 @@ module bv_dispatch #(
     uop[`BV_UOP_PD] = pd_list;
     uop[`BV_UOP_POLD] = pold_list;
     uop[`BV_UOP_P1] = p1_list;
-    uop[`BV_UOP_P2] = p2_list;
+    uop[`BV_UOP_P2] = p2_sent;
     uop[`BV_UOP_P3] = p3_list;
     uop[`BV_UOP_PM] = pm;
     uop[`BV_UOP_ZOLD] = zold_list;
     uop[`BV_UOP_Z1] = z1_list;
-    uop[`BV_UOP_Z2] = z2_list;
+    uop[`BV_UOP_Z2] = z2_sent;
     uop[`BV_UOP_Z3] = z3_list;
     uop[`BV_UOP_ZM] = zm;
   end
@@ -596,7 +608,7 @@ module bv_dispatch #(
     if (uop_fire) begin
       read_rob_reg  <= rob_index;
       read_use_reg  <= read_use;
-      read_regs_reg <= {pm, pold_list, p3_list, p2_list, p1_list};
+      read_regs_reg <= {pm, pold_list, p3_list, p2_sent, p1_list};
     end
   end
 
@@ -635,8 +647,8 @@ module bv_dispatch #(
       .s_rs1         (d_rs1_reg),
       .s_rs2         (d_rs2_reg),
       .s_set_valid   (finish & legal_cfg & ~s_kill),
-      .s_trim_valid  (ff_status & s_ld_status_vl_valid & ~s_kill),
-      .s_trim_vl     (s_ld_status_vl),
+      .s_trim_valid  (ff_status & m_status_vl_valid & ~s_kill),
+      .s_trim_vl     (m_status_vl),
       .s_commit_valid(commit_valid),
       .s_commit_vtype(commit_vtype),
       .s_commit_vl   (commit_vl),
