@@ -247,6 +247,7 @@ module tb_dispatch;
     int mem_log;  // whole or mask EMUL, -9 when it follows vtype
     int store;
     int load;
+    int indexed;
     int scalar_result;
     int fp_result;
   } op_t;
@@ -838,19 +839,29 @@ module tb_dispatch;
     end else if (sel == 15) begin
       o.name = "strided";
       mop = 2;
+      if (rnd(3) == 0) nf = 1 + rnd(7);
       if (store_op) o.flags = F_UNBUILT;
     end else if (sel == 16) begin
+      // the index group sits in the lumop field
+      int log;
       o.name = "indexed";
+      o.indexed = 1;
       mop = 1 + 2 * rnd(2);
-      o.flags = F_UNBUILT;
+      if (rnd(3) == 0) nf = 1 + rnd(7);
+      lumop = rnd(32);
+      log = o.mem_eew - spec_sew + lmul_log(spec_lmul);
+      if (log > 0 && log <= 3 && rnd(3) != 0) lumop = lumop & ~((1 << log) - 1);
+      if (rnd(3) == 0) lumop = vd;
+      if (store_op) o.flags = F_UNBUILT;
     end else if (sel == 17) begin
       o.name = "segment";
       nf = 1 + rnd(7);
-      o.flags = F_UNBUILT;
+      if (store_op) o.flags = F_UNBUILT;
     end else if (sel == 18) begin
-      o.name  = store_op ? "mem-reserved" : "vleff";
-      lumop   = 5'b10000;
-      o.flags = store_op ? F_RESERVED : F_UNBUILT;
+      o.name = store_op ? "mem-reserved" : "vleff";
+      lumop  = 5'b10000;
+      if (rnd(3) == 0) nf = 1 + rnd(7);
+      if (store_op) o.flags = F_RESERVED;
     end else begin
       o.name = "mew";
       mew = 1;
@@ -859,7 +870,7 @@ module tb_dispatch;
     if (o.mem_log == -9 && rnd(3) != 0) begin
       // align to the data EMUL
       int log;
-      log = o.mem_eew - spec_sew + lmul_log(spec_lmul);
+      log = o.indexed ? lmul_log(spec_lmul) : o.mem_eew - spec_sew + lmul_log(spec_lmul);
       if (log > 0 && log <= 3) vd = vd & ~((1 << log) - 1);
     end
     opcode = store_op ? OPCODE_STORE : OPCODE_LOAD;
@@ -947,6 +958,10 @@ module tb_dispatch;
     if (o.load || o.store) begin
       deew = o.mem_eew;
       dlog = (o.mem_log != -9) ? o.mem_log : o.mem_eew - sew + lm;
+      if (o.indexed) begin
+        deew = sew;
+        dlog = lm;
+      end
     end
     if (o.nr != 0) dlog = (o.nr == 8) ? 3 : (o.nr == 4) ? 2 : (o.nr == 2) ? 1 : 0;
     s1log = (o.src1 == SRC_ONE) ? 0 : lm;
@@ -984,6 +999,14 @@ module tb_dispatch;
       why = "masked vd v0";
     else if (o.forbid_vs2 && vd == vs2) why = "vd overlaps vs2";
     else if (overlap_bad(o, vd, dlog, vs1, s1log, vs2, s2log)) why = "overlap";
+    else if (o.indexed && (o.mem_eew - sew + lm > 3 || o.mem_eew - sew + lm < -3))
+      why = "index emul";
+    else if (o.indexed && o.mem_eew - sew + lm > 0 && vs2 % (1 << (o.mem_eew - sew + lm)) != 0)
+      why = "misaligned index";
+    else if (o.mem_log == -9 && (o.load || o.store) &&
+             (mem_fields(o) * regs_of(dlog) > 8 || vd + mem_fields(o) * regs_of(dlog) > 32))
+      why = "segment registers";
+    else if (o.indexed && o.load && index_overlap_bad(o, sew, lm)) why = "index overlap";
 
     ins_illegal[id] = (why != "");
     ins_why[id] = why;
@@ -1022,6 +1045,25 @@ module tb_dispatch;
     end
     ins_uops[id] = $countones(ins_kmask[id]);
     if (ins_uops[id] == 0) cov_empty_body++;
+  endfunction
+
+  function automatic int mem_fields(op_t o);
+    return (o.mem_log == -9) ? o.bits[31:29] + 1 : 1;
+  endfunction
+
+  // RVV overlap rules between the data and index groups of an indexed load
+  function automatic bit index_overlap_bad(op_t o, int sew, int lm);
+    int vd, vs2, ilog, dn, n2;
+    vd = o.bits[11:7];
+    vs2 = o.bits[24:20];
+    ilog = o.mem_eew - sew + lm;
+    dn = mem_fields(o) * regs_of(lm);
+    n2 = regs_of(ilog);
+    if (!groups_meet(vd, dn, vs2, n2)) return 0;
+    if (mem_fields(o) > 1) return 1;
+    if (o.mem_eew > sew) return vd != vs2;
+    if (o.mem_eew < sew) return !(ilog >= 0 && vs2 + n2 == vd + dn && vs2 > vd);
+    return 0;
   endfunction
 
   function automatic bit overlap_bad(op_t o, int vd, int dlog, int vs1, int s1log, int vs2,
@@ -1149,9 +1191,10 @@ module tb_dispatch;
     dlog = lm;
     if (o.dst == DST_WIDE) dlog = lm + 1;
     if (o.load || o.store) dlog = (o.mem_log != -9) ? o.mem_log : o.mem_eew - sew + lm;
+    if (o.indexed) dlog = lm;
     if (o.nr != 0) dlog = (o.nr == 8) ? 3 : (o.nr == 4) ? 2 : (o.nr == 2) ? 1 : 0;
     if (o.load || o.store) begin
-      if (u[`BV_UOP_EEW] !== o.mem_eew[2:0]) fail("memory eew");
+      if (u[`BV_UOP_EEW] !== (o.indexed ? sew[2:0] : o.mem_eew[2:0])) fail("memory eew");
       if (u[`BV_UOP_LMUL] !== dlog[2:0]) fail("memory emul");
       if (u[`BV_UOP_NF] !== o.bits[31:29]) fail("memory nf");
     end
@@ -1168,13 +1211,13 @@ module tb_dispatch;
     for (j = 0; j < 8; j++) want_pd[j] = -1;
     n = 0;
     if (o.load) begin
-      n = regs_of(dlog);
+      n = mem_fields(o) * regs_of(dlog);
       for (j = 0; j < n; j++) want_pd[j] = vd + j;
     end else if (o.dst != DST_NONE) begin
       n = 1;
       want_pd[0] = (o.shape == `BV_SHAPE_MASKGEN || o.dst == DST_ONE || o.dst == DST_RED) ? vd : vd + k;
     end
-    if (u[`BV_UOP_NREG] !== ((o.store) ? regs_of(dlog) : n))
+    if (u[`BV_UOP_NREG] !== ((o.store) ? mem_fields(o) * regs_of(dlog) : n))
       fail($sformatf("%s nreg %0d", o.name, u[`BV_UOP_NREG]));
     for (j = 0; j < 8; j++) begin
       p = u[`BV_UOP_PD] >> (6 * j) & 6'h3f;
@@ -1227,8 +1270,13 @@ module tb_dispatch;
         count2 = (s2log > 0) ? 2 : 1;
       end else if (o.shape == `BV_SHAPE_EXT) first2 = vs2 + (k >> o.ext_log);
       check_list(u[`BV_UOP_P2], u[`BV_UOP_Z2], first2, count2, "p2", id);
+    end else if (o.indexed) begin
+      count2 = regs_of(o.mem_eew - sew + lm);
+      check_list(u[`BV_UOP_P2], u[`BV_UOP_Z2], vs2, count2, "p2", id);
+      if (u[`BV_UOP_NIDX] !== count2[3:0]) fail($sformatf("%s nidx %0d", o.name, u[`BV_UOP_NIDX]));
     end else if (u[`BV_UOP_P2] != 0) fail("p2 not empty");
-    if (o.store) check_list(u[`BV_UOP_P3], u[`BV_UOP_Z3], vd, regs_of(dlog), "p3", id);
+    if (o.store)
+      check_list(u[`BV_UOP_P3], u[`BV_UOP_Z3], vd, mem_fields(o) * regs_of(dlog), "p3", id);
     if (u[`BV_UOP_PM] != tb_map[0]) fail("mask register");
     if (!o.bits[25]) ins_reads[id][tb_map[0]] = 1'b1;
     if (u[`BV_UOP_ZM] != !tb_written[tb_map[0]]) fail("mask zero tag");
