@@ -37,6 +37,7 @@ package bv_tlm_pkg;
     mode_t mode = MODE_UNIT;
     bit legal = 1'b1;
     int eew_bytes;
+    int fields = 1;  // segment accesses count one element per field
     int evl;  // elements the instruction spans
     int limit;  // elements below this may be accessed
     bit masked;
@@ -68,18 +69,23 @@ package bv_tlm_pkg;
 
     // Active for certain, or possibly active under an unknown mask.
     function bit sure(int element);
-      return element >= vstart && element < limit && (!masked || mask_known && mask[element]);
+      return element >= vstart && element < limit &&
+          (!masked || mask_known && mask[element/fields]);
     endfunction
 
     function bit maybe(int element);
-      return element >= vstart && element < limit && (!masked || !mask_known || mask[element]);
+      return element >= vstart && element < limit &&
+          (!masked || !mask_known || mask[element/fields]);
     endfunction
 
+    // Field f of segment i is element i x fields + f.
     function longint unsigned vaddr(int element);
+      int segment = element / fields;
+      longint unsigned field = longint'(element % fields) * eew_bytes;
       case (mode)
-        MODE_STRIDED: return rs1 + longint'(element) * rs2;
+        MODE_STRIDED: return rs1 + longint'(segment) * rs2 + field;
         MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED:
-        return element < indices.size() ? rs1 + indices[element] : rs1;
+        return (segment < indices.size() ? rs1 + indices[segment] : rs1) + field;
         default: return rs1 + longint'(element) * eew_bytes;
       endcase
     endfunction
@@ -191,9 +197,9 @@ module bv_tlm
   // The memory modes built in this release. Instructions of other modes must
   // be reported illegal until their address generation is added below.
   localparam bit BUILT_STRIDED = 1'b1;  // loads only
-  localparam bit BUILT_INDEXED = 1'b0;
-  localparam bit BUILT_SEGMENT = 1'b0;
-  localparam bit BUILT_FAULT_FIRST = 1'b0;
+  localparam bit BUILT_INDEXED = 1'b1;  // loads only
+  localparam bit BUILT_SEGMENT = 1'b1;  // loads only
+  localparam bit BUILT_FAULT_FIRST = 1'b1;
 
   typedef struct {
     bit [PA_W-13:0] ppn;
@@ -373,6 +379,7 @@ module bv_tlm
         default: mode = MODE_INDEXED_ORDERED;
       endcase
       if (mode == MODE_WHOLE) elements = nf * VLEN_BYTES / eew;
+      else if (kind == KIND_STORE && bits[26]) elements = MAX_ELEMENTS * 8 / eew;
       else if (mode == MODE_MASK) elements = VLEN_BYTES;
       else elements = MAX_ELEMENTS;
     end
@@ -402,19 +409,57 @@ module bv_tlm
           return 1'b0;
         return 1'b1;
       end
-      MODE_UNIT: begin
+      MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED: begin
+        if (!BUILT_INDEXED || insn.kind != KIND_LOAD || vtype_ill(insn.vtype)) return 1'b0;
+        return indexed_legal(insn);
+      end
+      default: begin
         if (vtype_ill(insn.vtype)) return 1'b0;
-        emul8 = lmul_eighths(insn.vtype) * insn.eew_bytes / sew_bytes(insn.vtype);
+        if (insn.mode == MODE_STRIDED && !(BUILT_STRIDED && insn.kind == KIND_LOAD)) return 1'b0;
+        if (nf > 1 && !(BUILT_SEGMENT && insn.kind == KIND_LOAD)) return 1'b0;
+        if (insn.mode == MODE_FAULT_FIRST && !BUILT_FAULT_FIRST) return 1'b0;
+        emul8 = lmul_eighths(insn.vtype) * width_bytes(insn.bits[14:12]) / sew_bytes(insn.vtype);
         if (emul8 < 1 || emul8 > 64) return 1'b0;
         if (emul8 > 8 && vd % (emul8 / 8) != 0) return 1'b0;
+        if (!fields_fit(vd, nf, emul8)) return 1'b0;
         if (!insn.bits[25] && vd == 0 && insn.kind == KIND_LOAD) return 1'b0;
         return 1'b1;
       end
-      MODE_STRIDED: return BUILT_STRIDED && insn.kind == KIND_LOAD;
-      MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED: return BUILT_INDEXED;
-      MODE_SEGMENT: return BUILT_SEGMENT;
-      default: return BUILT_FAULT_FIRST;
     endcase
+  endfunction
+
+  // nf groups of EMUL registers (one for a fractional EMUL) within 8 and v31
+  function automatic bit fields_fit(int vd, int nf, int emul8);
+    int regs = emul8 < 8 ? 1 : emul8 / 8;
+    return nf * regs <= 8 && vd + nf * regs <= 32;
+  endfunction
+
+  function automatic bit overlap(int a, int a_regs, int b, int b_regs);
+    return a < b + b_regs && b < a + a_regs;
+  endfunction
+
+  // Indexed loads after the RVV specification: data EEW and EMUL from vtype,
+  // index EMUL from the width field, and the source-destination overlap rules
+  // of mixed-width operations between the data and index groups.
+  function automatic bit indexed_legal(insn_record insn);
+    int nf = insn.bits[31:29] + 1;
+    int vd = insn.bits[11:7];
+    int vs2 = insn.bits[24:20];
+    int data8 = lmul_eighths(insn.vtype);
+    int index_bytes = width_bytes(insn.bits[14:12]);
+    int index8 = data8 * index_bytes / sew_bytes(insn.vtype);
+    int data_regs = data8 < 8 ? 1 : data8 / 8;
+    int index_regs = index8 < 8 ? 1 : index8 / 8;
+    if (index8 < 1 || index8 > 64) return 1'b0;
+    if (vd % data_regs != 0 || vs2 % index_regs != 0) return 1'b0;
+    if (!fields_fit(vd, nf, data8)) return 1'b0;
+    if (!insn.bits[25] && vd == 0) return 1'b0;
+    if (!overlap(vd, nf * data_regs, vs2, index_regs)) return 1'b1;
+    if (nf > 1) return 1'b0;
+    if (index_bytes > sew_bytes(insn.vtype)) return vd == vs2;
+    if (index_bytes < sew_bytes(insn.vtype))
+      return index8 >= 8 && vd < vs2 && vd + data_regs == vs2 + index_regs;
+    return 1'b1;
   endfunction
 
   // Hooks for the modes not built yet: each must give the element count and
@@ -423,9 +468,7 @@ module bv_tlm
     case (insn.mode)
       MODE_WHOLE: return (insn.bits[31:29] + 1) * VLEN_BYTES / insn.eew_bytes;
       MODE_MASK: return (insn.vl + 7) / 8;
-      MODE_UNIT: return insn.vl;
-      MODE_STRIDED, MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED: return insn.vl;
-      default: return 0;
+      default: return insn.vl * insn.fields;
     endcase
   endfunction
 
@@ -486,7 +529,13 @@ module bv_tlm
     insn.vtype_after = spec_vtype;
 
     if (insn.kind != KIND_OTHER) begin
-      insn.legal  = memory_legal(insn);
+      insn.legal = memory_legal(insn);
+      if (insn.legal && insn.mode != MODE_WHOLE) begin
+        insn.fields = insn.bits[31:29] + 1;
+        insn.vstart = insn.vstart * insn.fields;
+        if (insn.mode inside {MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED})
+          insn.eew_bytes = sew_bytes(insn.vtype);
+      end
       insn.evl    = insn.legal ? element_count(insn) : 0;
       insn.limit  = insn.evl;
       insn.masked = !s_insn_bits[25];
@@ -540,7 +589,7 @@ module bv_tlm
     insn.reported = 1'b1;
     if (m_status_tag != insn.tag[TAG_W-1:0])
       flag(insn, $sformatf("status carries tag %0h", m_status_tag));
-    if (m_status_vl_valid && !(insn.mode == MODE_FAULT_FIRST && BUILT_FAULT_FIRST))
+    if (m_status_vl_valid && !(insn.mode == MODE_FAULT_FIRST && BUILT_FAULT_FIRST && insn.legal))
       flag(insn, "vl trimmed without fault-only-first");
 
     // illegal instructions
@@ -564,6 +613,32 @@ module bv_tlm
       return;
     end
 
+    // A segment trap names the segment, and the faulting element is its
+    // lowest faulting field.
+    index = m_status_vstart * insn.fields;
+    if (m_status_trap && insn.fields > 1) begin
+      for (int f = 0; f < insn.fields; f++) begin
+        void'(fault_cause(insn, index + f, faults));
+        if (faults) begin
+          index = index + f;
+          break;
+        end
+      end
+    end
+
+    // fault-only-first trim
+    if (m_status_vl_valid && !m_status_trap && insn.mode == MODE_FAULT_FIRST) begin
+      if (m_status_vl == 0 || m_status_vl * insn.fields <= insn.vstart ||
+          m_status_vl * insn.fields >= insn.evl)
+        flag(insn, $sformatf("vl trimmed to %0d from %0d, vstart %0d", m_status_vl,
+                             insn.evl / insn.fields, insn.vstart / insn.fields));
+      else insn.limit = m_status_vl * insn.fields;
+      spec_vl = m_status_vl;
+      insn.vl_after = m_status_vl;
+    end
+    if (m_status_trap && insn.mode == MODE_FAULT_FIRST && m_status_vstart != 0)
+      flag(insn, $sformatf("fault-only-first trap at element %0d", m_status_vstart));
+
     // memory traps
     if (m_status_trap) begin
       stat_traps++;
@@ -582,7 +657,8 @@ module bv_tlm
         if (m_status_tval != insn.vaddr(index))
           flag(insn, $sformatf("tval %h, expected %h", m_status_tval, insn.vaddr(index)));
       end
-      insn.limit = index < insn.evl ? index : insn.evl;
+      insn.limit = m_status_vstart * insn.fields;
+      if (insn.limit > insn.evl) insn.limit = insn.evl;
     end
 
     // every element below the limit must translate
@@ -650,12 +726,19 @@ module bv_tlm
 
     foreach (insns[i]) begin
       insn_record insn = insns[i];
+      // Element-wise modes read one run of consecutive elements per beat, so
+      // a beat is read again when elements of other lines come between.
+      bit run = insn.mode inside {MODE_STRIDED, MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED} ||
+          insn.fields > 1;
       if (insn.kind != KIND_LOAD || insn.trapped && insn.limit == 0) continue;
       for (int e = insn.vstart; e < insn.limit; e++) begin
         longint signed addr;
-        if (insn.issued[e] != 0 || !insn.maybe(e)) continue;
+        bit inside_read;
+        if (!insn.maybe(e)) continue;
         addr = physical(insn, e);
-        if (addr >= 0 && addr >= low && addr + insn.eew_bytes <= high) read.elements.push_back(e);
+        inside_read = addr >= 0 && addr >= low && addr + insn.eew_bytes <= high;
+        if (run && read.elements.size() != 0 && (!inside_read || insn.issued[e] != 0)) break;
+        if (insn.issued[e] == 0 && inside_read) read.elements.push_back(e);
       end
       if (read.elements.size() != 0) begin
         read.insn = insn;

@@ -55,6 +55,7 @@ module bv_core_model #(
     // TESTBENCH
     output reg     [  63:0] satp,
     output reg     [1023:0] insn_mask,  // v0 before the offered instruction
+    output reg     [8191:0] insn_index,  // vs2 to vs2 + 7 before an offered indexed access
     output reg              finished,
     output int              errors,
     output longint          cycle
@@ -222,6 +223,9 @@ module bv_core_model #(
   endfunction
 
   // TRACE LOADING
+  // Index registers of indexed accesses, as Spike held them before each one
+  bit [8191:0] index_groups[int];
+
   task automatic load_trace(string path);
     int    fd;
     string kind;
@@ -231,6 +235,7 @@ module bv_core_model #(
     bit [1023:0] value;
     int    vreg;
     bit [1023:0] v0 = '0;
+    bit [1023:0] shadow[32] = '{default: '0};
 
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -277,6 +282,10 @@ module bv_core_model #(
           );
           if (count != 29) fail($sformatf("malformed V record after seq %0d", insns.size()));
           insn.mask = v0;
+          if ((insn.bits[6:0] == 7'h07 || insn.bits[6:0] == 7'h27) && insn.bits[26])
+            for (int r = 0; r < 8; r++)
+              if (insn.bits[24:20] + r < 32)
+                index_groups[insns.size()][r*1024+:1024] = shadow[insn.bits[24:20]+r];
           insn.write_first = vreg_writes.size();
           insn.write_count = writes;
           records.push_back('{kind: REC_INSN, index: insns.size(), addr: 0, bytes: 0, data: 0
@@ -286,6 +295,7 @@ module bv_core_model #(
         "W": begin
           void'($fscanf(fd, "%h %h", vreg, value));
           if (vreg == 0) v0 = value;
+          if (vreg >= 0 && vreg < 32) shadow[vreg] = value;
           vreg_writes.push_back('{vreg: vreg, value: value});
         end
         "S": begin
@@ -747,6 +757,9 @@ module bv_core_model #(
       m_insn_sum    <= insn.sum;
       m_insn_mxr    <= insn.mxr;
       insn_mask     <= insn.mask;
+      insn_index    <= index_groups.exists(
+          records[offer_wrong?wrong_offer_record : next_record].index) ?
+          index_groups[records[offer_wrong?wrong_offer_record : next_record].index] : '0;
     end
   endtask
 
@@ -791,6 +804,8 @@ module bv_core_model #(
       m_insn_sum    <= insns[records[next_record].index].sum;
       m_insn_mxr    <= insns[records[next_record].index].mxr;
       insn_mask     <= insns[records[next_record].index].mask;
+      insn_index    <= index_groups.exists(records[next_record].index) ?
+          index_groups[records[next_record].index] : '0;
     end
   endtask
 

@@ -112,6 +112,7 @@ module tb_top;
   // TESTBENCH STATE
   wire             [     63:0] satp;
   wire             [   1023:0] insn_mask;
+  wire             [   8191:0] insn_index;
   wire                         finished;
   int                          core_errors;
   longint                      cycle;
@@ -270,6 +271,7 @@ module tb_top;
       .m_flush_ready    (s_flush_ready),
       .satp             (satp),
       .insn_mask        (insn_mask),
+      .insn_index       (insn_index),
       .finished         (finished),
       .errors           (core_errors),
       .cycle            (cycle)
@@ -366,6 +368,22 @@ module tb_top;
   always @(s_insn_valid, s_insn_tag, insn_mask)
     if (s_insn_valid)
       tlm.set_mask(32'(s_insn_tag), insn_mask);
+
+  // and the byte offsets of an indexed access, zero-extended from the index EEW
+  always @(s_insn_valid, s_insn_tag, s_insn_bits, insn_index)
+    if (s_insn_valid && (s_insn_bits[6:0] == 7'h07 || s_insn_bits[6:0] == 7'h27) &&
+        s_insn_bits[26]) begin
+      int              bytes;
+      longint unsigned offsets[];
+      bytes   = s_insn_bits[14:12] == 3'b000 ? 1 : 1 << s_insn_bits[13:12];
+      offsets = new[8192 / (8 * bytes)];
+      foreach (offsets[i]) begin
+        bit [63:0] word = '0;
+        for (int b = 0; b < bytes; b++) word[b*8+:8] = insn_index[(i*bytes+b)*8+:8];
+        offsets[i] = word;
+      end
+      tlm.set_indices(32'(s_insn_tag), offsets);
+    end
 
   // RESET
   // Every reset reloads the program image, because stores that the unit or
