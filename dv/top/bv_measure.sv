@@ -224,11 +224,70 @@ module bv_measure (
     return 0;
   endfunction
 
+  // GATHER RATE
+  // Elements a cycle of the indexed loads first to last, from the first read
+  // after every earlier load was done to the last beat before the last one
+  // was. The element count is Spike's vl, less vstart.
+  function automatic real gather_rate(int first, int last, string name);
+    int     vl = 0;
+    int     elements = 0;
+    longint start = retired[first].sent;
+    longint from = -1;
+    longint to = -1;
+    for (int index = 0; index <= last; index++) begin
+      bit [31:0] bits = bits_of(index);
+      if (bits[6:0] == 7'h57 && bits[14:12] == 3'd7)
+        vl = tb_top.core.insns[retired[index].insn].result_vl;
+      if (index < first && is_load(index) && retired[index].done > start)
+        start = retired[index].done;
+      if (index >= first && is_indexed_load(index))
+        elements += vl - tb_top.core.insns[retired[index].insn].vstart;
+    end
+    foreach (read_cycles[index])
+    if (read_cycles[index] >= start && from < 0) from = read_cycles[index];
+    foreach (beat_cycles[index])
+    if (beat_cycles[index] >= from && beat_cycles[index] <= retired[last].done)
+      to = beat_cycles[index];
+    if (from < 0 || to < from || elements == 0) return -1.0;
+    $display("measure: %s: %0d elements from cycle %0d to %0d", name, elements, from, to);
+    return real'(elements) / real'(to - from + 1);
+  endfunction
+
+  // The first indexed load alone, then the indexed loads after it as a run.
+  function automatic int report_rate();
+    int  gathers[$];
+    real single;
+    real run;
+    real limit = 0.0;
+    int  failures = 0;
+    foreach (retired[index]) if (is_indexed_load(index)) gathers.push_back(index);
+    if (gathers.size() < 2) begin
+      $error("measure: %0d gathers retired, the gather-rate measure did not run", gathers.size());
+      return 1;
+    end
+    single = gather_rate(gathers[0], gathers[0], "one gather");
+    run = gather_rate(gathers[1], gathers[$], "gather run");
+    if (single < 0 || run < 0) begin
+      $error("measure: a gather made no read, the gather-rate measure did not run");
+      return 1;
+    end
+    $display("MEASURE %s_gather_elements_per_cycle %0.3f 0.75", prefix, single);
+    $display("MEASURE %s_gather_run_elements_per_cycle %0.3f 0.75", prefix, run);
+    void'($value$plusargs("rate_limit=%f", limit));
+    if (single < limit || run < limit) begin
+      $error("measure: gather rate %0.3f alone and %0.3f in a run, limit %0.3f", single, run,
+             limit);
+      failures++;
+    end
+    return failures;
+  endfunction
+
   function automatic int report();
     int failures = 0;
     if (!enabled) return 0;
     if ($test$plusargs("measure_chain")) failures += report_chain();
     if ($test$plusargs("measure_slots")) failures += report_slots(consumer_latency + 2);
+    if ($test$plusargs("measure_rate")) failures += report_rate();
     return failures;
   endfunction
 
