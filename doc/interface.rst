@@ -186,7 +186,9 @@ Status port
      - the new vl, valid with ``m_status_vl_valid``
 
 Exactly one status report is sent for every accepted instruction that is not
-killed first, in program order. A report means that the instruction is either
+killed first, in program order. After a fault-only-first load,
+``s_insn_ready`` stays low until that load's status has been transferred, and
+the next instruction runs with the vl it reports. A report means that the instruction is either
 trap-free or traps as reported. Arithmetic instructions, permutes and the
 vsetvl family are reported trap-free as soon as they are decoded, unless they
 are illegal. A load or store is reported once every element has been
@@ -581,5 +583,5 @@ are always left undisturbed, whatever vta and vma say.
 Features not built in this release also raise an illegal-instruction trap, so
 that no program can hang on them. These are every FP arithmetic instruction,
 every integer multiply and divide, vsmul, slides, vrgather, vcompress, viota,
-FP reductions, strided stores, and indexed, segment and fault-only-first
-memory accesses. The known-issues list in the README tracks them.
+FP reductions, strided stores, and indexed and segment stores. The
+known-issues list in the README tracks them.

@@ -80,6 +80,13 @@ decode stage.
 
 * After a legal vsetvl the port stays closed for one cycle, so that the next
   instruction is decoded against the new vtype.
+* After a fault-only-first load the port stays closed until the load's status
+  has been transferred to the core. A trimmed vl from that status becomes the
+  speculative vl in the same cycle, and the ROB entry keeps it as the vl to
+  commit at retirement, so the core and the unit change vl together.
+* A load whose registers are allocated ahead of its micro-op keeps the
+  mappings of v0 and of its index registers from before its first
+  allocation, because the destination group may overlap either of them.
 * An instruction counts as dispatched when its last micro-op leaves the output
   stage. It cannot be reported, or retired, while one of its micro-ops is
   still held there.
@@ -924,10 +931,16 @@ when they reach the head, and the memory port drops their beats. The load's
 hull for the store check is the union of the pages in its table, and it
 blocks younger stores until the write side has taken every beat of the load.
 
-Dispatch does not yet send indexed, segment or fault-only-first loads (it
-decodes neither the index register group nor the segment register count, and
-it does not hold younger instructions for a trimmed vl), so those paths run
-in the load unit testbench only.
+Dispatch sends indexed loads with the index group on the P2 list (index
+EMUL = index EEW / SEW x LMUL), and segment loads with fields x EMUL data
+registers, each renamed. Decode applies the range, alignment and overlap
+rules of the RVV specification to both groups. Indexed and segment stores are
+decoded the same way, with the data registers as sources on the P3 list, and
+stay trapped until the store unit takes them.
+
+The gather engine sustains 0.762 elements a cycle over one vluxei64.v at e64
+and m8 (128 random indices into a 256 KiB table under one 2 MiB page, 40-cycle
+memory) and 0.813 over a run of four, in ``top_load_gather_rate``.
 
 The memory port gives each read a free ID, which is also its read-buffer
 slot. A write waits only while an earlier write to the same 32-byte beat
