@@ -493,9 +493,12 @@ module bv_decode (
           end
           6'b010010: begin
             // conversions: single, widening, narrowing
-            known = form_v && (vs1[4:3] != 2'b11) && (vs1[2:0] != 3'b101) &&
+            known = form_v && (vs1[4:3] != 2'b11) && (vs1[4] | (vs1[2:0] != 3'b101)) &&
                     !((vs1[4:3] == 2'b00) && (vs1[2:1] == 2'b10));
             use_s1 = 1'b0;
+            // 8-bit integers to FP16 and back also run at SEW 8
+            if ((vs1[4:1] == 4'b0101) | ((vs1[4:3] == 2'b10) & (vs1[2:1] != 2'b01) & (vs1[2:1] != 2'b10)))
+              fp_sew = 1'b0;
             if (vs1[4:3] == 2'b01) m_shape = `BV_SHAPE_WIDEN;
             if (vs1[4:3] == 2'b10) m_shape = `BV_SHAPE_NARROW;
           end
@@ -621,9 +624,12 @@ module bv_decode (
 
   // NOT BUILT IN THIS RELEASE
   // Every encoding below raises illegal instruction so that nothing waits on a missing unit.
-  // Remove a line once its feature is in.
-  wire unbuilt = (m_cls == `BV_CLS_FP) |
-                 (m_cls == `BV_CLS_MUL) |
+  // Remove a line once its feature is in. The sequencer does not yet place the writes of the
+  // dividers' held results, so integer divide, vfdiv, vfrdiv and vfsqrt stay here.
+  wire divide = (opcode == `BV_OP_V) & ((opm & (funct6[5:2] == 4'b1000)) |
+                (opf & ((funct6 == 6'b100000) | (funct6 == 6'b100001) |
+                        ((funct6 == 6'b010011) & (vs1 == 5'd0)))));
+  wire unbuilt = divide |
                  (feature == FEAT_SLIDE) |
                  (feature == FEAT_GATHER) |
                  (feature == FEAT_COMPRESS) |

@@ -635,28 +635,25 @@ module tb_dispatch;
         o.vstart0 = 1;
         o.body = BODY_VL;
       end
-      // not built in this release
+      // multiply and FP, then the ones not built in this release
       29: begin
         o.name = "vfadd";
         f6 = 6'b000000;
         f3 = (form == 0) ? 3'b001 : 3'b101;
         o.fp = 1;
         o.cls = `BV_CLS_FP;
-        o.flags = F_UNBUILT;
       end
       30: begin
         o.name = "vmul";
         f6 = 6'b100101;
         f3 = (form == 0) ? 3'b010 : 3'b110;
         o.cls = `BV_CLS_MUL;
-        o.flags = F_UNBUILT;
       end
       31: begin
         o.name = "vsmul";
         f6 = 6'b100111;
         f3 = (form == 0) ? 3'b000 : 3'b100;
         o.cls = `BV_CLS_MUL;
-        o.flags = F_UNBUILT;
       end
       32: begin
         o.name = "vslideup";
@@ -709,7 +706,8 @@ module tb_dispatch;
         f6 = 6'b111011;
         f3 = 3'b110;
         o.cls = `BV_CLS_MUL;
-        o.flags = F_UNBUILT;
+        o.shape = `BV_SHAPE_WIDEN;
+        o.dst = DST_WIDE;
       end
       // reserved encodings
       39: begin
