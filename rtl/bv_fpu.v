@@ -24,15 +24,18 @@ module bv_fpu (
 );
 
   // Each pipeline claims its own instructions and drives zeros for the others.
+  // Their valids repeat the start pipe below, which also covers divides, so they are left open.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire        fma_valid;
+  wire        misc_valid;
+  wire        cvt_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [63:0] fma_data;
   wire [ 7:0] fma_bits;
   wire [ 4:0] fma_fflags;
-  wire        misc_valid;
   wire [63:0] misc_data;
   wire [ 7:0] misc_bits;
   wire [ 4:0] misc_fflags;
-  wire        cvt_valid;
   wire [63:0] cvt_data;
   wire [ 7:0] cvt_bits;
   wire [ 4:0] cvt_fflags;

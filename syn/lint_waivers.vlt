@@ -3,6 +3,3 @@
 lint_off -rule UNUSEDSIGNAL -file "*syn/asap7_macros.v"
 lint_off -rule UNDRIVEN -file "*syn/asap7_macros.v"
 lint_off -rule DECLFILENAME -file "*syn/asap7_macros.v"
-// The FPU is a placeholder in this release; its operands are unused.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bv_fpu.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bv_fpu_*.v"
