@@ -22,6 +22,7 @@
     op vmulhu.vx, v8, a2, \m
     op vmulhsu.vv, v8, v16, \m
     op vmulhsu.vx, v8, a3, \m
+#ifndef NO_DIVIDES
     op vdivu.vv, v8, v16, \m
     op vdivu.vx, v8, a2, \m
     op vdiv.vv, v8, v16, \m
@@ -30,6 +31,7 @@
     op vremu.vx, v8, a4, \m
     op vrem.vv, v8, v16, \m
     op vrem.vx, v8, a3, \m
+#endif
     op vmacc.vv, v16, v8, \m
     op vmacc.vx, a2, v8, \m
     op vnmsac.vv, v16, v8, \m

@@ -1,0 +1,3 @@
+// fp_e32 without vfdiv, vfrdiv and vfsqrt.
+#define NO_DIVIDES
+#include "fp_e32.S"

@@ -1,0 +1,3 @@
+// fp_e64 without vfdiv, vfrdiv and vfsqrt.
+#define NO_DIVIDES
+#include "fp_e64.S"
