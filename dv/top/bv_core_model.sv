@@ -139,6 +139,7 @@ module bv_core_model #(
   localparam int RESULT_F = 2;
   localparam int RESULT_VCFG = 3;
   localparam int IN_FLIGHT_MAX = 64;
+  localparam int BATCH_QUIET = 32;  // cycles without a status that close a batch
 
   insn_t insns[$];
   vreg_write_t vreg_writes[$];
@@ -163,6 +164,7 @@ module bv_core_model #(
   bit verbose = 1'b0;
   bit serial = 1'b0;
   int wrong_path_max = 0;
+  int retire_batch = 0;
 
   // STATE
   int next_record;
@@ -191,6 +193,10 @@ module bv_core_model #(
   bit offer_wrong;  // the instruction on offer is on the wrong path
   int wrong_path_count;
   int unsigned rng_state;
+  bit batch_retiring;  // retiring a held batch, one a cycle
+  longint last_status;
+  int batch_kills;  // kills that ended a batch behind unfinished retired work
+  int batch_retired_max;  // retired instructions awaiting done at such a kill
 
   // Worst latency per measured class
   int measure_max[string];
@@ -340,6 +346,7 @@ module bv_core_model #(
     verbose = $test$plusargs("core_verbose");
     serial  = $test$plusargs("serial");
     void'($value$plusargs("wrong_path=%d", wrong_path_max));
+    void'($value$plusargs("retire_batch=%d", retire_batch));
     rng_state = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
     if (rng_state == 0) rng_state = 1;
     if ($value$plusargs("program=%s", program_path)) load_trace({program_path, ".trace"});
@@ -380,6 +387,11 @@ module bv_core_model #(
     return -1;
   endfunction
 
+  function automatic int reported_run();
+    foreach (unretired[i]) if (!unretired[i].reported || unretired[i].wrong_path) return i;
+    return unretired.size();
+  endfunction
+
   function automatic int oldest_unreported();
     foreach (unretired[i]) if (!unretired[i].reported) return i;
     return -1;
@@ -405,6 +417,7 @@ module bv_core_model #(
 
     if (!(s_status_valid && s_status_ready)) return;
     last_progress = cycle;
+    last_status = cycle;
     if (in_kill_cycle) return;
     slot = oldest_unreported();
     if (slot < 0) begin
@@ -570,6 +583,7 @@ module bv_core_model #(
     retire_at_kill = retire_count;
     kill_cycle = cycle;
     kill_watch = 1'b1;
+    batch_retiring = 1'b0;
     if (unretired.size() > 0) next_record = unretired[0].record;
     unretired.delete();
     trap_retired = 1'b0;
@@ -696,6 +710,28 @@ module bv_core_model #(
             1000
         ) < kill_permille)
       kill_now = 1'b1;
+
+    // Batches hold every retire until retire_batch instructions are reported or the
+    // reports stop, then retire them one a cycle and kill what is left.
+    if (retire_batch > 0 && !trap_retired) begin
+      if (batch_retiring) begin
+        retire_now = reported_run() > 0;
+        if (!retire_now) begin
+          batch_retiring = 1'b0;
+          if (unretired.size() > 0) begin
+            kill_now = 1'b1;
+            if (retired.size() > 0) begin
+              batch_kills++;
+              if (retired.size() > batch_retired_max) batch_retired_max = retired.size();
+            end
+          end
+        end
+      end else if (retire_now) begin
+        batch_retiring = reported_run() >= retire_batch || cycle - last_status > BATCH_QUIET;
+        retire_now = batch_retiring;
+      end
+    end
+
     if (retire_now && unretired[0].trapped && chance_percent(50)) kill_now = 1'b1;
 
     // fence: retire all, kill, then flush
@@ -764,6 +800,8 @@ module bv_core_model #(
     flush_killed  = 1'b0;
     kill_watch    = 1'b0;
     last_progress = cycle;
+    last_status   = cycle;
+    batch_retiring = 1'b0;
     satp          = 64'd0;
     finished      = 1'b0;
     m_retire_valid <= 1'b0;
@@ -933,6 +971,7 @@ module bv_core_model #(
         $display("MEASURE %s_%s %0d", prefix, name, measure_max[name]);
       else $display("MEASURE %s_%s %0d 12", prefix, name, measure_max[name]);
     if (kill_count > 0) $display("MEASURE %s_kill_to_ready %0d 6", prefix, kill_to_ready_max);
+    if (batch_kills > 0) $display("MEASURE %s_batch_kill_retired %0d", prefix, batch_retired_max);
   endtask
 
   task automatic report();

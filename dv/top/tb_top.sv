@@ -733,6 +733,7 @@ module tb_top;
     events["w_first"]          = tlm.stat_w_first;
     events["scalar_then_load"] = core.scalar_then_load;
     events["load_waits_store"] = core.load_after_store;
+    events["batch_kill"]       = core.batch_kills;
     foreach (events[key]) $display("tb: event %s %0d", key, events[key]);
     if (!$value$plusargs("expect=%s", list)) return 0;
     list  = {list, ","};
