@@ -54,13 +54,19 @@ module bv_fpu_cvt_slot #(
     end
   endfunction
 
-  function integer format_precision;
+  // Bits at and above the lowest kept significand bit of each destination format, the
+  // significand being left-aligned in the slot.
+  localparam LOW_H = WIDTH - 11;
+  localparam LOW_S = (WIDTH > 24) ? WIDTH - 24 : 1;
+  localparam LOW_D = (WIDTH > 53) ? WIDTH - 53 : 1;
+
+  function [WIDTH-1:0] kept_mask;
     input [1:0] width;
     begin
       case (width)
-        2'd1: format_precision = 11;
-        2'd2: format_precision = 24;
-        default: format_precision = 53;
+        2'd1: kept_mask = {WIDTH{1'b1}} << LOW_H;
+        2'd2: kept_mask = {WIDTH{1'b1}} << LOW_S;
+        default: kept_mask = {WIDTH{1'b1}} << LOW_D;
       endcase
     end
   endfunction
@@ -73,10 +79,10 @@ module bv_fpu_cvt_slot #(
     input rest;
     begin
       case (rm)
-        RM_RNE: round_up = round & (rest | lsb);
-        RM_RTZ: round_up = 1'b0;
-        RM_RDN: round_up = negative & (round | rest);
-        RM_RUP: round_up = ~negative & (round | rest);
+        RM_RNE:  round_up = round & (rest | lsb);
+        RM_RTZ:  round_up = 1'b0;
+        RM_RDN:  round_up = negative & (round | rest);
+        RM_RUP:  round_up = ~negative & (round | rest);
         default: round_up = round;
       endcase
     end
@@ -121,28 +127,28 @@ module bv_fpu_cvt_slot #(
     endcase
     case (src_width)
       2'd0: begin
-        int_mask = {WIDTH{1'b1}} >> (WIDTH - 8);
-        int_top = wide[7];
+        int_mask  = {WIDTH{1'b1}} >> (WIDTH - 8);
+        int_top   = wide[7];
         int_align = WIDTH - 8;
-        int_exp = 13'd7;
+        int_exp   = 13'd7;
       end
       2'd1: begin
-        int_mask = {WIDTH{1'b1}} >> (WIDTH - 16);
-        int_top = wide[15];
+        int_mask  = {WIDTH{1'b1}} >> (WIDTH - 16);
+        int_top   = wide[15];
         int_align = WIDTH - 16;
-        int_exp = 13'd15;
+        int_exp   = 13'd15;
       end
       2'd2: begin
-        int_mask = (WIDTH > 32) ? {WIDTH{1'b1}} >> (WIDTH - 32) : {WIDTH{1'b1}};
-        int_top = wide[31];
+        int_mask  = (WIDTH > 32) ? {WIDTH{1'b1}} >> (WIDTH - 32) : {WIDTH{1'b1}};
+        int_top   = wide[31];
         int_align = (WIDTH > 32) ? WIDTH - 32 : 0;
-        int_exp = 13'd31;
+        int_exp   = 13'd31;
       end
       default: begin
-        int_mask = {WIDTH{1'b1}};
-        int_top = wide[63];
+        int_mask  = {WIDTH{1'b1}};
+        int_top   = wide[63];
         int_align = 0;
-        int_exp = 13'd63;
+        int_exp   = 13'd63;
       end
     endcase
   end
@@ -153,8 +159,20 @@ module bv_fpu_cvt_slot #(
   wire [WIDTH-1:0] fp_magnitude = {~exp_zero, mantissa_left[63-:WIDTH-1]};
   wire [EXP_W-1:0] fp_exp = (exp_zero ? 13'd1 : {2'd0, exponent}) - source_bias;
   wire int_negative = src_signed & int_top;
-  wire [WIDTH-1:0] int_magnitude = ((s_source ^ {WIDTH{int_negative}}) & int_mask) +
-      {{(WIDTH - 1) {1'b0}}, int_negative};
+
+  // The negation keeps every bit up to the lowest one and inverts the bits above it, which
+  // needs the data alone, so the sign only picks between the two afterwards.
+  reg [WIDTH-1:0] ones_below;
+  integer span;
+  always @(*) begin
+    ones_below = {s_source[WIDTH-2:0], 1'b0};
+    for (span = 1; span < WIDTH; span = span * 2) begin
+      ones_below = ones_below | (ones_below << span);
+    end
+  end
+
+  wire [WIDTH-1:0] negated = s_source ^ ones_below;
+  wire [WIDTH-1:0] int_magnitude = (int_negative ? negated : s_source) & int_mask;
 
   reg sign_reg;
   reg [WIDTH-1:0] magnitude_reg;
@@ -204,8 +222,9 @@ module bv_fpu_cvt_slot #(
   // FP results shift right only when tiny; integer results shift to the binary point.
   wire [EXP_W-1:0] dst_bias = format_bias(align_dst_width);
   wire [EXP_W-1:0] dst_emin = 13'd1 - dst_bias;
-  integer align_precision;
-  always @(*) align_precision = format_precision(align_dst_width);
+  wire [WIDTH-1:0] align_kept = kept_mask(align_dst_width);
+  wire [WIDTH-1:0] align_round = ~align_kept & (align_kept >> 1);
+  wire [WIDTH-1:0] align_low = ~align_kept >> 1;
 
   wire tiny = $signed(exp_reg) < $signed(dst_emin);
   wire [EXP_W-1:0] below_min = dst_emin - exp_reg;
@@ -214,8 +233,9 @@ module bv_fpu_cvt_slot #(
 
   wire huge = $signed(exp_reg) > $signed(TOP_EXP);
   wire [EXP_W-1:0] point_shift = TOP_EXP - exp_reg;
-  wire [SHIFT_W-1:0] int_shift = huge ? {SHIFT_W{1'b0}} :
-      ($signed(exp_reg) < -13'sd1) ? WIDTH_PLUS_ONE : point_shift[SHIFT_W-1:0];
+  wire [SHIFT_W-1:0] int_shift = huge ? {SHIFT_W{1'b0}} : ($signed(
+      exp_reg
+  ) < -13'sd1) ? WIDTH_PLUS_ONE : point_shift[SHIFT_W-1:0];
   wire unused_shift = ^point_shift[EXP_W-1:SHIFT_W];
 
   wire [SHIFT_W-1:0] shift = align_dst_fp ? fp_shift : int_shift;
@@ -223,19 +243,9 @@ module bv_fpu_cvt_slot #(
   wire [WIDTH:0] shifted = spread >> shift;
   wire lost = |(spread & ~({(WIDTH + 1) {1'b1}} << shift));
 
-  reg full_ones;
-  reg full_round;
-  reg full_low;
-  always @(*) begin
-    full_ones = 1'b1;
-    full_round = 1'b0;
-    full_low = 1'b0;
-    for (k = 0; k < WIDTH; k = k + 1) begin
-      if (k > WIDTH - 1 - align_precision) full_ones = full_ones & sig_reg[k];
-      if (k == WIDTH - 1 - align_precision) full_round = sig_reg[k];
-      if (k < WIDTH - 1 - align_precision) full_low = full_low | sig_reg[k];
-    end
-  end
+  wire full_ones = &(sig_reg | ~align_kept);
+  wire full_round = |(sig_reg & align_round);
+  wire full_low = |(sig_reg & align_low);
 
   // estimate table index and exponent
   wire [6:0] table_index = (s_ctrl_align[13:12] == EST_RSQRT) ? {~exp_reg[0], sig_reg[WIDTH-2-:6]} :
@@ -293,39 +303,41 @@ module bv_fpu_cvt_slot #(
   end
 
   // PACK
-  integer precision;
-  always @(*) precision = format_precision(pack_dst_width);
-
   wire [WIDTH-1:0] frac = aligned_reg[WIDTH:1];
-  reg [WIDTH-1:0] kept;
-  reg [WIDTH-1:0] unit;
-  reg round_bit;
-  reg sticky;
-  always @(*) begin
-    kept = {WIDTH{1'b0}};
-    unit = {WIDTH{1'b0}};
-    round_bit = 1'b0;
-    sticky = lost_reg | aligned_reg[0];
-    for (k = 0; k < WIDTH; k = k + 1) begin
-      if (k >= WIDTH - precision) kept[k] = frac[k];
-      if (k == WIDTH - precision) unit[k] = 1'b1;
-      if (k == WIDTH - 1 - precision) round_bit = frac[k];
-      if (k < WIDTH - 1 - precision) sticky = sticky | frac[k];
-    end
-  end
-
+  wire [WIDTH-1:0] pack_kept = kept_mask(pack_dst_width);
+  wire [WIDTH-1:0] unit = pack_kept & ~(pack_kept << 1);
+  wire [WIDTH-1:0] round_position = ~pack_kept & (pack_kept >> 1);
+  wire [WIDTH-1:0] sticky_positions = ~pack_kept >> 1;
+  wire round_bit = |(frac & round_position);
+  wire sticky = lost_reg | aligned_reg[0] | |(frac & sticky_positions);
   wire sign = align_sign_reg;
   wire fp_inexact = round_bit | sticky;
-  wire fp_increment = ~pack_odd & round_up(pack_rm, sign, |(kept & unit), round_bit, sticky);
-  wire [WIDTH:0] rounded_sum = {1'b0, kept} + (fp_increment ? {1'b0, unit} : {(WIDTH + 1) {1'b0}});
-  wire [WIDTH:0] rounded = rounded_sum | ((pack_odd & fp_inexact) ? {1'b0, unit} : {(WIDTH + 1) {1'b0}});
+  wire fp_increment = ~pack_odd & round_up(pack_rm, sign, |(frac & unit), round_bit, sticky);
+
+  // Both roundings are formed from the data alone and picked by the late increment. Ones below
+  // the kept bits carry the added unit up to the lowest kept bit.
+  wire [WIDTH-1:0] plus_low;
+  wire plus_carry;
+
+  bv_fpu_increment #(
+      .WIDTH(WIDTH)
+  ) u_round (
+      .s_value    (frac | ~pack_kept),
+      .s_carry_in (1'b1),
+      .m_sum      (plus_low),
+      .m_carry_out(plus_carry)
+  );
+
+  wire [WIDTH:0] rounded = fp_increment ? {plus_carry, plus_low & pack_kept} :
+      {1'b0, (frac & pack_kept) | ((pack_odd & fp_inexact) ? unit : {WIDTH{1'b0}})};
   wire [EXP_W-1:0] exp_field = exp_base_reg + {{(EXP_W - 2) {1'b0}}, rounded[WIDTH:WIDTH-1]};
   wire [EXP_W-1:0] pack_bias = format_bias(pack_dst_width);
   wire [EXP_W-1:0] dst_ones = {pack_bias[EXP_W-2:0], 1'b1};
   wire unused_bias = pack_bias[EXP_W-1];
   wire overflow = exp_field >= dst_ones;
-  wire carry_full = ones_reg & ~pack_odd &
-      round_up(pack_rm, sign, 1'b1, round_full_reg, low_full_reg | lost_reg);
+  wire carry_full = ones_reg & ~pack_odd & round_up(
+      pack_rm, sign, 1'b1, round_full_reg, low_full_reg | lost_reg
+  );
   wire underflow = tiny_reg & fp_inexact & ~(edge_reg & carry_full);
   wire to_infinity = ~pack_odd & ((pack_rm == RM_RNE) | (pack_rm == 3'd4) |
       ((pack_rm == RM_RUP) & ~sign) | ((pack_rm == RM_RDN) & sign));
@@ -335,8 +347,30 @@ module bv_fpu_cvt_slot #(
   wire int_increment = round_up(pack_rm, sign, whole[0], aligned_reg[0], lost_reg);
 
   wire int_inexact = aligned_reg[0] | lost_reg;
-  wire [WIDTH-1:0] int_value = (sign ? ~whole : whole) +
-      {{(WIDTH - 1) {1'b0}}, sign ^ int_increment};
+  // whole + 1 and -whole from the data alone; -(whole + 1) is the complement of whole
+  wire [WIDTH-1:0] whole_plus;
+  wire unused_value_carry;
+
+  bv_fpu_increment #(
+      .WIDTH(WIDTH)
+  ) u_value (
+      .s_value    (whole),
+      .s_carry_in (1'b1),
+      .m_sum      (whole_plus),
+      .m_carry_out(unused_value_carry)
+  );
+
+  reg [WIDTH-1:0] whole_below;
+  always @(*) begin
+    whole_below = {whole[WIDTH-2:0], 1'b0};
+    for (span = 1; span < WIDTH; span = span * 2) begin
+      whole_below = whole_below | (whole_below << span);
+    end
+  end
+
+  wire [WIDTH-1:0] whole_negated = whole ^ whole_below;
+  wire [WIDTH-1:0] int_value = sign ? (int_increment ? ~whole : whole_negated) :
+      (int_increment ? whole_plus : whole);
 
   reg [6:0] int_bits;
   always @(*) begin
@@ -395,7 +429,7 @@ module bv_fpu_cvt_slot #(
   reg [63:0] fp_word;
   reg [63:0] fp_result;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [4:0] fp_flags;
+  reg [ 4:0] fp_flags;
 
   always @(*) begin
     mantissa64 = 64'd0;
@@ -404,13 +438,13 @@ module bv_fpu_cvt_slot #(
     fp_word = {sign, 63'd0};
     if (align_nan_reg | ((pack_estimate == EST_RSQRT) & sign & ~align_zero_reg)) begin
       // canonical NaN
-      fp_word = {1'b0, 11'h7ff, 1'b1, 51'd0};
+      fp_word  = {1'b0, 11'h7ff, 1'b1, 51'd0};
       fp_flags = {align_snan_reg | ((pack_estimate == EST_RSQRT) & ~align_nan_reg), 4'd0};
     end else if (pack_estimate != 2'd0) begin
       if (align_inf_reg) begin
         fp_word = {sign, 63'd0};
       end else if (align_zero_reg) begin
-        fp_word = {sign, 11'h7ff, 52'd0};
+        fp_word  = {sign, 11'h7ff, 52'd0};
         fp_flags = 5'b01000;
       end else if (est_overflow_reg) begin
         fp_flags = 5'b00101;
@@ -434,7 +468,7 @@ module bv_fpu_cvt_slot #(
       if (to_infinity) fp_word = {sign, 11'h7ff, 52'd0};
       else fp_word = {sign, 11'h7fe, {52{1'b1}}};
     end else begin
-      fp_word = {sign, exp_field[10:0], mantissa64[63:12]};
+      fp_word  = {sign, exp_field[10:0], mantissa64[63:12]};
       fp_flags = {3'd0, underflow, fp_inexact};
     end
     case (pack_dst_width)

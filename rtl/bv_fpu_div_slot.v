@@ -9,11 +9,11 @@ module bv_fpu_div_slot #(
     input  wire             s_init,
     input  wire             s_iterate,
     input  wire             s_finish,
-    input  wire [      1:0] s_format,    // 1 half, 2 single, 3 double
+    input  wire [      1:0] s_format,   // 1 half, 2 single, 3 double
     input  wire             s_sqrt,
     input  wire [      2:0] s_rm,
-    input  wire [WIDTH-1:0] s_a,         // dividend or radicand
-    input  wire [WIDTH-1:0] s_b,         // divisor
+    input  wire [WIDTH-1:0] s_a,        // dividend or radicand
+    input  wire [WIDTH-1:0] s_b,        // divisor
     output reg  [WIDTH-1:0] m_result,
     output reg  [      4:0] m_fflags
 );
@@ -36,26 +36,41 @@ module bv_fpu_div_slot #(
   // FORMAT CONSTANTS
   reg [EXP_W-1:0] bias;
   reg [EXP_W-1:0] exp_ones;
-  integer precision;
+  reg [F-1:0] format_kept;  // significand bits of the format, below the binary point
   always @(*) begin
     case (s_format)
       FMT_H: begin
         bias = 13'd15;
         exp_ones = 13'd31;
-        precision = 11;
+        format_kept = {F{1'b1}} << (F - 11);
       end
       FMT_S: begin
         bias = 13'd127;
         exp_ones = 13'd255;
-        precision = 24;
+        format_kept = {F{1'b1}} << ((F > 24) ? F - 24 : 0);
       end
       default: begin
         bias = 13'd1023;
         exp_ones = 13'd2047;
-        precision = 53;
+        format_kept = {F{1'b1}} << ((F > 53) ? F - 53 : 0);
       end
     endcase
   end
+
+  // The format holds for the whole run, so the rounding reads its masks from registers.
+  reg [F-1:0] kept_mask;
+  reg [EXP_W-1:0] exp_ones_reg;
+
+  always @(posedge clk) begin
+    if (s_unpack) begin
+      kept_mask <= format_kept;
+      exp_ones_reg <= exp_ones;
+    end
+  end
+
+  wire [F-1:0] unit = kept_mask & ~(kept_mask << 1);
+  wire [F-1:0] round_position = ~kept_mask & (kept_mask >> 1);
+  wire [F-1:0] sticky_positions = ~kept_mask >> 1;
 
   wire [EXP_W-1:0] emin = 13'd1 - bias;
 
@@ -67,6 +82,7 @@ module bv_fpu_div_slot #(
     input [WIDTH-1:0] raw;
     input [1:0] format;
     reg [63:0] wide;
+    reg [63:0] mantissa_left;
     reg sign;
     reg [10:0] exponent;
     reg [P-2:0] mantissa;
@@ -80,30 +96,30 @@ module bv_fpu_div_slot #(
     begin
       wide = 64'd0;
       wide[WIDTH-1:0] = raw;
-      mantissa = {(P - 1) {1'b0}};
       case (format)
         FMT_H: begin
           sign = wide[15];
           exponent = {6'd0, wide[14:10]};
-          mantissa[P-2-:10] = wide[9:0];
+          mantissa_left = {wide[9:0], 54'd0};
           exp_ones_f = &wide[14:10];
           bias_f = 13'd15;
         end
         FMT_S: begin
           sign = wide[31];
           exponent = {3'd0, wide[30:23]};
-          if (P >= 24) mantissa[P-2-:((P>=24)?23:1)] = wide[22-:((P>=24)?23:1)];
+          mantissa_left = {wide[22:0], 41'd0};
           exp_ones_f = &wide[30:23];
           bias_f = 13'd127;
         end
         default: begin
           sign = wide[63];
           exponent = wide[62:52];
-          if (P >= 53) mantissa[P-2-:((P>=53)?52:1)] = wide[51-:((P>=53)?52:1)];
+          mantissa_left = {wide[51:0], 12'd0};
           exp_ones_f = &wide[62:52];
           bias_f = 13'd1023;
         end
       endcase
+      mantissa = mantissa_left[63-:P-1];
       exp_zero_f = (exponent == 11'd0);
       zeros = 6'd0;
       for (bit_index = 0; bit_index < P - 1; bit_index = bit_index + 1) begin
@@ -159,12 +175,12 @@ module bv_fpu_div_slot #(
   // SPECIAL CASES
   wire a_snan = a_nan_reg & ~a_quiet_reg;
   wire b_snan = b_nan_reg & ~b_quiet_reg;
-  reg special;
-  reg special_nan;
-  reg special_inf;
-  reg special_invalid;
-  reg special_divzero;
-  reg result_sign;
+  reg  special;
+  reg  special_nan;
+  reg  special_inf;
+  reg  special_invalid;
+  reg  special_divzero;
+  reg  result_sign;
 
   always @(*) begin
     special_nan = 1'b0;
@@ -213,7 +229,8 @@ module bv_fpu_div_slot #(
   wire [R-1:0] one_half = {{(R - 1) {1'b0}}, 1'b1} << (F - 1);
   wire [R-1:0] radicand_residual = radicand_half - one_half;
 
-  wire [EXP_W-1:0] quotient_exp = a_exp_reg - b_exp_reg - {{(EXP_W - 1) {1'b0}}, ~a_not_below};
+  wire [EXP_W-1:0] exp_difference = a_exp_reg - b_exp_reg;
+  wire [EXP_W-1:0] quotient_exp = a_not_below ? exp_difference : exp_difference - 13'd1;
   wire [EXP_W-1:0] root_exp = {a_exp_reg[EXP_W-1], a_exp_reg[EXP_W-1:1]};
 
   // ITERATION
@@ -253,17 +270,17 @@ module bv_fpu_div_slot #(
     input [F:0] position;
     input [R-1:0] divisor_value;
     input sqrt;
-    reg [1:0] digit;
+    reg [  1:0] digit;
     reg [R-1:0] term;
     reg [R-1:0] sum2;
     reg [R-1:0] carry2;
     reg [R-1:0] new_sum;
     reg [R-1:0] new_carry;
-    reg [F:0] new_root;
-    reg [F:0] new_root_minus;
+    reg [  F:0] new_root;
+    reg [  F:0] new_root_minus;
     begin
-      digit = select_digit(sum[F+2:F-2], carry[F+2:F-2]);
-      sum2 = {sum, 1'b0};
+      digit  = select_digit(sum[F+2:F-2], carry[F+2:F-2]);
+      sum2   = {sum, 1'b0};
       carry2 = {carry, 1'b0};
       if (digit == 2'b01) begin
         term = sqrt ? ~({{(R - F - 1) {1'b0}}, root | (position >> 1)}) : ~divisor_value;
@@ -273,8 +290,11 @@ module bv_fpu_div_slot #(
         term = {R{1'b0}};
       end
       new_sum = sum2 ^ carry2 ^ term;
-      new_carry = {((sum2[R-2:0] & carry2[R-2:0]) | (sum2[R-2:0] & term[R-2:0]) |
-                    (carry2[R-2:0] & term[R-2:0])), digit == 2'b01};
+      new_carry = {
+        ((sum2[R-2:0] & carry2[R-2:0]) | (sum2[R-2:0] & term[R-2:0]) |
+                    (carry2[R-2:0] & term[R-2:0])),
+        digit == 2'b01
+      };
       case (digit)
         2'b01: begin
           new_root = root | position;
@@ -330,14 +350,34 @@ module bv_fpu_div_slot #(
   // FINISH
   // The final residual picks Q or Q minus one unit; a negative one is exact when adding back the
   // last divisor multiple gives zero. Tiny results are shifted right here, both candidates at once.
-  wire [R-1:0] remainder = sum_reg + carry_reg;
+  function sum_negative;
+    input [R-1:0] a;
+    input [R-1:0] b;
+    reg [R-2:0] carry_generate;
+    reg [R-2:0] carry_propagate;
+    integer span;
+    integer i;
+    begin
+      carry_generate  = a[R-2:0] & b[R-2:0];
+      carry_propagate = a[R-2:0] ^ b[R-2:0];
+      for (span = 1; span < R - 1; span = span * 2) begin
+        for (i = R - 2; i >= span; i = i - 1) begin
+          carry_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
+          carry_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
+        end
+      end
+      sum_negative = a[R-1] ^ b[R-1] ^ carry_generate[R-2];
+    end
+  endfunction
+
+  wire negative = sum_negative(sum_reg, carry_reg);
   wire [R-1:0] restore = s_sqrt ? {{(R - F - 1) {1'b0}}, root_minus_reg | position_reg} : divisor_reg;
   wire [R-1:0] restore_sum = sum_reg ^ carry_reg ^ restore;
   wire [R-1:0] restore_carry = {
     (sum_reg[R-2:0] & carry_reg[R-2:0]) | (sum_reg[R-2:0] & restore[R-2:0]) |
-    (carry_reg[R-2:0] & restore[R-2:0]), 1'b0
+    (carry_reg[R-2:0] & restore[R-2:0]),
+    1'b0
   };
-  wire negative = remainder[R-1];
 
   // A plus B is zero exactly when A xor B equals (A or B) shifted up, so no carry chain is needed.
   wire remainder_zero = (sum_reg ^ carry_reg) == {sum_reg[R-2:0] | carry_reg[R-2:0], 1'b0};
@@ -345,9 +385,27 @@ module bv_fpu_div_slot #(
       {restore_sum[R-2:0] | restore_carry[R-2:0], 1'b0};
   wire remainder_nonzero = negative ? ~restored_zero : ~remainder_zero;
 
+  // The exponent is fixed from the setup on, so the tiny shift is ready before the last digit.
   wire [EXP_W-1:0] below_min = emin - exp_reg;
   wire tiny = $signed(exp_reg) < $signed(emin);
-  wire [5:0] shift = !tiny ? 6'd0 : (below_min > 13'd63) ? 6'd63 : below_min[5:0];
+  wire [EXP_W-1:0] exp_base = (tiny ? emin : exp_reg) + bias - 13'd1;
+  reg [5:0] shift_reg;
+  reg [EXP_W-1:0] exp_base_reg;
+  reg [2:0] exp_over_reg;  // exponent field with 0, 1 or 2 added reaches all ones
+  reg tiny_reg;
+  reg edge_reg;  // one below the normal range
+
+  always @(posedge clk) begin
+    if (s_iterate) begin
+      shift_reg <= !tiny ? 6'd0 : (below_min > 13'd63) ? 6'd63 : below_min[5:0];
+      exp_base_reg <= exp_base;
+      exp_over_reg <= {
+        exp_base + 13'd2 >= exp_ones_reg, exp_base + 13'd1 >= exp_ones_reg, exp_base >= exp_ones_reg
+      };
+      tiny_reg <= tiny;
+      edge_reg <= exp_reg == emin - 13'd1;
+    end
+  end
 
   function [F:0] denormalize;
     input [F-1:0] value;
@@ -361,69 +419,52 @@ module bv_fpu_div_slot #(
     end
   endfunction
 
-  wire [F:0] shifted_root = denormalize(root_reg[F-1:0], shift);
-  wire [F:0] shifted_root_minus = denormalize(root_minus_reg[F-1:0], shift);
-  wire [F-1:0] chosen = negative ? root_minus_reg[F-1:0] : root_reg[F-1:0];
+  wire [F:0] shifted_root = denormalize(root_reg[F-1:0], shift_reg);
+  wire [F:0] shifted_root_minus = denormalize(root_minus_reg[F-1:0], shift_reg);
 
-  // full-precision rounding for the tininess test
-  reg chosen_ones;
-  reg chosen_round;
-  reg chosen_low;
-  integer k;
-  always @(*) begin
-    chosen_ones = 1'b1;
-    chosen_round = 1'b0;
-    chosen_low = 1'b0;
-    for (k = 0; k < F; k = k + 1) begin
-      if (k > F - 1 - precision) chosen_ones = chosen_ones & chosen[k];
-      if (k == F - 1 - precision) chosen_round = chosen[k];
-      if (k < F - 1 - precision) chosen_low = chosen_low | chosen[k];
-    end
-  end
+  // full-precision rounding bits of both candidates, for the tininess test
+  wire [2:0] root_full = {
+    &(root_reg[F-1:0] | ~kept_mask),
+    |(root_reg[F-1:0] & round_position),
+    |(root_reg[F-1:0] & sticky_positions)
+  };
+  wire [2:0] root_minus_full = {
+    &(root_minus_reg[F-1:0] | ~kept_mask),
+    |(root_minus_reg[F-1:0] & round_position),
+    |(root_minus_reg[F-1:0] & sticky_positions)
+  };
+
+  // rounding bits at the format's precision: lowest kept bit, round bit, bits below
+  wire [2:0] root_bits = {
+    |(shifted_root[F:1] & unit),
+    |(shifted_root[F:1] & round_position),
+    |(shifted_root[F:1] & sticky_positions) | shifted_root[0]
+  };
+  wire [2:0] root_minus_bits = {
+    |(shifted_root_minus[F:1] & unit),
+    |(shifted_root_minus[F:1] & round_position),
+    |(shifted_root_minus[F:1] & sticky_positions) | shifted_root_minus[0]
+  };
 
   reg [F-1:0] frac_reg;
-  reg shift_sticky_reg;
+  reg lsb_reg;
+  reg round_reg;
+  reg low_reg;
   reg remainder_nonzero_reg;
-  reg [EXP_W-1:0] exp_base_reg;
-  reg tiny_reg;
-  reg edge_reg;  // one below the normal range
   reg ones_reg;
   reg round_full_reg;
   reg low_full_reg;
 
   always @(posedge clk) begin
     if (s_finish) begin
-      {frac_reg, shift_sticky_reg} <= negative ? shifted_root_minus : shifted_root;
+      frac_reg <= negative ? shifted_root_minus[F:1] : shifted_root[F:1];
+      {lsb_reg, round_reg, low_reg} <= negative ? root_minus_bits : root_bits;
+      {ones_reg, round_full_reg, low_full_reg} <= negative ? root_minus_full : root_full;
       remainder_nonzero_reg <= remainder_nonzero;
-      exp_base_reg <= (tiny ? emin : exp_reg) + bias - 13'd1;
-      tiny_reg <= tiny;
-      edge_reg <= exp_reg == emin - 13'd1;
-      ones_reg <= chosen_ones;
-      round_full_reg <= chosen_round;
-      low_full_reg <= chosen_low;
     end
   end
 
   // ROUND AND PACK
-  reg [P-1:0] kept;
-  reg [P-1:0] unit;
-  reg round_bit;
-  reg sticky;
-  always @(*) begin
-    kept = {P{1'b0}};
-    unit = {P{1'b0}};
-    round_bit = 1'b0;
-    sticky = shift_sticky_reg | remainder_nonzero_reg;
-    for (k = 0; k < P; k = k + 1) begin
-      if (k >= P - precision) kept[k] = frac_reg[k+F-P];
-      if (k == P - precision) unit[k] = 1'b1;
-    end
-    for (k = 0; k < F; k = k + 1) begin
-      if (k == F - 1 - precision) round_bit = frac_reg[k];
-      if (k < F - 1 - precision) sticky = sticky | frac_reg[k];
-    end
-  end
-
   function round_up;
     input [2:0] rm;
     input sign;
@@ -432,25 +473,47 @@ module bv_fpu_div_slot #(
     input rest;
     begin
       case (rm)
-        RM_RNE: round_up = round & (rest | lsb);
-        RM_RTZ: round_up = 1'b0;
-        RM_RDN: round_up = sign & (round | rest);
-        RM_RUP: round_up = ~sign & (round | rest);
+        RM_RNE:  round_up = round & (rest | lsb);
+        RM_RTZ:  round_up = 1'b0;
+        RM_RDN:  round_up = sign & (round | rest);
+        RM_RUP:  round_up = ~sign & (round | rest);
         default: round_up = round;
       endcase
     end
   endfunction
 
-  wire inexact = round_bit | sticky;
-  wire increment = round_up(s_rm, sign_reg, |(kept & unit), round_bit, sticky);
-  wire [P:0] rounded = {1'b0, kept} + (increment ? {1'b0, unit} : {(P + 1) {1'b0}});
-  wire [EXP_W-1:0] exp_field = exp_base_reg + {{(EXP_W - 2) {1'b0}}, rounded[P:P-1]};
-  wire overflow = ~exp_field[EXP_W-1] & (exp_field >= exp_ones);
-  wire carry_full = ones_reg &
-      round_up(s_rm, sign_reg, 1'b1, round_full_reg, low_full_reg | remainder_nonzero_reg);
+  wire sticky = low_reg | remainder_nonzero_reg;
+  wire inexact = round_reg | sticky;
+  wire increment = round_up(s_rm, sign_reg, lsb_reg, round_reg, sticky);
+
+  // Both roundings are formed from the data alone and picked by the late increment. Ones below
+  // the kept bits carry the added unit up to the lowest kept bit.
+  wire [F-1:0] plus_low;
+  wire plus_carry;
+
+  bv_fpu_increment #(
+      .WIDTH(F)
+  ) u_round (
+      .s_value    (frac_reg | ~kept_mask),
+      .s_carry_in (1'b1),
+      .m_sum      (plus_low),
+      .m_carry_out(plus_carry)
+  );
+
+  wire [F:0] rounded = increment ? {plus_carry, plus_low & kept_mask} : {1'b0, frac_reg & kept_mask};
+  wire [10:0] exp_field = exp_base_reg[10:0] + {9'd0, rounded[F:F-1]};
+  wire unused_exp_top = ^exp_base_reg[EXP_W-1:11];
+  wire overflow = exp_over_reg[rounded[F:F-1]];
+  wire carry_full = ones_reg & round_up(
+      s_rm, sign_reg, 1'b1, round_full_reg, low_full_reg | remainder_nonzero_reg
+  );
   wire underflow = tiny_reg & inexact & ~(edge_reg & carry_full);
   wire to_infinity = (s_rm == RM_RNE) | (s_rm == 3'd4) | ((s_rm == RM_RUP) & ~sign_reg) |
       ((s_rm == RM_RDN) & sign_reg);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] mantissa64 = {rounded[F-2:0], {(65 - F) {1'b0}}};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // assembled as double and moved down for the narrower formats
   reg [63:0] assembled;
@@ -467,7 +530,7 @@ module bv_fpu_div_slot #(
     end else begin
       assembled[63] = sign_reg;
       assembled[62:52] = exp_field[10:0];
-      assembled[51:0] = {rounded[P-2:0], {(53 - P) {1'b0}}};
+      assembled[51:0] = mantissa64[63:12];
     end
   end
 
@@ -476,8 +539,8 @@ module bv_fpu_div_slot #(
   /* verilator lint_on UNUSEDSIGNAL */
   always @(*) begin
     case (s_format)
-      FMT_H: narrowed = {48'd0, assembled[63], assembled[56:52], assembled[51:42]};
-      FMT_S: narrowed = {32'd0, assembled[63], assembled[59:52], assembled[51:29]};
+      FMT_H:   narrowed = {48'd0, assembled[63], assembled[56:52], assembled[51:42]};
+      FMT_S:   narrowed = {32'd0, assembled[63], assembled[59:52], assembled[51:29]};
       default: narrowed = assembled;
     endcase
     m_result = narrowed[WIDTH-1:0];

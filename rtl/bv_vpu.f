@@ -20,6 +20,7 @@ ${BV_ROOT}/rtl/bv_mul.v
 ${BV_ROOT}/rtl/bv_div.v
 ${BV_ROOT}/rtl/bv_muldiv.v
 ${BV_ROOT}/rtl/bv_fpu_scalar.v
+${BV_ROOT}/rtl/bv_fpu_increment.v
 ${BV_ROOT}/rtl/bv_fpu_fma_lzc.v
 ${BV_ROOT}/rtl/bv_fpu_fma_path.v
 ${BV_ROOT}/rtl/bv_fpu_fma_mul.v
