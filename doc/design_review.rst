@@ -101,7 +101,7 @@ says so, and its rule is already in the specification.
      - high
      - An old register is freed once its replacer has retired, it and every
        older instruction are reads-done, and its own groups are written.
-     - not built yet (gathers and FP trap as illegal); the release rule is
+     - not built yet (gathers trap as illegal); the release rule is
        checked by ``dispatch_random_s1`` to ``_s3``
    * - 12
      - A 110-cycle ``vfdiv`` with 31 retired instructions behind it: a kill
@@ -160,7 +160,7 @@ says so, and its rule is already in the specification.
      - high
      - Not fixed in this release: a per-register count of pending readers is
        the planned fix. Listed in the known issues.
-     - not built yet (gathers and FP trap as illegal)
+     - not built yet (gathers trap as illegal)
    * - 19
      - 32 instructions reported trap-free before any retired, then all
        retired behind a long ``vfdiv``: the cap of 24 never applied, and a
