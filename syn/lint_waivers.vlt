@@ -3,5 +3,3 @@
 lint_off -rule UNUSEDSIGNAL -file "*syn/asap7_macros.v"
 lint_off -rule UNDRIVEN -file "*syn/asap7_macros.v"
 lint_off -rule DECLFILENAME -file "*syn/asap7_macros.v"
-// The FPU times its results from its own start register, so the pipelines' valid outputs are unused.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bv_fpu.v"
