@@ -12,7 +12,7 @@ module tb_dispatch;
   integer seed;
   integer errors = 0;
   integer cycle = 0;
-  integer mode;  // 0 random, 1 directed
+  integer mode;  // 0 random, 1 directed, 2 kills placed on releases
 
   // DUT PORTS
   reg s_insn_valid;
@@ -247,6 +247,7 @@ module tb_dispatch;
     int mem_log;  // whole or mask EMUL, -9 when it follows vtype
     int store;
     int load;
+    int indexed;
     int scalar_result;
     int fp_result;
   } op_t;
@@ -289,6 +290,7 @@ module tb_dispatch;
   integer ins_newp[MAXI][8];
   integer ins_oldp[MAXI][8];
   integer ins_long[MAXI];
+  bit [63:0] ins_reads[MAXI];  // registers its micro-ops read, from the reference lists
 
   integer n_ins = 0;  // next instruction id
   integer oldest_live = 0;  // first id not yet released or killed
@@ -318,6 +320,10 @@ module tb_dispatch;
 
   // COVERAGE COUNTS
   integer cov_kill_retire = 0;
+  integer cov_release_kill = 0;  // a register released in the kill cycle
+  integer cov_release_recovery = 0;  // a register released in the recovery cycle
+  integer kill_quiet_until = 0;
+  bit kill_late = 0;
   integer cov_kill_report = 0;
   integer cov_kill_full = 0;
   integer cov_rob_full = 0;
@@ -635,28 +641,25 @@ module tb_dispatch;
         o.vstart0 = 1;
         o.body = BODY_VL;
       end
-      // not built in this release
+      // multiply and FP, then the ones not built in this release
       29: begin
         o.name = "vfadd";
         f6 = 6'b000000;
         f3 = (form == 0) ? 3'b001 : 3'b101;
         o.fp = 1;
         o.cls = `BV_CLS_FP;
-        o.flags = F_UNBUILT;
       end
       30: begin
         o.name = "vmul";
         f6 = 6'b100101;
         f3 = (form == 0) ? 3'b010 : 3'b110;
         o.cls = `BV_CLS_MUL;
-        o.flags = F_UNBUILT;
       end
       31: begin
         o.name = "vsmul";
         f6 = 6'b100111;
         f3 = (form == 0) ? 3'b000 : 3'b100;
         o.cls = `BV_CLS_MUL;
-        o.flags = F_UNBUILT;
       end
       32: begin
         o.name = "vslideup";
@@ -709,7 +712,8 @@ module tb_dispatch;
         f6 = 6'b111011;
         f3 = 3'b110;
         o.cls = `BV_CLS_MUL;
-        o.flags = F_UNBUILT;
+        o.shape = `BV_SHAPE_WIDEN;
+        o.dst = DST_WIDE;
       end
       // reserved encodings
       39: begin
@@ -833,18 +837,29 @@ module tb_dispatch;
     end else if (sel == 15) begin
       o.name = "strided";
       mop = 2;
+      if (rnd(3) == 0) nf = 1 + rnd(7);
+      if (store_op && nf != 0) o.flags = F_UNBUILT;
     end else if (sel == 16) begin
+      // the index group sits in the lumop field
+      int log;
       o.name = "indexed";
+      o.indexed = 1;
       mop = 1 + 2 * rnd(2);
-      o.flags = F_UNBUILT;
+      if (rnd(3) == 0) nf = 1 + rnd(7);
+      lumop = rnd(32);
+      log = o.mem_eew - spec_sew + lmul_log(spec_lmul);
+      if (log > 0 && log <= 3 && rnd(3) != 0) lumop = lumop & ~((1 << log) - 1);
+      if (rnd(3) == 0) lumop = vd;
+      if (store_op) o.flags = F_UNBUILT;
     end else if (sel == 17) begin
       o.name = "segment";
       nf = 1 + rnd(7);
-      o.flags = F_UNBUILT;
+      if (store_op) o.flags = F_UNBUILT;
     end else if (sel == 18) begin
-      o.name  = store_op ? "mem-reserved" : "vleff";
-      lumop   = 5'b10000;
-      o.flags = store_op ? F_RESERVED : F_UNBUILT;
+      o.name = store_op ? "mem-reserved" : "vleff";
+      lumop  = 5'b10000;
+      if (rnd(3) == 0) nf = 1 + rnd(7);
+      if (store_op) o.flags = F_RESERVED;
     end else begin
       o.name = "mew";
       mew = 1;
@@ -853,7 +868,7 @@ module tb_dispatch;
     if (o.mem_log == -9 && rnd(3) != 0) begin
       // align to the data EMUL
       int log;
-      log = o.mem_eew - spec_sew + lmul_log(spec_lmul);
+      log = o.indexed ? lmul_log(spec_lmul) : o.mem_eew - spec_sew + lmul_log(spec_lmul);
       if (log > 0 && log <= 3) vd = vd & ~((1 << log) - 1);
     end
     opcode = store_op ? OPCODE_STORE : OPCODE_LOAD;
@@ -941,6 +956,10 @@ module tb_dispatch;
     if (o.load || o.store) begin
       deew = o.mem_eew;
       dlog = (o.mem_log != -9) ? o.mem_log : o.mem_eew - sew + lm;
+      if (o.indexed) begin
+        deew = sew;
+        dlog = lm;
+      end
     end
     if (o.nr != 0) dlog = (o.nr == 8) ? 3 : (o.nr == 4) ? 2 : (o.nr == 2) ? 1 : 0;
     s1log = (o.src1 == SRC_ONE) ? 0 : lm;
@@ -978,6 +997,14 @@ module tb_dispatch;
       why = "masked vd v0";
     else if (o.forbid_vs2 && vd == vs2) why = "vd overlaps vs2";
     else if (overlap_bad(o, vd, dlog, vs1, s1log, vs2, s2log)) why = "overlap";
+    else if (o.indexed && (o.mem_eew - sew + lm > 3 || o.mem_eew - sew + lm < -3))
+      why = "index emul";
+    else if (o.indexed && o.mem_eew - sew + lm > 0 && vs2 % (1 << (o.mem_eew - sew + lm)) != 0)
+      why = "misaligned index";
+    else if (o.mem_log == -9 && (o.load || o.store) &&
+             (mem_fields(o) * regs_of(dlog) > 8 || vd + mem_fields(o) * regs_of(dlog) > 32))
+      why = "segment registers";
+    else if (o.indexed && o.load && index_overlap_bad(o, sew, lm)) why = "index overlap";
 
     ins_illegal[id] = (why != "");
     ins_why[id] = why;
@@ -1016,6 +1043,25 @@ module tb_dispatch;
     end
     ins_uops[id] = $countones(ins_kmask[id]);
     if (ins_uops[id] == 0) cov_empty_body++;
+  endfunction
+
+  function automatic int mem_fields(op_t o);
+    return (o.mem_log == -9) ? o.bits[31:29] + 1 : 1;
+  endfunction
+
+  // RVV overlap rules between the data and index groups of an indexed load
+  function automatic bit index_overlap_bad(op_t o, int sew, int lm);
+    int vd, vs2, ilog, dn, n2;
+    vd = o.bits[11:7];
+    vs2 = o.bits[24:20];
+    ilog = o.mem_eew - sew + lm;
+    dn = mem_fields(o) * regs_of(lm);
+    n2 = regs_of(ilog);
+    if (!groups_meet(vd, dn, vs2, n2)) return 0;
+    if (mem_fields(o) > 1) return 1;
+    if (o.mem_eew > sew) return vd != vs2;
+    if (o.mem_eew < sew) return !(ilog >= 0 && vs2 + n2 == vd + dn && vs2 > vd);
+    return 0;
   endfunction
 
   function automatic bit overlap_bad(op_t o, int vd, int dlog, int vs1, int s1log, int vs2,
@@ -1143,9 +1189,10 @@ module tb_dispatch;
     dlog = lm;
     if (o.dst == DST_WIDE) dlog = lm + 1;
     if (o.load || o.store) dlog = (o.mem_log != -9) ? o.mem_log : o.mem_eew - sew + lm;
+    if (o.indexed) dlog = lm;
     if (o.nr != 0) dlog = (o.nr == 8) ? 3 : (o.nr == 4) ? 2 : (o.nr == 2) ? 1 : 0;
     if (o.load || o.store) begin
-      if (u[`BV_UOP_EEW] !== o.mem_eew[2:0]) fail("memory eew");
+      if (u[`BV_UOP_EEW] !== (o.indexed ? sew[2:0] : o.mem_eew[2:0])) fail("memory eew");
       if (u[`BV_UOP_LMUL] !== dlog[2:0]) fail("memory emul");
       if (u[`BV_UOP_NF] !== o.bits[31:29]) fail("memory nf");
     end
@@ -1162,13 +1209,13 @@ module tb_dispatch;
     for (j = 0; j < 8; j++) want_pd[j] = -1;
     n = 0;
     if (o.load) begin
-      n = regs_of(dlog);
+      n = mem_fields(o) * regs_of(dlog);
       for (j = 0; j < n; j++) want_pd[j] = vd + j;
     end else if (o.dst != DST_NONE) begin
       n = 1;
       want_pd[0] = (o.shape == `BV_SHAPE_MASKGEN || o.dst == DST_ONE || o.dst == DST_RED) ? vd : vd + k;
     end
-    if (u[`BV_UOP_NREG] !== ((o.store) ? regs_of(dlog) : n))
+    if (u[`BV_UOP_NREG] !== ((o.store) ? mem_fields(o) * regs_of(dlog) : n))
       fail($sformatf("%s nreg %0d", o.name, u[`BV_UOP_NREG]));
     for (j = 0; j < 8; j++) begin
       p = u[`BV_UOP_PD] >> (6 * j) & 6'h3f;
@@ -1186,6 +1233,7 @@ module tb_dispatch;
                expect_p
                ));
         if (((u[`BV_UOP_ZOLD] >> j) & 1'b1) != !tb_written[expect_p]) fail("zold tag");
+        ins_reads[id][expect_p] = 1'b1;
         ins_areg[id][ins_nalloc[id]] = areg;
         ins_newp[id][ins_nalloc[id]] = p;
         ins_oldp[id][ins_nalloc[id]] = expect_p;
@@ -1202,11 +1250,11 @@ module tb_dispatch;
     if (o.nr != 0) s2log = dlog;
     if (o.src1 != SRC_NONE) begin
       if (o.shape == `BV_SHAPE_MASKGEN)
-        check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, regs_of(s1log), "p1");
+        check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, regs_of(s1log), "p1", id);
       else if (o.shape == `BV_SHAPE_WIDEN || o.shape == `BV_SHAPE_WIDEN_W)
-        check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k / 2, 1, "p1");
-      else if (o.shape == `BV_SHAPE_WHOLE) check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, 1, "p1");
-      else check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k, 1, "p1");
+        check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k / 2, 1, "p1", id);
+      else if (o.shape == `BV_SHAPE_WHOLE) check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, 1, "p1", id);
+      else check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k, 1, "p1", id);
     end else if (u[`BV_UOP_P1] != 0) fail("p1 not empty");
     if (o.src2 != SRC_NONE) begin
       count2 = 1;
@@ -1219,10 +1267,16 @@ module tb_dispatch;
         first2 = vs2 + 2 * k;
         count2 = (s2log > 0) ? 2 : 1;
       end else if (o.shape == `BV_SHAPE_EXT) first2 = vs2 + (k >> o.ext_log);
-      check_list(u[`BV_UOP_P2], u[`BV_UOP_Z2], first2, count2, "p2");
+      check_list(u[`BV_UOP_P2], u[`BV_UOP_Z2], first2, count2, "p2", id);
+    end else if (o.indexed) begin
+      count2 = regs_of(o.mem_eew - sew + lm);
+      check_list(u[`BV_UOP_P2], u[`BV_UOP_Z2], vs2, count2, "p2", id);
+      if (u[`BV_UOP_NIDX] !== count2[3:0]) fail($sformatf("%s nidx %0d", o.name, u[`BV_UOP_NIDX]));
     end else if (u[`BV_UOP_P2] != 0) fail("p2 not empty");
-    if (o.store) check_list(u[`BV_UOP_P3], u[`BV_UOP_Z3], vd, regs_of(dlog), "p3");
+    if (o.store)
+      check_list(u[`BV_UOP_P3], u[`BV_UOP_Z3], vd, mem_fields(o) * regs_of(dlog), "p3", id);
     if (u[`BV_UOP_PM] != tb_map[0]) fail("mask register");
+    if (!o.bits[25]) ins_reads[id][tb_map[0]] = 1'b1;
     if (u[`BV_UOP_ZM] != !tb_written[tb_map[0]]) fail("mask zero tag");
 
     // rename after the sources were read
@@ -1233,12 +1287,14 @@ module tb_dispatch;
     end
   endtask
 
-  task automatic check_list(reg [47:0] plist, reg [7:0] zlist, int first, int count, string name);
+  task automatic check_list(reg [47:0] plist, reg [7:0] zlist, int first, int count, string name,
+                            int id);
     int j, p, want;
     for (j = 0; j < 8; j++) begin
       p = plist >> (6 * j) & 6'h3f;
       if (j < count) begin
         want = tb_map[(first+j)%32];
+        ins_reads[id][want] = 1'b1;
         if (p != want)
           fail($sformatf("%s entry %0d is p%0d expected p%0d (v%0d)", name, j, p, want, first + j));
         if (zlist[j] != !tb_written[want]) fail($sformatf("%s zero tag of p%0d", name, want));
@@ -1268,15 +1324,17 @@ module tb_dispatch;
     return ins_dones[i] == ins_uops[i] && ins_seen[i] == ins_uops[i];
   endfunction
 
-  // Releases old registers whose conditions hold in the reference; the design may be later, never earlier.
+  // Releases old registers whose conditions hold in the reference; the design may be later, never
+  // earlier. A register waits for every live instruction that reads it to be reads-done and for
+  // its writer to be done.
   task automatic model_release();
-    int p, r, i;
+    int p, i;
     bit ok;
     for (p = 0; p < 64; p++) begin
       if (!tb_awaiting[p]) continue;
-      r  = tb_replacer[p];
-      ok = ins_done(r);
-      for (i = oldest_live; i <= r && ok; i++) if (ins_state[i] != 4 && !ins_rdone(i)) ok = 0;
+      ok = 1;
+      for (i = oldest_live; i < n_ins && ok; i++)
+      if (ins_state[i] != 4 && ins_reads[i][p] && !ins_rdone(i)) ok = 0;
       if (tb_writer[p] >= 0 && !ins_done(tb_writer[p])) ok = 0;
       if (ok) tb_awaiting[p] = 0;
     end
@@ -1450,6 +1508,7 @@ module tb_dispatch;
     ins_fflags[id] = 0;
     ins_vxsat[id] = 0;
     ins_nalloc[id] = 0;
+    ins_reads[id] = 0;
     ins_status_known[id] = 0;
     ins_trap[id] = 0;
     ins_result_due[id] = 0;
@@ -1715,6 +1774,7 @@ module tb_dispatch;
       drop_killed(status_q);
       drop_killed(result_q);
       kill_cycle = cycle;
+      kill_quiet_until = cycle + 40;
       restored_seen = 0;
       stop_send = 0;
       kill_at = -1;
@@ -1984,7 +2044,64 @@ module tb_dispatch;
       end
     end
     drive_events();
+    if (mode == 2 && !s_kill) place_kill();
   endtask
+
+  // KILLS PLACED ON RELEASES
+  // A register whose last reader becomes reads-done in this cycle is released by the design in
+  // the next cycle. The kill goes into this cycle, so the release falls in the recovery cycle, or
+  // into the next one, so it falls in the kill cycle. The two placements alternate.
+  function automatic bit release_next();
+    int extra[int];
+    bit ok;
+    for (int k = 0; k < 6; k++) begin
+      bit fired;
+      case (k)
+        0, 1, 2: fired = s_seq_rdone_valid[k];
+        3: fired = s_ld_rdone_valid;
+        4: fired = s_st_rdone_valid;
+        default: fired = s_pm_rdone_valid;
+      endcase
+      if (fired) extra[port_id[0][k]] = extra.exists(port_id[0][k]) ? extra[port_id[0][k]] + 1 : 1;
+    end
+    if (extra.num() == 0) return 0;
+    for (int p = 0; p < 64; p++) begin
+      bit waits_now = 0;
+      if (!tb_awaiting[p]) continue;
+      if (tb_writer[p] >= 0 && !ins_done(tb_writer[p])) continue;
+      ok = 1;
+      for (int i = oldest_live; i < n_ins && ok; i++) begin
+        if (ins_state[i] == 4 || !ins_reads[i][p] || ins_rdone(i)) continue;
+        waits_now = 1;
+        if (!(extra.exists(i) && ins_seen[i] == ins_uops[i] &&
+              ins_rdones[i] + extra[i] == ins_uops[i]))
+          ok = 0;
+      end
+      if (ok && waits_now) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic place_kill();
+    if (kill_at >= 0 || cycle < kill_quiet_until || !release_next()) return;
+    kill_late = !kill_late;
+    if (kill_late) begin
+      kill_at = cycle + 1;
+      return;
+    end
+    s_kill = 1;
+    s_insn_valid = 0;
+    if (pending_id >= 0) ins_state[pending_id] = 4;
+    pending_id = -1;
+  endtask
+
+  c_release_in_kill :
+  cover property (@(posedge clk) disable iff (rst) s_kill && u_dut.u_rename.release_ok != 0)
+    cov_release_kill++;
+  c_release_in_recovery :
+  cover property (@(posedge clk) disable iff (rst)
+                  u_dut.u_rename.recover_reg && u_dut.u_rename.release_ok != 0)
+    cov_release_recovery++;
 
   // MAIN
   integer i;
@@ -2089,7 +2206,7 @@ module tb_dispatch;
       $display(
           "  head %0d retire %0d report %0d tail %0d awaiting %0d olds %0d valid %h retired %h done %h rdone %h wait %h known %h",
           u_dut.u_rob.head_reg, u_dut.u_rob.retire_reg, u_dut.u_rob.report_reg,
-          u_dut.u_rob.tail_reg, u_dut.u_rename.awaiting_count, u_dut.u_rob.olds_reported_reg,
+          u_dut.u_rob.tail_reg, u_dut.u_rename.awaiting_count_reg, u_dut.u_rob.olds_reported_reg,
           u_dut.u_rob.valid_reg, u_dut.u_rob.retired_reg, u_dut.u_rob.done_vec,
           u_dut.u_rob.rdone_vec, u_dut.u_rob.result_wait_reg, u_dut.u_rob.known_reg);
       $display("  next_retire %0d state %0d n_ins %0d oldest %0d", next_retire,
@@ -2115,6 +2232,10 @@ module tb_dispatch;
     foreach (cov_illegal[s]) $display("illegal: %-24s %0d", s, cov_illegal[s]);
     foreach (cov_cfg[s]) $display("vsetvl: %s", s);
     $display("split shapes covered: %0d", cov_split.num());
+    $display("releases in the kill cycle %0d, in the recovery cycle %0d", cov_release_kill,
+             cov_release_recovery);
+    if (mode == 2 && (cov_release_kill == 0 || cov_release_recovery == 0 || cov_kill_retire == 0))
+      fail("a kill never met a release in its kill or recovery cycle, or a retirement");
     if (errors == 0 && dones_seen > 100) $display("PASS tb_dispatch seed=%0d", seed);
     else $display("FAIL tb_dispatch seed=%0d errors=%0d", seed, errors);
     if (errors != 0) $error("FAIL");
