@@ -151,9 +151,11 @@ module bv_sched_queue #(
         wire [5:0] pm = uop_reg[i][`BV_UOP_PM];
 
         // READINESS
+        // The last mask-producing step also copies every old group above its own into the tail.
+        wire [3:0] old_groups = (is_maskgen & step_last[i]) ? (4'b1111 << gd) : (4'b0001 << gd);
         wire ok1 = ~rd1 | s_board[{p1, g1}];
         wire ok2 = ~rd2 | s_board[{p2, g2}];
-        wire ok_old = s_board[{pold, gd}];
+        wire ok_old = &(s_board[{pold, 2'd0}+:4] | ~old_groups);
         wire ok_mask = ~rdm | s_board[{pm, mask_word}];
         assign step_ready[i] = ok1 & ok2 & ok_old & ok_mask;
 

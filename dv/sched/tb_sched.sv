@@ -280,6 +280,9 @@ module tb_sched;
     if (e.rd1) ok &= board[list_at(e.uop[`BV_UOP_P1], t.slot1)*4+t.g1];
     if (e.rd2 && !t.no_src2) ok &= board[list_at(e.uop[`BV_UOP_P2], t.slot)*4+t.g2];
     ok &= board[list_at(e.uop[`BV_UOP_POLD], 0)*4+t.gd];
+    // the packer fills the groups above the last one written from the old destination
+    if (e.uop[`BV_UOP_SHAPE] == `BV_SHAPE_MASKGEN && e.step == t.last)
+      for (int g = t.gd + 1; g < 4; g++) ok &= board[list_at(e.uop[`BV_UOP_POLD], 0)*4+g];
     if (!e.uop[`BV_VM]) ok &= board[e.uop[`BV_UOP_PM]*4+t.mg];
     return ok;
   endfunction
@@ -365,6 +368,10 @@ module tb_sched;
   int directed_first_step4 = -1;
   int directed_compare_start = -1;
   int directed_producer1_done = -1;
+  int tail_case_rob[2] = '{-1, -1};
+  int tail_case_old = -1;
+  int tail_case_last = -1;
+  int tail_case_written = -1;
   int store_case_rob[2] = '{-1, -1};
   int store_case_sent = -1;
   int store_case_written = -1;
@@ -692,6 +699,7 @@ module tb_sched;
               for (int g = 0; g < 4; g++)
               add_wake(list_at(e.uop[`BV_UOP_PD], 0), g, 2, fld_rob(e.uop));
             end
+            if (fld_rob(e.uop) == tail_case_rob[1] && e.step == t.last) tail_case_last = cycle;
             if (directed_done && fld_rob(e.uop) == directed_rob[2] && e.step == 0)
               directed_compare_start = cycle;
             if (directed_done && fld_rob(
@@ -753,7 +761,12 @@ module tb_sched;
                        ));
                 if (fld_rob(e.uop) == store_case_rob[1]) store_case_sent = cycle;
               end
-              if (q != `BV_CLS_ST) begin
+              if (fld_rob(e.uop) == tail_case_rob[0]) begin
+                for (int j = 0; j < e.uop[`BV_UOP_NREG]; j++)
+                for (int g = 0; g < 4; g++)
+                add_wake(list_at(e.uop[`BV_UOP_PD], j), g, (j == 0 && g != 0) ? 60 + 10 * g : 2,
+                         fld_rob(e.uop));
+              end else if (q != `BV_CLS_ST) begin
                 for (int j = 0; j < e.uop[`BV_UOP_NREG]; j++)
                 for (int g = 0; g < 4; g++)
                 add_wake(list_at(e.uop[`BV_UOP_PD], j), g, ((directed_done && fld_rob(e.uop
@@ -791,6 +804,9 @@ module tb_sched;
       for (int w = 0; w < 4; w++)
       if (s_wake_valid[w]) board[s_wake_preg[6*w+:6]*4+s_wake_group[2*w+:2]] = 1;
       if (s_sbclr_valid) for (int g = 0; g < 4; g++) board[s_sbclr_preg*4+g] = 0;
+      if (tail_case_old >= 0 && tail_case_written < 0 && |s_wake_valid && board[tail_case_old*4] &&
+          board[tail_case_old*4+1] && board[tail_case_old*4+2] && board[tail_case_old*4+3])
+        tail_case_written = cycle;
       if (store_case_rob[0] >= 0 && store_case_written < 0 && |s_wake_valid) begin
         store_case_left = 0;
         foreach (wakes[j]) if (wakes[j].rob == store_case_rob[0]) store_case_left = 1;
@@ -979,6 +995,39 @@ module tb_sched;
     directed_done = 1;
   endtask
 
+  // DIRECTED: MASK RESULT INTO A REGISTER STILL BEING LOADED
+  // The load writes group 0 at once and groups 1 to 3 late. A compare at e8 and LMUL 1/8 writes
+  // only mask group 0, so its last step copies groups 1 to 3 from the loaded register.
+  task automatic directed_maskgen_tail;
+    int ld_form = -1;
+    int cmp_form = -1;
+    foreach (forms[i]) begin
+      if (ld_form < 0 && forms[i].cls == `BV_CLS_LD) ld_form = i;
+      if (cmp_form < 0 && forms[i].shape == `BV_SHAPE_MASKGEN && forms[i].cls == `BV_CLS_INT)
+        cmp_form = i;
+    end
+    tail_case_rob[0] = rob_tail;
+    generate_insn(ld_form, 2, 0, 1);
+    begin
+      logic [`BV_UOP_W-1:0] u = pending[pending.size()-1].uop;
+      u[`BV_UOP_NIDX] = 0;
+      u[`BV_UOP_POLD] = {8{6'd3}};
+      pending[pending.size()-1].uop = u;
+      pending[pending.size()-1].need.delete();
+      pending[pending.size()-1].need.push_back(3);
+      tail_case_old = list_at(u[`BV_UOP_PD], 0);
+    end
+    tail_case_rob[1] = rob_tail;
+    generate_insn(cmp_form, 0, 5, 1);
+    begin
+      logic [`BV_UOP_W-1:0] u = pending[pending.size()-1].uop;
+      u[`BV_UOP_P1] = {8{6'd1}};
+      u[`BV_UOP_P2] = {8{6'd2}};
+      u[`BV_UOP_POLD] = {8{tail_case_old[5:0]}};
+      pending[pending.size()-1].uop = u;
+    end
+  endtask
+
   // DIRECTED: STORE BEHIND A LONG PRODUCER OF ITS DATA
   // The store has no index or mask source, so only its data registers can hold it back.
   task automatic directed_store_data;
@@ -1094,6 +1143,25 @@ module tb_sched;
       );
     if (directed_compare_start < 0 || directed_compare_start > directed_producer1_done)
       fail("compare did not start ahead of the waiting producer micro-op");
+
+    // directed case, mask result merged with a partly loaded register
+    directed_maskgen_tail();
+    repeat (400) drive_cycle(0, 0);
+    if (tail_case_last < 0 || tail_case_written < 0) fail("directed tail case did not finish");
+    else if (tail_case_last <= tail_case_written)
+      fail($sformatf(
+           "compare's last step at %0d, old destination written at %0d",
+           tail_case_last,
+           tail_case_written
+           ));
+    else
+      $display(
+          "directed: old destination written at %0d, compare's last step at %0d",
+          tail_case_written,
+          tail_case_last
+      );
+    tail_case_rob = '{-1, -1};
+    tail_case_old = -1;
 
     // directed case, store data from a slow load
     directed_store_data();
