@@ -217,7 +217,10 @@ Completion events
 
 Each micro-op reports reads-done once (``rdone``) when its last source read
 has happened in every lane, and done once (``done``, with fflags and vxsat of
-its active elements) when its last write has happened in every lane. The
+its active elements) when its last write has happened in every lane. A
+central write reaches lane 3 six cycles after its grant, so the load unit
+holds its done report for six cycles after its engine has seen the last
+grant. The
 sequencer has one pair of event ports per lane class, and the load, store and
 permute units one pair each. Dispatch counts the micro-ops of each
 instruction. The load and store units send one status report per instruction

@@ -296,6 +296,37 @@ module bv_load #(
       .m_idle           (gather_idle)
   );
 
+  // DONE DELAY
+  // An engine reports done one cycle after the grant of its last register write, but the
+  // sequencer writes lane 0 three cycles after the grant and lane 3 three cycles after that.
+  // The report is held back so that it follows the write in every lane, as the sequencer's own
+  // done events do.
+  localparam DONE_LAG = 6;
+
+  reg  [  DONE_LAG-1:0] done_valid_reg;
+  reg  [DONE_LAG*5-1:0] done_rob_reg;
+  wire [    DONE_LAG:0] killed;
+  wire                  done_in = line_done_valid | gather_done_valid;
+  wire [           4:0] done_in_rob = gather_done_valid ? gather_done_rob : line_done_rob;
+
+  wire [(DONE_LAG+1)*5-1:0] stage_rob = {done_rob_reg, done_in_rob};
+
+  genvar stage;
+  generate
+    for (stage = 0; stage <= DONE_LAG; stage = stage + 1) begin : g_done_kill
+      assign killed[stage] = s_kill & s_kill_mask[stage_rob[stage*5+:5]];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      done_valid_reg <= {DONE_LAG{1'b0}};
+    end else begin
+      done_valid_reg <= {done_valid_reg[DONE_LAG-2:0], done_in} & ~killed[DONE_LAG-1:0];
+    end
+    done_rob_reg <= {done_rob_reg[(DONE_LAG-1)*5-1:0], done_in_rob};
+  end
+
   // OUTPUTS
   assign s_uop_ready = to_gather ? gather_ready & line_idle : line_ready & gather_idle;
   assign m_tlb_valid = line_tlb_valid | gather_tlb_valid;
@@ -328,11 +359,11 @@ module bv_load #(
   assign m_status_vl = gather_status_valid ? gather_status_vl : line_status_vl;
   assign m_rdone_valid = line_rdone_valid | gather_rdone_valid;
   assign m_rdone_rob = gather_rdone_valid ? gather_rdone_rob : line_rdone_rob;
-  assign m_done_valid = line_done_valid | gather_done_valid;
-  assign m_done_rob = gather_done_valid ? gather_done_rob : line_done_rob;
+  assign m_done_valid = done_valid_reg[DONE_LAG-1] & ~killed[DONE_LAG];
+  assign m_done_rob = done_rob_reg[(DONE_LAG-1)*5+:5];
   assign m_ldchk_line = ~gather_idle ? gather_ldchk_line : line_ldchk_line;
   assign m_ldchk_rob = ~gather_idle ? gather_ldchk_rob : line_ldchk_rob;
   assign m_stchk_block = line_stchk_block | gather_stchk_block;
-  assign m_idle = line_idle & gather_idle;
+  assign m_idle = line_idle & gather_idle & ~|done_valid_reg;
 
 endmodule

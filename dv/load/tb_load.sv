@@ -1423,11 +1423,14 @@ module tb_load;
     beats_returned = 0;
     start_cycle = cycle;
     done_before = done_total;
+    // a done report can follow the next send, so only the per-entry order checks apply
+    pair_running = 1'b1;
     for (int n = 0; n < 4; n++) begin
       ld.rob = 3 + n;
       send(ld);
     end
     while (done_total - done_before < 4) @(posedge clk);
+    pair_running = 1'b0;
     $display(
         "MEASURE load_stream_e64%s loads=4 beats=%0d cycles=%0d beats_per_cycle=%.2f beat_span=%0d beats_per_cycle_in_span=%.2f memory_latency=20",
         use_axi ? "_axi" : "", beats_returned, cycle - start_cycle,

@@ -421,8 +421,8 @@ module tb_top;
   // replaced may be freed and reused, even for the same architectural
   // register, before the done report arrives, so it passes if it held
   // Spike's value at any sample since the retirement.
-  // Load writes reach the lane banks up to four cycles after the load's done
-  // report, so the comparison waits that long unless +strict_done is given.
+  // The permute unit's writes can still trail its done report, so the
+  // comparison waits four cycles unless +strict_done is given.
   typedef struct {
     int          insn;
     int          retire_index;
