@@ -12,8 +12,10 @@ module bv_skid_chk #(
     input wire [WIDTH-1:0] m_data
 );
 
+  // A flush through rst empties the slice at the next edge, so its output need not be held.
   a_out_stable :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+      m_valid && !m_ready && !rst |=> m_valid && $stable(
       m_data
   ));
   a_ready_after_drain :

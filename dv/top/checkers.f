@@ -1,6 +1,8 @@
 ${BV_ROOT}/dv/alu/bv_alu_chk.sv
 ${BV_ROOT}/dv/axi/bv_axi_order_chk.sv
 ${BV_ROOT}/dv/common/bv_arb_oldest_chk.sv
+${BV_ROOT}/dv/common/bv_fifo_chk.sv
+${BV_ROOT}/dv/common/bv_skid_chk.sv
 ${BV_ROOT}/dv/dispatch/bv_dispatch_chk.sv
 ${BV_ROOT}/dv/dispatch/bv_preg_chk.sv
 ${BV_ROOT}/dv/lane_seq/bv_lane_seq_chk.sv
