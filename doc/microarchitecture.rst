@@ -200,6 +200,8 @@ each shape are:
 * ``MASKGEN``: steps 0 to 4n-1 for n source registers, step s reads group
   s mod 4 of source register s/4. The packer writes destination groups as
   they complete and copies the old value into every group no step touches.
+  Those copies are made by the last step, so it waits until every group of
+  the old destination from its own group upward is ready.
   Only the oldest ``MASKGEN`` entry of a queue may start, so two packers'
   worth of state is never needed in one class.
 
@@ -268,7 +270,10 @@ Completion events
 
 Each micro-op reports reads-done once (``rdone``) when its last source read
 has happened in every lane, and done once (``done``, with fflags and vxsat of
-its active elements) when its last write has happened in every lane. The
+its active elements) when its last write has happened in every lane. A
+central write reaches lane 3 six cycles after its grant, so the load unit
+holds its done report for six cycles after its engine has seen the last
+grant. The
 sequencer has one pair of event ports per lane class, and the load, store and
 permute units one pair each. Dispatch counts the micro-ops of each
 instruction. The load and store units send one status report per instruction
