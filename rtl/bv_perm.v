@@ -1,4 +1,4 @@
-// Permute and mask unit: scalar moves, mask operations and integer reductions.
+// Permute and mask unit: scalar moves, mask operations, slides and integer reductions.
 `include "bv_defs.vh"
 
 module bv_perm (
@@ -109,6 +109,16 @@ module bv_perm (
     end
   end
   wire in_widen = (in_funct3 == `BV_OPIVV);
+
+  // SLIDE ROUTING
+  // Slides run in their own engine, and only one engine holds a micro-op at a time, so the
+  // ports are shared by a plain mux.
+  wire in_slide = (in_funct6[5:1] == 5'b00111) &
+                  ((in_funct3 == `BV_OPIVX) | (in_funct3 == `BV_OPIVI) |
+                   (in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF));
+  wire slide_busy;
+  wire core_uop_valid = s_uop_valid & ~in_slide & ~slide_busy;
+  wire core_resp_valid = s_rd_valid & ~slide_busy;
   wire [2:0] in_red = in_widen ? RED_SUM : in_funct6[2:0];
 
   // First phase of a new micro-op.
@@ -269,9 +279,9 @@ module bv_perm (
   wire [  4:0] owed = {1'b0, old_flight_reg} + {1'b0, old_count} + {1'b0, write_count};
   wire         room = (owed < 5'd6) & (new_count < 4'd6) & new_ready & old_ready;
   wire         tag_room = (tag_count != 4'd8) & tag_ready;
-  wire         reading = (fresh ? s_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
-  wire         rd_fire = m_rd_valid & m_rd_ready;
-  assign m_rd_valid = reading & room & tag_room & ~view_killed;
+  wire         reading = (fresh ? core_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
+  wire         core_rd_valid = reading & room & tag_room & ~view_killed;
+  wire         rd_fire = core_rd_valid & m_rd_ready;
 
   // next read position
   reg [1:0] phase_next;
@@ -319,7 +329,7 @@ module bv_perm (
   end
 
   // RESPONSE TAGS
-  wire tag_pop = s_rd_valid;
+  wire tag_pop = core_resp_valid;
   bv_fifo #(
       .WIDTH  (2),
       .DEPTH  (8),
@@ -336,10 +346,10 @@ module bv_perm (
       .m_count(tag_count)
   );
 
-  wire resp_mask = s_rd_valid & (tag_kind == KIND_MASK);
-  wire resp_src1 = s_rd_valid & (tag_kind == KIND_SRC1);
-  wire resp_src2 = s_rd_valid & (tag_kind == KIND_SRC2);
-  wire resp_old = s_rd_valid & (tag_kind == KIND_OLD);
+  wire resp_mask = core_resp_valid & (tag_kind == KIND_MASK);
+  wire resp_src1 = core_resp_valid & (tag_kind == KIND_SRC1);
+  wire resp_src2 = core_resp_valid & (tag_kind == KIND_SRC2);
+  wire resp_old = core_resp_valid & (tag_kind == KIND_OLD);
 
   // SOURCE LATCHES
   reg [255:0] mask_reg;
@@ -486,10 +496,10 @@ module bv_perm (
   // ELEMENT ENABLES OF THIS VS2 GROUP
   // The body enables and mask offset of the next vs2 group are prepared a cycle ahead, to keep
   // the vl and vstart compares off the tree path.
-  wire [4:0] next_index = s_uop_ready ? 5'd0 : resp_index_reg + 5'd1;
-  wire [2:0] next_sew = s_uop_ready ? s_uop[`BV_UOP_SEW] : sew;
-  wire [10:0] next_vstart = s_uop_ready ? s_uop[`BV_UOP_VSTART] : vstart;
-  wire [10:0] next_vl = s_uop_ready ? s_uop[`BV_UOP_VL] : vl;
+  wire [4:0] next_index = ~busy_reg ? 5'd0 : resp_index_reg + 5'd1;
+  wire [2:0] next_sew = ~busy_reg ? s_uop[`BV_UOP_SEW] : sew;
+  wire [10:0] next_vstart = ~busy_reg ? s_uop[`BV_UOP_VSTART] : vstart;
+  wire [10:0] next_vl = ~busy_reg ? s_uop[`BV_UOP_VL] : vl;
   wire [9:0] next_base = {next_index, 5'd0} >> next_sew;
   reg [31:0] next_body_on;
   reg [10:0] element_index;
@@ -504,7 +514,7 @@ module bv_perm (
   reg [ 7:0] mask_offset_reg;
   reg [31:0] body_on_reg;
   always @(posedge clk) begin
-    if (s_uop_ready | resp_src2) begin
+    if (~busy_reg | resp_src2) begin
       mask_offset_reg <= next_base[7:0];
       body_on_reg <= next_body_on;
     end
@@ -673,13 +683,11 @@ module bv_perm (
       .m_data (write_entry),
       .m_count(write_count)
   );
-  assign m_wr_valid = (write_valid | combine) & ~killed_reg & ~cur_killed;
-  assign m_wr_preg  = list_entry(uop_reg[`BV_UOP_PD], 3'd0);
-  assign m_wr_group = write_valid ? write_entry[257:256] : write_group_reg;
-  assign m_wr_data  = write_valid ? write_entry[255:0] : merged;
-  assign m_wr_strb  = {32{1'b1}};
-  assign m_wr_final = 1'b1;
-  wire wr_fire = m_wr_valid & m_wr_ready;
+  wire core_wr_valid = (write_valid | combine) & ~killed_reg & ~cur_killed;
+  wire [5:0] core_wr_preg = list_entry(uop_reg[`BV_UOP_PD], 3'd0);
+  wire [1:0] core_wr_group = write_valid ? write_entry[257:256] : write_group_reg;
+  wire [255:0] core_wr_data = write_valid ? write_entry[255:0] : merged;
+  wire wr_fire = core_wr_valid & m_wr_ready;
 
   // SCALAR RESULT
   reg result_valid_reg;
@@ -692,7 +700,7 @@ module bv_perm (
   // COMPLETION
   reg [2:0] writes_reg;
   reg rdone_sent_reg;
-  wire reads_done = (phase_reg == PHASE_DONE) & ~tag_valid & ~s_rd_valid;
+  wire reads_done = (phase_reg == PHASE_DONE) & ~tag_valid & ~core_resp_valid;
   wire writes_needed = (op_reg != OP_MOVE_OUT) & (op_reg != OP_COUNT) & (op_reg != OP_FIRST) &
                        has_dest;
   wire writes_done = ~writes_needed | (writes_reg == 3'd4);
@@ -700,9 +708,9 @@ module bv_perm (
   wire rdone_now = busy_reg & ~killed_reg & reads_done & ~rdone_sent_reg & ~cur_killed;
   wire done_now = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_now) & writes_done &
                   result_done & ~cur_killed;
-  wire drained = ~tag_valid & ~s_rd_valid & ~old_valid & ~new_valid & ~write_valid;
+  wire drained = ~tag_valid & ~core_resp_valid & ~old_valid & ~new_valid & ~write_valid;
 
-  wire accept = s_uop_valid & s_uop_ready;
+  wire accept = core_uop_valid & ~busy_reg;
   wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
 
   // CONTROL REGISTERS
@@ -827,20 +835,71 @@ module bv_perm (
     end
   end
 
-  assign s_uop_ready = ~busy_reg;
-  assign m_rd_preg = rd_preg;
-  assign m_rd_group = rd_group;
-  assign m_rd_zero = rd_zero;
+  // SLIDE ENGINE
+  wire slide_uop_valid = s_uop_valid & in_slide & ~busy_reg;
+  wire slide_resp_valid = s_rd_valid & slide_busy;
+  wire slide_ready;
+  wire slide_rd_valid;
+  wire [5:0] slide_rd_preg;
+  wire [1:0] slide_rd_group;
+  wire slide_rd_zero;
+  wire slide_wr_valid;
+  wire [5:0] slide_wr_preg;
+  wire [1:0] slide_wr_group;
+  wire [255:0] slide_wr_data;
+  wire slide_rdone_valid;
+  wire [4:0] slide_rdone_rob;
+  wire slide_done_valid;
+  wire [4:0] slide_done_rob;
+  bv_perm_slide u_slide (
+      .clk          (clk),
+      .rst          (rst),
+      .s_uop_valid  (slide_uop_valid),
+      .s_uop_ready  (slide_ready),
+      .s_uop        (s_uop),
+      .s_kill       (s_kill),
+      .s_kill_mask  (s_kill_mask),
+      .m_rd_valid   (slide_rd_valid),
+      .m_rd_ready   (m_rd_ready),
+      .m_rd_preg    (slide_rd_preg),
+      .m_rd_group   (slide_rd_group),
+      .m_rd_zero    (slide_rd_zero),
+      .s_rd_valid   (slide_resp_valid),
+      .s_rd_data    (s_rd_data),
+      .m_wr_valid   (slide_wr_valid),
+      .m_wr_ready   (m_wr_ready),
+      .m_wr_preg    (slide_wr_preg),
+      .m_wr_group   (slide_wr_group),
+      .m_wr_data    (slide_wr_data),
+      .m_rdone_valid(slide_rdone_valid),
+      .m_rdone_rob  (slide_rdone_rob),
+      .m_done_valid (slide_done_valid),
+      .m_done_rob   (slide_done_rob),
+      .m_busy       (slide_busy)
+  );
+
+  // PORT MUX
+  assign s_uop_ready = ~busy_reg & slide_ready;
+  assign m_rd_valid = slide_busy ? slide_rd_valid : core_rd_valid;
+  assign m_rd_preg = slide_busy ? slide_rd_preg : rd_preg;
+  assign m_rd_group = slide_busy ? slide_rd_group : rd_group;
+  assign m_rd_zero = slide_busy ? slide_rd_zero : rd_zero;
+  assign m_wr_valid = slide_busy ? slide_wr_valid : core_wr_valid;
+  assign m_wr_preg = slide_busy ? slide_wr_preg : core_wr_preg;
+  assign m_wr_group = slide_busy ? slide_wr_group : core_wr_group;
+  assign m_wr_data = slide_busy ? slide_wr_data : core_wr_data;
+  assign m_wr_strb = {32{1'b1}};
+  assign m_wr_final = 1'b1;
   assign m_result_valid = result_valid_reg & ~cur_killed;
   assign m_result_rob = rob;
   assign m_result_fp = (funct3 == `BV_OPFVV);
   assign m_result_data = result_reg;
-  assign m_rdone_valid = rdone_now;
-  assign m_rdone_rob = rob;
-  assign m_done_valid = done_now;
-  assign m_done_rob = rob;
+  assign m_rdone_valid = slide_busy ? slide_rdone_valid : rdone_now;
+  assign m_rdone_rob = slide_busy ? slide_rdone_rob : rob;
+  assign m_done_valid = slide_busy ? slide_done_valid : done_now;
+  assign m_done_rob = slide_busy ? slide_done_rob : rob;
   assign m_done_fflags = 5'd0;
   assign m_done_vxsat = 1'b0;
-  assign m_idle = ~busy_reg;
+  assign m_idle = ~busy_reg & ~slide_busy;
 
 endmodule

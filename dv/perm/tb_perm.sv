@@ -136,8 +136,15 @@ module tb_perm;
     MSOF,
     MLOGIC,
     RED,
-    WRED
+    WRED,
+    SLIDEUP,
+    SLIDEDOWN,
+    SLIDE1UP,
+    SLIDE1DOWN,
+    FSLIDE1UP,
+    FSLIDE1DOWN
   } op_t;
+  localparam int OP_COUNT = 18;
 
   logic [`BV_UOP_W-1:0] uop;
   op_t op;
@@ -197,6 +204,11 @@ module tb_perm;
     logic [63:0] r = v;
     for (int b = bits; b < 64; b++) r[b] = 1'b0;
     return r;
+  endfunction
+
+  function automatic void set_element(ref logic [1023:0] vd, input int idx, input int sewb,
+                                      input logic [63:0] v);
+    for (int b = 0; b < sewb; b++) vd[idx*sewb+b] = v[b];
   endfunction
 
   function automatic int regs_of(int l);
@@ -296,9 +308,46 @@ module tb_perm;
         end
         if (vl > 0) for (int b = 0; b < dbits; b++) expect_vd[b] = acc[b];
       end
+      SLIDEUP, SLIDEDOWN, SLIDE1UP, SLIDE1DOWN, FSLIDE1UP, FSLIDE1DOWN: begin
+        // offsets compare as unsigned 64-bit values
+        logic [64:0] offset = (op == SLIDEUP || op == SLIDEDOWN) ? {1'b0, scalar} : 65'd1;
+        int max = vlmax(sew, lmul);
+        x = scalar;
+        if (op == FSLIDE1UP || op == FSLIDE1DOWN) begin
+          if (sewb == 32 && scalar[63:32] != 32'hffffffff) x = 64'h7fc00000;
+          if (sewb == 16 && scalar[63:16] != 48'hffffffffffff) x = 64'h7e00;
+        end
+        for (int i = vstart; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          case (op)
+            SLIDEUP: if (65'(i) >= offset) set_element(expect_vd, i, sewb, element({7168'd0, src}, i - int'(offset), sewb));
+            SLIDEDOWN:
+            set_element(expect_vd, i, sewb, (65'(i) + offset < 65'(max)) ?
+                        element({7168'd0, src}, i + int'(offset), sewb) : 64'd0);
+            SLIDE1UP, FSLIDE1UP:
+            set_element(expect_vd, i, sewb, (i == 0) ? x : element({7168'd0, src}, i - 1, sewb));
+            default:
+            set_element(expect_vd, i, sewb, (i == vl - 1) ? x : element({7168'd0, src}, i + 1, sewb));
+          endcase
+        end
+      end
       default: ;
     endcase
   endtask
+
+  // Slide offsets: zero, small, around VLMAX, far past it and past 2^63.
+  function automatic logic [63:0] pick_offset(int max);
+    case ($urandom % 8)
+      0: return 0;
+      1: return 1;
+      2: return (max > 0) ? max - 1 : 0;
+      3: return max;
+      4: return max + $urandom % 300;
+      5: return {1'b1, 31'd0, 32'($urandom % 4)};
+      6: return {$urandom, $urandom};
+      default: return $urandom % (max + 1);
+    endcase
+  endfunction
 
   // RANDOM MICRO-OP
   function automatic int pick_vl(int max);
@@ -319,11 +368,14 @@ module tb_perm;
     bit [4:0] vs1f;
     int nreg;
     int n2;
-    op = (force_op >= 0) ? op_t'(force_op) : op_t'($urandom % 12);
+    op = (force_op >= 0) ? op_t'(force_op) : op_t'($urandom % OP_COUNT);
     sew = (force_sew >= 0) ? force_sew : $urandom % 4;
     lmul = (force_lmul >= 0) ? force_lmul : (($urandom % 4 == 0) ? 5 + $urandom % 3 : $urandom % 4);
     if ((op == FMV_F_S || op == FMV_S_F) && sew == 0) sew = 1 + $urandom % 3;
     if (op == WRED && sew == 3) sew = 2;
+    if ((op == FSLIDE1UP || op == FSLIDE1DOWN) && sew == 0) sew = 1 + $urandom % 3;
+    // slides are built for groups of one register
+    if (op >= SLIDEUP && lmul >= 1 && lmul <= 3) lmul = ($urandom % 2) ? 0 : 5 + $urandom % 3;
     if (lmul >= 5 && vlmax(sew, lmul) == 0) lmul = 0;
     vm = (op == MV_X_S || op == FMV_F_S || op == MV_S_X || op == FMV_S_F || op == MLOGIC) ? 1 :
         $urandom % 2;
@@ -404,10 +456,25 @@ module tb_perm;
         f6   = {3'b000, func[2:0]};
         vs1f = $urandom;
       end
-      default: begin
+      WRED: begin
         func = $urandom % 2;
         f3   = `BV_OPIVV;
         f6   = func ? `BV_F6_VWREDSUM : `BV_F6_VWREDSUMU;
+        vs1f = $urandom;
+      end
+      SLIDEUP, SLIDEDOWN: begin
+        f3   = ($urandom % 2) ? `BV_OPIVI : `BV_OPIVX;
+        f6   = (op == SLIDEUP) ? `BV_F6_VSLIDEUP : `BV_F6_VSLIDEDOWN;
+        vs1f = $urandom;
+      end
+      SLIDE1UP, SLIDE1DOWN: begin
+        f3   = `BV_OPMVX;
+        f6   = (op == SLIDE1UP) ? `BV_F6_VSLIDE1UP : `BV_F6_VSLIDE1DOWN;
+        vs1f = $urandom;
+      end
+      default: begin
+        f3   = `BV_OPFVF;
+        f6   = (op == FSLIDE1UP) ? `BV_F6_VSLIDE1UP : `BV_F6_VSLIDE1DOWN;
         vs1f = $urandom;
       end
     endcase
@@ -433,6 +500,14 @@ module tb_perm;
                                                                 $urandom, $urandom, $urandom, $urandom,
                                                                 $urandom, $urandom, $urandom, $urandom};
     scalar = {$urandom, $urandom};
+    if (op == SLIDEUP || op == SLIDEDOWN) begin
+      // the immediate form carries its zero-extended uimm in the scalar field
+      scalar = (f3 == `BV_OPIVI) ? 64'(vs1f) : pick_offset(max);
+    end
+    if ((op == FSLIDE1UP || op == FSLIDE1DOWN) && ($urandom % 4 != 0)) begin
+      if (sew == 2) scalar[63:32] = '1;
+      if (sew == 1) scalar[63:16] = '1;
+    end
     if ((op == FMV_S_F) && ($urandom % 2)) begin
       if (sew == 2) scalar[63:32] = '1;
       if (sew == 1) scalar[63:16] = '1;
@@ -538,6 +613,7 @@ module tb_perm;
   int latency_worst[4];  // vcpop.m, vmv.x.s, vredsum, masked vredsum
   int kills = 0;
   int resets = 0;
+  int op_runs[OP_COUNT];
 
   task automatic run_uop(bit allow_kill, int measure);
     int kill_at;
@@ -643,6 +719,7 @@ module tb_perm;
         foreach (writes_seen[g])
         if (writes_seen[g] != 0) fail("write from an operation with no destination");
       end
+      op_runs[op]++;
       if (measure >= 0) begin
         int lat = (measure == 2) ? group0_cycle : result_cycle;
         int slot = (measure == 2 && !vm) ? 3 : measure;
@@ -700,6 +777,10 @@ module tb_perm;
       run_uop(1, -1);
     end
 
+    for (int i = 0; i < OP_COUNT; i++) begin
+      $display("COVER %s %0d", op_t'(i).name(), op_runs[i]);
+      if (uops >= 1000 && op_runs[i] == 0) fail($sformatf("%s never completed", op_t'(i).name()));
+    end
     if (errors == 0)
       $display("PASS tb_perm seed=%0d uops=%0d kills=%0d resets=%0d", seed, count, kills, resets);
     else $error("FAIL tb_perm seed=%0d errors=%0d uops=%0d", seed, errors, count);
