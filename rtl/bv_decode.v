@@ -624,8 +624,8 @@ module bv_decode (
   // Remove a line once its feature is in.
   wire unbuilt = (m_cls == `BV_CLS_FP) |
                  (m_cls == `BV_CLS_MUL) |
-                 ((feature == FEAT_SLIDE) & (lmul_log > 5'sd0)) |  // LMUL above 1
-                 (feature == FEAT_GATHER) |
+                 ((feature == FEAT_SLIDE) & (lmul_log > 5'sd0)) |
+                 ((feature == FEAT_GATHER) & ((lmul_log > 5'sd0) | (s1_log > 5'sd0))) |
                  (feature == FEAT_COMPRESS) |
                  (feature == FEAT_IOTA) |
                  (feature == FEAT_FP_REDUCTION) |

@@ -1,4 +1,4 @@
-// Permute and mask unit: scalar moves, mask operations, slides and integer reductions.
+// Permute and mask unit: scalar moves, mask operations, slides, gathers and integer reductions.
 `include "bv_defs.vh"
 
 module bv_perm (
@@ -110,15 +110,17 @@ module bv_perm (
   end
   wire in_widen = (in_funct3 == `BV_OPIVV);
 
-  // SLIDE ROUTING
-  // Slides run in their own engine, and only one engine holds a micro-op at a time, so the
-  // ports are shared by a plain mux.
+  // SHUFFLE ROUTING
+  // Slides and gathers run in their own engine, and only one engine holds a micro-op at a time,
+  // so the ports are shared by a plain mux.
+  wire in_opi = (in_funct3 == `BV_OPIVV) | (in_funct3 == `BV_OPIVX) | (in_funct3 == `BV_OPIVI);
   wire in_slide = (in_funct6[5:1] == 5'b00111) &
-                  ((in_funct3 == `BV_OPIVX) | (in_funct3 == `BV_OPIVI) |
-                   (in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF));
-  wire slide_busy;
-  wire core_uop_valid = s_uop_valid & ~in_slide & ~slide_busy;
-  wire core_resp_valid = s_rd_valid & ~slide_busy;
+                  (in_opi | (in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF));
+  wire in_gather = (in_funct6 == `BV_F6_VRGATHER) & in_opi;
+  wire in_shuffle = in_slide | in_gather;
+  wire shuffle_busy;
+  wire core_uop_valid = s_uop_valid & ~in_shuffle & ~shuffle_busy;
+  wire core_resp_valid = s_rd_valid & ~shuffle_busy;
   wire [2:0] in_red = in_widen ? RED_SUM : in_funct6[2:0];
 
   // First phase of a new micro-op.
@@ -835,71 +837,71 @@ module bv_perm (
     end
   end
 
-  // SLIDE ENGINE
-  wire slide_uop_valid = s_uop_valid & in_slide & ~busy_reg;
-  wire slide_resp_valid = s_rd_valid & slide_busy;
-  wire slide_ready;
-  wire slide_rd_valid;
-  wire [5:0] slide_rd_preg;
-  wire [1:0] slide_rd_group;
-  wire slide_rd_zero;
-  wire slide_wr_valid;
-  wire [5:0] slide_wr_preg;
-  wire [1:0] slide_wr_group;
-  wire [255:0] slide_wr_data;
-  wire slide_rdone_valid;
-  wire [4:0] slide_rdone_rob;
-  wire slide_done_valid;
-  wire [4:0] slide_done_rob;
-  bv_perm_slide u_slide (
+  // SHUFFLE ENGINE
+  wire shuffle_uop_valid = s_uop_valid & in_shuffle & ~busy_reg;
+  wire shuffle_resp_valid = s_rd_valid & shuffle_busy;
+  wire shuffle_ready;
+  wire shuffle_rd_valid;
+  wire [5:0] shuffle_rd_preg;
+  wire [1:0] shuffle_rd_group;
+  wire shuffle_rd_zero;
+  wire shuffle_wr_valid;
+  wire [5:0] shuffle_wr_preg;
+  wire [1:0] shuffle_wr_group;
+  wire [255:0] shuffle_wr_data;
+  wire shuffle_rdone_valid;
+  wire [4:0] shuffle_rdone_rob;
+  wire shuffle_done_valid;
+  wire [4:0] shuffle_done_rob;
+  bv_perm_shuffle u_shuffle (
       .clk          (clk),
       .rst          (rst),
-      .s_uop_valid  (slide_uop_valid),
-      .s_uop_ready  (slide_ready),
+      .s_uop_valid  (shuffle_uop_valid),
+      .s_uop_ready  (shuffle_ready),
       .s_uop        (s_uop),
       .s_kill       (s_kill),
       .s_kill_mask  (s_kill_mask),
-      .m_rd_valid   (slide_rd_valid),
+      .m_rd_valid   (shuffle_rd_valid),
       .m_rd_ready   (m_rd_ready),
-      .m_rd_preg    (slide_rd_preg),
-      .m_rd_group   (slide_rd_group),
-      .m_rd_zero    (slide_rd_zero),
-      .s_rd_valid   (slide_resp_valid),
+      .m_rd_preg    (shuffle_rd_preg),
+      .m_rd_group   (shuffle_rd_group),
+      .m_rd_zero    (shuffle_rd_zero),
+      .s_rd_valid   (shuffle_resp_valid),
       .s_rd_data    (s_rd_data),
-      .m_wr_valid   (slide_wr_valid),
+      .m_wr_valid   (shuffle_wr_valid),
       .m_wr_ready   (m_wr_ready),
-      .m_wr_preg    (slide_wr_preg),
-      .m_wr_group   (slide_wr_group),
-      .m_wr_data    (slide_wr_data),
-      .m_rdone_valid(slide_rdone_valid),
-      .m_rdone_rob  (slide_rdone_rob),
-      .m_done_valid (slide_done_valid),
-      .m_done_rob   (slide_done_rob),
-      .m_busy       (slide_busy)
+      .m_wr_preg    (shuffle_wr_preg),
+      .m_wr_group   (shuffle_wr_group),
+      .m_wr_data    (shuffle_wr_data),
+      .m_rdone_valid(shuffle_rdone_valid),
+      .m_rdone_rob  (shuffle_rdone_rob),
+      .m_done_valid (shuffle_done_valid),
+      .m_done_rob   (shuffle_done_rob),
+      .m_busy       (shuffle_busy)
   );
 
   // PORT MUX
-  assign s_uop_ready = ~busy_reg & slide_ready;
-  assign m_rd_valid = slide_busy ? slide_rd_valid : core_rd_valid;
-  assign m_rd_preg = slide_busy ? slide_rd_preg : rd_preg;
-  assign m_rd_group = slide_busy ? slide_rd_group : rd_group;
-  assign m_rd_zero = slide_busy ? slide_rd_zero : rd_zero;
-  assign m_wr_valid = slide_busy ? slide_wr_valid : core_wr_valid;
-  assign m_wr_preg = slide_busy ? slide_wr_preg : core_wr_preg;
-  assign m_wr_group = slide_busy ? slide_wr_group : core_wr_group;
-  assign m_wr_data = slide_busy ? slide_wr_data : core_wr_data;
+  assign s_uop_ready = ~busy_reg & shuffle_ready;
+  assign m_rd_valid = shuffle_busy ? shuffle_rd_valid : core_rd_valid;
+  assign m_rd_preg = shuffle_busy ? shuffle_rd_preg : rd_preg;
+  assign m_rd_group = shuffle_busy ? shuffle_rd_group : rd_group;
+  assign m_rd_zero = shuffle_busy ? shuffle_rd_zero : rd_zero;
+  assign m_wr_valid = shuffle_busy ? shuffle_wr_valid : core_wr_valid;
+  assign m_wr_preg = shuffle_busy ? shuffle_wr_preg : core_wr_preg;
+  assign m_wr_group = shuffle_busy ? shuffle_wr_group : core_wr_group;
+  assign m_wr_data = shuffle_busy ? shuffle_wr_data : core_wr_data;
   assign m_wr_strb = {32{1'b1}};
   assign m_wr_final = 1'b1;
   assign m_result_valid = result_valid_reg & ~cur_killed;
   assign m_result_rob = rob;
   assign m_result_fp = (funct3 == `BV_OPFVV);
   assign m_result_data = result_reg;
-  assign m_rdone_valid = slide_busy ? slide_rdone_valid : rdone_now;
-  assign m_rdone_rob = slide_busy ? slide_rdone_rob : rob;
-  assign m_done_valid = slide_busy ? slide_done_valid : done_now;
-  assign m_done_rob = slide_busy ? slide_done_rob : rob;
+  assign m_rdone_valid = shuffle_busy ? shuffle_rdone_valid : rdone_now;
+  assign m_rdone_rob = shuffle_busy ? shuffle_rdone_rob : rob;
+  assign m_done_valid = shuffle_busy ? shuffle_done_valid : done_now;
+  assign m_done_rob = shuffle_busy ? shuffle_done_rob : rob;
   assign m_done_fflags = 5'd0;
   assign m_done_vxsat = 1'b0;
-  assign m_idle = ~busy_reg & ~slide_busy;
+  assign m_idle = ~busy_reg & ~shuffle_busy;
 
 endmodule

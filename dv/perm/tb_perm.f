@@ -1,7 +1,7 @@
 +incdir+${BV_ROOT}/rtl
 ${BV_ROOT}/rtl/bv_fifo.v
 ${BV_ROOT}/rtl/bv_perm_fold.v
-${BV_ROOT}/rtl/bv_perm_slide.v
+${BV_ROOT}/rtl/bv_perm_shuffle.v
 ${BV_ROOT}/rtl/bv_perm.v
 ${BV_ROOT}/dv/perm/bv_perm_chk.sv
 ${BV_ROOT}/dv/perm/tb_perm.sv

@@ -142,9 +142,13 @@ module tb_perm;
     SLIDE1UP,
     SLIDE1DOWN,
     FSLIDE1UP,
-    FSLIDE1DOWN
+    FSLIDE1DOWN,
+    GATHER_VV,
+    GATHER_VX,
+    GATHER_VI,
+    GATHER_EI16
   } op_t;
-  localparam int OP_COUNT = 18;
+  localparam int OP_COUNT = 22;
 
   logic [`BV_UOP_W-1:0] uop;
   op_t op;
@@ -331,6 +335,17 @@ module tb_perm;
           endcase
         end
       end
+      GATHER_VV, GATHER_VX, GATHER_VI, GATHER_EI16: begin
+        int max = vlmax(sew, lmul);
+        logic [63:0] index;
+        for (int i = vstart; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          index = (op == GATHER_EI16) ? element({7168'd0, vs1}, i, 16) :
+                  (op == GATHER_VV) ? element({7168'd0, vs1}, i, sewb) : scalar;
+          set_element(expect_vd, i, sewb, (index >= 64'(max)) ? 64'd0 :
+                      element({7168'd0, src}, int'(index), sewb));
+        end
+      end
       default: ;
     endcase
   endtask
@@ -376,6 +391,8 @@ module tb_perm;
     if ((op == FSLIDE1UP || op == FSLIDE1DOWN) && sew == 0) sew = 1 + $urandom % 3;
     // slides are built for groups of one register
     if (op >= SLIDEUP && lmul >= 1 && lmul <= 3) lmul = ($urandom % 2) ? 0 : 5 + $urandom % 3;
+    // vrgatherei16 indices must fit one register as well
+    if (op == GATHER_EI16 && sew == 0 && lmul == 0) lmul = 5 + $urandom % 3;
     if (lmul >= 5 && vlmax(sew, lmul) == 0) lmul = 0;
     vm = (op == MV_X_S || op == FMV_F_S || op == MV_S_X || op == FMV_S_F || op == MLOGIC) ? 1 :
         $urandom % 2;
@@ -472,9 +489,19 @@ module tb_perm;
         f6   = (op == SLIDE1UP) ? `BV_F6_VSLIDE1UP : `BV_F6_VSLIDE1DOWN;
         vs1f = $urandom;
       end
-      default: begin
+      FSLIDE1UP, FSLIDE1DOWN: begin
         f3   = `BV_OPFVF;
         f6   = (op == FSLIDE1UP) ? `BV_F6_VSLIDE1UP : `BV_F6_VSLIDE1DOWN;
+        vs1f = $urandom;
+      end
+      GATHER_VV, GATHER_VX, GATHER_VI: begin
+        f3   = (op == GATHER_VV) ? `BV_OPIVV : (op == GATHER_VX) ? `BV_OPIVX : `BV_OPIVI;
+        f6   = `BV_F6_VRGATHER;
+        vs1f = $urandom;
+      end
+      default: begin
+        f3   = `BV_OPIVV;
+        f6   = `BV_F6_VRGATHEREI16;
         vs1f = $urandom;
       end
     endcase
@@ -500,9 +527,17 @@ module tb_perm;
                                                                 $urandom, $urandom, $urandom, $urandom,
                                                                 $urandom, $urandom, $urandom, $urandom};
     scalar = {$urandom, $urandom};
-    if (op == SLIDEUP || op == SLIDEDOWN) begin
+    if (op == SLIDEUP || op == SLIDEDOWN || op == GATHER_VX || op == GATHER_VI) begin
       // the immediate form carries its zero-extended uimm in the scalar field
       scalar = (f3 == `BV_OPIVI) ? 64'(vs1f) : pick_offset(max);
+    end
+    // gather indices mostly inside VLMAX, with some just past it
+    if ((op == GATHER_VV || op == GATHER_EI16) && ($urandom % 4 != 0)) begin
+      int index_bits = (op == GATHER_EI16) ? 16 : (8 << sew);
+      for (int i = 0; i < 1024 / index_bits; i++) begin
+        logic [63:0] index = $urandom % (max + 4);
+        for (int b = 0; b < index_bits; b++) regs[p1][i*index_bits+b] = index[b];
+      end
     end
     if ((op == FSLIDE1UP || op == FSLIDE1DOWN) && ($urandom % 4 != 0)) begin
       if (sew == 2) scalar[63:32] = '1;
