@@ -626,8 +626,8 @@ module bv_decode (
                  (m_cls == `BV_CLS_MUL) |
                  ((feature == FEAT_SLIDE) & (lmul_log > 5'sd0)) |
                  ((feature == FEAT_GATHER) & ((lmul_log > 5'sd0) | (s1_log > 5'sd0))) |
-                 (feature == FEAT_COMPRESS) |
-                 (feature == FEAT_IOTA) |
+                 ((feature == FEAT_COMPRESS) & (lmul_log > 5'sd0)) |
+                 ((feature == FEAT_IOTA) & (lmul_log > 5'sd0)) |
                  (feature == FEAT_FP_REDUCTION) |
                  ((feature == FEAT_STRIDED) & m_store) |
                  (feature == FEAT_INDEXED) |

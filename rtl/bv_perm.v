@@ -1,4 +1,4 @@
-// Permute and mask unit: scalar moves, mask operations, slides, gathers and integer reductions.
+// Permute and mask unit: scalar moves, mask operations, permutes and integer reductions.
 `include "bv_defs.vh"
 
 module bv_perm (
@@ -111,13 +111,15 @@ module bv_perm (
   wire in_widen = (in_funct3 == `BV_OPIVV);
 
   // SHUFFLE ROUTING
-  // Slides and gathers run in their own engine, and only one engine holds a micro-op at a time,
+  // Slides, gathers, vcompress and viota run in their own engine, and only one engine holds a micro-op at a time,
   // so the ports are shared by a plain mux.
   wire in_opi = (in_funct3 == `BV_OPIVV) | (in_funct3 == `BV_OPIVX) | (in_funct3 == `BV_OPIVI);
   wire in_slide = (in_funct6[5:1] == 5'b00111) &
                   (in_opi | (in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF));
   wire in_gather = (in_funct6 == `BV_F6_VRGATHER) & in_opi;
-  wire in_shuffle = in_slide | in_gather;
+  wire in_compress = in_opm & (in_funct6 == `BV_F6_VCOMPRESS);
+  wire in_iota = in_opm & (in_funct6 == `BV_F6_VMUNARY0) & (in_vs1 == `BV_VMUNARY0_VIOTA);
+  wire in_shuffle = in_slide | in_gather | in_compress | in_iota;
   wire shuffle_busy;
   wire core_uop_valid = s_uop_valid & ~in_shuffle & ~shuffle_busy;
   wire core_resp_valid = s_rd_valid & ~shuffle_busy;

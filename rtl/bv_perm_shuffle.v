@@ -1,4 +1,4 @@
-// Slide and gather engine of the permute unit for groups of one register.
+// Slide, gather, compress and iota engine of the permute unit for groups of one register.
 `include "bv_defs.vh"
 
 module bv_perm_shuffle (
@@ -32,9 +32,10 @@ module bv_perm_shuffle (
   localparam [1:0] PHASE_LOAD = 2'd0;
   localparam [1:0] PHASE_WRITE = 2'd1;
   localparam [1:0] PHASE_FINISH = 2'd2;
+  localparam [1:0] PHASE_PACK = 2'd3;
 
-  // Reads 0 to 3 fetch vs2, 4 to 7 the old destination, 8 to 11 the gather indices and 12 the
-  // v0 group. Steps that an operation does not need are skipped.
+  // Reads 0 to 3 fetch vs2, 4 to 7 the old destination, 8 to 11 vs1 (gather indices or the
+  // compress mask) and 12 the v0 group. Steps that an operation does not need are skipped.
   localparam [3:0] READ_OLD = 4'd4;
   localparam [3:0] READ_INDEX = 4'd8;
   localparam [3:0] READ_MASK = 4'd12;
@@ -49,6 +50,7 @@ module bv_perm_shuffle (
   reg [3:0] resp_count_reg;
   reg [3:0] outstanding_reg;
   reg rdone_sent_reg;
+  reg [7:0] iota_base_reg;
   reg [2:0] write_next_reg;
   reg [2:0] writes_reg;
 
@@ -66,9 +68,11 @@ module bv_perm_shuffle (
   // OPERATION
   wire gather = (funct6 == `BV_F6_VRGATHER) | ((funct6 == `BV_F6_VRGATHEREI16) &
                                                (funct3 == `BV_OPIVV));
-  wire index_vector = (funct3 == `BV_OPIVV);
+  wire compress = (funct3 == `BV_OPMVV) & (funct6 == `BV_F6_VCOMPRESS);
+  wire iota = (funct3 == `BV_OPMVV) & (funct6 == `BV_F6_VMUNARY0);
+  wire index_vector = (funct3 == `BV_OPIVV) | compress;
   wire index16 = (funct6 == `BV_F6_VRGATHEREI16);
-  wire down = funct6[0];
+  wire down = funct6[0] & ~iota & ~compress;
   wire one = (funct3 == `BV_OPMVX) | (funct3 == `BV_OPFVF);
 
   // only entry 0 of each list is used, since every source and destination is one register
@@ -86,9 +90,9 @@ module bv_perm_shuffle (
   wire [3:0] read_end = masked ? 4'd13 : index_vector ? READ_MASK : READ_INDEX;
   function [3:0] step;
     input [3:0] count;
-    input skip_index;
+    input skip;
     begin
-      step = ((count == READ_INDEX - 4'd1) & skip_index) ? READ_MASK : count + 4'd1;
+      step = ((count == READ_INDEX - 4'd1) & skip) ? READ_MASK : count + 4'd1;
     end
   endfunction
   wire skip_index = ~index_vector & masked;
@@ -174,6 +178,68 @@ module bv_perm_shuffle (
     end
   endfunction
 
+  // IOTA COUNTS
+  // The counts of one destination group come from a parallel prefix over its element bits, on
+  // top of the count carried from the groups before it.
+  reg [31:0] iota_bits;
+  reg [255:0] iota_prefix;  // exclusive count of each element slot, 8 bits a slot
+  reg [255:0] iota_sums;
+  reg [6:0] iota_element;
+  reg [5:0] slots;
+  integer k;
+  integer level;
+  always @(*) begin
+    slots = 6'd32 >> sew;
+    for (k = 0; k < 32; k = k + 1) begin
+      iota_element = ({write_next_reg[1:0], 5'd0} >> sew) + k[6:0];
+      iota_bits[k] = (k < slots) & source_reg[{3'd0, iota_element}] & ({4'd0, iota_element} >= vstart) &
+                     ({4'd0, iota_element} < vl) & (~masked | mask_reg[iota_element]);
+      iota_sums[8*k+:8] = {7'd0, iota_bits[k]};
+    end
+    for (level = 0; level < 5; level = level + 1) begin
+      for (k = 31; k >= 0; k = k - 1) begin
+        if (k >= (1 << level)) begin
+          iota_sums[8*k+:8] = iota_sums[8*k+:8] + iota_sums[8*(k-(1<<level))+:8];
+        end
+      end
+    end
+    for (k = 0; k < 32; k = k + 1) begin
+      iota_prefix[8*k+:8] = iota_sums[8*k+:8] - {7'd0, iota_bits[k]};
+    end
+  end
+
+  // COMPRESS PACKING
+  // One selected element moves a cycle, lowest first, into the packed register.
+  reg [127:0] pack_left_reg;
+  reg [7:0] pack_count_reg;
+  reg [1023:0] packed_reg;
+  wire [127:0] pack_lowest = pack_left_reg & (~pack_left_reg + 128'd1);
+  reg [6:0] pack_from;
+  integer p;
+  always @(*) begin
+    pack_from = 7'd0;
+    for (p = 0; p < 128; p = p + 1) begin
+      pack_from = pack_from | ({7{pack_lowest[p]}} & p[6:0]);
+    end
+  end
+  wire [63:0] pack_value = gather_index(source_reg, pack_from, sew);
+  reg [127:0] pack_select;
+  always @(*) begin
+    for (p = 0; p < 128; p = p + 1) begin
+      pack_select[p] = index_reg[p] & (p < vl);
+    end
+  end
+  always @(posedge clk) begin
+    if ((phase_reg == PHASE_PACK) & (pack_left_reg != 128'd0)) begin
+      case (sew)
+        `BV_SEW_8: packed_reg[8*pack_count_reg[6:0]+:8] <= pack_value[7:0];
+        `BV_SEW_16: packed_reg[16*pack_count_reg[5:0]+:16] <= pack_value[15:0];
+        `BV_SEW_32: packed_reg[32*pack_count_reg[4:0]+:32] <= pack_value[31:0];
+        default: packed_reg[64*pack_count_reg[3:0]+:64] <= pack_value;
+      endcase
+    end
+  end
+
   // BYTE ROUTES OF ONE DESTINATION GROUP
   // Each destination byte gets a source byte address, or takes the scalar, a zero or the old
   // byte. Routing is registered ahead of the byte crossbar.
@@ -187,6 +253,7 @@ module bv_perm_shuffle (
   reg [2:0] byte_lane;
   reg [63:0] index;
   reg body;
+  reg [7:0] iota_value;
   integer b;
   always @(*) begin
     for (b = 0; b < 32; b = b + 1) begin
@@ -200,8 +267,17 @@ module bv_perm_shuffle (
       route_scalar[8*b+:8] = insert_value[8*byte_lane+:8];
       route_take[b] = body;
       route_insert[b] = 1'b0;
+      route_address[7*b+:7] = byte_index;
       route_zero[b] = 1'b0;
-      if (gather) begin
+      iota_value = iota_base_reg + iota_prefix[8*(byte_index[4:0]>>sew)+:8];
+      if (compress) begin
+        route_insert[b] = 1'b1;
+        route_take[b] = ({1'b0, element} < pack_count_reg);
+        route_scalar[8*b+:8] = packed_reg[8*byte_index+:8];
+      end else if (iota) begin
+        route_insert[b] = 1'b1;
+        route_scalar[8*b+:8] = (byte_lane == 3'd0) ? iota_value : 8'd0;
+      end else if (gather) begin
         route_address[7*b+:7] = (index[6:0] << sew) | {4'd0, byte_lane};
         route_zero[b] = (index >= {56'd0, vlmax});
       end else if (down) begin
@@ -287,6 +363,9 @@ module bv_perm_shuffle (
       writes_reg <= 3'd0;
       route_valid_reg <= 1'b0;
       out_valid_reg <= 1'b0;
+      pack_left_reg <= 128'd0;
+      pack_count_reg <= 8'd0;
+      iota_base_reg <= 8'd0;
     end else begin
       outstanding_reg <= outstanding_reg + {3'd0, rd_fire} - {3'd0, s_rd_valid};
       if (accept_live) begin
@@ -300,12 +379,21 @@ module bv_perm_shuffle (
         writes_reg <= 3'd0;
         route_valid_reg <= 1'b0;
         out_valid_reg <= 1'b0;
+        iota_base_reg <= 8'd0;
       end else begin
         if (rd_fire) read_count_reg <= step(read_count_reg, skip_index);
         if (s_rd_valid) resp_count_reg <= step(resp_count_reg, skip_index);
         if ((phase_reg == PHASE_LOAD) & ~killed_reg & (resp_count_reg == read_end)) begin
-          phase_reg <= PHASE_WRITE;
+          phase_reg <= compress ? PHASE_PACK : PHASE_WRITE;
+          pack_left_reg <= pack_select;
+          pack_count_reg <= 8'd0;
         end
+        if (phase_reg == PHASE_PACK) begin
+          pack_left_reg <= pack_left_reg & ~pack_lowest;
+          if (pack_left_reg != 128'd0) pack_count_reg <= pack_count_reg + 8'd1;
+          else phase_reg <= PHASE_WRITE;
+        end
+        if (route_load) iota_base_reg <= iota_base_reg + iota_sums[8*31+:8];
         if (route_load) begin
           write_next_reg  <= write_next_reg + 3'd1;
           route_valid_reg <= 1'b1;

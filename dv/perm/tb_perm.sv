@@ -146,9 +146,11 @@ module tb_perm;
     GATHER_VV,
     GATHER_VX,
     GATHER_VI,
-    GATHER_EI16
+    GATHER_EI16,
+    COMPRESS,
+    IOTA
   } op_t;
-  localparam int OP_COUNT = 22;
+  localparam int OP_COUNT = 24;
 
   logic [`BV_UOP_W-1:0] uop;
   op_t op;
@@ -346,6 +348,23 @@ module tb_perm;
                       element({7168'd0, src}, int'(index), sewb));
         end
       end
+      COMPRESS: begin
+        int k = 0;
+        for (int i = 0; i < vl; i++) begin
+          if (vs1[i]) begin
+            set_element(expect_vd, k, sewb, element({7168'd0, src}, i, sewb));
+            k++;
+          end
+        end
+      end
+      IOTA: begin
+        int count = 0;
+        for (int i = vstart; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          set_element(expect_vd, i, sewb, 64'(count));
+          if (src[i]) count++;
+        end
+      end
       default: ;
     endcase
   endtask
@@ -394,7 +413,8 @@ module tb_perm;
     // vrgatherei16 indices must fit one register as well
     if (op == GATHER_EI16 && sew == 0 && lmul == 0) lmul = 5 + $urandom % 3;
     if (lmul >= 5 && vlmax(sew, lmul) == 0) lmul = 0;
-    vm = (op == MV_X_S || op == FMV_F_S || op == MV_S_X || op == FMV_S_F || op == MLOGIC) ? 1 :
+    vm = (op == MV_X_S || op == FMV_F_S || op == MV_S_X || op == FMV_S_F || op == MLOGIC ||
+          op == COMPRESS) ? 1 :
         $urandom % 2;
     max = vlmax(sew, lmul);
     vl = pick_vl(max);
@@ -499,10 +519,20 @@ module tb_perm;
         f6   = `BV_F6_VRGATHER;
         vs1f = $urandom;
       end
-      default: begin
+      GATHER_EI16: begin
         f3   = `BV_OPIVV;
         f6   = `BV_F6_VRGATHEREI16;
         vs1f = $urandom;
+      end
+      COMPRESS: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VCOMPRESS;
+        vs1f = $urandom;
+      end
+      default: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VMUNARY0;
+        vs1f = `BV_VMUNARY0_VIOTA;
       end
     endcase
 
