@@ -628,7 +628,6 @@ module bv_decode (
                  ((feature == FEAT_GATHER) & ((lmul_log > 5'sd0) | (s1_log > 5'sd0))) |
                  ((feature == FEAT_COMPRESS) & (lmul_log > 5'sd0)) |
                  ((feature == FEAT_IOTA) & (lmul_log > 5'sd0)) |
-                 (feature == FEAT_FP_REDUCTION) |
                  ((feature == FEAT_STRIDED) & m_store) |
                  (feature == FEAT_INDEXED) |
                  (feature == FEAT_SEGMENT) |
