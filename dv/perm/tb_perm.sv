@@ -148,9 +148,10 @@ module tb_perm;
     GATHER_VI,
     GATHER_EI16,
     COMPRESS,
-    IOTA
+    IOTA,
+    FRED
   } op_t;
-  localparam int OP_COUNT = 24;
+  localparam int OP_COUNT = 24;  // FRED runs from its vector file only
 
   logic [`BV_UOP_W-1:0] uop;
   op_t op;
@@ -177,6 +178,7 @@ module tb_perm;
   logic [1023:0] expect_vd;
   logic [63:0] expect_result;
   bit expect_fp;
+  logic [4:0] expect_fflags = 0;
 
   // observed
   logic [1023:0] seen_vd;
@@ -619,6 +621,87 @@ module tb_perm;
     return p;
   endfunction
 
+  // FP REDUCTION CASES
+  // Each case takes a random setup and then loads its own operands and expected element 0.
+  task automatic make_fred(int fop, int fsew, int flmul, int fvl, int fvm, int frm,
+                           logic [63:0] fvs1, logic [63:0] fexpected, logic [4:0] fflags,
+                           logic [63:0] felements[$], logic [1023:0] fmask);
+    int sewb = 8 << fsew;
+    int dbits = (fop >= 4) ? 2 * sewb : sewb;
+    logic [8191:0] group = '0;
+    bit [5:0] f6;
+    make_uop(IOTA, fsew, flmul);
+    op = FRED;
+    lmul = flmul;
+    vl = fvl;
+    vm = fvm;
+    z1 = 0;
+    z2 = 0;
+    zm = 0;
+    case (fop)
+      0: f6 = 6'b000001;
+      1: f6 = 6'b000011;
+      2: f6 = 6'b000101;
+      3: f6 = 6'b000111;
+      4: f6 = 6'b110001;
+      default: f6 = 6'b110011;
+    endcase
+    for (int i = 0; i < fvl; i++) for (int b = 0; b < sewb; b++) group[i*sewb+b] = felements[i][b];
+    for (int r = 0; r < 8; r++) regs[p2[r]] = group[1024*r+:1024];
+    for (int b = 0; b < 64; b++) regs[p1][b] = fvs1[b];
+    regs[pm] = fmask;
+    uop[`BV_FUNCT3] = `BV_OPFVV;
+    uop[`BV_FUNCT6] = f6;
+    uop[`BV_VM] = fvm;
+    uop[`BV_UOP_VL] = fvl;
+    uop[`BV_UOP_LMUL] = flmul;
+    uop[`BV_UOP_FRM] = frm;
+    uop[`BV_UOP_Z1] = 8'd0;
+    uop[`BV_UOP_Z2] = 8'd0;
+    uop[`BV_UOP_ZM] = 1'b0;
+    has_dest = 1;
+    has_result = 0;
+    expect_vd = read_reg(pold, zold);
+    for (int b = 0; b < dbits; b++) expect_vd[b] = fexpected[b];
+    expect_fflags = fflags;
+  endtask
+
+  task automatic run_fred_file(string path);
+    int fd = $fopen(path, "r");
+    int fop, fsew, flmul, fvl, fvm, frm, got;
+    logic [63:0] fvs1, fexpected, value;
+    logic [4:0] fflags;
+    logic [1023:0] fmask;
+    logic [63:0] felements[$];
+    int cases = 0;
+    if (fd == 0) begin
+      fail($sformatf("cannot open FP reduction vectors %s", path));
+      return;
+    end
+    while (!$feof(fd)) begin
+      got = $fscanf(fd, "%d %d %d %d %d %d %h %h %h", fop, fsew, flmul, fvl, fvm, frm, fvs1,
+                    fexpected, fflags);
+      if (got <= 0) break;
+      if (got != 9) begin
+        fail("unparsed FP reduction vector line");
+        break;
+      end
+      felements.delete();
+      for (int i = 0; i < fvl; i++) begin
+        if ($fscanf(fd, "%h", value) != 1) fail("short FP reduction vector line");
+        felements.push_back(value);
+      end
+      if ($fscanf(fd, "%h", fmask) != 1) fail("FP reduction vector line without a mask");
+      make_fred(fop, fsew, flmul, fvl, fvm, frm, fvs1, fexpected, fflags, felements, fmask);
+      run_uop(1, -1);
+      expect_fflags = 0;
+      cases++;
+    end
+    $fclose(fd);
+    $display("COVER FRED %0d", cases);
+    if (cases == 0) fail("no FP reduction vectors read");
+  endtask
+
   // PORT MONITORS
   bit active = 0;
 
@@ -663,7 +746,8 @@ module tb_perm;
       if (m_done_valid) begin
         if (!active || killed || m_done_rob != rob) fail("stray done");
         if (rdone_seen == 0) fail("done before rdone");
-        if (m_done_fflags != 0 || m_done_vxsat != 0) fail("flags on an integer operation");
+        if (m_done_fflags !== expect_fflags || m_done_vxsat != 0)
+          fail($sformatf("%s: fflags %b, expected %b", op.name(), m_done_fflags, expect_fflags));
         done_seen++;
       end
     end
@@ -712,7 +796,8 @@ module tb_perm;
     s_kill_mask = 0;
 
     wait_cycles = 0;
-    while (!killed && done_seen == 0 && wait_cycles < 2000) begin
+    // ordered FP sums take one element per adder latency
+    while (!killed && done_seen == 0 && wait_cycles < ((op == FRED) ? 20000 : 2000)) begin
       if (kill_at > 0 && wait_cycles == kill_at && ($urandom % 4 == 0)) begin
         // reset in mid-operation, with the register-file model reset alongside
         rst = 1;
@@ -798,6 +883,7 @@ module tb_perm;
 
   // RUN
   int uops;
+  string fred_path;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("uops=%d", uops)) uops = 3000;
@@ -841,6 +927,8 @@ module tb_perm;
       make_uop(-1, -1, -1);
       run_uop(1, -1);
     end
+
+    if ($value$plusargs("fred_vectors=%s", fred_path)) run_fred_file(fred_path);
 
     for (int i = 0; i < OP_COUNT; i++) begin
       $display("COVER %s %0d", op_t'(i).name(), op_runs[i]);
