@@ -757,10 +757,69 @@ Permute unit
 
 The permute unit takes one micro-op at a time. It reads its sources through
 the central read port, computes, and writes every group of the destination
-once, merged with the old value. Reductions fold in the permute unit from
-groups read through that port, one tree per SEW, instead of folding in the
-lanes. This keeps the lane slots free and meets the latency target for
-unmasked reductions at LMUL = 1.
+once, merged with the old value. Three engines sit behind the two central
+ports, and only the one holding the micro-op drives them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Module
+     - Instructions
+   * - Core
+     - ``bv_perm``
+     - scalar moves, vcpop, vfirst, vmsbf/sif/sof, mask logic, integer
+       reductions (vwredsum and vwredsumu included)
+   * - Shuffle
+     - ``bv_perm_shuffle``
+     - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
+       vfslide1down, vrgather, vrgatherei16, vcompress, viota
+   * - FP reduction
+     - ``bv_perm_fred``
+     - vfredusum, vfredosum, vfwredusum, vfwredosum, vfredmin, vfredmax
+
+Integer reductions fold in the core engine from groups read through the
+central port, one tree per SEW, instead of folding in the lanes. This keeps
+the lane slots free and meets the latency target for unmasked reductions at
+LMUL = 1.
+
+The shuffle engine works on groups of one register (LMUL of 1 or below). It
+reads the four groups of vs2, the four old groups of vd, the four groups of
+vs1 for vrgather.vv, vrgatherei16 and vcompress, and group 0 of v0 when the
+instruction is masked. Each destination group then passes two registered
+stages. The first gives every destination byte a route: a source byte
+address, the scalar, zero, or the old byte. The second is a 128-to-1 byte
+crossbar over vs2. Slides compute the address from the offset, which
+saturates at 255 elements, so offsets past VLMAX and past 2^63 behave as the
+specification says. Gathers compute it from the index and give zero for an
+index at or past VLMAX. viota takes a parallel prefix count of the group's
+mask bits on top of a count carried from the groups before it. vcompress
+first packs the selected elements, one a cycle and lowest first, into a
+register, and then writes it through the same route stage.
+
+The FP reduction engine adds in element order, which the specification
+allows for the unordered forms and which Spike uses, so the result and the
+flags match Spike's. It reads vs1, then one vs2 group at a time (with its v0
+group when masked), and adds one active element per adder latency. The
+adders are three instances of the FMA element path (FP16, FP32 and FP64) fed
+with a multiplier of one, so each sum is rounded once per ``frm``, subnormals
+included. The widening forms pass the element as the path's narrow operand.
+Its product port is fed from the significand shifted up, registered twice,
+in place of a multiplier. A sum takes six cycles per active element, an inactive element one, and
+vfredmin and vfredmax take two. The flags of every step are ORed onto
+``m_done_fflags``.
+
+Every engine reports done one cycle after its last write grant, because the
+lane write of that group lands later in lanes 1 to 3.
+
+Limits of this release:
+
+* Slides, gathers, vcompress and viota with LMUL above 1 raise illegal
+  instruction, as does vrgatherei16 whose index group spans more than one
+  register. Dispatch renames one destination register for a permute
+  micro-op, and the shuffle engine holds one register of each source.
+* The shuffle engine reads its groups before it writes any, so it does not
+  reach one group a cycle. It takes about 13 reads, then 4 writes.
 
 Memory units
 ------------
