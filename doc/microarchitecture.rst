@@ -805,9 +805,9 @@ adders are three instances of the FMA element path (FP16, FP32 and FP64) fed
 with a multiplier of one, so each sum is rounded once per ``frm``, subnormals
 included. The widening forms pass the element as the path's narrow operand.
 Its product port is fed from the significand shifted up, registered twice,
-in place of a multiplier. A sum takes six cycles per active element, an inactive element one, and
-vfredmin and vfredmax take two. The flags of every step are ORed onto
-``m_done_fflags``.
+in place of a multiplier. A sum takes six cycles per active element and one
+per inactive element, and vfredmin and vfredmax take two per active element.
+The flags of every step are ORed onto ``m_done_fflags``.
 
 Every engine reports done one cycle after its last write grant, because the
 lane write of that group lands later in lanes 1 to 3.
