@@ -223,6 +223,7 @@ module tb_dispatch;
   localparam OPCODE_STORE = `BV_OP_STORE_FP;
   localparam F_RESERVED = 1;
   localparam F_UNBUILT = 2;
+  localparam F_ONE_REG = 4;  // built for LMUL of 1 and below
 
   typedef struct {
     bit [31:0] bits;
@@ -241,6 +242,7 @@ module tb_dispatch;
     int no_vtype;
     int body;
     int forbid_vs2;
+    int forbid_vs1;
     int scalar_kind;  // 0 rs1, 1 frs1, 2 simm, 3 uimm
     int nr;  // vmv<nr>r register count
     int mem_eew;
@@ -660,14 +662,23 @@ module tb_dispatch;
         f6 = 6'b001110;
         f3 = 3'b100;
         o.cls = `BV_CLS_PERM;
-        o.flags = F_UNBUILT;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.src1 = SRC_NONE;
+        o.forbid_vs2 = 1;
+        o.body = BODY_ALWAYS;
+        o.flags = F_ONE_REG;
       end
       33: begin
         o.name = "vrgather";
         f6 = 6'b001100;
         f3 = 3'b000;
         o.cls = `BV_CLS_PERM;
-        o.flags = F_UNBUILT;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.src1 = SRC_VEC;
+        o.forbid_vs1 = 1;
+        o.forbid_vs2 = 1;
+        o.body = BODY_ALWAYS;
+        o.flags = F_ONE_REG;
       end
       34: begin
         o.name = "vcompress";
@@ -675,7 +686,14 @@ module tb_dispatch;
         f3 = 3'b010;
         vm = 1;
         o.cls = `BV_CLS_PERM;
-        o.flags = F_UNBUILT;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.src1 = SRC_ONE;
+        o.vm_req = 1;
+        o.vstart0 = 1;
+        o.forbid_vs1 = 1;
+        o.forbid_vs2 = 1;
+        o.body = BODY_ALWAYS;
+        o.flags = F_ONE_REG;
       end
       35: begin
         o.name = "viota";
@@ -683,23 +701,36 @@ module tb_dispatch;
         f3 = 3'b010;
         vs1 = 5'b10000;
         o.src1 = SRC_NONE;
+        o.src2 = SRC_ONE;
         o.cls = `BV_CLS_PERM;
-        o.flags = F_UNBUILT;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.vstart0 = 1;
+        o.forbid_vs2 = 1;
+        o.body = BODY_ALWAYS;
+        o.flags = F_ONE_REG;
       end
       36: begin
         o.name = "vfredusum";
         f6 = 6'b000001;
         f3 = 3'b001;
         o.cls = `BV_CLS_PERM;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.dst = DST_RED;
+        o.src1 = SRC_ONE;
+        o.src2 = SRC_VEC;
+        o.vstart0 = 1;
+        o.body = BODY_VL;
         o.fp = 1;
-        o.flags = F_UNBUILT;
       end
       37: begin
         o.name = "vslide1down";
         f6 = 6'b001111;
         f3 = 3'b110;
         o.cls = `BV_CLS_PERM;
-        o.flags = F_UNBUILT;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.src1 = SRC_NONE;
+        o.body = BODY_ALWAYS;
+        o.flags = F_ONE_REG;
       end
       38: begin
         o.name = "vwmul";
@@ -958,6 +989,7 @@ module tb_dispatch;
 
     if (o.flags & F_RESERVED) why = "reserved encoding";
     else if ((o.flags & F_UNBUILT) != 0) why = {"not built ", o.name};
+    else if ((o.flags & F_ONE_REG) != 0 && lm > 0) why = {"not built ", o.name, " above LMUL 1"};
     else if (!o.no_vtype && spec_vill) why = "vill";
     else if (o.vm_req == 1 && vm == 0) why = "vm must be 1";
     else if (o.vm_req == 0 && vm == 1) why = "vm must be 0";
@@ -976,6 +1008,7 @@ module tb_dispatch;
                                     (o.dst == DST_ONE && o.name != "vmand")))
       why = "masked vd v0";
     else if (o.forbid_vs2 && vd == vs2) why = "vd overlaps vs2";
+    else if (o.forbid_vs1 && vd == vs1) why = "vd overlaps vs1";
     else if (overlap_bad(o, vd, dlog, vs1, s1log, vs2, s2log)) why = "overlap";
 
     ins_illegal[id] = (why != "");
