@@ -264,32 +264,32 @@ module bv_perm (
   end
 
   // BUFFERS
-  wire         tag_valid;
-  wire         tag_ready;
-  wire [  1:0] tag_kind;
-  wire         new_valid;
-  wire         new_ready;
+  wire tag_valid;
+  wire tag_ready;
+  wire [1:0] tag_kind;
+  wire new_valid;
+  wire new_ready;
   wire [511:0] new_data;
-  wire         old_valid;
-  wire         old_ready;
+  wire old_valid;
+  wire old_ready;
   wire [255:0] old_data;
-  wire         write_valid;
-  wire         write_ready;
+  wire write_valid;
+  wire write_ready;
   wire [257:0] write_entry;
-  wire         old_direct;
-  wire [  3:0] tag_count;
-  wire [  3:0] old_count;
-  wire [  3:0] new_count;
-  wire [  3:0] write_count;
-  reg  [  3:0] old_flight_reg;
+  wire old_direct;
+  wire [3:0] tag_count;
+  wire [3:0] old_count;
+  wire [3:0] new_count;
+  wire [3:0] write_count;
+  reg [3:0] old_flight_reg;
 
   // Reads stop while the groups already owed to the write port could overflow the buffers.
-  wire [  4:0] owed = {1'b0, old_flight_reg} + {1'b0, old_count} + {1'b0, write_count};
-  wire         room = (owed < 5'd6) & (new_count < 4'd6) & new_ready & old_ready;
-  wire         tag_room = (tag_count != 4'd8) & tag_ready;
-  wire         reading = (fresh ? core_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
-  wire         core_rd_valid = reading & room & tag_room & ~view_killed;
-  wire         rd_fire = core_rd_valid & m_rd_ready;
+  wire [4:0] owed = {1'b0, old_flight_reg} + {1'b0, old_count} + {1'b0, write_count};
+  wire room = (owed < 5'd6) & (new_count < 4'd6) & new_ready & old_ready;
+  wire tag_room = (tag_count != 4'd8) & tag_ready;
+  wire reading = (fresh ? core_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
+  wire core_rd_valid = reading & room & tag_room & ~view_killed;
+  wire rd_fire = core_rd_valid & m_rd_ready;
 
   // next read position
   reg [1:0] phase_next;

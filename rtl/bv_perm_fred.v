@@ -134,9 +134,9 @@ module bv_perm_fred (
     endcase
   end
   assign m_rd_valid = rd_valid & ~cur_killed;
-  assign m_rd_preg = rd_preg;
+  assign m_rd_preg  = rd_preg;
   assign m_rd_group = rd_group;
-  assign m_rd_zero = rd_zero;
+  assign m_rd_zero  = rd_zero;
   wire rd_fire = m_rd_valid & m_rd_ready;
 
   // SOURCE GROUPS
@@ -339,7 +339,7 @@ module bv_perm_fred (
       end
     endcase
     acc_magnitude = accumulator_reg & top_mask;
-    op_magnitude = operand_reg & top_mask;
+    op_magnitude  = operand_reg & top_mask;
     if (op_sign != acc_sign) begin
       op_less = op_sign;
     end else if (op_sign) begin
@@ -375,9 +375,9 @@ module bv_perm_fred (
     end
   end
   assign m_wr_valid = (state_reg == STATE_WRITE) & ~cur_killed;
-  assign m_wr_preg = pd_list[5:0];
+  assign m_wr_preg  = pd_list[5:0];
   assign m_wr_group = old_group_reg;
-  assign m_wr_data = merged;
+  assign m_wr_data  = merged;
   wire wr_fire = m_wr_valid & m_wr_ready;
 
   // COMPLETION

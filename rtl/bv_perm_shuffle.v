@@ -222,8 +222,8 @@ module bv_perm_shuffle (
       pack_from = pack_from | ({7{pack_lowest[p]}} & p[6:0]);
     end
   end
-  wire [63:0] pack_value = gather_index(source_reg, pack_from, sew);
-  reg [127:0] pack_select;
+  wire [ 63:0] pack_value = gather_index(source_reg, pack_from, sew);
+  reg  [127:0] pack_select;
   always @(*) begin
     for (p = 0; p < 128; p = p + 1) begin
       pack_select[p] = index_reg[p] & (p < vl);
@@ -260,10 +260,8 @@ module bv_perm_shuffle (
       byte_index = {write_next_reg[1:0], b[4:0]};
       element = byte_index >> sew;
       byte_lane = byte_index[2:0] & ~(3'b111 << sew);
-      body = ({4'd0, element} >= vstart) & ({4'd0, element} < vl) &
-             (~masked | mask_reg[element]);
-      index = index_vector ? gather_index(index_reg, element, index16 ? `BV_SEW_16 : sew) :
-              scalar;
+      body = ({4'd0, element} >= vstart) & ({4'd0, element} < vl) & (~masked | mask_reg[element]);
+      index = index_vector ? gather_index(index_reg, element, index16 ? `BV_SEW_16 : sew) : scalar;
       route_scalar[8*b+:8] = insert_value[8*byte_lane+:8];
       route_take[b] = body;
       route_insert[b] = 1'b0;
@@ -337,9 +335,9 @@ module bv_perm_shuffle (
   end
 
   assign m_wr_valid = out_valid_reg & ~killed_reg & ~cur_killed;
-  assign m_wr_preg = pd_list[5:0];
+  assign m_wr_preg  = pd_list[5:0];
   assign m_wr_group = out_group_reg;
-  assign m_wr_data = out_data_reg;
+  assign m_wr_data  = out_data_reg;
 
   // COMPLETION
   wire reads_back = (phase_reg != PHASE_LOAD) | (resp_count_reg == read_end);
