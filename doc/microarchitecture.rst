@@ -820,6 +820,10 @@ Limits of this release:
   micro-op, and the shuffle engine holds one register of each source.
 * The shuffle engine reads its groups before it writes any, so it does not
   reach one group a cycle. It takes about 13 reads, then 4 writes.
+* Timing is not met in either engine. ``make synth`` gives -713 ps into the
+  shuffle engine's route stage (the viota count and its carried base) and
+  -770 ps in the FP64 adder, from the product register into the alignment
+  stage. ``bv_perm`` as a whole is 142,599 cells.
 
 Memory units
 ------------
