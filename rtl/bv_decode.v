@@ -664,11 +664,10 @@ module bv_decode (
                 (opf & ((funct6 == 6'b100000) | (funct6 == 6'b100001) |
                         ((funct6 == 6'b010011) & (vs1 == 5'd0)))));
   wire unbuilt = divide |
-                 (feature == FEAT_SLIDE) |
-                 (feature == FEAT_GATHER) |
-                 (feature == FEAT_COMPRESS) |
-                 (feature == FEAT_IOTA) |
-                 (feature == FEAT_FP_REDUCTION) |
+                 ((feature == FEAT_SLIDE) & (lmul_log > 5'sd0)) |
+                 ((feature == FEAT_GATHER) & ((lmul_log > 5'sd0) | (s1_log > 5'sd0))) |
+                 ((feature == FEAT_COMPRESS) & (lmul_log > 5'sd0)) |
+                 ((feature == FEAT_IOTA) & (lmul_log > 5'sd0)) |
                  ((feature == FEAT_INDEXED) & m_store) |
                  ((feature == FEAT_SEGMENT) & m_store);
 

@@ -136,8 +136,22 @@ module tb_perm;
     MSOF,
     MLOGIC,
     RED,
-    WRED
+    WRED,
+    SLIDEUP,
+    SLIDEDOWN,
+    SLIDE1UP,
+    SLIDE1DOWN,
+    FSLIDE1UP,
+    FSLIDE1DOWN,
+    GATHER_VV,
+    GATHER_VX,
+    GATHER_VI,
+    GATHER_EI16,
+    COMPRESS,
+    IOTA,
+    FRED
   } op_t;
+  localparam int OP_COUNT = 24;  // FRED runs from its vector file only
 
   logic [`BV_UOP_W-1:0] uop;
   op_t op;
@@ -164,6 +178,7 @@ module tb_perm;
   logic [1023:0] expect_vd;
   logic [63:0] expect_result;
   bit expect_fp;
+  logic [4:0] expect_fflags = 0;
 
   // observed
   logic [1023:0] seen_vd;
@@ -197,6 +212,11 @@ module tb_perm;
     logic [63:0] r = v;
     for (int b = bits; b < 64; b++) r[b] = 1'b0;
     return r;
+  endfunction
+
+  function automatic void set_element(ref logic [1023:0] vd, input int idx, input int sewb,
+                                      input logic [63:0] v);
+    for (int b = 0; b < sewb; b++) vd[idx*sewb+b] = v[b];
   endfunction
 
   function automatic int regs_of(int l);
@@ -296,9 +316,74 @@ module tb_perm;
         end
         if (vl > 0) for (int b = 0; b < dbits; b++) expect_vd[b] = acc[b];
       end
+      SLIDEUP, SLIDEDOWN, SLIDE1UP, SLIDE1DOWN, FSLIDE1UP, FSLIDE1DOWN: begin
+        // offsets compare as unsigned 64-bit values
+        logic [64:0] offset = (op == SLIDEUP || op == SLIDEDOWN) ? {1'b0, scalar} : 65'd1;
+        int max = vlmax(sew, lmul);
+        x = scalar;
+        if (op == FSLIDE1UP || op == FSLIDE1DOWN) begin
+          if (sewb == 32 && scalar[63:32] != 32'hffffffff) x = 64'h7fc00000;
+          if (sewb == 16 && scalar[63:16] != 48'hffffffffffff) x = 64'h7e00;
+        end
+        for (int i = vstart; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          case (op)
+            SLIDEUP: if (65'(i) >= offset) set_element(expect_vd, i, sewb, element({7168'd0, src}, i - int'(offset), sewb));
+            SLIDEDOWN:
+            set_element(expect_vd, i, sewb, (65'(i) + offset < 65'(max)) ?
+                        element({7168'd0, src}, i + int'(offset), sewb) : 64'd0);
+            SLIDE1UP, FSLIDE1UP:
+            set_element(expect_vd, i, sewb, (i == 0) ? x : element({7168'd0, src}, i - 1, sewb));
+            default:
+            set_element(expect_vd, i, sewb, (i == vl - 1) ? x : element({7168'd0, src}, i + 1, sewb));
+          endcase
+        end
+      end
+      GATHER_VV, GATHER_VX, GATHER_VI, GATHER_EI16: begin
+        int max = vlmax(sew, lmul);
+        logic [63:0] index;
+        for (int i = vstart; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          index = (op == GATHER_EI16) ? element({7168'd0, vs1}, i, 16) :
+                  (op == GATHER_VV) ? element({7168'd0, vs1}, i, sewb) : scalar;
+          set_element(expect_vd, i, sewb, (index >= 64'(max)) ? 64'd0 :
+                      element({7168'd0, src}, int'(index), sewb));
+        end
+      end
+      COMPRESS: begin
+        int k = 0;
+        for (int i = 0; i < vl; i++) begin
+          if (vs1[i]) begin
+            set_element(expect_vd, k, sewb, element({7168'd0, src}, i, sewb));
+            k++;
+          end
+        end
+      end
+      IOTA: begin
+        int count = 0;
+        for (int i = vstart; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          set_element(expect_vd, i, sewb, 64'(count));
+          if (src[i]) count++;
+        end
+      end
       default: ;
     endcase
   endtask
+
+  // Slide offsets: zero, small, around VLMAX, far past it and past 2^63.
+  function automatic logic [63:0] pick_offset(int max);
+    case ($urandom % 8)
+      0: return 0;
+      1: return 1;
+      2: return (max > 0) ? max - 1 : 0;
+      3: return max;
+      4: return max + $urandom % 300;
+      5: return {1'b1, 31'd0, 32'($urandom % 4)};
+      6: return {$urandom, $urandom};
+      default: return $urandom % (max + 1);
+    endcase
+  endfunction
 
   // RANDOM MICRO-OP
   function automatic int pick_vl(int max);
@@ -319,13 +404,19 @@ module tb_perm;
     bit [4:0] vs1f;
     int nreg;
     int n2;
-    op = (force_op >= 0) ? op_t'(force_op) : op_t'($urandom % 12);
+    op = (force_op >= 0) ? op_t'(force_op) : op_t'($urandom % OP_COUNT);
     sew = (force_sew >= 0) ? force_sew : $urandom % 4;
     lmul = (force_lmul >= 0) ? force_lmul : (($urandom % 4 == 0) ? 5 + $urandom % 3 : $urandom % 4);
     if ((op == FMV_F_S || op == FMV_S_F) && sew == 0) sew = 1 + $urandom % 3;
     if (op == WRED && sew == 3) sew = 2;
+    if ((op == FSLIDE1UP || op == FSLIDE1DOWN) && sew == 0) sew = 1 + $urandom % 3;
+    // slides are built for groups of one register
+    if (op >= SLIDEUP && lmul >= 1 && lmul <= 3) lmul = ($urandom % 2) ? 0 : 5 + $urandom % 3;
+    // vrgatherei16 indices must fit one register as well
+    if (op == GATHER_EI16 && sew == 0 && lmul == 0) lmul = 5 + $urandom % 3;
     if (lmul >= 5 && vlmax(sew, lmul) == 0) lmul = 0;
-    vm = (op == MV_X_S || op == FMV_F_S || op == MV_S_X || op == FMV_S_F || op == MLOGIC) ? 1 :
+    vm = (op == MV_X_S || op == FMV_F_S || op == MV_S_X || op == FMV_S_F || op == MLOGIC ||
+          op == COMPRESS) ? 1 :
         $urandom % 2;
     max = vlmax(sew, lmul);
     vl = pick_vl(max);
@@ -404,11 +495,46 @@ module tb_perm;
         f6   = {3'b000, func[2:0]};
         vs1f = $urandom;
       end
-      default: begin
+      WRED: begin
         func = $urandom % 2;
         f3   = `BV_OPIVV;
         f6   = func ? `BV_F6_VWREDSUM : `BV_F6_VWREDSUMU;
         vs1f = $urandom;
+      end
+      SLIDEUP, SLIDEDOWN: begin
+        f3   = ($urandom % 2) ? `BV_OPIVI : `BV_OPIVX;
+        f6   = (op == SLIDEUP) ? `BV_F6_VSLIDEUP : `BV_F6_VSLIDEDOWN;
+        vs1f = $urandom;
+      end
+      SLIDE1UP, SLIDE1DOWN: begin
+        f3   = `BV_OPMVX;
+        f6   = (op == SLIDE1UP) ? `BV_F6_VSLIDE1UP : `BV_F6_VSLIDE1DOWN;
+        vs1f = $urandom;
+      end
+      FSLIDE1UP, FSLIDE1DOWN: begin
+        f3   = `BV_OPFVF;
+        f6   = (op == FSLIDE1UP) ? `BV_F6_VSLIDE1UP : `BV_F6_VSLIDE1DOWN;
+        vs1f = $urandom;
+      end
+      GATHER_VV, GATHER_VX, GATHER_VI: begin
+        f3   = (op == GATHER_VV) ? `BV_OPIVV : (op == GATHER_VX) ? `BV_OPIVX : `BV_OPIVI;
+        f6   = `BV_F6_VRGATHER;
+        vs1f = $urandom;
+      end
+      GATHER_EI16: begin
+        f3   = `BV_OPIVV;
+        f6   = `BV_F6_VRGATHEREI16;
+        vs1f = $urandom;
+      end
+      COMPRESS: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VCOMPRESS;
+        vs1f = $urandom;
+      end
+      default: begin
+        f3   = `BV_OPMVV;
+        f6   = `BV_F6_VMUNARY0;
+        vs1f = `BV_VMUNARY0_VIOTA;
       end
     endcase
 
@@ -433,6 +559,22 @@ module tb_perm;
                                                                 $urandom, $urandom, $urandom, $urandom,
                                                                 $urandom, $urandom, $urandom, $urandom};
     scalar = {$urandom, $urandom};
+    if (op == SLIDEUP || op == SLIDEDOWN || op == GATHER_VX || op == GATHER_VI) begin
+      // the immediate form carries its zero-extended uimm in the scalar field
+      scalar = (f3 == `BV_OPIVI) ? 64'(vs1f) : pick_offset(max);
+    end
+    // gather indices mostly inside VLMAX, with some just past it
+    if ((op == GATHER_VV || op == GATHER_EI16) && ($urandom % 4 != 0)) begin
+      int index_bits = (op == GATHER_EI16) ? 16 : (8 << sew);
+      for (int i = 0; i < 1024 / index_bits; i++) begin
+        logic [63:0] index = $urandom % (max + 4);
+        for (int b = 0; b < index_bits; b++) regs[p1][i*index_bits+b] = index[b];
+      end
+    end
+    if ((op == FSLIDE1UP || op == FSLIDE1DOWN) && ($urandom % 4 != 0)) begin
+      if (sew == 2) scalar[63:32] = '1;
+      if (sew == 1) scalar[63:16] = '1;
+    end
     if ((op == FMV_S_F) && ($urandom % 2)) begin
       if (sew == 2) scalar[63:32] = '1;
       if (sew == 1) scalar[63:16] = '1;
@@ -479,6 +621,87 @@ module tb_perm;
     return p;
   endfunction
 
+  // FP REDUCTION CASES
+  // Each case takes a random setup and then loads its own operands and expected element 0.
+  task automatic make_fred(int fop, int fsew, int flmul, int fvl, int fvm, int frm,
+                           logic [63:0] fvs1, logic [63:0] fexpected, logic [4:0] fflags,
+                           logic [63:0] felements[$], logic [1023:0] fmask);
+    int sewb = 8 << fsew;
+    int dbits = (fop >= 4) ? 2 * sewb : sewb;
+    logic [8191:0] group = '0;
+    bit [5:0] f6;
+    make_uop(IOTA, fsew, flmul);
+    op = FRED;
+    lmul = flmul;
+    vl = fvl;
+    vm = fvm;
+    z1 = 0;
+    z2 = 0;
+    zm = 0;
+    case (fop)
+      0: f6 = 6'b000001;
+      1: f6 = 6'b000011;
+      2: f6 = 6'b000101;
+      3: f6 = 6'b000111;
+      4: f6 = 6'b110001;
+      default: f6 = 6'b110011;
+    endcase
+    for (int i = 0; i < fvl; i++) for (int b = 0; b < sewb; b++) group[i*sewb+b] = felements[i][b];
+    for (int r = 0; r < 8; r++) regs[p2[r]] = group[1024*r+:1024];
+    for (int b = 0; b < 64; b++) regs[p1][b] = fvs1[b];
+    regs[pm] = fmask;
+    uop[`BV_FUNCT3] = `BV_OPFVV;
+    uop[`BV_FUNCT6] = f6;
+    uop[`BV_VM] = fvm;
+    uop[`BV_UOP_VL] = fvl;
+    uop[`BV_UOP_LMUL] = flmul;
+    uop[`BV_UOP_FRM] = frm;
+    uop[`BV_UOP_Z1] = 8'd0;
+    uop[`BV_UOP_Z2] = 8'd0;
+    uop[`BV_UOP_ZM] = 1'b0;
+    has_dest = 1;
+    has_result = 0;
+    expect_vd = read_reg(pold, zold);
+    for (int b = 0; b < dbits; b++) expect_vd[b] = fexpected[b];
+    expect_fflags = fflags;
+  endtask
+
+  task automatic run_fred_file(string path);
+    int fd = $fopen(path, "r");
+    int fop, fsew, flmul, fvl, fvm, frm, got;
+    logic [63:0] fvs1, fexpected, value;
+    logic [4:0] fflags;
+    logic [1023:0] fmask;
+    logic [63:0] felements[$];
+    int cases = 0;
+    if (fd == 0) begin
+      fail($sformatf("cannot open FP reduction vectors %s", path));
+      return;
+    end
+    while (!$feof(fd)) begin
+      got = $fscanf(fd, "%d %d %d %d %d %d %h %h %h", fop, fsew, flmul, fvl, fvm, frm, fvs1,
+                    fexpected, fflags);
+      if (got <= 0) break;
+      if (got != 9) begin
+        fail("unparsed FP reduction vector line");
+        break;
+      end
+      felements.delete();
+      for (int i = 0; i < fvl; i++) begin
+        if ($fscanf(fd, "%h", value) != 1) fail("short FP reduction vector line");
+        felements.push_back(value);
+      end
+      if ($fscanf(fd, "%h", fmask) != 1) fail("FP reduction vector line without a mask");
+      make_fred(fop, fsew, flmul, fvl, fvm, frm, fvs1, fexpected, fflags, felements, fmask);
+      run_uop(1, -1);
+      expect_fflags = 0;
+      cases++;
+    end
+    $fclose(fd);
+    $display("COVER FRED %0d", cases);
+    if (cases == 0) fail("no FP reduction vectors read");
+  endtask
+
   // PORT MONITORS
   bit active = 0;
 
@@ -523,7 +746,8 @@ module tb_perm;
       if (m_done_valid) begin
         if (!active || killed || m_done_rob != rob) fail("stray done");
         if (rdone_seen == 0) fail("done before rdone");
-        if (m_done_fflags != 0 || m_done_vxsat != 0) fail("flags on an integer operation");
+        if (m_done_fflags !== expect_fflags || m_done_vxsat != 0)
+          fail($sformatf("%s: fflags %b, expected %b", op.name(), m_done_fflags, expect_fflags));
         done_seen++;
       end
     end
@@ -538,6 +762,7 @@ module tb_perm;
   int latency_worst[4];  // vcpop.m, vmv.x.s, vredsum, masked vredsum
   int kills = 0;
   int resets = 0;
+  int op_runs[OP_COUNT];
 
   task automatic run_uop(bit allow_kill, int measure);
     int kill_at;
@@ -571,7 +796,8 @@ module tb_perm;
     s_kill_mask = 0;
 
     wait_cycles = 0;
-    while (!killed && done_seen == 0 && wait_cycles < 2000) begin
+    // ordered FP sums take one element per adder latency
+    while (!killed && done_seen == 0 && wait_cycles < ((op == FRED) ? 20000 : 2000)) begin
       if (kill_at > 0 && wait_cycles == kill_at && ($urandom % 4 == 0)) begin
         // reset in mid-operation, with the register-file model reset alongside
         rst = 1;
@@ -643,6 +869,7 @@ module tb_perm;
         foreach (writes_seen[g])
         if (writes_seen[g] != 0) fail("write from an operation with no destination");
       end
+      op_runs[op]++;
       if (measure >= 0) begin
         int lat = (measure == 2) ? group0_cycle : result_cycle;
         int slot = (measure == 2 && !vm) ? 3 : measure;
@@ -656,6 +883,7 @@ module tb_perm;
 
   // RUN
   int uops;
+  string fred_path;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("uops=%d", uops)) uops = 3000;
@@ -700,6 +928,12 @@ module tb_perm;
       run_uop(1, -1);
     end
 
+    if ($value$plusargs("fred_vectors=%s", fred_path)) run_fred_file(fred_path);
+
+    for (int i = 0; i < OP_COUNT; i++) begin
+      $display("COVER %s %0d", op_t'(i).name(), op_runs[i]);
+      if (uops >= 1000 && op_runs[i] == 0) fail($sformatf("%s never completed", op_t'(i).name()));
+    end
     if (errors == 0)
       $display("PASS tb_perm seed=%0d uops=%0d kills=%0d resets=%0d", seed, count, kills, resets);
     else $error("FAIL tb_perm seed=%0d errors=%0d uops=%0d", seed, errors, count);
