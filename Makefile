@@ -118,6 +118,20 @@ $(FPU_VECTOR_DIR)/%.vec: dv/fpu/fpu_vectors.py
 
 test: fpu_vectors
 
+# PERMUTE FP REDUCTION CASES
+# Written at test time by their generator from softfloat results and never committed.
+PERM_VECTOR_DIR = build/perm
+
+.PHONY: perm_vectors
+
+perm_vectors: $(PERM_VECTOR_DIR)/fred_s1.vec $(PERM_VECTOR_DIR)/fred_s2.vec
+
+$(PERM_VECTOR_DIR)/fred_s%.vec: dv/perm/fred_vectors.py dv/fpu/fpu_vectors.py
+	@mkdir -p $(PERM_VECTOR_DIR)
+	python3 dv/perm/fred_vectors.py $@ $* 400
+
+test: perm_vectors
+
 # Runs every vector of seed 1 that Spike can express, and a random sample, in Spike (outside CI).
 fpu_spike_check:
 	python3 dv/fpu/spike_check.py $(SPIKE) $(FPU_VECTOR_DIR)/spike 3000
