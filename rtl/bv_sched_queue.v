@@ -251,7 +251,9 @@ module bv_sched_queue #(
         wire [3:0] ready_mask = ready[4*SLOT_PM+:4];
         wire ok1 = ~rd1 | ready1[{slot1, g1}];
         wire ok2 = ~rd2 | ready2[{slot2, g2}];
-        wire ok_old = ready_old[gd];
+        // The last step of a mask-producing entry also copies every group above its own from
+        // the old destination, so it waits for all of them.
+        wire ok_old = (is_maskgen & step_last[i]) ? &ready_old : ready_old[gd];
         wire ok_mask = ~rdm | ready_mask[mask_word];
         assign step_ready[i] = ok1 & ok2 & ok_old & ok_mask;
 

@@ -280,6 +280,9 @@ module tb_sched;
     if (e.rd1) ok &= board[list_at(e.uop[`BV_UOP_P1], t.slot1)*4+t.g1];
     if (e.rd2 && !t.no_src2) ok &= board[list_at(e.uop[`BV_UOP_P2], t.slot)*4+t.g2];
     ok &= board[list_at(e.uop[`BV_UOP_POLD], 0)*4+t.gd];
+    // the last step of a mask-producing entry copies the old groups above its own
+    if (e.uop[`BV_UOP_SHAPE] == `BV_SHAPE_MASKGEN && e.step == t.last)
+      for (int g = 0; g < 4; g++) ok &= board[list_at(e.uop[`BV_UOP_POLD], 0)*4+g];
     if (!e.uop[`BV_VM]) ok &= board[e.uop[`BV_UOP_PM]*4+t.mg];
     return ok;
   endfunction
