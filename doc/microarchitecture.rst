@@ -192,6 +192,8 @@ each shape are:
 * ``MASKGEN``: steps 0 to 4n-1 for n source registers, step s reads group
   s mod 4 of source register s/4. The packer writes destination groups as
   they complete and copies the old value into every group no step touches.
+  The last step, which makes those copies, waits until every group of the
+  old destination is ready.
   Only the oldest ``MASKGEN`` entry of a queue may start, so two packers'
   worth of state is never needed in one class.
 
