@@ -268,9 +268,7 @@ permute units one pair each. Dispatch counts the micro-ops of each
 instruction. The load and store units send one status report per instruction
 (trap or trap-free, cause, tval, vstart and, for fault-only-first, the new vl)
 once every request has been translated or the first fault is known. A store
-is done when its last write has its B response. The ROB registers every
-completion and status event once as it arrives, so an event counts in the
-cycle after it is sent.
+is done when its last write has its B response.
 
 Translation requests
 ~~~~~~~~~~~~~~~~~~~~

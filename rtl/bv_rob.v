@@ -170,61 +170,18 @@ module bv_rob #(
   wire [`BV_ROB_W-1:0] retire = retire_reg[`BV_ROB_W-1:0];
   wire [PTR_W-1:0] count = tail_reg - head_reg;
 
-  // EVENT INPUTS
-  // Completion and status events are registered once on entry. They come from the ends of long
-  // paths in the other units, and each one fans out to every entry.
-  reg [EVENTS-1:0] event_rdone_valid_reg;
-  reg [EVENTS*5-1:0] event_rdone_rob_reg;
-  reg [EVENTS-1:0] event_done_valid_reg;
-  reg [EVENTS*5-1:0] event_done_rob_reg;
-  reg [EVENTS*5-1:0] event_done_fflags_reg;
-  reg [EVENTS-1:0] event_done_vxsat_reg;
-  reg ld_status_valid_reg;
-  reg [4:0] ld_status_rob_reg;
-  reg ld_status_trap_reg;
-  reg [4:0] ld_status_cause_reg;
-  reg [63:0] ld_status_tval_reg;
-  reg [10:0] ld_status_vstart_reg;
-  reg ld_status_vl_valid_reg;
-  reg [10:0] ld_status_vl_reg;
-  reg st_status_valid_reg;
-  reg [4:0] st_status_rob_reg;
-  reg st_status_trap_reg;
-  reg [4:0] st_status_cause_reg;
-  reg [63:0] st_status_tval_reg;
-  reg [10:0] st_status_vstart_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      event_rdone_valid_reg <= {EVENTS{1'b0}};
-      event_done_valid_reg <= {EVENTS{1'b0}};
-      ld_status_valid_reg <= 1'b0;
-      st_status_valid_reg <= 1'b0;
-    end else begin
-      event_rdone_valid_reg <= {s_pm_rdone_valid, s_st_rdone_valid, s_ld_rdone_valid, s_seq_rdone_valid};
-      event_done_valid_reg <= {s_pm_done_valid, s_st_done_valid, s_ld_done_valid, s_seq_done_valid};
-      ld_status_valid_reg <= s_ld_status_valid;
-      st_status_valid_reg <= s_st_status_valid;
-    end
-    event_rdone_rob_reg <= {s_pm_rdone_rob, s_st_rdone_rob, s_ld_rdone_rob, s_seq_rdone_rob};
-    event_done_rob_reg <= {s_pm_done_rob, s_st_done_rob, s_ld_done_rob, s_seq_done_rob};
-    event_done_fflags_reg <= {s_pm_done_fflags, 10'd0, s_seq_done_fflags};
-    event_done_vxsat_reg <= {s_pm_done_vxsat, 2'b00, s_seq_done_vxsat};
-    ld_status_rob_reg <= s_ld_status_rob;
-    ld_status_trap_reg <= s_ld_status_trap;
-    ld_status_cause_reg <= s_ld_status_cause;
-    ld_status_tval_reg <= s_ld_status_tval;
-    ld_status_vstart_reg <= s_ld_status_vstart;
-    ld_status_vl_valid_reg <= s_ld_status_vl_valid;
-    ld_status_vl_reg <= s_ld_status_vl;
-    st_status_rob_reg <= s_st_status_rob;
-    st_status_trap_reg <= s_st_status_trap;
-    st_status_cause_reg <= s_st_status_cause;
-    st_status_tval_reg <= s_st_status_tval;
-    st_status_vstart_reg <= s_st_status_vstart;
-  end
-
   // EVENT COUNTS
+  wire [EVENTS-1:0] rdone_valid = {
+    s_pm_rdone_valid, s_st_rdone_valid, s_ld_rdone_valid, s_seq_rdone_valid
+  };
+  wire [EVENTS*5-1:0] rdone_rob = {s_pm_rdone_rob, s_st_rdone_rob, s_ld_rdone_rob, s_seq_rdone_rob};
+  wire [EVENTS-1:0] done_valid = {
+    s_pm_done_valid, s_st_done_valid, s_ld_done_valid, s_seq_done_valid
+  };
+  wire [EVENTS*5-1:0] done_rob = {s_pm_done_rob, s_st_done_rob, s_ld_done_rob, s_seq_done_rob};
+  wire [EVENTS*5-1:0] done_fflags = {s_pm_done_fflags, 10'd0, s_seq_done_fflags};
+  wire [EVENTS-1:0] done_vxsat = {s_pm_done_vxsat, 2'b00, s_seq_done_vxsat};
+
   reg [3:0] rdone_add[0:DEPTH-1];
   reg [3:0] done_add[0:DEPTH-1];
   reg [4:0] fflags_add[0:DEPTH-1];
@@ -236,11 +193,11 @@ module bv_rob #(
       fflags_add[e] = 5'd0;
       vxsat_add[e]  = 1'b0;
       for (p = 0; p < EVENTS; p = p + 1) begin
-        if (event_rdone_valid_reg[p] && event_rdone_rob_reg[p*5+:5] == e[4:0]) rdone_add[e] = rdone_add[e] + 4'd1;
-        if (event_done_valid_reg[p] && event_done_rob_reg[p*5+:5] == e[4:0]) begin
+        if (rdone_valid[p] && rdone_rob[p*5+:5] == e[4:0]) rdone_add[e] = rdone_add[e] + 4'd1;
+        if (done_valid[p] && done_rob[p*5+:5] == e[4:0]) begin
           done_add[e]   = done_add[e] + 4'd1;
-          fflags_add[e] = fflags_add[e] | event_done_fflags_reg[p*5+:5];
-          vxsat_add[e]  = vxsat_add[e] | event_done_vxsat_reg[p];
+          fflags_add[e] = fflags_add[e] | done_fflags[p*5+:5];
+          vxsat_add[e]  = vxsat_add[e] | done_vxsat[p];
         end
       end
     end
@@ -348,8 +305,8 @@ module bv_rob #(
             dispatched_reg[e] <= 1'b1;
             if (s_last_known) known_reg[e] <= 1'b1;
           end
-          if ((ld_status_valid_reg && ld_status_rob_reg == e[4:0]) ||
-              (st_status_valid_reg && st_status_rob_reg == e[4:0])) begin
+          if ((s_ld_status_valid && s_ld_status_rob == e[4:0]) ||
+              (s_st_status_valid && s_st_status_rob == e[4:0])) begin
             known_reg[e] <= 1'b1;
           end
         end
@@ -371,18 +328,18 @@ module bv_rob #(
         vd_reg[e] <= s_alloc_vd;
         cfg_vtype_reg[e] <= s_alloc_vtype;
         cfg_vl_reg[e] <= s_alloc_vl;
-      end else if (ld_status_valid_reg && ld_status_rob_reg == e[4:0]) begin
-        trap_reg[e] <= ld_status_trap_reg;
-        cause_reg[e] <= ld_status_cause_reg;
-        tval_reg[e] <= ld_status_tval_reg;
-        vstart_reg[e] <= ld_status_vstart_reg;
-        vl_valid_reg[e] <= ld_status_vl_valid_reg;
-        vl_reg[e] <= ld_status_vl_reg;
-      end else if (st_status_valid_reg && st_status_rob_reg == e[4:0]) begin
-        trap_reg[e]   <= st_status_trap_reg;
-        cause_reg[e]  <= st_status_cause_reg;
-        tval_reg[e]   <= st_status_tval_reg;
-        vstart_reg[e] <= st_status_vstart_reg;
+      end else if (s_ld_status_valid && s_ld_status_rob == e[4:0]) begin
+        trap_reg[e] <= s_ld_status_trap;
+        cause_reg[e] <= s_ld_status_cause;
+        tval_reg[e] <= s_ld_status_tval;
+        vstart_reg[e] <= s_ld_status_vstart;
+        vl_valid_reg[e] <= s_ld_status_vl_valid;
+        vl_reg[e] <= s_ld_status_vl;
+      end else if (s_st_status_valid && s_st_status_rob == e[4:0]) begin
+        trap_reg[e]   <= s_st_status_trap;
+        cause_reg[e]  <= s_st_status_cause;
+        tval_reg[e]   <= s_st_status_tval;
+        vstart_reg[e] <= s_st_status_vstart;
       end
     end
   end
