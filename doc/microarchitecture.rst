@@ -200,8 +200,8 @@ each shape are:
 * ``MASKGEN``: steps 0 to 4n-1 for n source registers, step s reads group
   s mod 4 of source register s/4. The packer writes destination groups as
   they complete and copies the old value into every group no step touches.
-  Those copies are made by the last step, so it waits until every group of
-  the old destination from its own group upward is ready.
+  The last step, which makes those copies, waits until every group of the
+  old destination is ready.
   Only the oldest ``MASKGEN`` entry of a queue may start, so two packers'
   worth of state is never needed in one class.
 
@@ -279,9 +279,7 @@ permute units one pair each. Dispatch counts the micro-ops of each
 instruction. The load and store units send one status report per instruction
 (trap or trap-free, cause, tval, vstart and, for fault-only-first, the new vl)
 once every request has been translated or the first fault is known. A store
-is done when its last write has its B response. The ROB registers every
-completion and status event once as it arrives, so an event counts in the
-cycle after it is sent.
+is done when its last write has its B response.
 
 Translation requests
 ~~~~~~~~~~~~~~~~~~~~
