@@ -1,427 +1,406 @@
-// Places one group-op of a lane class into free bank read and write slots.
+// Placement test of the staged group-ops of the three lane classes, and the slots of the taken forms.
 `include "bv_defs.vh"
 
 module bv_seq_place #(
-    parameter CLS = 0,
-    parameter NC  = `BV_SEQ_HORIZON
+    parameter H = `BV_SEQ_HORIZON
 ) (
-    input  wire                 s_valid,
-    input  wire [`BV_GOP_W-1:0] s_gop,
-    input  wire [     NC*4-1:0] s_rbusy,
-    input  wire [     NC*4-1:0] s_wbusy,
-    input  wire [       NC-1:0] s_xwbusy,
-    input  wire [       NC-1:0] s_evrbusy,
-    input  wire [       NC-1:0] s_evdbusy,
-    input  wire [     3*NC-1:0] s_routebusy,
-    input  wire [          4:0] s_lastf,
-    input  wire [          4:0] s_wmax,
-    input  wire [       NC-1:0] s_fubusy,
-    output wire                 m_ready,
-    output wire                 m_accept,
-    output wire [     NC*4-1:0] m_rbusy,
-    output wire [     NC*4-1:0] m_wbusy,
-    output reg  [     NC*4-1:0] m_rd_set,
-    output reg  [   NC*4*6-1:0] m_rd_addr,
-    output reg  [     NC*4-1:0] m_wr_set,
-    output reg  [   NC*4*6-1:0] m_wr_addr,
-    output reg  [   NC*4*4-1:0] m_wr_src,
-    output reg  [     NC*4-1:0] m_wr_old_en,
-    output reg  [   NC*4*2-1:0] m_wr_old_bank,
-    output reg  [     NC*4-1:0] m_wr_wake,
-    output reg  [   NC*4*2-1:0] m_wr_age,
-    output reg  [          4:0] m_wmax,
-    output reg  [       NC-1:0] m_xw_set,
-    output reg  [     3*NC-1:0] m_route_set,
-    output reg  [   3*NC*2-1:0] m_route_bank,
-    output reg  [       NC-1:0] m_evr_set,
-    output reg  [       NC-1:0] m_evd_set,
-    output reg  [          4:0] m_fu_off,
-    output wire [`BV_LFU_W-1:0] m_fu_field,
-    output wire [         14:0] m_route_param,
-    output wire [         23:0] m_post
+    input wire [`BV_LANE_CLASSES-1:0] s_valid,
+    input wire [`BV_LANE_CLASSES-1:0] s_killed,
+    input wire [`BV_LANE_CLASSES*6-1:0] s_pd,
+    input wire [`BV_LANE_CLASSES*5-1:0] s_rob,
+    input wire [`BV_LANE_CLASSES*8-1:0] s_rd_en,
+    input wire [`BV_LANE_CLASSES*40-1:0] s_rd_off,
+    input wire [`BV_LANE_CLASSES*16-1:0] s_rd_bank,
+    input wire [`BV_LANE_CLASSES*48-1:0] s_rd_addr,
+    input wire [`BV_LANE_CLASSES*8-1:0] s_rd_local,
+    input wire [`BV_LANE_CLASSES*3-1:0] s_route_en,
+    input wire [`BV_LANE_CLASSES*15-1:0] s_route_off,
+    input wire [`BV_LANE_CLASSES*6-1:0] s_route_bank,
+    input wire [`BV_LANE_CLASSES*4-1:0] s_wr_en,
+    input wire [`BV_LANE_CLASSES*20-1:0] s_wr_off,
+    input wire [`BV_LANE_CLASSES*8-1:0] s_wr_bank,
+    input wire [`BV_LANE_CLASSES*16-1:0] s_wr_src,
+    input wire [`BV_LANE_CLASSES*4-1:0] s_wr_old_en,
+    input wire [`BV_LANE_CLASSES*8-1:0] s_wr_old_bank,
+    input wire [`BV_LANE_CLASSES*4-1:0] s_wr_wake,
+    input wire [`BV_LANE_CLASSES-1:0] s_unit_write,
+    input wire [`BV_LANE_CLASSES-1:0] s_post,
+    input wire [`BV_LANE_CLASSES-1:0] s_divide,
+    input wire [`BV_LANE_CLASSES*5-1:0] s_start,
+    input wire [`BV_LANE_CLASSES-1:0] s_last,
+    input wire [`BV_LANE_CLASSES*4-1:0] s_base_delay,
+    input wire [`BV_LANE_CLASSES*9-1:0] s_forms_ok,
+    input wire [H*4-1:0] s_rd_blocked,
+    input wire [H*4-1:0] s_wr_blocked,
+    input wire [`BV_LANE_CLASSES*H-1:0] s_xw_busy,
+    input wire [`BV_LANE_CLASSES*H-1:0] s_fu_busy,
+    input wire [9*H-1:0] s_route_busy,
+    input wire [1:0] s_divider_busy,
+    input wire [`BV_LANE_CLASSES-1:0] s_track_room,
+    output wire [`BV_LANE_CLASSES-1:0] m_accept,
+    output wire [`BV_LANE_CLASSES*4-1:0] m_form,
+    output wire [`BV_LANE_CLASSES*4-1:0] m_delay,
+    output wire [`BV_LANE_CLASSES*2-1:0] m_late,
+    output wire [`BV_LANE_CLASSES*5-1:0] m_start,
+    output wire [3:0] m_rd_next,  // banks a staged group-op may read next cycle
+    output wire [`BV_LANE_CLASSES*H*4-1:0] m_rd_en,
+    output wire [`BV_LANE_CLASSES*H*24-1:0] m_rd_addr,
+    output wire [`BV_LANE_CLASSES*H*4-1:0] m_wr_en,
+    output wire [`BV_LANE_CLASSES*H*24-1:0] m_wr_addr,
+    output wire [`BV_LANE_CLASSES*H*16-1:0] m_wr_src,
+    output wire [`BV_LANE_CLASSES*H*4-1:0] m_wr_old_en,
+    output wire [`BV_LANE_CLASSES*H*8-1:0] m_wr_old_bank,
+    output wire [`BV_LANE_CLASSES*H*4-1:0] m_wr_wake,
+    output wire [`BV_LANE_CLASSES*H*8-1:0] m_wr_age,
+    output wire [`BV_LANE_CLASSES*H*20-1:0] m_wr_rob,
+    output wire [`BV_LANE_CLASSES*H-1:0] m_fu,
+    output wire [`BV_LANE_CLASSES*H-1:0] m_xw,
+    output wire [`BV_LANE_CLASSES*3*H-1:0] m_route_en,
+    output wire [`BV_LANE_CLASSES*3*H*2-1:0] m_route_bank
 );
 
-  // Slot arithmetic mixes short offsets with integer loop indices; every sum stays inside the horizon.
+  // Offsets and bank numbers are summed in integer width and cut to their fields.
   /* verilator lint_off WIDTHEXPAND */
   /* verilator lint_off WIDTHTRUNC */
 
-  localparam XA = `BV_XLANE_AHEAD;
-  localparam ALIGN = 4;  // bank read to all four lane words in hand
-  localparam LAT = (CLS == `BV_LCLS_INT) ? `BV_LAT_ALU : (CLS == `BV_LCLS_MUL) ? `BV_LAT_MUL : `BV_LAT_FMA;
-  localparam [3:0] SRC_FU = `BV_WSRC_FU + CLS;
-  localparam [3:0] SRC_XWR = `BV_WSRC_XWR + CLS;
+  localparam NCLS = `BV_LANE_CLASSES;
+  genvar c;
 
-  // GROUP-OP FIELDS
-  wire [31:0] insn = s_gop[`BV_GOP_INSN];
-  wire [2:0] shape = s_gop[`BV_GOP_SHAPE];
-  wire [2:0] sew = s_gop[`BV_GOP_SEW];
-  wire [10:0] vl = s_gop[`BV_GOP_VL];
-  wire [10:0] vstart = s_gop[`BV_GOP_VSTART];
-  wire [2:0] idx = s_gop[`BV_GOP_IDX];
-  wire [4:0] step = s_gop[`BV_GOP_STEP];
-  wire first = s_gop[`BV_GOP_FIRST];
-  wire last = s_gop[`BV_GOP_LAST];
-  wire [5:0] pd = s_gop[`BV_GOP_PD];
-  wire [1:0] gd = s_gop[`BV_GOP_GD];
-  wire [5:0] pold = s_gop[`BV_GOP_POLD];
-  wire zold = s_gop[`BV_GOP_ZOLD];
-  wire [5:0] p1 = s_gop[`BV_GOP_P1];
-  wire [1:0] g1 = s_gop[`BV_GOP_G1];
-  wire z1 = s_gop[`BV_GOP_Z1];
-  wire [5:0] p2 = s_gop[`BV_GOP_P2];
-  wire [1:0] g2 = s_gop[`BV_GOP_G2];
-  wire z2 = s_gop[`BV_GOP_Z2];
-  wire [5:0] pm = s_gop[`BV_GOP_PM];
-  wire zm = s_gop[`BV_GOP_ZM];
-  wire rd1 = s_gop[`BV_GOP_RD1];
-  wire rd2 = s_gop[`BV_GOP_RD2];
-  wire rdold = s_gop[`BV_GOP_RDOLD];
-  wire rdm = s_gop[`BV_GOP_RDM];
-  wire wr = s_gop[`BV_GOP_WR];
-
-  wire is_widen = (shape == `BV_SHAPE_WIDEN) | (shape == `BV_SHAPE_WIDEN_W);
-  wire is_narrow = (shape == `BV_SHAPE_NARROW);
-  wire is_maskgen = (shape == `BV_SHAPE_MASKGEN);
-  wire is_ext = (shape == `BV_SHAPE_EXT);
-  wire is_post = is_narrow | is_maskgen;
-
-  // Carry-in and merge operations take v0 as data, so no element is masked off.
-  wire [2:0] funct3 = insn[`BV_FUNCT3];
-  wire [5:0] funct6 = insn[`BV_FUNCT6];
-  wire opi = (funct3 == `BV_OPIVV) | (funct3 == `BV_OPIVX) | (funct3 == `BV_OPIVI);
-  wire mask_is_data = (opi & ((funct6 == `BV_F6_VADC) | (funct6 == `BV_F6_VMADC) |
-                              (funct6 == `BV_F6_VSBC) | (funct6 == `BV_F6_VMSBC) |
-                              (funct6 == `BV_F6_VMERGE))) |
-                      ((funct3 == `BV_OPFVF) & (funct6 == `BV_F6_VMERGE));
-
-  // ELEMENT GEOMETRY
-  reg [1:0] ewl;
-  reg [1:0] fl;
-  reg [5:0] unit;
+  // FORM TESTS
+  // Each class tests its pattern against the registered reservations and against the patterns
+  // of the classes ahead of it, in 27 forms: started now or up to two cycles later, with the
+  // lane-local reads as patterned or up to two cycles earlier, and the unit write at its latency
+  // or one or two cycles late.
+  localparam FORMS = 9;
+  localparam ALTS = FORMS * 3;
+  reg [H*4-1:0] rd_local_mask[0:NCLS-1];
+  reg [H*4-1:0] rd_other_mask[0:NCLS-1];
+  reg [H*4-1:0] wr_mask[0:NCLS-1][0:2];
+  reg [H-1:0] xw_mask[0:NCLS-1];
+  reg [NCLS*ALTS-1:0] fit;
+  reg [NCLS*ALTS-1:0] clear;
+  reg [H*4-1:0] rd_union[0:NCLS-1];
+  reg [H*4-1:0] wr_union[0:NCLS-1];
+  reg [NCLS-1:0] fit_any;
+  reg route_fail;
+  reg [NCLS*FORMS-1:0] own_fail;
+  reg [3:0] rd_next_mask;
+  reg [H*4-1:0] rd_alt;
+  reg [H*4-1:0] wr_alt;
+  reg [H-1:0] xw_alt;
+  reg first_taken;
+  integer pc;
+  integer pr;
+  integer pa;
+  integer pf;
+  integer ph;
+  integer pch;
+  integer offset;
+  integer alt_start;
+  integer alt_delay;
+  integer route_offset;
 
   always @(*) begin
-    ewl  = sew[1:0];
-    fl   = 2'd1;
-    unit = {1'b0, idx, step[1:0]};
-    case (shape)
-      `BV_SHAPE_WIDEN, `BV_SHAPE_WIDEN_W: ewl = sew[1:0] + 2'd1;
-      `BV_SHAPE_NARROW: begin
-        ewl  = sew[1:0] + 2'd1;
-        unit = {idx, step[2:0]};
+    rd_next_mask = 4'd0;
+    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+      rd_local_mask[pc] = {H * 4{1'b0}};
+      rd_other_mask[pc] = {H * 4{1'b0}};
+      xw_mask[pc] = {H{1'b0}};
+      for (pr = 0; pr < 8; pr = pr + 1) begin
+        offset = s_rd_off[(pc*8+pr)*5+:5];
+        if (s_rd_en[pc*8+pr] && s_rd_local[pc*8+pr])
+          rd_local_mask[pc][offset*4+s_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
+        if (s_rd_en[pc*8+pr] && !s_rd_local[pc*8+pr])
+          rd_other_mask[pc][offset*4+s_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
       end
-      `BV_SHAPE_MASKGEN: unit = {1'b0, step};
-      `BV_SHAPE_EXT: begin
-        case (insn[19:16])
-          4'b0001: fl = 2'd3;
-          4'b0010: fl = 2'd2;
-          default: fl = 2'd1;
-        endcase
-      end
-      default: ;
-    endcase
-  end
-
-  wire [10:0] base = {5'd0, unit} << (3'd5 - {1'b0, ewl});
-  wire [4:0] part = {idx, step[1:0]} & ((5'd1 << fl) - 5'd1);
-  wire [2:0] q = is_ext ? part[2:0] : {2'd0, step[0]};
-
-  reg [31:0] body;
-  integer l;
-  integer j;
-  integer elem;
-
-  always @(*) begin
-    body = 32'd0;
-    for (l = 0; l < 4; l = l + 1) begin
-      for (j = 0; j < 8; j = j + 1) begin
-        elem = base + (l << (3 - ewl)) + j;
-        body[l*8+j] = (j < (8 >> ewl)) && (elem >= vstart) && (elem < vl);
-      end
-    end
-  end
-
-  // READ LIST
-  // Reads 0 to 3: vs1, vs2, carried old destination, v0 word.
-  wire           cross1 = rd1 & (is_widen | is_narrow);
-  wire           cross2 = rd2 & (is_widen | is_ext) & (shape != `BV_SHAPE_WIDEN_W);
-  wire    [ 3:0] rq_en = {rdm & ~zm, rdold & ~zold & ~is_post, rd2 & ~z2, rd1 & ~z1};
-  wire    [ 3:0] rq_cross = {1'b1, 1'b0, cross2, cross1};
-  wire    [ 7:0] rq_bank = {pm[1:0] + base[9:8], pold[1:0] + gd, p2[1:0] + g2, p1[1:0] + g1};
-  wire    [23:0] rq_addr = {pm, pold, p2, p1};
-  wire           any_cross = |(rq_en & rq_cross);
-  wire    [ 4:0] xoff = any_cross ? XA : 5'd0;
-
-  // WRITE LIST
-  // Writes 0 to 3 sit at consecutive cycles from the first; only mask results use more than one.
-  wire    [ 1:0] narrow_group = step[2:1];
-  wire    [ 1:0] mask_group = base[9:8];
-  wire    [ 8:0] mask_end = {1'b0, base[7:0]} + (9'd32 >> sew[1:0]);
-  wire           mask_emit = (mask_end == 9'h100) | last;
-  reg     [ 3:0] wq_en;
-  reg     [ 3:0] wq_post;
-  reg     [ 3:0] wq_wake;
-  reg     [ 7:0] wq_group;
-  reg     [ 4:0] wq_first;
-  reg     [ 3:0] wq_copy;
-  integer        w;
-
-  always @(*) begin
-    wq_en    = 4'd0;
-    wq_post  = 4'd0;
-    wq_wake  = 4'd0;
-    wq_copy  = 4'd0;
-    wq_group = {2'd3, 2'd2, 2'd1, gd};
-    wq_first = LAT;
-    if (is_narrow) begin
-      wq_en[0]      = 1'b1;
-      wq_post[0]    = 1'b1;
-      wq_wake[0]    = step[0];
-      wq_group[1:0] = narrow_group;
-      wq_first      = LAT + XA;
-    end else if (is_maskgen) begin
-      wq_first = LAT + XA;
-      wq_group[1:0] = mask_group;
-      wq_en[0] = mask_emit;
-      wq_post[0] = 1'b1;
-      wq_wake[0] = 1'b1;
-      for (w = 1; w < 4; w = w + 1) begin
-        wq_group[w*2+:2] = mask_group + w[1:0];
-        if (last && (mask_group + w) <= 3) begin
-          wq_en[w]   = 1'b1;
-          wq_post[w] = 1'b1;
-          wq_wake[w] = 1'b1;
-          wq_copy[w] = 1'b1;
+      // Banks this group-op may read next cycle in any form, kept clear of reads ahead
+      for (pr = 0; pr < 8; pr = pr + 1) begin
+        offset = s_rd_off[(pc*8+pr)*5+:5] + s_base_delay[pc*4+:4];
+        if (s_valid[pc] && s_rd_en[pc*8+pr] &&
+            (s_rd_local[pc*8+pr] ? (offset <= 3) : (offset == 1))) begin
+          rd_next_mask[s_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
         end
       end
-    end else begin
-      wq_en[0]   = wr;
-      wq_wake[0] = 1'b1;
+      for (pa = 0; pa < 3; pa = pa + 1) begin
+        wr_mask[pc][pa] = {H * 4{1'b0}};
+        for (pr = 0; pr < 4; pr = pr + 1) begin
+          offset = s_wr_off[(pc*4+pr)*5+:5] + ((pr == 0 && s_unit_write[pc]) ? pa : 0);
+          if (s_wr_en[pc*4+pr]) wr_mask[pc][pa][offset*4+s_wr_bank[(pc*4+pr)*2+:2]] = 1'b1;
+        end
+      end
+      for (pr = 0; pr < 4; pr = pr + 1) begin
+        if (s_wr_en[pc*4+pr] && s_post[pc]) xw_mask[pc][s_wr_off[(pc*4+pr)*5+:5]] = 1'b1;
+      end
     end
   end
 
-  wire [2:0] write_count = wq_en[0] + wq_en[1] + wq_en[2] + wq_en[3];
-  wire [4:0] last_write = (write_count == 3'd0) ? 5'd0 : {2'd0, write_count} - 5'd1;
+  assign m_rd_next = rd_next_mask;
 
-  // PLACEMENT TRIALS
-  // Trial s starts the unit s cycles late, with reads up to three cycles early and the write up to two late.
-  wire [3:0] trial_ok;
-  wire [3:0] trial_fit;  // fits but for the unit start slot
-  wire [NC*4-1:0] trial_rbusy[0:3];
-  wire [7:0] trial_early[0:3];
-  wire [1:0] trial_late[0:3];
-  wire unit_write = wq_en[0] & ~wq_post[0];
+  wire [1:0] divider_of_class[0:NCLS-1];
+  assign divider_of_class[0] = 2'b00;
+  assign divider_of_class[1] = 2'b01;
+  assign divider_of_class[2] = 2'b10;
 
-  genvar s;
+  always @(*) begin
+    rd_alt = {H * 4{1'b0}};
+    wr_alt = {H * 4{1'b0}};
+    xw_alt = {H{1'b0}};
+    route_fail = 1'b0;
+    first_taken = 1'b0;
+    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+      rd_union[pc] = {H * 4{1'b0}};
+      wr_union[pc] = {H * 4{1'b0}};
+      for (pf = 0; pf < FORMS; pf = pf + 1) begin
+        alt_delay = s_base_delay[pc*4+:4] + pf / 3;
+        alt_start = s_start[pc*5+:5] + alt_delay;
+        rd_alt = ((rd_local_mask[pc] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
+                 (rd_other_mask[pc] << (alt_delay * 4));
+        xw_alt = xw_mask[pc] << alt_delay;
+        route_fail = 1'b0;
+        for (pch = 0; pch < 3; pch = pch + 1) begin
+          route_offset = s_route_off[(pc*3+pch)*5+:5] + alt_delay;
+          if (s_route_en[pc*3+pch] && s_route_busy[(pc*3+pch)*H+route_offset]) route_fail = 1'b1;
+        end
+        own_fail[pc*FORMS+pf] = (|(rd_alt & s_rd_blocked)) | route_fail |
+                                (|(xw_alt & s_xw_busy[pc*H+:H])) | s_fu_busy[pc*H+alt_start] |
+
+                                ~s_forms_ok[pc*FORMS+pf];
+        for (pa = 0; pa < 3; pa = pa + 1) begin
+          wr_alt = wr_mask[pc][pa] << (alt_delay * 4);
+          fit[pc*ALTS+pf*3+pa] = s_valid[pc] & ~s_killed[pc] & ~own_fail[pc*FORMS+pf] &
+                                 ~(s_divide[pc] & |(s_divider_busy & divider_of_class[pc])) &
+                                 ~(s_last[pc] & ~s_track_room[pc]) &
+                                 ~(|(wr_alt & s_wr_blocked)) & ((pa == 0) | s_unit_write[pc]);
+          if (fit[pc*ALTS+pf*3+pa]) begin
+            rd_union[pc] = rd_union[pc] | rd_alt;
+            wr_union[pc] = wr_union[pc] | wr_alt;
+          end
+        end
+      end
+      fit_any[pc] = |fit[pc*ALTS+:ALTS];
+    end
+
+    // The first class takes its first fitting form, so the others test against that form alone.
+    // Later classes are tested against every form that fits.
+    for (pf = 0; pf < FORMS; pf = pf + 1) begin
+      for (pa = 0; pa < 3; pa = pa + 1) begin
+        if (!first_taken && fit[pf*3+pa]) begin
+          first_taken = 1'b1;
+          alt_delay = s_base_delay[3:0] + pf / 3;
+          rd_union[0] = ((rd_local_mask[0] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
+                        (rd_other_mask[0] << (alt_delay * 4));
+          wr_union[0] = wr_mask[0][pa] << (alt_delay * 4);
+        end
+      end
+    end
+
+    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+      for (pf = 0; pf < FORMS; pf = pf + 1) begin
+        alt_delay = s_base_delay[pc*4+:4] + pf / 3;
+        rd_alt = ((rd_local_mask[pc] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
+                 (rd_other_mask[pc] << (alt_delay * 4));
+        for (pa = 0; pa < 3; pa = pa + 1) begin
+          wr_alt = wr_mask[pc][pa] << (alt_delay * 4);
+          clear[pc*ALTS+pf*3+pa] = fit[pc*ALTS+pf*3+pa];
+          for (ph = 0; ph < pc; ph = ph + 1) begin
+            if (fit_any[ph] && ((|(rd_alt & rd_union[ph])) || (|(wr_alt & wr_union[ph])))) begin
+              clear[pc*ALTS+pf*3+pa] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  wire [NCLS*2-1:0] delay_extra;
+  wire [NCLS*2-1:0] shift_taken;
+
   generate
-    for (s = 0; s < 4; s = s + 1) begin : g_trial
-      reg [NC*4-1:0] busy;
-      reg [7:0] early;
-      reg [1:0] late;
-      reg ok;
-      reg taken;
-      integer done_at;
-      integer rdone_at;
-      integer k;
-      integer e;
-      integer off;
-      integer wo;
-      wire [4:0] f = 5'd2 + xoff + s;
-
+    for (c = 0; c < NCLS; c = c + 1) begin : g_accept
+      wire [ ALTS-1:0] ok = clear[c*ALTS+:ALTS];
+      // The last form and the latest write are taken when no earlier one fits.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [FORMS-1:0] form_ok;
+      genvar f;
+      for (f = 0; f < FORMS; f = f + 1) begin : g_form
+        assign form_ok[f] = |ok[f*3+:3];
+      end
+      reg [3:0] form;
+      integer f_pick;
       always @(*) begin
-        busy  = s_rbusy;
-        early = 8'd0;
-        late  = 2'd0;
-        taken = 1'b0;
-        off   = 0;
-        wo    = 0;
-        done_at = 0;
-        rdone_at = 0;
-        ok    = ~is_post | (f > s_lastf);
-        for (k = 3; k >= 0; k = k - 1) begin
-          if (rq_en[k]) begin
-            taken = 1'b0;
-            for (e = 0; e < 4; e = e + 1) begin
-              off = f - 1 - (rq_cross[k] ? XA : 0) - e;
-              if (!taken && off >= 1 && !busy[off*4+rq_bank[k*2+:2]] &&
-                  !(rq_cross[k] && s_routebusy[((k == 3) ? 0 : k + 1)*NC+off+ALIGN])) begin
-                taken = 1'b1;
-                busy[off*4+rq_bank[k*2+:2]] = 1'b1;
-                early[k*2+:2] = e[1:0];
-              end
-            end
-            if (!taken) ok = 1'b0;
-          end
-        end
-        if (unit_write) begin
-          taken = 1'b0;
-          for (e = 0; e < 3; e = e + 1) begin
-            wo = f + wq_first + e;
-            if (!taken && !s_wbusy[wo*4+((pd[1:0]+gd)&2'd3)]) begin
-              taken = 1'b1;
-              late  = e[1:0];
-            end
-          end
-          if (!taken) ok = 1'b0;
-        end
-        for (k = 0; k < 4; k = k + 1) begin
-          if (wq_en[k] && wq_post[k]) begin
-            wo = f + wq_first + k;
-            if (s_wbusy[wo*4+((pd[1:0]+wq_group[k*2+:2])&2'd3)]) ok = 1'b0;
-            if (wq_post[k] && s_xwbusy[wo]) ok = 1'b0;
-            if (wq_post[k] && !zold) begin
-              if (busy[(wo-1)*4+((pold[1:0]+wq_group[k*2+:2])&2'd3)]) ok = 1'b0;
-              busy[(wo-1)*4+((pold[1:0]+wq_group[k*2+:2])&2'd3)] = 1'b1;
-            end
-          end
-        end
-        if (last) begin
-          wo = f + wq_first + last_write + late;
-          rdone_at = (is_post && write_count != 0) ? wo + 3 : ((f > s_lastf) ? f : s_lastf) + 3;
-          done_at = (is_post || wo > s_wmax) ? wo + 4 : s_wmax + 4;
-          if (done_at <= rdone_at) done_at = rdone_at + 1;
-          if (s_evdbusy[done_at] || s_evrbusy[rdone_at]) ok = 1'b0;
+        form = 4'd8;
+        for (f_pick = FORMS - 1; f_pick >= 0; f_pick = f_pick - 1) begin
+          if (form_ok[f_pick]) form = f_pick[3:0];
         end
       end
-
-      assign trial_ok[s]    = ok & ~s_fubusy[f];
-      assign trial_fit[s]   = ok;
-      assign trial_rbusy[s] = busy;
-      assign trial_early[s] = early;
-      assign trial_late[s]  = late;
+      wire [2:0] write_ok = ok[form*3+:3];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign m_accept[c] = |ok;
+      assign m_form[c*4+:4] = form;
+      assign delay_extra[c*2+:2] = (form >= 4'd6) ? 2'd2 : (form >= 4'd3) ? 2'd1 : 2'd0;
+      assign shift_taken[c*2+:2] = (form == 4'd2 || form == 4'd5 || form == 4'd8) ? 2'd2 :
+                                   (form == 4'd1 || form == 4'd4 || form == 4'd7) ? 2'd1 : 2'd0;
+      assign m_delay[c*4+:4] = s_base_delay[c*4+:4] + {2'd0, delay_extra[c*2+:2]};
+      assign m_late[c*2+:2] = write_ok[0] ? 2'd0 : write_ok[1] ? 2'd1 : 2'd2;
+      assign m_start[c*5+:5] = s_start[c*5+:5] + {1'b0, m_delay[c*4+:4]};
     end
   endgenerate
 
-  wire [1:0] pick = trial_ok[0] ? 2'd0 : trial_ok[1] ? 2'd1 : trial_ok[2] ? 2'd2 : 2'd3;
-  wire [7:0] early_pick = trial_early[pick];
-  wire [4:0] f_pick = 5'd2 + xoff + pick;
-  wire [1:0] late_pick = trial_late[pick];
-
-  // STREAM RETURN
-  // A class that starts every cycle keeps the start offset it was pushed to, because each start fills
-  // the slot the next group-op would need. When a trial two or more cycles earlier fails only on
-  // that slot, the group-op is refused for a cycle so the stream can move back, at the cost of one start.
-  wire [3:0] slot_only = trial_fit & ~trial_ok;
-  wire [3:0] two_below = (pick == 2'd3) ? 4'b0011 : (pick == 2'd2) ? 4'b0001 : 4'b0000;
-  wire stream_return = |(slot_only & two_below);
-
-  assign m_ready  = |trial_ok & ~stream_return;
-  assign m_accept = s_valid & m_ready;
-  assign m_rbusy  = m_accept ? trial_rbusy[pick] : s_rbusy;
-  assign m_wbusy  = s_wbusy | (m_accept ? m_wr_set : {NC * 4{1'b0}});
-
-  // RESERVATIONS OF THE CHOSEN TRIAL
-  integer r;
-  integer ro;
-  integer wbank;
-  integer rdone_off;
-  integer done_off;
+  // TAKEN FORM
+  // The pattern of each class is laid out at its base offsets, and the taken form shifts it. The
+  // sources of one entry never overlap, so every payload is an OR of its sources.
+  reg [H*4-1:0] base_rd_local[0:NCLS-1];
+  reg [H*4*6-1:0] base_rd_local_addr[0:NCLS-1];
+  reg [H*4*6-1:0] base_rd_other_addr[0:NCLS-1];
+  reg [H*4*4-1:0] base_wr_src[0:NCLS-1][0:2];
+  reg [H*4-1:0] base_wr_old_en[0:NCLS-1][0:2];
+  reg [H*4*2-1:0] base_wr_old_bank[0:NCLS-1][0:2];
+  reg [H*4-1:0] base_wr_wake[0:NCLS-1][0:2];
+  reg [H*4*2-1:0] base_wr_age[0:NCLS-1][0:2];
+  reg [3*H-1:0] base_route_en[0:NCLS-1];
+  reg [3*H*2-1:0] base_route_bank[0:NCLS-1];
+  reg [H*4-1:0] take_rd_en[0:NCLS-1];
+  reg [H*4*6-1:0] take_rd_addr[0:NCLS-1];
+  reg [H*4-1:0] take_wr_en[0:NCLS-1];
+  reg [H*4*6-1:0] take_wr_addr[0:NCLS-1];
+  reg [H*4*4-1:0] take_wr_src[0:NCLS-1];
+  reg [H*4-1:0] take_wr_old_en[0:NCLS-1];
+  reg [H*4*2-1:0] take_wr_old_bank[0:NCLS-1];
+  reg [H*4-1:0] take_wr_wake[0:NCLS-1];
+  reg [H*4*2-1:0] take_wr_age[0:NCLS-1];
+  reg [H*4*5-1:0] take_wr_rob[0:NCLS-1];
+  reg [H-1:0] take_fu[0:NCLS-1];
+  reg [H-1:0] take_xw[0:NCLS-1];
+  reg [3*H-1:0] take_route_en[0:NCLS-1];
+  reg [3*H*2-1:0] take_route_bank[0:NCLS-1];
+  integer tc;
+  integer tr;
+  integer tl;
+  integer te;
+  integer base_entry;
+  integer take_delay;
+  integer take_shift;
+  reg [1:0] take_late;
+  reg [5:0] class_pd;
+  reg [4:0] class_rob;
 
   always @(*) begin
-    ro            = 0;
-    wbank         = 0;
-    rdone_off     = 0;
-    done_off      = 0;
-    m_rd_set      = {NC * 4{1'b0}};
-    m_rd_addr     = {NC * 4 * 6{1'b0}};
-    m_wr_set      = {NC * 4{1'b0}};
-    m_wr_addr     = {NC * 4 * 6{1'b0}};
-    m_wr_src      = {NC * 4 * 4{1'b0}};
-    m_wr_old_en   = {NC * 4{1'b0}};
-    m_wr_old_bank = {NC * 4 * 2{1'b0}};
-    m_wr_wake     = {NC * 4{1'b0}};
-    m_wr_age      = {NC * 4 * 2{1'b0}};
-    m_wmax        = 5'd0;
-    m_xw_set      = {NC{1'b0}};
-    m_route_set   = {3 * NC{1'b0}};
-    m_route_bank  = {3 * NC * 2{1'b0}};
-    m_evr_set     = {NC{1'b0}};
-    m_evd_set     = {NC{1'b0}};
-    m_fu_off      = f_pick;
-    if (m_accept) begin
-      for (r = 0; r < 4; r = r + 1) begin
-        if (rq_en[r]) begin
-          ro = f_pick - 1 - (rq_cross[r] ? XA : 0) - early_pick[r*2+:2];
-          m_rd_set[ro*4+rq_bank[r*2+:2]] = 1'b1;
-          m_rd_addr[(ro*4+rq_bank[r*2+:2])*6+:6] = rq_addr[r*6+:6];
-          if (rq_cross[r]) begin
-            m_route_set[((r==3)?0 : r+1)*NC+ro+ALIGN] = 1'b1;
-            m_route_bank[(((r==3)?0 : r+1)*NC+ro+ALIGN)*2+:2] = rq_bank[r*2+:2];
+    take_delay = 0;
+    take_shift = 0;
+    take_late  = 2'd0;
+    class_pd   = 6'd0;
+    class_rob  = 5'd0;
+    for (tc = 0; tc < NCLS; tc = tc + 1) begin
+      base_rd_local[tc] = {H * 4{1'b0}};
+      base_rd_local_addr[tc] = {H * 4 * 6{1'b0}};
+      base_rd_other_addr[tc] = {H * 4 * 6{1'b0}};
+      base_route_en[tc] = {3 * H{1'b0}};
+      base_route_bank[tc] = {3 * H * 2{1'b0}};
+      for (tr = 0; tr < 8; tr = tr + 1) begin
+        base_entry = s_rd_off[(tc*8+tr)*5+:5] * 4 + s_rd_bank[(tc*8+tr)*2+:2];
+        if (s_rd_en[tc*8+tr] && s_rd_local[tc*8+tr]) begin
+          base_rd_local[tc][base_entry] = 1'b1;
+          base_rd_local_addr[tc][base_entry*6+:6] = base_rd_local_addr[tc][base_entry*6+:6] |
+                                                     s_rd_addr[(tc*8+tr)*6+:6];
+        end
+        if (s_rd_en[tc*8+tr] && !s_rd_local[tc*8+tr]) begin
+          base_rd_other_addr[tc][base_entry*6+:6] = base_rd_other_addr[tc][base_entry*6+:6] |
+                                                     s_rd_addr[(tc*8+tr)*6+:6];
+        end
+      end
+      for (tr = 0; tr < 3; tr = tr + 1) begin
+        base_entry = tr * H + s_route_off[(tc*3+tr)*5+:5];
+        if (s_route_en[tc*3+tr]) begin
+          base_route_en[tc][base_entry] = 1'b1;
+          base_route_bank[tc][base_entry*2+:2] = s_route_bank[(tc*3+tr)*2+:2];
+        end
+      end
+      for (tl = 0; tl < 3; tl = tl + 1) begin
+        base_wr_src[tc][tl] = {H * 4 * 4{1'b0}};
+        base_wr_old_en[tc][tl] = {H * 4{1'b0}};
+        base_wr_old_bank[tc][tl] = {H * 4 * 2{1'b0}};
+        base_wr_wake[tc][tl] = {H * 4{1'b0}};
+        base_wr_age[tc][tl] = {H * 4 * 2{1'b0}};
+        for (tr = 0; tr < 4; tr = tr + 1) begin
+          base_entry = (s_wr_off[(tc*4+tr)*5+:5] + ((tr == 0 && s_unit_write[tc]) ? tl : 0)) * 4 +
+                       s_wr_bank[(tc*4+tr)*2+:2];
+          if (s_wr_en[tc*4+tr]) begin
+            base_wr_src[tc][tl][base_entry*4+:4] = s_wr_src[(tc*4+tr)*4+:4];
+            base_wr_old_en[tc][tl][base_entry] = s_wr_old_en[tc*4+tr];
+            base_wr_old_bank[tc][tl][base_entry*2+:2] = s_wr_old_bank[(tc*4+tr)*2+:2];
+            base_wr_wake[tc][tl][base_entry] = s_wr_wake[tc*4+tr];
+            base_wr_age[tc][tl][base_entry*2+:2] = (tr == 0 && s_unit_write[tc]) ? tl[1:0] : 2'd0;
           end
         end
       end
-      for (r = 0; r < 4; r = r + 1) begin
-        if (wq_en[r]) begin
-          ro = f_pick + wq_first + r + (wq_post[r] ? 0 : late_pick);
-          wbank = (pd[1:0] + wq_group[r*2+:2]) & 2'd3;
-          m_wr_age[(ro*4+wbank)*2+:2] = wq_post[r] ? 2'd0 : late_pick;
-          if (!wq_post[r]) m_wmax = ro[4:0];
-          m_wr_set[ro*4+wbank] = 1'b1;
-          m_wr_addr[(ro*4+wbank)*6+:6] = pd;
-          m_wr_src[(ro*4+wbank)*4+:4] = wq_copy[r] ? `BV_WSRC_COPY : wq_post[r] ? SRC_XWR : SRC_FU;
-          m_wr_wake[ro*4+wbank] = wq_wake[r];
-          if (wq_post[r]) begin
-            m_xw_set[ro] = 1'b1;
-            if (!zold) begin
-              m_wr_old_en[ro*4+wbank] = 1'b1;
-              m_wr_old_bank[(ro*4+wbank)*2+:2] = pold[1:0] + wq_group[r*2+:2];
-              m_rd_set[(ro-1)*4+((pold[1:0]+wq_group[r*2+:2])&2'd3)] = 1'b1;
-              m_rd_addr[((ro-1)*4+((pold[1:0]+wq_group[r*2+:2])&2'd3))*6+:6] = pold;
-            end
-          end
-        end
+    end
+
+    for (tc = 0; tc < NCLS; tc = tc + 1) begin
+      take_delay = s_base_delay[tc*4+:4] + delay_extra[tc*2+:2];
+      take_shift = shift_taken[tc*2+:2];
+      take_late = m_late[tc*2+:2];
+      take_rd_en[tc] = ((base_rd_local[tc] << (take_delay * 4)) >> (take_shift * 4)) |
+                       (rd_other_mask[tc] << (take_delay * 4));
+      take_rd_addr[tc] = ((base_rd_local_addr[tc] << (take_delay * 24)) >> (take_shift * 24)) |
+                         (base_rd_other_addr[tc] << (take_delay * 24));
+      take_xw[tc] = xw_mask[tc] << take_delay;
+      for (tr = 0; tr < 3; tr = tr + 1) begin
+        take_route_en[tc][tr*H+:H] = base_route_en[tc][tr*H+:H] << take_delay;
+        take_route_bank[tc][tr*H*2+:H*2] = base_route_bank[tc][tr*H*2+:H*2] << (take_delay * 2);
       end
-      if (last) begin
-        ro = f_pick + wq_first + last_write + late_pick;
-        rdone_off = (is_post && write_count != 0) ? ro + 3 : ((f_pick > s_lastf) ? f_pick : s_lastf) + 3;
-        done_off = (is_post || ro > s_wmax) ? ro + 4 : s_wmax + 4;
-        if (done_off <= rdone_off) done_off = rdone_off + 1;
-        m_evr_set[rdone_off] = 1'b1;
-        m_evd_set[done_off]  = 1'b1;
+      take_fu[tc] = {{H - 1{1'b0}}, 1'b1} << m_start[tc*5+:5];
+      take_wr_en[tc] = wr_mask[tc][take_late] << (take_delay * 4);
+      take_wr_src[tc] = base_wr_src[tc][take_late] << (take_delay * 16);
+      take_wr_old_en[tc] = base_wr_old_en[tc][take_late] << (take_delay * 4);
+      take_wr_old_bank[tc] = base_wr_old_bank[tc][take_late] << (take_delay * 8);
+      take_wr_wake[tc] = base_wr_wake[tc][take_late] << (take_delay * 4);
+      take_wr_age[tc] = base_wr_age[tc][take_late] << (take_delay * 8);
+      if (!m_accept[tc]) begin
+        take_rd_en[tc] = {H * 4{1'b0}};
+        take_rd_addr[tc] = {H * 4 * 6{1'b0}};
+        take_wr_en[tc] = {H * 4{1'b0}};
+        take_wr_src[tc] = {H * 4 * 4{1'b0}};
+        take_wr_old_en[tc] = {H * 4{1'b0}};
+        take_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
+        take_wr_wake[tc] = {H * 4{1'b0}};
+        take_wr_age[tc] = {H * 4 * 2{1'b0}};
+        take_xw[tc] = {H{1'b0}};
+        take_route_en[tc] = {3 * H{1'b0}};
+        take_route_bank[tc] = {3 * H * 2{1'b0}};
+        take_fu[tc] = {H{1'b0}};
+      end
+      take_wr_addr[tc] = {H * 4 * 6{1'b0}};
+      take_wr_rob[tc] = {H * 4 * 5{1'b0}};
+      class_pd = s_pd[tc*6+:6];
+      class_rob = s_rob[tc*5+:5];
+      for (te = 0; te < H * 4; te = te + 1) begin
+        take_wr_addr[tc][te*6+:6] = take_wr_en[tc][te] ? class_pd : 6'd0;
+        take_wr_rob[tc][te*5+:5]  = take_wr_en[tc][te] ? class_rob : 5'd0;
       end
     end
   end
 
-  // START PAYLOAD
-  function [4:0] operand;
-    input en;
-    input routed;
-    input [1:0] bank;
-    input [1:0] early;
-    begin
-      if (!en) operand = {2'd0, `BV_OPD_NONE};
-      else if (routed) operand = {2'd0, `BV_OPD_CROSS};
-      else if (early == 2'd3) operand = {bank, `BV_OPD_HOLD3};
-      else operand = {bank, `BV_OPD_DIRECT + {1'b0, early}};
+  // OUTPUTS
+  generate
+    for (c = 0; c < NCLS; c = c + 1) begin : g_out
+      assign m_rd_en[c*H*4+:H*4] = take_rd_en[c];
+      assign m_rd_addr[c*H*24+:H*24] = take_rd_addr[c];
+      assign m_wr_en[c*H*4+:H*4] = take_wr_en[c];
+      assign m_wr_addr[c*H*24+:H*24] = take_wr_addr[c];
+      assign m_wr_src[c*H*16+:H*16] = take_wr_src[c];
+      assign m_wr_old_en[c*H*4+:H*4] = take_wr_old_en[c];
+      assign m_wr_old_bank[c*H*8+:H*8] = take_wr_old_bank[c];
+      assign m_wr_wake[c*H*4+:H*4] = take_wr_wake[c];
+      assign m_wr_age[c*H*8+:H*8] = take_wr_age[c];
+      assign m_wr_rob[c*H*20+:H*20] = take_wr_rob[c];
+      assign m_fu[c*H+:H] = take_fu[c];
+      assign m_xw[c*H+:H] = take_xw[c];
+      assign m_route_en[c*3*H+:3*H] = take_route_en[c];
+      assign m_route_bank[c*3*H*2+:3*H*2] = take_route_bank[c];
     end
-  endfunction
-
-  wire masked = rdm & ~mask_is_data;
-  wire [2:0] rm = (CLS == `BV_LCLS_FP) ? s_gop[`BV_GOP_FRM] : {1'b0, s_gop[`BV_GOP_VXRM]};
-
-  assign m_fu_field = {
-    operand(rq_en[2], 1'b0, rq_bank[5:4], early_pick[5:4]),
-    operand(rq_en[1] | (rd2 & cross2), cross2, rq_bank[3:2], early_pick[3:2]),
-    operand(rq_en[0] | (rd1 & cross1), cross1, rq_bank[1:0], early_pick[1:0]),
-    masked,
-    body,
-    ewl,
-    base,
-    s_gop[`BV_GOP_SCALAR],
-    rm,
-    sew,
-    insn,
-    1'b1
-  };
-
-  assign m_route_param = {ewl, base[7:0], fl, q};
-  assign m_post = {is_maskgen, is_narrow, sew, step, first, last, mask_emit, base};
+  endgenerate
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */
-
-  // LMUL and the ROB index are not needed for placement
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [9:0] unused_fields = {s_gop[`BV_GOP_LMUL], s_gop[`BV_GOP_ROB], part[4:3]};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
