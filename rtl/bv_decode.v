@@ -624,13 +624,8 @@ module bv_decode (
 
   // NOT BUILT IN THIS RELEASE
   // Every encoding below raises illegal instruction so that nothing waits on a missing unit.
-  // Remove a line once its feature is in. The sequencer does not yet place the writes of the
-  // dividers' held results, so integer divide, vfdiv, vfrdiv and vfsqrt stay here.
-  wire divide = (opcode == `BV_OP_V) & ((opm & (funct6[5:2] == 4'b1000)) |
-                (opf & ((funct6 == 6'b100000) | (funct6 == 6'b100001) |
-                        ((funct6 == 6'b010011) & (vs1 == 5'd0)))));
-  wire unbuilt = divide |
-                 (feature == FEAT_SLIDE) |
+  // Remove a line once its feature is in.
+  wire unbuilt = (feature == FEAT_SLIDE) |
                  (feature == FEAT_GATHER) |
                  (feature == FEAT_COMPRESS) |
                  (feature == FEAT_IOTA) |
