@@ -109,7 +109,8 @@ says so, and its rule is already in the specification.
      - medium
      - Status is withheld while 24 retired entries are unreleased or 24
        registers await release.
-     - ``dispatch_directed``; ``top_perf_kill`` measures kill to ready
+     - ``dispatch_directed``; ``top_perf_kill`` measures kill to ready;
+       ``top_kill_retired_long``
    * - 13
      - ``vle64`` at m4 took one TLB lookup per element, 64 cycles for 16
        groups.
@@ -169,4 +170,7 @@ says so, and its rule is already in the specification.
      - The cap counts retired-unreleased entries and reported-unretired
        entries, and likewise the registers they replace, before each status
        report.
-     - ``dispatch_directed``, ``dispatch_random_s1`` to ``_s3``
+     - ``dispatch_directed``, ``dispatch_random_s1`` to ``_s3``;
+       ``top_kill_retired_long`` (kill after a retired batch of 24 behind an
+       m8 ``vdiv``, a ``vfsqrt`` at m1 and at m8, and four m8 ``vmv.v.i``
+       behind two m8 ``vfsqrt``)

@@ -587,7 +587,6 @@ as the RVV specification permits for arithmetic. Tail and masked-off elements
 are always left undisturbed, whatever vta and vma say.
 
 Features not built in this release also raise an illegal-instruction trap, so
-that no program can hang on them. These are integer divide and remainder,
-vfdiv, vfrdiv, vfsqrt, slides, vrgather, vcompress, viota, FP reductions,
-and indexed, segment and fault-only-first memory accesses. The known-issues
-list in the README tracks them.
+that no program can hang on them. These are slides, vrgather, vcompress,
+viota, FP reductions, and indexed, segment and fault-only-first memory
+accesses. The known-issues list in the README tracks them.
