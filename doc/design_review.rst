@@ -110,7 +110,8 @@ says so, and its rule is already in the specification.
      - medium
      - Status is withheld while 24 retired entries are unreleased or 24
        registers await release.
-     - ``dispatch_directed``; ``top_perf_kill`` measures kill to ready
+     - ``dispatch_directed``; ``top_perf_kill`` measures kill to ready;
+       ``top_kill_retired_long``
    * - 13
      - ``vle64`` at m4 took one TLB lookup per element, 64 cycles for 16
        groups.
@@ -186,8 +187,9 @@ says so, and its rule is already in the specification.
      - ``dispatch_directed`` (retirement held back, then released behind
        long-running instructions, with the cap checked at every report and
        the reserves at every kill), ``dispatch_random_s1`` to ``_s3``;
-       ``top_perf_kill``. FP divide and square root are not built yet, so
-       the top-level form of the case is not run.
+       ``top_perf_kill``; ``top_kill_retired_long`` (a kill after a retired
+       batch behind an m8 ``vdiv``, a ``vfsqrt`` at m1 and at m8, and four
+       m8 ``vmv.v.i`` behind two m8 ``vfsqrt``)
    * - 21
      - ``vle64.v v8; vfadd.vv v9,v8,v10``: the load's wake of v8 group 0
        comes in the cycle the ``vfadd`` entry is written. The entry took its

@@ -589,7 +589,7 @@ as the RVV specification permits for arithmetic. Tail and masked-off elements
 are always left undisturbed, whatever vta and vma say.
 
 Features not built in this release also raise an illegal-instruction trap, so
-that no program can hang on them. These are integer divide and remainder,
-vfdiv, vfrdiv, vfsqrt, slides, vrgather, vcompress, viota, FP reductions,
-strided stores, and indexed and segment stores. The known-issues list in the
+that no program can hang on them. These are slides, vrgather, vcompress and
+viota at LMUL above 1 (and vrgatherei16 whose index group spans more than one
+register), and indexed and segment stores. The known-issues list in the
 README tracks them.
