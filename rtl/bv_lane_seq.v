@@ -1322,19 +1322,23 @@ module bv_lane_seq (
   always @(posedge clk) begin
     for (ec = 0; ec < NCLS; ec = ec + 1) begin
       for (er = 0; er < 32; er = er + 1) begin
-        if (rst || kill_vec[er] || (m_done_valid[ec] && m_done_rob[ec*5+:5] == er[4:0])) begin
+        if (rst || kill_vec[er]) begin
           vxsat_reg[ec][er] <= 1'b0;
         end else if (post_now_valid[ec] && post_now_rob[ec] == er[4:0] && res_vxsat[ec]) begin
           vxsat_reg[ec][er] <= 1'b1;
+        end else if (m_done_valid[ec] && m_done_rob[ec*5+:5] == er[4:0]) begin
+          vxsat_reg[ec][er] <= 1'b0;
         end
       end
     end
+    // A done report clears the flags it carries, and flags of a later micro-op of the same
+    // instruction that arrive in that cycle are kept for its own report.
     for (er = 0; er < 32; er = er + 1) begin
-      if (rst || kill_vec[er] ||
-          (m_done_valid[`BV_LCLS_FP] && m_done_rob[`BV_LCLS_FP*5+:5] == er[4:0])) begin
+      if (rst || kill_vec[er]) begin
         fflags_reg[er] <= 5'd0;
       end else begin
-        fflags_reg[er] <= fflags_reg[er] |
+        fflags_reg[er] <=
+            ((m_done_valid[`BV_LCLS_FP] && m_done_rob[`BV_LCLS_FP*5+:5] == er[4:0]) ? 5'd0 : fflags_reg[er]) |
             ((post_now_valid[`BV_LCLS_FP] && post_now_rob[`BV_LCLS_FP] == er[4:0]) ? res_fflags : 5'd0) |
             ((fdiv_now && fdiv_now_rob == er[4:0]) ? fdiv_fflags : 5'd0);
       end
