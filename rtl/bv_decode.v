@@ -663,7 +663,6 @@ module bv_decode (
                  ((feature == FEAT_GATHER) & ((lmul_log > 5'sd0) | (s1_log > 5'sd0))) |
                  ((feature == FEAT_COMPRESS) & (lmul_log > 5'sd0)) |
                  ((feature == FEAT_IOTA) & (lmul_log > 5'sd0)) |
-                 ((feature == FEAT_INDEXED) & m_store) |
                  ((feature == FEAT_SEGMENT) & m_store);
 
   always @(*) begin

@@ -881,7 +881,7 @@ module tb_dispatch;
       log = o.mem_eew - spec_sew + lmul_log(spec_lmul);
       if (log > 0 && log <= 3 && rnd(3) != 0) lumop = lumop & ~((1 << log) - 1);
       if (rnd(3) == 0) lumop = vd;
-      if (store_op) o.flags = F_UNBUILT;
+      if (store_op && nf != 0) o.flags = F_UNBUILT;
     end else if (sel == 17) begin
       o.name = "segment";
       nf = 1 + rnd(7);

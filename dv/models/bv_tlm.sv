@@ -197,7 +197,7 @@ module bv_tlm
   // The memory modes built in this release. Instructions of other modes must
   // be reported illegal until their address generation is added below.
   localparam bit BUILT_STRIDED = 1'b1;
-  localparam bit BUILT_INDEXED = 1'b1;  // loads only
+  localparam bit BUILT_INDEXED = 1'b1;
   localparam bit BUILT_SEGMENT = 1'b1;  // loads only
   localparam bit BUILT_FAULT_FIRST = 1'b1;
 
@@ -410,7 +410,7 @@ module bv_tlm
         return 1'b1;
       end
       MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED: begin
-        if (!BUILT_INDEXED || insn.kind != KIND_LOAD || vtype_ill(insn.vtype)) return 1'b0;
+        if (!BUILT_INDEXED || vtype_ill(insn.vtype)) return 1'b0;
         return indexed_legal(insn);
       end
       default: begin

@@ -103,8 +103,8 @@ module tb_tlm;
     return {3'd0, 1'b0, 2'b00, 1'b1, 5'b01011, rs1, 3'b000, vd, 7'b0000111};
   endfunction
 
-  function automatic bit [31:0] indexed_store(bit [4:0] vs3, bit [4:0] rs1, bit [4:0] vs2);
-    return {3'd0, 1'b0, 2'b01, 1'b1, vs2, rs1, 3'b110, vs3, 7'b0100111};
+  function automatic bit [31:0] segment_store(bit [4:0] vs3, bit [4:0] rs1);
+    return {3'd1, 1'b0, 2'b00, 1'b1, 5'd0, rs1, 3'b110, vs3, 7'b0100111};
   endfunction
 
   // PORT EVENTS, ONE CYCLE EACH
@@ -455,8 +455,8 @@ module tb_tlm;
     done(8);
     expect_clean("masked store");
 
-    // indexed stores are not built and must be reported illegal
-    send(9, indexed_store(5'd4, 5'd10, 5'd12), 64'h4000_0000);
+    // segment stores are not built and must be reported illegal
+    send(9, segment_store(5'd4, 5'd10), 64'h4000_0000);
     status(9, 1, 5'd2, 64'h0, 11'd0);
     retire();
     kill();
@@ -464,7 +464,7 @@ module tb_tlm;
     idle = 1;
     step();
     idle = 0;
-    expect_clean("illegal indexed store and idle");
+    expect_clean("illegal segment store and idle");
     random_traffic(300);
     expect_clean("random legal traffic");
 
