@@ -203,6 +203,20 @@ says so, and its rule is already in the specification.
        scoreboard holds set.
      - ``sched_fill_wake`` (a wake in the entry-write cycle for every queue
        kind, source slot and group); the checker runs in every scheduler test
+   * - 22
+     - ``vluxei32.v`` at e32, m8 (256 random indices in one 2 MiB page,
+       40-cycle memory) ahead of an independent ``vfmacc.vv`` stream. With one
+       lookup per request the gather is trap-free only after about 256
+       cycles, nothing behind it retires, and FP use falls to about 36%.
+     - high
+     - Translation runs ahead of the requests by page, four addresses a cycle
+       against a per-load page table, so a gather in one 2 MiB page is
+       trap-free once its indices are read. Requests take their physical
+       addresses from the table.
+     - ``top_load_gather_rate`` (met); ``top_load_gather_remap`` (reads of a
+       retired gather continue across an sfence.vma and a remap);
+       ``top_perf_independence_m1``, ``_m4``, ``_m8`` (known: the target is
+       still missed, see the README)
    * - 23
      - ``vmul.vv v4,v1,v1`` reads P5, ``vadd.vv v1,v2,v3`` replaces it, both
        retired. The last read of the ``vmul`` frees P5 in cycle k and a kill
@@ -218,3 +232,15 @@ says so, and its rule is already in the specification.
        kill cycle and in the recovery cycle, with retirements in the kill
        cycle); the rename proof (``dv/formal/README.rst``) with kills,
        retirements and releases free in time
+   * - 24
+     - LMUL 4 ``vfmacc.vv`` chained on ``vle64``: micro-op k's operands have
+       bank phases 0, 1 and 2, and micro-op k+1's three operands all have
+       phase 0. With fixed read offsets k+1's early reads collide with k's
+       last reads, so its FMA starts 3 cycles after the load wrote the group.
+     - medium
+     - Operands that are not chained are read ahead into the collector in
+       bank cycles nobody has reserved, and only the chained operand reads
+       at W+1.
+     - ``lane_seq_chain_phases`` (every phase pair of two chained micro-ops;
+       known: 462 of 1,024 pairs start late, see the README);
+       ``top_perf_chain`` (known)
