@@ -35,7 +35,8 @@ says so, and its rule is already in the specification.
      - The scheduler checks, for every step, the v0 group that holds that
        step's mask bits. Permute micro-ops wait for every source group.
      - ``sched_random_1`` to ``_3`` (per-step readiness); ``top_vlm_late_line``,
-       ``top_mask_v0_late_line``. Slides and vrgather are not built yet.
+       ``top_mask_v0_late_line``; ``top_perm_slide``, ``top_perm_gather``
+       (slides and vrgather at LMUL 1 and below)
    * - 3
      - A gather, an FMA and a store ahead of ``vmv.x.s``: the scalar result
        rode the in-order status and took over 50 cycles.
@@ -49,20 +50,25 @@ says so, and its rule is already in the specification.
      - medium
      - Every FP sum reduction runs in element order through the permute
        unit's FP adder.
-     - not built yet (FP reductions trap as illegal in this release)
+     - ``perm_fred_1`` (this case among its vectors); ``top_fp_reductions``
+       (this case and random reductions against Spike)
    * - 5
      - ``vluxseg8ei64`` at e8, m1 needs 8 data registers, 8 index registers
        and v0, but a queue entry held 8 registers.
      - medium
      - A memory entry carries up to 8 data, 8 index registers and v0
        (``BV_UOP_PD``, ``BV_UOP_P2``, ``BV_UOP_PM``).
-     - not built yet (indexed and segment accesses trap as illegal)
+     - ``top_load_segment``, ``top_load_gather_slow_walker`` and their kill
+       variants; ``dispatch_random_s1`` to ``_s3`` (register counts and
+       index lists). Segment stores are not built.
    * - 6
      - Unordered scatter with duplicate indices: Spike writes in element
        order, the unit may not.
      - medium
      - No design change. The specification lets any of the values remain.
-     - not built yet (indexed stores trap as illegal)
+     - ``store_elements`` (the reference model accepts either value);
+       ``top_store_indexed`` (ordered and unordered scatter, duplicate bytes
+       excluded only for the unordered form)
    * - 7
      - e32, m8: ``vle32`` faulting at element 100 never wrote elements 100 to
        255, so those groups never became ready and release hung.
@@ -70,8 +76,8 @@ says so, and its rule is already in the specification.
      - A load writes the old value into every byte it does not fill from
        memory, including every element from the faulting one upward.
      - ``load_s1`` to ``_s3`` (fault at element i); ``top_vle32_fault_m8``
-       and its kill and wrong-path variants. Fault-only-first is not built
-       yet.
+       and its kill and wrong-path variants; ``top_load_fault_first`` and
+       ``top_load_fault_first_kill`` (vl trimmed mid-register)
    * - 8
      - A U-mode load hit a TLB entry filled by S mode for a U = 0 page; a
        store used a stale entry after a remap and sfence.vma.
@@ -102,8 +108,9 @@ says so, and its rule is already in the specification.
      - high
      - An old register is freed once its replacer has retired, no ROB
        entry's read set holds it, and its own writer is done.
-     - not built yet (gathers and FP trap as illegal); the release rule is
-       checked by ``dispatch_random_s1`` to ``_s3``
+     - ``dispatch_random_s1`` to ``_s3`` (release rule);
+       ``top_perf_independence_m1``, ``_m4``, ``_m8`` (known: the target is
+       still missed, see the README)
    * - 12
      - A 110-cycle ``vfdiv`` with 31 retired instructions behind it: a kill
        freed nothing and the port stayed shut for about 75 cycles.
@@ -143,11 +150,12 @@ says so, and its rule is already in the specification.
      - high
      - The store unit keeps the physical page of every translated request
        until the store has drained. A retired store is never translated
-       again. The table holds 17 requests, enough for a 1 KiB unit-stride
-       store at any offset, and must grow to 1,024 requests with strided and
-       indexed stores.
-     - ``store_random``, ``store_no_kill``; strided and indexed stores are
-       not built yet
+       again. Unit-stride stores keep up to 17 line pages in registers, and
+       strided and indexed stores keep the physical address of every element
+       in a 1,024-entry RAM.
+     - ``store_random``, ``store_no_kill``; strided and indexed stores keep
+       every element's physical address in a 1,024-entry RAM
+       (``store_elements``, ``top_store_strided_remap``)
    * - 17
      - ``sd x5,0(a0)`` then ``vle64.v v8,(a0)``: no rule said who orders
        scalar and vector accesses to one address.
@@ -164,7 +172,7 @@ says so, and its rule is already in the specification.
        cleared when it is reads-done or killed, and an old register waits
        only for the read sets that hold it.
      - ``dispatch_random_s1`` to ``_s3`` (reference release from read
-       sets); gathers and FP are not built yet
+       sets); ``top_perf_independence_m1``, ``_m4``, ``_m8`` (known)
    * - 19
      - 32 instructions reported trap-free before any retired, then all
        retired behind a long ``vfdiv``: the cap of 24 never applied, and a
