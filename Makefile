@@ -102,7 +102,7 @@ $(PROGRAM_DIR)/%.log: $(PROGRAM_DIR)/%.elf
 $(PROGRAM_DIR)/%.trace: $(PROGRAM_DIR)/%.log $(PROGRAM_DIR)/%.init.hex dv/scripts/spike_trace.py
 	python3 dv/scripts/spike_trace.py $< $(PROGRAM_DIR)/$*.init.hex $@ $(PROGRAM_DIR)/$*.final.hex
 
-test: programs
+test mutants: programs
 
 # FPU VECTORS
 # The vector files named by the FPU tests are generated at test time and never committed.
@@ -116,7 +116,7 @@ fpu_vectors: $(FPU_VECTORS)
 $(FPU_VECTOR_DIR)/%.vec: dv/fpu/fpu_vectors.py
 	python3 dv/fpu/fpu_vectors.py $@
 
-test: fpu_vectors
+test mutants: fpu_vectors
 
 # PERMUTE FP REDUCTION CASES
 # Written at test time by their generator from softfloat results and never committed.
@@ -130,7 +130,7 @@ $(PERM_VECTOR_DIR)/fred_s%.vec: dv/perm/fred_vectors.py dv/fpu/fpu_vectors.py
 	@mkdir -p $(PERM_VECTOR_DIR)
 	python3 dv/perm/fred_vectors.py $@ $* 400
 
-test: perm_vectors
+test mutants: perm_vectors
 
 # Runs every vector of seed 1 that Spike can express, and a random sample, in Spike (outside CI).
 fpu_spike_check:

@@ -41,8 +41,10 @@ run_one() {
     esac
     extra="$extra $word"
   done
+  local started=$SECONDS
   (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $command +seed="$seed" $extra >"$log" 2>&1)
   rc=$?
+  echo $((SECONDS - started)) >"$dir/seconds"
   if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
     echo pass >"$dir/verdict"
   elif [ "$status" = known ]; then
@@ -60,7 +62,7 @@ for list in "$root"/dv/*/tests.txt; do
   while read -r name rest; do
     case "$name" in '' | '#'*) continue ;; esac
     if [ -n "$only" ] && ! [[ " $only " == *" $name "* ]]; then continue; fi
-    rm -f "$build/$name/verdict"
+    rm -f "$build/$name/verdict" "$build/$name/seconds"
     selected+=("$name $rest")
   done <"$list"
 done
@@ -90,7 +92,7 @@ for line in "${selected[@]}"; do
       failures+=("$name")
       ;;
   esac
-  printf '%-40s %s\n' "$name" "$result"
+  printf '%-40s %-20s %5ss\n' "$name" "$result" "$(cat "$build/$name/seconds" 2>/dev/null || echo '?')"
   grep -E '^(PASS|FAIL|MEASURE)' "$build/$name/sim.log" 2>/dev/null | sed 's/^/    /'
 done
 

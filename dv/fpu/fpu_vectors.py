@@ -724,7 +724,11 @@ def boundary_operands(rng, op, sew, rm):
             d = rng.getrandbits(2 * sew)
             out.append((a, bb, d))
             continue
-        if kind == 0:
+        if kind == 0 and op.kind == "div":
+            # quotients just above the largest finite value, which overflow only when rounded up
+            a = ((mask(e) - 1) << m) | (mask(m) - rng.randint(0, 3))
+            bb = ((b - 1) << m) | (mask(m) - rng.randint(0, 3))
+        elif kind == 0:
             # products and sums near the largest finite value
             a = ((mask(e) - 1 - rng.randint(0, 1)) << m) | rng.getrandbits(m)
             bb = ((b + rng.randint(0, 1)) << m) | rng.getrandbits(m)

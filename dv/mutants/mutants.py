@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Deliberate one-line RTL faults: draw them into the table, or run them against their tests."""
+import concurrent.futures
 import os
 import re
 import shutil
@@ -81,56 +82,75 @@ def draw(unit, files, count, test, seed):
     print("\n".join(added))
 
 
+# Generated test inputs that a mutant's copy reads from its own build folder.
+INPUT_DIRS = ("programs", "fpu", "perm")
+# A test that could not read its inputs never ran, so its failure is no kill.
+NOT_RUN = re.compile(r"cannot (open|read)", re.I)
+
+
+def run_one(row):
+    """Apply one fault to a copy of rtl/ and run its test; return the verdict."""
+    ident, unit, kind, path, number, old, new, test = row
+    work = os.path.join(ROOT, "build", "mutants", ident)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(os.path.join(work, "build"))
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    os.symlink(os.path.join(ROOT, "dv"), os.path.join(work, "dv"))
+    for name in INPUT_DIRS:
+        source = os.path.join(ROOT, "build", name)
+        if os.path.isdir(source):
+            os.symlink(source, os.path.join(work, "build", name))
+    target = os.path.join(work, path)
+    lines = open(target).read().split("\n")
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        # the line may have moved since the draw; it is gone only if its text is not found once
+        places = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(places) != 1:
+            return "line gone"
+        index = places[0]
+    lines[index] = lines[index].replace(old, new)
+    open(target, "w").write("\n".join(lines))
+    env = dict(os.environ, BV_ROOT=work, TESTS=test, TEST_JOBS="1",
+               TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", "300"))
+    elab = subprocess.run(os.environ["ELAB_CHECK"].split() + ["-f", os.path.join(work, "rtl", "bv_vpu.f")],
+                          env=env, cwd=work, capture_output=True, text=True, timeout=300)
+    if elab.returncode != 0:
+        return "does not build"
+    log = os.path.join(work, "run.log")
+    with open(log, "w") as handle:
+        code = subprocess.run(["bash", os.path.join(ROOT, "dv", "run_tests.sh")], env=env,
+                              stdout=handle, stderr=subprocess.STDOUT).returncode
+    sim_log = os.path.join(work, "build", "test", test, "sim.log")
+    text = open(sim_log).read() if os.path.exists(sim_log) else ""
+    if not text or (re.search(os.environ["SIM_BUILD_ERROR"], text) and not re.search(r"^(PASS|FAIL)", text, re.M)
+                    and "watchdog" not in text.lower() and "assert" not in text.lower()):
+        return "build error (no kill)"
+    if NOT_RUN.search(text):
+        return "inputs missing (no kill)"
+    if "exit 124" in open(log).read():
+        return "wall-clock time-out (no kill)"
+    verdict_file = os.path.join(work, "build", "test", test, "verdict")
+    verdict = open(verdict_file).read().strip() if os.path.exists(verdict_file) else ""
+    if code == 0 and verdict == "pass":
+        return "SURVIVED"
+    if code != 0 and verdict.startswith("fail"):
+        return "killed"
+    return "harness error (no kill)"
+
+
 def run(selected):
-    """Apply each fault to a copy of rtl/ and run its test; the test must fail."""
+    """Run every selected fault, several at a time; each test must fail."""
     rows = [line.split("\t") for line in open(TABLE).read().splitlines()[1:] if line]
     units = set(selected)
+    rows = [row for row in rows if not units or row[1] in units]
+    jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        verdicts = list(pool.map(run_one, rows))
     results = []
-    for ident, unit, kind, path, number, old, new, test in rows:
-        if units and unit not in units:
-            continue
-        work = os.path.join(ROOT, "build", "mutants", ident)
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
-        os.symlink(os.path.join(ROOT, "dv"), os.path.join(work, "dv"))
-        target = os.path.join(work, path)
-        lines = open(target).read().split("\n")
-        index = int(number) - 1
-        if index >= len(lines) or lines[index].strip() != old:
-            # the line may have moved since the draw; it is gone only if its text is not found once
-            places = [i for i, text in enumerate(lines) if text.strip() == old]
-            if len(places) != 1:
-                results.append((ident, unit, "line gone"))
-                print(f"{ident} {unit:12s} line gone", flush=True)
-                continue
-            index = places[0]
-        lines[index] = lines[index].replace(old, new)
-        open(target, "w").write("\n".join(lines))
-        env = dict(os.environ, BV_ROOT=work, TESTS=test, TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", "300"))
-        elab = subprocess.run(os.environ["ELAB_CHECK"].split() + ["-f", os.path.join(work, "rtl", "bv_vpu.f")],
-                              env=env, cwd=work, capture_output=True, text=True, timeout=300)
-        if elab.returncode != 0:
-            results.append((ident, unit, "does not build"))
-            print(f"{ident} {unit:12s} does not build", flush=True)
-            continue
-        log = os.path.join(work, "run.log")
-        with open(log, "w") as handle:
-            code = subprocess.run(["bash", os.path.join(ROOT, "dv", "run_tests.sh")], env=env,
-                                  stdout=handle, stderr=subprocess.STDOUT).returncode
-        sim_log = os.path.join(work, "build", "test", test, "sim.log")
-        text = open(sim_log).read() if os.path.exists(sim_log) else ""
-        if not text or (re.search(os.environ["SIM_BUILD_ERROR"], text) and not re.search(r"^(PASS|FAIL)", text, re.M)
-                        and "watchdog" not in text.lower() and "assert" not in text.lower()):
-            verdict = "build error (no kill)"
-        elif "exit 124" in open(log).read():
-            verdict = "wall-clock time-out (no kill)"
-        elif code != 0:
-            verdict = "killed"
-        else:
-            verdict = "SURVIVED"
-        results.append((ident, unit, verdict))
-        print(f"{ident} {unit:12s} {verdict}", flush=True)
+    for row, verdict in zip(rows, verdicts):
+        results.append((row[0], row[1], verdict))
+        print(f"{row[0]} {row[1]:12s} {verdict}", flush=True)
     waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
     waived = {line.split("\t")[0] for line in open(waiver_file).read().splitlines() if line} \
         if os.path.exists(waiver_file) else set()
@@ -138,7 +158,7 @@ def run(selected):
     excused = [r for r in results if r[2] != "killed" and r[0] in waived]
     print(f"mutants: {len(results) - len(survived) - len(excused)} killed, {len(excused)} waived, "
           f"{len(survived)} not killed")
-    return 1 if survived else 0
+    return 1 if survived or not results else 0
 
 
 if __name__ == "__main__":
