@@ -58,7 +58,12 @@ export build root
 
 # SELECTION
 selected=()
+# The top-level tests are the longest, so they start first.
+lists=("$root"/dv/top/tests.txt)
 for list in "$root"/dv/*/tests.txt; do
+  [ "$list" = "$root/dv/top/tests.txt" ] || lists+=("$list")
+done
+for list in "${lists[@]}"; do
   while read -r name rest; do
     case "$name" in '' | '#'*) continue ;; esac
     if [ -n "$only" ] && ! [[ " $only " == *" $name "* ]]; then continue; fi
