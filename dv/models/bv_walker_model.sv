@@ -19,7 +19,8 @@
 //
 //   Tasks       set_satp(satp), set_fixed(lat), set_random(lat_min, lat_max,
 //               stall), delay_vpn(vpn, cycles), inject_fault(vpn, fault),
-//               clear_faults(), walk(...) for a direct lookup, report.
+//               clear_faults(), walk(...) for a direct lookup, report,
+//               outstanding() for the walks not yet answered.
 //
 //   A walk reads the tables when its answer is sent. Bare mode and M-mode
 //   accesses get an identity mapping whose U bit matches the privilege of the
@@ -147,6 +148,10 @@ module bv_walker_model #(
   task automatic delay_vpn(bit [26:0] vpn, int cycles);
     vpn_delay[vpn] = cycles;
   endtask
+
+  function automatic int outstanding();
+    return pending.size();
+  endfunction
 
   task automatic report();
     $display("walker: %0d walks, %0d page faults, %0d access faults, %0d A/D updates", stat_walks,

@@ -166,6 +166,8 @@ module bv_core_model #(
   bit serial = 1'b0;
   int wrong_path_max = 0;
   int retire_batch = 0;
+  bit early_stores = 1'b0;
+  bit idle_after_store = 1'b0;
 
   // STATE
   int next_record;
@@ -198,6 +200,8 @@ module bv_core_model #(
   longint last_status;
   int batch_kills;  // kills that ended a batch behind unfinished retired work
   int batch_retired_max;  // retired instructions awaiting done at such a kill
+  int stores_before_drain;  // scalar stores performed while a vector store drained
+  bit kill_requested;  // a directed kill from the testbench
 
   // Worst latency per measured class
   int measure_max[string];
@@ -357,6 +361,8 @@ module bv_core_model #(
     serial  = $test$plusargs("serial");
     void'($value$plusargs("wrong_path=%d", wrong_path_max));
     void'($value$plusargs("retire_batch=%d", retire_batch));
+    early_stores = $test$plusargs("early_scalar_stores");
+    idle_after_store = $test$plusargs("idle_after_store");
     rng_state = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
     if (rng_state == 0) rng_state = 1;
     if ($value$plusargs("program=%s", program_path)) load_trace({program_path, ".trace"});
@@ -379,6 +385,10 @@ module bv_core_model #(
     if (funct3 == 3'b010 && funct6 == 6'b010000 && vs1 == 5'b10001) return "vfirst_m";
     if (funct3 == 3'b010 && funct6 == 6'b000000) return "vredsum_vs";
     return "";
+  endfunction
+
+  function automatic void request_kill();
+    kill_requested = 1'b1;
   endfunction
 
   function automatic void measure(string name, longint value);
@@ -409,6 +419,11 @@ module bv_core_model #(
 
   function automatic bit memory_not_done();
     foreach (retired[i]) if (insns[retired[i].insn].mem != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit load_not_done();
+    foreach (retired[i]) if (insns[retired[i].insn].mem == 1) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -669,13 +684,17 @@ module bv_core_model #(
   // nothing killed later can be older than them. A scalar load goes as early
   // as the interface allows, right after the done of every older vector
   // store, and must read what Spike read. A kill can send it again.
+  // With +early_scalar_stores a scalar store passes vector stores that are
+  // still draining. The program must keep such stores off their bytes.
   task automatic apply_scalar_records();
     bit [63:0] seen;
     while (next_record < records.size()) begin
-      if (records[next_record].kind == REC_STORE && unretired.size() == 0 && !memory_not_done())
+      if (records[next_record].kind == REC_STORE && unretired.size() == 0 &&
+          !(early_stores ? load_not_done() : memory_not_done())) begin
+        if (store_not_done()) stores_before_drain++;
         bv_mem_pkg::mem_write64(records[next_record].addr, records[next_record].data,
                                 records[next_record].bytes);
-      else if (records[next_record].kind == REC_LOAD && !store_not_done()) begin
+      end else if (records[next_record].kind == REC_LOAD && !store_not_done()) begin
         if (load_blocked) load_after_store++;
         load_blocked = 1'b0;
         perform_load(next_record);
@@ -744,6 +763,13 @@ module bv_core_model #(
 
     if (retire_now && unretired[0].trapped && chance_percent(50)) kill_now = 1'b1;
 
+    // directed kill
+    if (kill_requested && unretired.size() > 0 && !trap_retired) begin
+      kill_now = 1'b1;
+      retire_now = 1'b0;
+      kill_requested = 1'b0;
+    end
+
     // fence: retire all, kill, then flush
     if (!kill_now && !flushing && next_record < records.size() &&
         records[next_record].kind == REC_FLUSH && unretired.size() == 0) begin
@@ -762,6 +788,12 @@ module bv_core_model #(
       if (!held && serial && !follows_memory(
               next_record
           ) && (unretired.size() > 0 || retired.size() > 0 || !idle))
+        offer = 1'b0;
+
+      // +idle_after_store starts each group of instructions behind a scalar store in an idle unit
+      if (!held && idle_after_store && next_record > 0 &&
+          records[next_record-1].kind == REC_STORE &&
+          (unretired.size() > 0 || retired.size() > 0 || !idle))
         offer = 1'b0;
       offer_wrong = 1'b0;
     end else if (!kill_now && !flushing && unretired.size() + retired.size() < IN_FLIGHT_MAX) begin
@@ -812,6 +844,7 @@ module bv_core_model #(
     flushing      = 1'b0;
     flush_killed  = 1'b0;
     kill_watch    = 1'b0;
+    kill_requested = 1'b0;
     last_progress = cycle;
     last_status   = cycle;
     batch_retiring = 1'b0;

@@ -50,4 +50,14 @@ module bv_probe;
     return physical_register(committed_preg(areg));
   endfunction
 
+  // ISSUE EVENTS
+  function automatic bit permute_issued();
+    return tb_top.dut.pmq_valid && tb_top.dut.pmq_ready;
+  endfunction
+
+  // group-ops handed to the lane sequencer this cycle, one bit a class
+  function automatic bit [31:0] groups_issued();
+    return 32'(tb_top.dut.gop_valid & tb_top.dut.gop_ready);
+  endfunction
+
 endmodule

@@ -362,6 +362,12 @@ module tb_top;
       .beat_taken (m_axi_rvalid && m_axi_rready)
   );
 
+  bv_timing timing (
+      .clk  (clk),
+      .rst  (rst),
+      .cycle(cycle)
+  );
+
   always @(satp) walker.set_satp(satp);
 
   // The reference model takes v0 while the instruction is still on offer
@@ -599,6 +605,8 @@ module tb_top;
     int memory_mismatches;
     int events_missing;
     int measures_missing;
+    int timing_errors;
+    int walk_errors;
     repeat (4) @(posedge clk);
     foreach (settling[index]) settling[index].due = cycle;
     finish_write_checks();
@@ -620,9 +628,11 @@ module tb_top;
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
     measures_missing = measure.report();
+    timing_errors = timing.report();
+    walk_errors = check_walks();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
         memory_mismatches == 0 && events_missing == 0 && write_errors == 0 &&
-        measures_missing == 0 &&
+        measures_missing == 0 && timing_errors == 0 && walk_errors == 0 &&
         write_checks.size() == 0)
       $display("PASS %s", program_path);
     else
@@ -752,6 +762,7 @@ module tb_top;
     events["scalar_then_load"] = core.scalar_then_load;
     events["load_waits_store"] = core.load_after_store;
     events["batch_kill"]       = core.batch_kills;
+    events["store_before_drain"] = core.stores_before_drain;
     foreach (events[key]) $display("tb: event %s %0d", key, events[key]);
     if (!$value$plusargs("expect=%s", list)) return 0;
     list  = {list, ","};
@@ -766,6 +777,111 @@ module tb_top;
       end
     end
     return missing;
+  endfunction
+
+
+  // KILL DURING A SCATTER
+  // +kill_after_walks=N kills once N store walks have been answered since the
+  // first indexed store was accepted. The killed copy must write nothing, so
+  // no AW may go out from that acceptance until the next retirement after
+  // the kill, which is the re-sent copy's. Every walk in flight at the kill
+  // must still be answered.
+  int         kill_after_walks = 0;
+  bit         scatter_armed;
+  bit         scatter_killed;
+  bit         scatter_closed;
+  bit  [ 3:0] walk_open;
+  bit  [ 3:0] walk_store;
+  bit  [ 3:0] walk_at_kill;  // walks in flight at the kill, cleared as answered
+  int         store_answers;
+  int         walks_at_kill;
+  int         scatter_writes;
+  longint     scatter_accepted;
+  longint     scatter_kill_cycle;
+
+  initial void'($value$plusargs("kill_after_walks=%d", kill_after_walks));
+
+  function automatic bit indexed_store(bit [31:0] bits);
+    return bits[6:0] == 7'h27 && bits[26] && (bits[14:12] == 3'd0 || bits[14:12] >= 3'd5);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_open  = 0;
+      walk_store = 0;
+      if (scatter_killed && walk_at_kill != 0) $error("tb: reset with walks of the kill unanswered");
+      scatter_armed  = 1'b0;
+      scatter_killed = 1'b0;
+      scatter_closed = 1'b0;
+      walk_at_kill   = 0;
+      store_answers  = 0;
+      scatter_writes = 0;
+    end else begin
+      if (s_flush_valid && s_flush_ready && core.store_not_done()) count("flush_before_drain");
+
+      if (kill_after_walks > 0 && scatter_armed && !scatter_closed) begin
+        if (m_axi_awvalid && m_axi_awready) begin
+          scatter_writes++;
+          $error("tb: cycle %0d: AW at %h while the scatter accepted at cycle %0d is %s", cycle,
+                 m_axi_awaddr, scatter_accepted,
+                 scatter_killed ? "killed and its copy unretired" : "unretired");
+        end
+        if (scatter_killed && s_retire_valid) scatter_closed = 1'b1;
+      end
+
+      // walks
+      if (s_ptw_valid) begin
+        if (scatter_armed && !scatter_killed && walk_store[s_ptw_id]) store_answers++;
+        walk_open[s_ptw_id]    = 1'b0;
+        walk_store[s_ptw_id]   = 1'b0;
+        walk_at_kill[s_ptw_id] = 1'b0;
+      end
+      if (m_ptw_valid && m_ptw_ready) begin
+        walk_open[m_ptw_id]  = 1'b1;
+        walk_store[m_ptw_id] = m_ptw_store;
+      end
+
+      if (kill_after_walks > 0) begin
+        if (!scatter_armed && s_insn_valid && s_insn_ready && !s_kill &&
+            indexed_store(s_insn_bits)) begin
+          scatter_armed    = 1'b1;
+          scatter_accepted = cycle;
+        end
+        if (scatter_armed && !scatter_killed && s_kill) begin
+          scatter_killed     = 1'b1;
+          scatter_kill_cycle = cycle;
+          walk_at_kill       = walk_open;
+          walks_at_kill      = $countones(walk_open);
+        end
+        if (scatter_armed && !scatter_killed && store_answers >= kill_after_walks)
+          core.request_kill();
+      end
+    end
+  end
+
+  function automatic int check_walks();
+    int failures = 0;
+    if (walker.outstanding() != 0 || walk_open != 0) begin
+      $error("tb: %0d walks still outstanding at the end", walker.outstanding());
+      failures++;
+    end
+    if (kill_after_walks == 0) return failures;
+    if (!scatter_killed) begin
+      $error("tb: the scatter was never killed (%0d store walks answered)", store_answers);
+      return failures + 1;
+    end
+    if (walk_at_kill != 0) begin
+      $error("tb: walks %b in flight at the kill were never answered", walk_at_kill);
+      failures++;
+    end
+    if (!scatter_closed) begin
+      $error("tb: the re-sent scatter never retired");
+      failures++;
+    end
+    failures += scatter_writes;
+    $display("tb: scatter accepted at cycle %0d, killed at %0d after %0d store walks with %0d in flight, %0d writes before its copy retired",
+             scatter_accepted, scatter_kill_cycle, store_answers, walks_at_kill, scatter_writes);
+    return failures;
   endfunction
 
   always @(posedge clk)
