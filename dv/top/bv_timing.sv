@@ -247,8 +247,8 @@ module bv_timing (
       if (latency >= worst[name]) begin
         worst[name] = latency;
         worst_case[name] = $sformatf(
-            "accepted %0d, issued %0d with %0d others and %0d reads in flight, %s %0d",
-            timed[index].accepted, timed[index].issued, timed[index].others, timed[index].reads,
+            "tag %h accepted %0d, issued %0d with %0d others and %0d reads in flight, %s %0d",
+            timed[index].tag, timed[index].accepted, timed[index].issued, timed[index].others, timed[index].reads,
             timed[index].reduction ? "written" : "result", timed[index].result);
       end
     end
