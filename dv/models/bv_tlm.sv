@@ -217,6 +217,7 @@ module bv_tlm
   // STATE
   insn_record insns[$];  // accepted, not killed, not yet done
   insn_record ghosts[$];  // killed loads whose reads may still arrive
+  bit ar_matched = 1'b0;  // the request on AR was matched in an earlier cycle
   read_record reads[64];
   bit [63:0] read_busy;
   write_record aw_waiting[$];
@@ -1034,6 +1035,7 @@ module bv_tlm
     mega_pages.delete();
     page_faults.delete();
     read_busy = 0;
+    ar_matched = 1'b0;
     walk_busy = 0;
     write_busy = 0;
     spec_vl = 0;
@@ -1100,7 +1102,10 @@ module bv_tlm
       end
 
       // AXI
-      if (m_axi_arvalid && m_axi_arready) accept_read();
+      // A request is matched when ARVALID rises, because the load it belongs to may be killed
+      // while the L2 holds ARREADY low.
+      if (m_axi_arvalid && !ar_matched) accept_read();
+      ar_matched = m_axi_arvalid && !m_axi_arready;
       if (m_axi_rvalid && m_axi_rready) accept_read_beat();
       if (m_axi_awvalid && m_axi_awready) begin
         write_record write;
