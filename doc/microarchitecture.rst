@@ -660,11 +660,14 @@ injects or passes the carry, the data byte, and two bits above it. At the top
 byte of an element these hold its bits w and w+1. Inside an element they pass
 the carry.
 
-The start cycle forms ``|a|``, ``|b|``, ``2|b|`` and ``3|b|``. The last is
-u + 2u + 3s (u = b xor its sign s), formed by one carry-save level and one
-add. It also captures the
-signs, zero divisors, ``s_vd``, the active elements and the first dividend
-pair of each element. The w/2 steps follow, and a final cycle negates the
+The operands arrive late in the start cycle, so that cycle only registers
+them with ``s_vd``, the SEW and the active elements. The setup cycle after it
+forms ``|a|``, ``|b|``, ``2|b|`` and ``3|b|``, the signs and the zero
+divisors. The multiple ``3|b|`` is u + 2u + 3s (u = b xor its sign s), formed
+by one carry-save level and one add. The setup cycle also takes the first
+step. Its shifted remainder is the top dividend pair, which is below 4, so
+the digit follows from ``|b|`` alone when ``|b|`` is below 4 and is 0
+otherwise. The other w/2 - 1 steps follow, and a final cycle negates the
 quotient or remainder where needed and merges the inactive elements from the
 captured ``s_vd``. The rules of the specification then hold without special
 cases:

@@ -199,104 +199,15 @@ module bv_div (
     end
   endfunction
 
-  // START
-
-  wire [7:0] start_first = first_slots(s_sew);
-  wire [7:0] start_top = top_slots(s_sew);
-  wire [7:0] not_top_start = ~start_top;
-
-  reg  [7:0] top_bit_a;
-  reg  [7:0] top_bit_b;
-  reg  [7:0] byte_zero_a;
-  reg  [7:0] low_zero_a;  // bits 5:0 of the byte
-  reg  [7:0] byte_zero_b;
-  always @(*) begin : p_bytes
-    integer n;
-    for (n = 0; n < 8; n = n + 1) begin
-      top_bit_a[n]   = s_dividend[n*8+7];
-      top_bit_b[n]   = s_divisor[n*8+7];
-      byte_zero_a[n] = s_dividend[n*8+:8] == 8'h00;
-      low_zero_a[n]  = s_dividend[n*8+:6] == 6'd0;
-      byte_zero_b[n] = s_divisor[n*8+:8] == 8'h00;
-    end
-  end
-
-  wire [7:0] sign_a = spread(top_bit_a, s_sew) & {8{s_signed}};
-  wire [7:0] sign_b = spread(top_bit_b, s_sew) & {8{s_signed}};
-  wire [7:0] divisor_zero = every(byte_zero_b, s_sew);
-
-  // Absolute values: (v ^ sign) + sign, the sign entering at each element's first slot.
-  wire [63:0] flipped_a = s_dividend ^ bytes(sign_a);
-  wire [63:0] flipped_b = s_divisor ^ bytes(sign_b);
-  wire [SUM_W-2:0] negate_a = slots(
-      (start_first & sign_a) | ~start_first, flipped_a, pairs(not_top_start)
-  );
-  wire [SUM_W-2:0] negate_a_carry = slots(start_first & sign_a, 64'd0, 16'd0);
-  wire [SUM_W-2:0] negate_b = slots(
-      (start_first & sign_b) | ~start_first, flipped_b, pairs(not_top_start)
-  );
-  wire [SUM_W-2:0] negate_b_carry = slots(start_first & sign_b, 64'd0, 16'd0);
-
-  wire [SUM_W-1:0] magnitude_a_sum = {1'b0, negate_a} + {1'b0, negate_a_carry};
-  wire [SUM_W-1:0] magnitude_b_sum = {1'b0, negate_b} + {1'b0, negate_b_carry};
-  wire [63:0] magnitude_a = slot_data(magnitude_a_sum);
-  wire [63:0] magnitude_b = slot_data(magnitude_b_sum);
-
-  // Twice the divisor, one bit wider
-  wire [63:0] double_data = {magnitude_b[62:0], 1'b0} & ~low_bits(start_first, 2'b01);
-  reg [15:0] double_extra;
-  always @(*) begin : p_double
-    integer n;
-    for (n = 0; n < 8; n = n + 1) begin
-      double_extra[n*2+:2] = start_top[n] ? {1'b0, magnitude_b[n*8+7]} : 2'b00;
-    end
-  end
-
-  // Three times the divisor, from the raw operand: with u = b ^ sign, 3|b| = u + 2u + 3 sign.
-  // One carry-save level brings the three rows to two for a single add.
-  wire [63:0] double_u = {flipped_b[62:0], 1'b0} & ~low_bits(start_first, 2'b01);
-  wire [63:0] three_sign = low_bits(start_first & sign_b, 2'b11);
-  wire [63:0] triple_sum_bits = flipped_b ^ double_u ^ three_sign;
-  wire [63:0] triple_carry_bits = (flipped_b & double_u) | (flipped_b & three_sign) |
-      (double_u & three_sign);
-  reg [15:0] triple_sum_extra;
-  reg [15:0] triple_carry_extra;
-  always @(*) begin : p_triple_extra
-    integer n;
-    for (n = 0; n < 8; n = n + 1) begin
-      triple_sum_extra[n*2+:2]   = start_top[n] ? {1'b0, flipped_b[n*8+7]} : 2'b11;
-      triple_carry_extra[n*2+:2] = start_top[n] ? {1'b0, triple_carry_bits[n*8+7]} : 2'b00;
-    end
-  end
-
-  wire [SUM_W-2:0] triple_a = slots(~start_first, triple_sum_bits, triple_sum_extra);
-  wire [SUM_W-2:0] triple_b = slots(
-      8'd0, {triple_carry_bits[62:0], 1'b0} & ~low_bits(start_first, 2'b01), triple_carry_extra
-  );
-  wire [SUM_W-1:0] triple_sum = {1'b0, triple_a} + {1'b0, triple_b};
-
-  // First dividend pair of each element, taken from the raw operand: the top pair of |a| is the
-  // top pair of ~a plus one when every lower bit of a is zero.
-  wire [7:0] lower_zero_a = every(byte_zero_a | start_top, s_sew) & spread(low_zero_a, s_sew);
-  reg [15:0] first_pair;
-  always @(*) begin : p_first_pair
-    integer n;
-    reg [1:0] raw;
-    for (n = 0; n < 8; n = n + 1) begin
-      case (s_sew)
-        2'd0: raw = s_dividend[n*8+6+:2];
-        2'd1: raw = s_dividend[(n|1)*8+6+:2];
-        2'd2: raw = s_dividend[(n|3)*8+6+:2];
-        default: raw = s_dividend[62+:2];
-      endcase
-      first_pair[n*2+:2] = sign_a[n] ? (~raw + {1'b0, lower_zero_a[n]}) : raw;
-    end
-  end
-
   // RUN STATE
 
   reg         busy_reg;
-  reg  [ 5:0] steps_reg;  // steps left
+  reg         setup_reg;  // cycle after the start
+  reg  [ 5:0] steps_reg;  // steps left after the setup
+  reg         signed_reg;
+  reg  [ 1:0] sew_reg;
+  reg  [63:0] dividend_reg;
+  reg  [63:0] divisor_reg;
   reg  [ 7:0] sign_a_reg;
   reg  [ 7:0] negate_quotient_reg;
   reg  [63:0] vd_reg;
@@ -339,6 +250,147 @@ module bv_div (
       end
     end
   endfunction
+
+  // pair of bits at the given offset in the top byte of each slot's element
+  function [15:0] top_pair;
+    input [63:0] word;
+    input [3:0] hot;
+    input integer offset;
+    integer n;
+    begin
+      for (n = 0; n < 8; n = n + 1) begin
+        top_pair[n*2+:2] = ({2{hot[0]}} & word[n*8+offset+:2]) |
+            ({2{hot[1]}} & word[(n|1)*8+offset+:2]) | ({2{hot[2]}} & word[(n|3)*8+offset+:2]) |
+            ({2{hot[3]}} & word[56+offset+:2]);
+      end
+    end
+  endfunction
+
+  // SETUP
+  // The operands arrive late in the start cycle, which only registers them. The setup cycle
+  // after it forms |a|, |b|, 2|b| and 3|b| and takes the first quotient digit.
+
+  reg [7:0] top_bit_a;
+  reg [7:0] top_bit_b;
+  reg [7:0] byte_zero_b;
+  always @(*) begin : p_bytes
+    integer n;
+    for (n = 0; n < 8; n = n + 1) begin
+      top_bit_a[n]   = dividend_reg[n*8+7];
+      top_bit_b[n]   = divisor_reg[n*8+7];
+      byte_zero_b[n] = divisor_reg[n*8+:8] == 8'h00;
+    end
+  end
+
+  wire [7:0] sign_a = spread(top_bit_a, sew_reg) & {8{signed_reg}};
+  wire [7:0] sign_b = spread(top_bit_b, sew_reg) & {8{signed_reg}};
+  wire [7:0] divisor_zero = every(byte_zero_b, sew_reg);
+
+  // Absolute values: (v ^ sign) + sign, the sign entering at each element's first slot.
+  wire [63:0] flipped_a = dividend_reg ^ bytes(sign_a);
+  wire [63:0] flipped_b = divisor_reg ^ bytes(sign_b);
+  wire [SUM_W-1:0] magnitude_a_sum;
+  wire [SUM_W-1:0] magnitude_b_sum;
+
+  bv_muldiv_add #(
+      .WIDTH(SUM_W)
+  ) u_magnitude_a (
+      .s_a  ({1'b0, slots((first & sign_a) | ~first, flipped_a, pairs(~top))}),
+      .s_b  ({1'b0, slots(first & sign_a, 64'd0, 16'd0)}),
+      .m_sum(magnitude_a_sum)
+  );
+
+  bv_muldiv_add #(
+      .WIDTH(SUM_W)
+  ) u_magnitude_b (
+      .s_a  ({1'b0, slots((first & sign_b) | ~first, flipped_b, pairs(~top))}),
+      .s_b  ({1'b0, slots(first & sign_b, 64'd0, 16'd0)}),
+      .m_sum(magnitude_b_sum)
+  );
+
+  wire [63:0] magnitude_a = slot_data(magnitude_a_sum);
+  wire [63:0] magnitude_b = slot_data(magnitude_b_sum);
+
+  // Twice the divisor, one bit wider
+  wire [63:0] double_data = {magnitude_b[62:0], 1'b0} & ~low_bits(first, 2'b01);
+  reg [15:0] double_extra;
+  always @(*) begin : p_double
+    integer n;
+    for (n = 0; n < 8; n = n + 1) begin
+      double_extra[n*2+:2] = top[n] ? {1'b0, magnitude_b[n*8+7]} : 2'b00;
+    end
+  end
+
+  // Three times the divisor, from the raw operand: with u = b ^ sign, 3|b| = u + 2u + 3 sign.
+  // One carry-save level brings the three rows to two for a single add.
+  wire [63:0] double_u = {flipped_b[62:0], 1'b0} & ~low_bits(first, 2'b01);
+  wire [63:0] three_sign = low_bits(first & sign_b, 2'b11);
+  wire [63:0] triple_sum_bits = flipped_b ^ double_u ^ three_sign;
+  wire [63:0] triple_carry_bits = (flipped_b & double_u) | (flipped_b & three_sign) |
+      (double_u & three_sign);
+  reg [15:0] triple_sum_extra;
+  reg [15:0] triple_carry_extra;
+  always @(*) begin : p_triple_extra
+    integer n;
+    for (n = 0; n < 8; n = n + 1) begin
+      triple_sum_extra[n*2+:2]   = top[n] ? {1'b0, flipped_b[n*8+7]} : 2'b11;
+      triple_carry_extra[n*2+:2] = top[n] ? {1'b0, triple_carry_bits[n*8+7]} : 2'b00;
+    end
+  end
+
+  wire [SUM_W-1:0] triple_sum;
+
+  bv_muldiv_add #(
+      .WIDTH(SUM_W)
+  ) u_triple (
+      .s_a  ({1'b0, slots(~first, triple_sum_bits, triple_sum_extra)}),
+      .s_b  ({1'b0, slots(8'd0, {triple_carry_bits[62:0], 1'b0} & ~low_bits(first, 2'b01),
+                          triple_carry_extra)}),
+      .m_sum(triple_sum)
+  );
+
+  // FIRST STEP
+  // The first shifted remainder is the top pair of |a|, below 4, so only a divisor below 4
+  // gives a digit other than 0 and the step needs no wide subtraction. A zero divisor takes
+  // digit 3 as in every later step.
+  reg [7:0] byte_small_b;  // no divisor bit of weight 4 or more in this byte
+  always @(*) begin : p_small
+    integer n;
+    for (n = 0; n < 8; n = n + 1) begin
+      byte_small_b[n] = first[n] ? (magnitude_b[n*8+2+:6] == 6'd0) : (magnitude_b[n*8+:8] == 8'h00);
+    end
+  end
+
+  wire [7:0] small_b = every(byte_small_b, sew_reg);
+  wire [15:0] first_pair = top_pair(magnitude_a, sew_hot_reg, 6);
+  wire [15:0] second_pair = top_pair(magnitude_a, sew_hot_reg, 4);
+
+  reg [63:0] first_digits;
+  reg [63:0] first_partial;
+  always @(*) begin : p_first_step
+    integer n;
+    reg [1:0] low;
+    reg [3:0] pair;
+    reg [3:0] divisor;
+    reg [1:0] digit;
+    for (n = 0; n < 8; n = n + 1) begin
+      case (sew_reg)
+        2'd0: low = magnitude_b[n*8+:2];
+        2'd1: low = magnitude_b[(n&6)*8+:2];
+        2'd2: low = magnitude_b[(n&4)*8+:2];
+        default: low = magnitude_b[1:0];
+      endcase
+      pair = {2'b00, first_pair[n*2+:2]};
+      divisor = {2'b00, low};
+      if (!small_b[n]) digit = 2'd0;
+      else if (pair >= 4'd3 * divisor) digit = 2'd3;
+      else if (pair >= 4'd2 * divisor) digit = 2'd2;
+      else if (pair >= divisor) digit = 2'd1;
+      else digit = 2'd0;
+      first_digits[n*8+:8] = {6'd0, digit};
+      first_partial[n*8+:8] = {6'd0, pair[1:0] - digit * low};
+    end
+  end
 
   // STEP
 
@@ -460,17 +512,20 @@ module bv_div (
 
   // REGISTERS
 
-  wire stepping = busy_reg & (steps_reg != 6'd0);
-  wire finishing = busy_reg & (steps_reg == 6'd0);
+  wire stepping = busy_reg & ~setup_reg & (steps_reg != 6'd0);
+  wire finishing = busy_reg & ~setup_reg & (steps_reg == 6'd0);
 
   always @(posedge clk) begin
     if (rst) begin
       busy_reg  <= 1'b0;
+      setup_reg <= 1'b0;
       steps_reg <= 6'd0;
     end else if (s_valid) begin
       busy_reg  <= 1'b1;
-      steps_reg <= 6'd4 << s_sew;
+      setup_reg <= 1'b1;
+      steps_reg <= (6'd4 << s_sew) - 6'd1;
     end else begin
+      setup_reg <= 1'b0;
       if (stepping) begin
         steps_reg <= steps_reg - 6'd1;
       end
@@ -482,24 +537,29 @@ module bv_div (
 
   always @(posedge clk) begin
     if (s_valid) begin
+      sew_reg <= s_sew;
       sew_hot_reg <= 4'd1 << s_sew;
-      first_reg_slots <= start_first;
-      top_reg_slots <= start_top;
+      first_reg_slots <= first_slots(s_sew);
+      top_reg_slots <= top_slots(s_sew);
       remainder_slots_reg <= {8{s_remainder}};
-      sign_a_reg <= sign_a;
-      negate_quotient_reg <= (sign_a ^ sign_b) & ~spread(divisor_zero, s_sew);
+      signed_reg <= s_signed;
+      dividend_reg <= s_dividend;
+      divisor_reg <= s_divisor;
       vd_reg <= s_vd;
       active_reg <= element_bytes(s_active, s_sew);
-      partial_reg <= 64'd0;
-      quotient_reg <= magnitude_a;
-      minus1_reg <= ~pack(magnitude_b, 16'd0) & ~pack(64'd0, pairs(~start_top));
-      minus2_reg <= ~pack(double_data, double_extra) & ~pack(64'd0, pairs(~start_top));
-      minus3_reg <= ~pack(
-          slot_data(triple_sum), slot_extra(triple_sum)
-      ) & ~pack(
-          64'd0, pairs(~start_top)
-      );
-      pair_reg <= first_pair;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (setup_reg) begin
+      sign_a_reg <= sign_a;
+      negate_quotient_reg <= (sign_a ^ sign_b) & ~spread(divisor_zero, sew_reg);
+      minus1_reg <= ~pack(magnitude_b, 16'd0) & ~pack(64'd0, pairs(~top));
+      minus2_reg <= ~pack(double_data, double_extra) & ~pack(64'd0, pairs(~top));
+      minus3_reg <= ~pack(slot_data(triple_sum), slot_extra(triple_sum)) & ~pack(64'd0, pairs(~top));
+      partial_reg <= first_partial & first_low;
+      quotient_reg <= ({magnitude_a[61:0], 2'b00} & ~first_low) | (first_digits & first_low);
+      pair_reg <= second_pair;
     end else if (stepping) begin
       partial_reg  <= partial_next;
       quotient_reg <= quotient_next;
