@@ -478,7 +478,7 @@ or format:
      - ``BV_DIV_RUN_E8`` 6, ``BV_DIV_RUN_E16`` 10, ``BV_DIV_RUN_E32`` 18,
        ``BV_DIV_RUN_E64`` 34
    * - FP divide and square root, FP16, FP32, FP64
-     - ``BV_FDIV_RUN_H`` 10, ``BV_FDIV_RUN_S`` 16, ``BV_FDIV_RUN_D`` 32
+     - ``BV_FDIV_RUN_H`` 11, ``BV_FDIV_RUN_S`` 18, ``BV_FDIV_RUN_D`` 32
 
 The unit merges the old destination and the active elements itself and holds
 the result, and the FPU also the flags of the active elements, until the next
@@ -697,13 +697,13 @@ cases:
      - 1
 
 A run started at t holds its merged result on ``m_div_data`` from t + run
-(w/2 + 2 cycles) until the next run's result replaces it. A start abandons a
-run that has not reached its last cycle, t + run - 1. A start in that last
-cycle does not, and the result still appears at t + run. Divides can
-therefore follow each other every run - 1 cycles in a lane without losing a
-result, which gives the four lanes one 256-bit group every run - 1 cycles.
-The ``muldiv`` tests check the run lengths, the held results and abandoned
-runs, but not a start in the last cycle of a run.
+(w/2 + 2 cycles) until the next run's result replaces it. A start in any
+cycle up to t + run - 1, the last one included, abandons the run, and the
+result of the run before stays on ``m_div_data``. Divides can therefore
+follow each other every run cycles in a lane without losing a result, which
+gives the four lanes one 256-bit group every run cycles. The ``muldiv`` tests
+check the run lengths, the held results and abandoned runs, and
+``muldiv_kills_s6`` cuts a run at every cycle of its run at each SEW.
 
 Floating-point unit
 -------------------
@@ -968,8 +968,8 @@ normalize, the initial residual, the final residual with the shift of tiny
 results, and the rounding. ``m_div_data`` holds the result merged with the old
 destination (inactive elements from ``s_vd``), and ``m_div_fflags`` the flags
 of active elements. Both are held until the result of the next run replaces
-them. A start while a run is going abandons that run, which is how the lane
-drops a killed divide.
+them. A start while a run is going abandons that run, also in its last
+cycle, which is how the lane drops a killed divide (``fpu_div_kills_s6``).
 
 Permute unit
 ------------

@@ -567,8 +567,9 @@ module bv_div (
     end
   end
 
+  // A start in the last cycle of a run abandons that run like a start in any earlier cycle.
   always @(posedge clk) begin
-    if (finishing) begin
+    if (finishing && !s_valid) begin
       data_reg <= merged;
     end
   end

@@ -222,8 +222,9 @@ module bv_fpu_div (
   reg [63:0] data_reg;
   reg [ 4:0] fflags_reg;
 
+  // A start in the last cycle of a run abandons that run like a start in any earlier cycle.
   always @(posedge clk) begin
-    if (done) begin
+    if (done && !start) begin
       data_reg   <= (result_word & keep_new_reg) | (old_reg & ~keep_new_reg);
       fflags_reg <= fflags;
     end

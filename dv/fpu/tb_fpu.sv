@@ -134,6 +134,18 @@ module tb_fpu;
   bit div_checked = 0;
   int div_due = 0;
   int div_index = 0;
+  int div_start = 0;
+  bit div_killer = 0;  // this run abandoned the one before it
+
+  // last completed run, whose result stays until the next run's result replaces it
+  bit kept_valid = 0;
+  int kept_index = 0;
+  int kept_checks = 0;
+
+  // abandoned runs by format (SEW 16, 32, 64) and by the cycle of the run that was cut
+  bit kill_sweep = 0;
+  int kills[4][64];
+  bit format_seen[4];
 
   function automatic string describe(int index);
     vector_t v = vectors[index];
@@ -191,6 +203,16 @@ module tb_fpu;
         report(div_index, cycle > div_due ? "m_div_fflags held" : "m_div_fflags", v.fflags,
                m_div_fflags);
       end
+    end else if (div_busy && kept_valid) begin
+      // an abandoned run leaves the last result in place
+      vector_t v = vectors[kept_index];
+      kept_checks++;
+      if (m_div_data !== v.data) begin
+        report(kept_index, "m_div_data during a later run", v.data, m_div_data);
+      end
+      if (m_div_fflags !== v.fflags) begin
+        report(kept_index, "m_div_fflags during a later run", v.fflags, m_div_fflags);
+      end
     end
 
     if (!rst && !rst_seen && s_ready !== 1'b1) begin
@@ -244,13 +266,20 @@ module tb_fpu;
         cancelled++;
       end
       div_busy = 0;
+      kept_valid = 0;
       slot.kind = SLOT_FREE;
     end else if (valid && v.divide) begin
-      if (div_busy && !div_checked) begin
+      div_killer = div_busy && !div_checked;
+      if (div_killer) begin
         work.push_back(div_index);
         abandoned++;
+        kills[vectors[div_index].sew][cycle-div_start]++;
+      end else if (div_busy) begin
+        kept_valid = 1;
+        kept_index = div_index;
       end
       div_busy = 1;
+      div_start = cycle;
       div_checked = 0;
       div_due = cycle + fdiv_run(v.sew);
       div_index = index;
@@ -265,6 +294,31 @@ module tb_fpu;
   task automatic idle();
     step(0, 0);
   endtask
+
+  // first cycle of the running divide, from the next cycle on, at which no run of its format
+  // has been cut yet, or 0 when there is none
+  function automatic int uncut_cycle();
+    int sew = vectors[div_index].sew;
+    for (int at = cycle + 1 - div_start; at < fdiv_run(sew); at++) begin
+      if (at > 0 && kills[sew][at] == 0) return at;
+    end
+    return 0;
+  endfunction
+
+  // formats whose divides were seen but not cut at every cycle of their run
+  function automatic string uncut_formats();
+    string missing = "";
+    for (int sew = 1; sew < 4; sew++) begin
+      if (!format_seen[sew]) continue;
+      for (int at = 1; at < fdiv_run(sew); at++) begin
+        if (kills[sew][at] == 0) begin
+          missing = {missing, $sformatf(" FP%0d", 8 << sew)};
+          break;
+        end
+      end
+    end
+    return missing;
+  endfunction
 
   // WATCHDOG
   int limit_cycles;
@@ -283,6 +337,7 @@ module tb_fpu;
     automatic int issued = 0;
     int reset_at;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    kill_sweep = $test$plusargs("kill_sweep");
     if (!$value$plusargs("vectors=%s", path)) begin
       $display("FAIL tb_fpu no +vectors file given");
       $fatal(1, "no vectors");
@@ -316,10 +371,17 @@ module tb_fpu;
       automatic int index = work.pop_front();
       if ($urandom % 6 == 0) idle();
 
-      // a divide waits for the running one, or sometimes abandons it
-      if (vectors[index].divide && div_busy && !div_checked && $urandom % 6 != 0) begin
-        while (div_busy && cycle < div_due - 1) idle();
-        repeat ($urandom % 3) idle();
+      // A divide waits for the running one, or sometimes abandons it. The sweep cuts runs at
+      // each of their cycles in turn, the last included, and lets every cutting run finish.
+      if (vectors[index].divide) format_seen[vectors[index].sew] = 1;
+      if (vectors[index].divide && div_busy && !div_checked) begin
+        automatic int cut = kill_sweep && !div_killer ? uncut_cycle() : 0;
+        if (cut != 0) begin
+          while (cycle + 1 < div_start + cut) idle();
+        end else if (kill_sweep || $urandom % 6 != 0) begin
+          while (div_busy && cycle < div_due - 1) idle();
+          repeat ($urandom % 3) idle();
+        end
       end
       step(1, index);
       issued++;
@@ -337,8 +399,19 @@ module tb_fpu;
     begin
       automatic int missing = 0;
       foreach (done[i]) if (!done[i]) missing++;
-      $display("tb_fpu: %s vectors=%0d checks=%0d held=%0d under_divide=%0d abandoned=%0d",
-               path, vectors.size(), checked, held_checks, pipe_under_divide, abandoned);
+      $display("tb_fpu: %s vectors=%0d checks=%0d held=%0d kept=%0d under_divide=%0d abandoned=%0d",
+               path, vectors.size(), checked, held_checks, kept_checks, pipe_under_divide,
+               abandoned);
+      for (int sew = 1; sew < 4; sew++) begin
+        automatic int last = kills[sew][fdiv_run(sew)-1];
+        if (format_seen[sew]) begin
+          $display("tb_fpu: FP%0d runs cut in their last cycle: %0d", 8 << sew, last);
+        end
+      end
+      if (kill_sweep && uncut_formats() != "") begin
+        errors++;
+        $display("FAIL tb_fpu runs not cut at every cycle for%s", uncut_formats());
+      end
       if (missing != 0) begin
         errors++;
         $display("FAIL tb_fpu %0d of %0d vectors were never checked", missing, vectors.size());

@@ -393,6 +393,13 @@ module tb_muldiv;
   expect_t div_want;
   string div_label;
 
+  // last completed run, whose result stays until the next run's result replaces it
+  bit kept_valid = 0;
+  txn_t kept_txn;
+  expect_t kept_want;
+  int kept_checks = 0;
+  int last_cycle_kills[4] = '{0, 0, 0, 0};
+
   function automatic string describe(txn_t t);
     return $sformatf("%s.%s sew=%0d vm=%0d vxrm=%0d vs2=%h vs1=%h scalar=%h vd=%h active=%h",
                      ops[t.op].name, uses_scalar(t) ? "vx" : "vv", 8 << t.sew, t.insn[`BV_VM],
@@ -440,6 +447,12 @@ module tb_muldiv;
         report(div_label, div_txn, div_checked && cycle > div_due ? "m_div_data held" :
                "m_div_data", div_want.data, m_div_data);
       end
+    end else if (div_busy && kept_valid) begin
+      // an abandoned run leaves the last result in place
+      kept_checks++;
+      if (m_div_data !== kept_want.data) begin
+        report("kept", kept_txn, "m_div_data during a later run", kept_want.data, m_div_data);
+      end
     end
 
     if (!rst && !rst_seen && s_ready !== 1'b1) begin
@@ -484,11 +497,17 @@ module tb_muldiv;
       end
       if (div_busy && !div_checked) planned--;
       div_busy = 0;
+      kept_valid = 0;
       slot.kind = SLOT_FREE;
     end else if (valid && ops[t.op].kind == KIND_DIV) begin
       if (div_busy && !div_checked) begin
         planned--;
         abandoned++;
+        if (cycle == div_due - 1) last_cycle_kills[div_txn.sew]++;
+      end else if (div_busy) begin
+        kept_valid = 1;
+        kept_txn = div_txn;
+        kept_want = div_want;
       end
       div_busy = 1;
       div_checked = 0;
@@ -634,6 +653,26 @@ module tb_muldiv;
     end
   endtask
 
+  // KILLED RUNS
+  // The sequencer drops a killed divide by starting the next one in its place. Here a run is
+  // cut by a new start at each cycle of its run, the last included, and the run before it must
+  // stay on m_div_data until the new result replaces it.
+  task automatic kill_every_cycle(int sew);
+    int run = div_run(sew);
+    divide_run(random_div(), sew, $urandom % 2, 0);
+    for (int cut = 1; cut < run; cut++) begin
+      issue(random_div(), sew, $urandom, "killed", $urandom % 2);
+      for (int n = 1; n < cut; n++) begin
+        if ($urandom % 2) idle();
+        else begin
+          int filler = random_mul();
+          issue(filler, $urandom % (max_sew(filler) + 1), $urandom, "under killed");
+        end
+      end
+      divide_run(random_div(), sew, $urandom % 2, 0);
+    end
+  endtask
+
   // WATCHDOG
   int limit_cycles;
 
@@ -700,6 +739,9 @@ module tb_muldiv;
       divide_run(random_div(), sew, $urandom % 2, 0);
     end
 
+    // a run killed at every cycle, at every SEW
+    for (int sew = 0; sew < 4; sew++) kill_every_cycle(sew);
+
     // random mix with gaps, and a reset in mid-traffic
     for (int n = 0; n < total; n++) begin
       automatic int pick = $urandom % 16;
@@ -722,13 +764,18 @@ module tb_muldiv;
     end
     repeat (`BV_DIV_RUN_E64 + 4) idle();
 
-    $display("tb_muldiv: checked=%0d planned=%0d known=%0d held=%0d under_divide=%0d abandoned=%0d",
-             checked, planned, known_count, held_checks, mul_under_div, abandoned);
+    $display("tb_muldiv: checked=%0d planned=%0d known=%0d held=%0d kept=%0d under_divide=%0d",
+             checked, planned, known_count, held_checks, kept_checks, mul_under_div);
+    $display("tb_muldiv: abandoned=%0d, in the last cycle at SEW 8/16/32/64: %0d/%0d/%0d/%0d",
+             abandoned, last_cycle_kills[0], last_cycle_kills[1], last_cycle_kills[2],
+             last_cycle_kills[3]);
     if (checked != planned) begin
       errors++;
       $display("FAIL tb_muldiv checked %0d of %0d planned checks", checked, planned);
     end
-    if (mul_under_div == 0 || abandoned == 0 || divides_done == 0 || held_checks == 0) begin
+    if (mul_under_div == 0 || abandoned == 0 || divides_done == 0 || held_checks == 0 ||
+        kept_checks == 0 || last_cycle_kills[0] == 0 || last_cycle_kills[1] == 0 ||
+        last_cycle_kills[2] == 0 || last_cycle_kills[3] == 0) begin
       errors++;
       $display("FAIL tb_muldiv a scenario did not occur");
     end
