@@ -258,6 +258,7 @@ module bv_div (
     input integer offset;
     integer n;
     begin
+      top_pair = 16'd0;
       for (n = 0; n < 8; n = n + 1) begin
         top_pair[n*2+:2] = ({2{hot[0]}} & word[n*8+offset+:2]) |
             ({2{hot[1]}} & word[(n|1)*8+offset+:2]) | ({2{hot[2]}} & word[(n|3)*8+offset+:2]) |
