@@ -100,6 +100,7 @@ module bv_tlb #(
   // choice do not fit behind the input delay in one cycle.
   reg answer_valid_reg;
   reg [1:0] answer_id_reg;
+  reg [26:0] answer_vpn_reg;
   reg [PPN_W-1:0] answer_ppn_reg;
   reg answer_mega_reg;
   reg [5:0] answer_perm_reg;
@@ -108,6 +109,7 @@ module bv_tlb #(
   always @(posedge clk) begin
     answer_valid_reg <= ~rst & s_ptw_valid;
     answer_id_reg    <= s_ptw_id;
+    answer_vpn_reg   <= slot_vpn_reg[s_ptw_id];
     answer_ppn_reg   <= s_ptw_ppn;
     answer_mega_reg  <= s_ptw_mega;
     answer_perm_reg  <= s_ptw_perm;
@@ -431,12 +433,19 @@ module bv_tlb #(
 
   // INSTALL
   // Every entry that overlaps the new page is dropped, so a lookup never hits two entries.
-  wire [26:0] install_vpn = slot_vpn_reg[answer_id_reg];
+  // The page is read from its walk slot with the answer. The slot cannot be taken again
+  // before the install, because it stays in SLOT_WALK until then.
+  wire [26:0] install_vpn = answer_vpn_reg;
   reg [ENTRIES-1:0] overlap_vec;
   reg [ENTRIES-1:0] victim_vec;
-  reg [4:0] victim;
+  reg [ENTRIES-1:0] lower_vec;  // some lower bit of victim_vec is set
+  reg [ENTRIES-1:0] victim_hot;
   reg victim_found;
+  integer span;
 
+  // The lowest overlapping entry, else the lowest free one, else the round-robin pointer. The
+  // choice stays one-hot, and the lower-bit test is a prefix tree, to keep the write enables
+  // of the entries short.
   always @* begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       overlap_vec[entry] = entry_valid_reg[entry] &
@@ -444,17 +453,13 @@ module bv_tlb #(
           (entry_mega_reg[entry] | answer_mega_reg | (entry_vpn_reg[entry][8:0] == install_vpn[8:0]));
     end
     victim_vec = (|overlap_vec) ? overlap_vec : ~entry_valid_reg;
-    victim = victim_ptr_reg;
-    victim_found = 1'b0;
-    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (victim_vec[entry]) begin
-        victim = entry[4:0];
-        victim_found = 1'b1;
-      end
+    victim_found = |victim_vec;
+    lower_vec = {victim_vec[ENTRIES-2:0], 1'b0};
+    for (span = 1; span < ENTRIES; span = span * 2) begin
+      lower_vec = lower_vec | (lower_vec << span);
     end
-    if (~victim_found) begin
-      victim = victim_ptr_reg;
-    end
+    victim_hot = victim_found ? (victim_vec & ~lower_vec) :
+        ({{(ENTRIES - 1) {1'b0}}, 1'b1} << victim_ptr_reg);
   end
 
   wire install = answer_ok & (slot_state_reg[answer_id_reg] == SLOT_WALK);
@@ -466,7 +471,7 @@ module bv_tlb #(
     end else if (flush_fire) begin
       entry_valid_reg <= {ENTRIES{1'b0}};
     end else if (install) begin
-      entry_valid_reg <= (entry_valid_reg & ~overlap_vec) | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << victim);
+      entry_valid_reg <= (entry_valid_reg & ~overlap_vec) | victim_hot;
       if (~victim_found) begin
         victim_ptr_reg <= victim_ptr_reg + 5'd1;
       end
@@ -477,11 +482,13 @@ module bv_tlb #(
     install_seen_reg <= install & ~rst;
     install_vpn_reg  <= install_vpn;
     install_mega_reg <= answer_mega_reg;
-    if (install) begin
-      entry_vpn_reg[victim]  <= install_vpn;
-      entry_ppn_reg[victim]  <= answer_ppn_reg;
-      entry_mega_reg[victim] <= answer_mega_reg;
-      entry_perm_reg[victim] <= answer_perm_reg;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (install && victim_hot[entry]) begin
+        entry_vpn_reg[entry]  <= install_vpn;
+        entry_ppn_reg[entry]  <= answer_ppn_reg;
+        entry_mega_reg[entry] <= answer_mega_reg;
+        entry_perm_reg[entry] <= answer_perm_reg;
+      end
     end
   end
 
