@@ -364,7 +364,7 @@ module tb_muldiv;
   // SCOREBOARD
   localparam int SLOT_IDLE = 0;
   localparam int SLOT_MUL = 1;
-  localparam int SLOT_FREE = 2;  // divide start or reset: m_valid not checked
+  localparam int SLOT_FREE = 2;  // divide start: m_valid not checked
 
   typedef struct {
     int      kind;
@@ -491,14 +491,15 @@ module tb_muldiv;
     slot.label = label;
     slot.kind = SLOT_IDLE;
     if (rst) begin
+      // A reset empties the multiplier, so no result may come out of the slots it covers.
       foreach (pipe[i]) begin
         if (pipe[i].kind == SLOT_MUL) planned--;
-        pipe[i].kind = SLOT_FREE;
+        pipe[i].kind = SLOT_IDLE;
       end
       if (div_busy && !div_checked) planned--;
       div_busy = 0;
       kept_valid = 0;
-      slot.kind = SLOT_FREE;
+      slot.kind = SLOT_IDLE;
     end else if (valid && ops[t.op].kind == KIND_DIV) begin
       if (div_busy && !div_checked) begin
         planned--;
