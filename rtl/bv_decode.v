@@ -662,8 +662,7 @@ module bv_decode (
   wire unbuilt = ((feature == FEAT_SLIDE) & (lmul_log > 5'sd0)) |
                  ((feature == FEAT_GATHER) & ((lmul_log > 5'sd0) | (s1_log > 5'sd0))) |
                  ((feature == FEAT_COMPRESS) & (lmul_log > 5'sd0)) |
-                 ((feature == FEAT_IOTA) & (lmul_log > 5'sd0)) |
-                 ((feature == FEAT_SEGMENT) & m_store);
+                 ((feature == FEAT_IOTA) & (lmul_log > 5'sd0));
 
   always @(*) begin
     m_illegal = ~known | vtype_bad | (~m_cfg & (range_bad | align_bad | overlap_bad |

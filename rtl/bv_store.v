@@ -1,4 +1,4 @@
-// Store unit: unit-stride, whole-register, mask, strided and indexed stores.
+// Store unit: unit-stride, whole-register, mask, strided, indexed and segment stores.
 `include "bv_defs.vh"
 
 module bv_store #(
@@ -96,14 +96,19 @@ module bv_store #(
   reg [3:0] entry_nreg_reg;
   reg [10:0] entry_vl_reg;
   reg [10:0] entry_vstart_reg;
+  reg [2:0] entry_nf_reg;
 
   wire [2:0] uop_width = entry_width_reg;
   wire [4:0] uop_sumop = entry_sumop_reg;
   wire [1:0] uop_mop = entry_mop_reg;
-  wire uop_elem = (uop_mop != `BV_MOP_UNIT);
+  wire uop_unit = (uop_mop == `BV_MOP_UNIT);
+  wire uop_whole = uop_unit & (uop_sumop == `BV_LUMOP_WHOLE);
+  wire uop_maskst = uop_unit & (uop_sumop == `BV_LUMOP_MASK);
+  // Unit-stride segments run as strided ones with a stride of one segment.
+  wire uop_unit_seg = uop_unit & ~uop_whole & ~uop_maskst & (entry_nf_reg != 3'd0);
+  wire uop_elem = ~uop_unit | uop_unit_seg;
   wire uop_indexed = uop_mop[0];
-  wire uop_whole = ~uop_elem & (uop_sumop == `BV_LUMOP_WHOLE);
-  wire uop_maskst = ~uop_elem & (uop_sumop == `BV_LUMOP_MASK);
+  wire uop_seg = uop_elem & (entry_nf_reg != 3'd0);
   wire uop_masked = ~uop_whole & ~uop_maskst & ~entry_vm_reg;
   wire [2:0] uop_sew = entry_sew_reg;
   wire [3:0] uop_nreg = (entry_nreg_reg == 4'd0) ? 4'd1 : entry_nreg_reg;
@@ -116,6 +121,11 @@ module bv_store #(
   reg [11:0] uop_start;
   reg uop_misaligned;
   wire [11:0] uop_total = {1'b0, uop_nreg, 7'd0};
+  wire [5:0] uop_fields = {3'd0, entry_nf_reg} + 6'd1;
+  // registers per field of a segment store, which holds nf + 1 fields of 1, 2 or 4 registers
+  wire [1:0] uop_field_log = ({2'd0, uop_nreg} >= (uop_fields << 2)) ? 2'd2 :
+      ({2'd0, uop_nreg} >= (uop_fields << 1)) ? 2'd1 : 2'd0;
+  wire [11:0] uop_field_total = uop_seg ? (12'd128 << uop_field_log) : uop_total;
   wire [11:0] uop_first_pos = {6'd0, uop_base[5:0]} + (uop_start << uop_eew_log);
 
   always @(*) begin
@@ -137,8 +147,8 @@ module bv_store #(
     end else begin
       uop_end = {1'b0, uop_vl};
     end
-    if (uop_end > (uop_total >> uop_eew_log)) begin
-      uop_end = uop_total >> uop_eew_log;
+    if (uop_end > (uop_field_total >> uop_eew_log)) begin
+      uop_end = uop_field_total >> uop_eew_log;
     end
     uop_start = {1'b0, uop_vstart};
     if (uop_start > uop_end) begin
@@ -241,6 +251,16 @@ module bv_store #(
   // Strided and indexed stores look up every active element, one a cycle, in element order.
   // The cursor always holds the virtual address of its element in a register.
   reg [11:0] el_reg;
+  reg [2:0] el_field_reg;
+  reg [10:0] el_pair_reg;  // segment x fields + field, the request RAM index
+  reg [2:0] fields_reg;  // fields per segment, less one
+  reg [1:0] field_log_reg;
+  reg [63:0] step_last_reg;  // from the last field to the next segment
+  reg [10:0] pair_start_reg;
+  reg [10:0] pair_end_reg;
+  reg [2:0] answer_field_reg;
+  reg [10:0] answer_pair_reg;
+  wire [63:0] uop_stride = uop_unit_seg ? ({58'd0, uop_fields} << uop_eew_log) : stride_reg;
   reg [63:0] el_va_reg;
   reg el_va_valid_reg;
   reg [10:0] answer_el_reg;
@@ -282,10 +302,6 @@ module bv_store #(
   wire el_group_loaded = idx_loaded_reg & (idx_group_reg == el_idx_byte[9:5]);
   wire next_group_loaded = idx_loaded_reg & (idx_group_reg == next_idx_byte[9:5]);
   wire [63:0] el_fill_va = base_full + index_at(idx_data_reg, el_idx_byte[4:0], idx_eew_log_reg);
-  wire [63:0] el_next_va = indexed_reg ?
-      (base_full + index_at(idx_data_reg, next_idx_byte[4:0], idx_eew_log_reg)) :
-      (el_va_reg + stride_reg);
-  wire el_next_valid = ~indexed_reg | next_group_loaded;
   wire [15:0] prep_start = {4'd0, start_reg};
 
   reg el_aligned;
@@ -310,6 +326,16 @@ module bv_store #(
   wire el_fault = el_ready & el_active & ~(el_aligned & el_canonical) & ~answer_reg;
   wire el_skip = el_ready & ~el_active;
   wire el_pass_end = (state_reg == ST_XLATE) & elem_reg & (el_reg >= end_reg) & ~answer_reg;
+
+  // A segment's fields are looked up in turn at consecutive addresses. A masked-off segment
+  // is skipped whole from its first field.
+  wire el_last_field = (el_field_reg == fields_reg);
+  wire [63:0] el_field_size = 64'd1 << eew_log_reg;
+  wire [63:0] el_next_va = (indexed_reg & (el_last_field | el_skip)) ?
+      (base_full + index_at(idx_data_reg, next_idx_byte[4:0], idx_eew_log_reg)) :
+      (el_va_reg + (el_skip ? stride_reg : el_last_field ? step_last_reg : el_field_size));
+  wire el_next_valid = ~indexed_reg | next_group_loaded | ~(el_last_field | el_skip);
+  wire [10:0] el_next_pair = el_pair_reg + (el_skip ? ({8'd0, fields_reg} + 11'd1) : 11'd1);
 
   // An index read waits for the answer in flight, so that a rewind never moves the request.
   wire idx_read = (state_reg == ST_XLATE) & indexed_reg & ~el_va_valid_reg & ~idx_pending_reg &
@@ -410,18 +436,19 @@ module bv_store #(
       (credit <= FIFO_DEPTH);
 
   wire sc_rd_valid;
-  wire [4:0] sc_rd_group;
+  wire [2:0] sc_rd_reg;
+  wire [1:0] sc_rd_group;
   wire scatter_read = (state_reg == ST_EDATA) & sc_rd_valid;
 
   assign m_rf_rd_valid = mask_read | data_read | idx_read | scatter_read;
   assign m_rf_rd_preg = mask_read ? mask_preg_reg :
       idx_read ? idx_pregs_reg[idx_reg_index*6+:6] :
-      scatter_read ? data_pregs_reg[sc_rd_group[4:2]*6+:6] :
+      scatter_read ? data_pregs_reg[sc_rd_reg*6+:6] :
       data_pregs_reg[issue_reg_index*6+:6];
   assign m_rf_rd_group = mask_read ? mask_issue_reg[1:0] : idx_read ? el_idx_byte[6:5] :
-      scatter_read ? sc_rd_group[1:0] : group_issue_reg[1:0];
+      scatter_read ? sc_rd_group : group_issue_reg[1:0];
   assign m_rf_rd_zero = mask_read ? 1'b0 : idx_read ? idx_zero_reg[idx_reg_index] :
-      scatter_read ? data_zero_reg[sc_rd_group[4:2]] : data_zero_reg[issue_reg_index];
+      scatter_read ? data_zero_reg[sc_rd_reg] : data_zero_reg[issue_reg_index];
 
   // BEAT FORMING
   // Memory beat j takes the top of group j-1 and the bottom of group j,
@@ -494,14 +521,18 @@ module bv_store #(
       .s_start       (sc_start),
       .s_start_el    (start_reg[10:0]),
       .s_end_el      (end_reg[10:0]),
+      .s_start_pair  (pair_start_reg),
+      .s_end_pair    (pair_end_reg),
+      .s_fields      (fields_reg),
+      .s_field_log   (field_log_reg),
       .s_eew_log     (eew_log_reg),
       .s_req_valid   (answer_hit & elem_reg),
-      .s_req_el      (answer_el_reg[9:0]),
+      .s_req_el      (answer_pair_reg[9:0]),
       .s_req_addr    ({s_tlb_ppn, answer_va_reg[11:0]}),
       .m_rd_valid    (sc_rd_valid),
       .s_rd_fire     (rf_fire & scatter_read),
+      .m_rd_reg      (sc_rd_reg),
       .m_rd_group    (sc_rd_group),
-      .s_rd_inflight (inflight_reg),
       .s_rd_resp_valid(s_rf_rd_valid & (state_reg == ST_EDATA)),
       .s_rd_resp_data(s_rf_rd_data),
       .m_el          (sc_el),
@@ -714,10 +745,12 @@ module bv_store #(
         ST_ENTER: begin
           req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
           el_reg <= uop_start;
+          el_field_reg <= 3'd0;
+          el_pair_reg <= uop_start[10:0] * uop_fields;
           el_va_reg <= uop_base;
           el_va_valid_reg <= ~uop_indexed;
           el_active_valid_reg <= 1'b0;
-          prep_stride_reg <= stride_reg;
+          prep_stride_reg <= uop_stride;
           if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
             state_reg <= ST_PREP;
           end else begin
@@ -764,6 +797,8 @@ module bv_store #(
             end
             if (lookup_fire) begin
               answer_el_reg <= el_reg[10:0];
+              answer_field_reg <= el_field_reg;
+              answer_pair_reg <= el_pair_reg;
               answer_va_reg <= el_va_reg;
             end
             if (!el_active_valid_reg) begin
@@ -771,10 +806,16 @@ module bv_store #(
               el_active_valid_reg <= 1'b1;
             end
             if (lookup_fire || el_skip) begin
-              el_reg <= el_next;
+              el_pair_reg <= el_next_pair;
               el_va_reg <= el_next_va;
               el_va_valid_reg <= el_next_valid;
-              el_active_reg <= mask_reg[el_next[9:0]];
+              if (el_last_field || el_skip) begin
+                el_reg <= el_next;
+                el_field_reg <= 3'd0;
+                el_active_reg <= mask_reg[el_next[9:0]];
+              end else begin
+                el_field_reg <= el_field_reg + 3'd1;
+              end
             end else if (indexed_reg && !el_va_valid_reg && el_group_loaded) begin
               el_va_reg <= el_fill_va;
               el_va_valid_reg <= 1'b1;
@@ -784,6 +825,8 @@ module bv_store #(
             end
             if (answer_miss) begin
               el_reg <= {1'b0, answer_el_reg};
+              el_field_reg <= answer_field_reg;
+              el_pair_reg <= answer_pair_reg;
               el_va_reg <= answer_va_reg;
               el_va_valid_reg <= 1'b1;
               el_active_reg <= 1'b1;
@@ -952,6 +995,7 @@ module bv_store #(
       entry_nreg_reg <= s_uop[`BV_UOP_NREG];
       entry_vl_reg <= s_uop[`BV_UOP_VL];
       entry_vstart_reg <= s_uop[`BV_UOP_VSTART];
+      entry_nf_reg <= s_uop[`BV_UOP_INSN_LSB+29+:3];
       base_reg <= take_base[38:0];
       base_high_reg <= take_base[63:39];
       priv_reg <= s_uop[`BV_UOP_PRIV];
@@ -974,6 +1018,11 @@ module bv_store #(
       mask_reg <= {1024{~uop_masked}};
       elem_reg <= uop_elem;
       indexed_reg <= uop_indexed;
+      stride_reg <= uop_stride;
+      step_last_reg <= uop_stride - ({61'd0, entry_nf_reg} << uop_eew_log);
+      fields_reg <= uop_seg ? entry_nf_reg : 3'd0;
+      field_log_reg <= uop_field_log;
+      pair_start_reg <= uop_start[10:0] * uop_fields;
       idx_eew_log_reg <= uop_width_log;
     end
     if (state_reg == ST_MASK && s_rf_rd_valid) begin
@@ -984,8 +1033,15 @@ module bv_store #(
     if (state_reg == ST_SCAN && scan_done_reg && !(scan_hit_reg && !scan_in_line)) begin
       end_reg <= scan_misaligned_reg ? start_reg : scan_from_reg;
     end
+    // A fault in a segment keeps the fields below it, as Spike does, so the pass ends at the
+    // faulting field and the segment's data groups are still read.
     if (state_reg == ST_XLATE && elem_reg && (answer_fault || el_fault)) begin
-      end_reg <= el_fault ? el_reg : {1'b0, answer_el_reg};
+      end_reg <= el_fault ? (el_reg + {11'd0, el_field_reg != 3'd0}) :
+          ({1'b0, answer_el_reg} + {11'd0, answer_field_reg != 3'd0});
+      pair_end_reg <= el_fault ? el_pair_reg : answer_pair_reg;
+    end
+    if (el_pass_end) begin
+      pair_end_reg <= el_pair_reg;
     end
     if (answer_hit && !elem_reg) begin
       ppn_reg[answer_req_reg] <= s_tlb_ppn;
