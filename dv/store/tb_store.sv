@@ -315,7 +315,8 @@ module tb_store;
     int              idx_eew_log;
     bit [5:0]        idx_preg[8];
     bit              idx_zero[8];
-    int              nreg;
+    int              nreg;  // registers of one field
+    int              nf;  // fields per segment
     int              vl;
     int              vstart;
     bit              masked;
@@ -328,6 +329,7 @@ module tb_store;
     bit              trap;
     int              cause;
     int              fault_element;
+    int              fault_field;
     longint unsigned tval;
     // progress
     bit              status_seen;
@@ -363,6 +365,10 @@ module tb_store;
   int stat_tail_beats = 0;
   int stat_outside = 0;  // traps at the end of the Sv39 range
   bit only_elements = 1'b0;
+  bit only_segments = 1'b0;
+  int segment_odds = 0;  // segment stores per 20 stores of the unit-stride, strided and indexed kinds
+  int stat_segments = 0;
+  int stat_field_traps = 0;  // traps at a field above the first
   int idx_preg_base[4] = '{32, 40, 48, 24};
 
   function automatic int find_store(bit [4:0] rob);
@@ -385,10 +391,26 @@ module tb_store;
     return value;
   endfunction
 
+  // address of the first field of segment e
   function automatic longint unsigned element_va(store_t s, int e);
     if (s.kind == 3) return s.base + 64'(e) * 64'(s.stride);
     if (s.kind >= 4) return s.base + element_index(s, e);
-    return s.base + 64'(e << s.eew_log);
+    return s.base + 64'((e * s.nf) << s.eew_log);
+  endfunction
+
+  function automatic longint unsigned field_va(store_t s, int e, int f);
+    return element_va(s, e) + 64'(f << s.eew_log);
+  endfunction
+
+  // Field f of a segment store sits f x EMUL registers above the first data register.
+  function automatic bit [7:0] field_byte(store_t s, int e, int f, int k);
+    int b = f * s.nreg * 128 + (e << s.eew_log) + k;
+    return s.data_zero[b/128] ? 8'h00 : rf[s.data_preg[b/128]][8*(b%128)+:8];
+  endfunction
+
+  // number of (segment, field) pairs below the fault, in element order from vstart
+  function automatic bit pair_written(store_t s, int e, int f);
+    return !s.trap || e < s.fault_element || (e == s.fault_element && f < s.fault_field);
   endfunction
 
   function automatic longint unsigned phys(longint unsigned va);
@@ -409,27 +431,31 @@ module tb_store;
     int bytes = 1 << s.eew_log;
     int n = element_count(s);
     s.trap = 1'b0;
+    s.fault_field = 0;
     for (int e = s.vstart; e < n; e++) begin
-      longint unsigned va = element_va(s, e);
-      int kind;
       if (!element_active(s, e)) continue;
-      if (va % bytes != 0) begin
-        s.trap = 1'b1;
-        s.cause = 6;
-      end else if (!canonical(va)) begin
-        s.trap  = 1'b1;
-        s.cause = 15;
-      end else begin
-        kind = page_kind[page_of(va)];
-        if (kind != 0) begin
+      for (int f = 0; f < s.nf; f++) begin
+        longint unsigned va = field_va(s, e, f);
+        int kind;
+        if (va % bytes != 0) begin
           s.trap = 1'b1;
-          s.cause = kind == 1 ? 15 : 7;
+          s.cause = 6;
+        end else if (!canonical(va)) begin
+          s.trap  = 1'b1;
+          s.cause = 15;
+        end else begin
+          kind = page_kind[page_of(va)];
+          if (kind != 0) begin
+            s.trap = 1'b1;
+            s.cause = kind == 1 ? 15 : 7;
+          end
         end
-      end
-      if (s.trap) begin
-        s.fault_element = e;
-        s.tval = va;
-        return;
+        if (s.trap) begin
+          s.fault_element = e;
+          s.fault_field = f;
+          s.tval = va;
+          return;
+        end
       end
     end
   endfunction
@@ -437,11 +463,11 @@ module tb_store;
   function automatic void mark_lines(ref store_t s);
     int bytes = 1 << s.eew_log;
     int n = element_count(s);
-    int last = s.trap ? s.fault_element : n;
+    int last = s.trap ? s.fault_element + 1 : n;
     for (int e = s.vstart; e < last; e++) begin
-      longint unsigned va = element_va(s, e);
       if (!element_active(s, e)) continue;
-      s.lines[phys(va) >> 6] = 1'b1;
+      for (int f = 0; f < s.nf; f++)
+        if (pair_written(s, e, f)) s.lines[phys(field_va(s, e, f)) >> 6] = 1'b1;
     end
   endfunction
 
@@ -449,29 +475,34 @@ module tb_store;
     int bytes = 1 << s.eew_log;
     int n = element_count(s);
     for (int e = s.vstart; e < n; e++)
-      for (int k = 0; k < bytes; k++) begin
-        longint unsigned va = element_va(s, e) + k;
-        if (canonical(va)) unknown_bytes[phys(va)] = 1'b1;
-      end
+      for (int f = 0; f < s.nf; f++)
+        for (int k = 0; k < bytes; k++) begin
+          longint unsigned va = field_va(s, e, f) + k;
+          if (canonical(va)) unknown_bytes[phys(va)] = 1'b1;
+        end
   endfunction
 
-  // Memory effect of a retired store. Elements are applied in element order. Where two
-  // elements of an unordered scatter write one byte with different values, either may remain.
+  // Memory effect of a retired store. Elements are applied in element order, the fields of a
+  // segment in field order. A trap in a segment keeps the fields below the faulting one, which
+  // the specification leaves to the implementation and Spike does. Where two elements of an
+  // unordered scatter write one byte with different values, either may remain.
   function automatic void apply(store_t s);
     int bytes = 1 << s.eew_log;
     int n = element_count(s);
-    int last = s.trap ? s.fault_element : n;
+    int last = s.trap ? s.fault_element + 1 : n;
     bit [7:0] written[longint unsigned][$];
     for (int e = s.vstart; e < last; e++) begin
       if (!element_active(s, e)) continue;
-      for (int k = 0; k < bytes; k++) begin
-        int b = e * bytes + k;
-        longint unsigned pa = phys(element_va(s, e) + k);
-        bit [7:0] value = s.data_zero[b/128] ? 8'h00 : rf[s.data_preg[b/128]][8*(b%128)+:8];
-        ref_image[pa] = value;
-        unknown_bytes.delete(pa);
-        either_bytes.delete(pa);
-        written[pa].push_back(value);
+      for (int f = 0; f < s.nf; f++) begin
+        if (!pair_written(s, e, f)) continue;
+        for (int k = 0; k < bytes; k++) begin
+          longint unsigned pa = phys(field_va(s, e, f) + k);
+          bit [7:0] value = field_byte(s, e, f, k);
+          ref_image[pa] = value;
+          unknown_bytes.delete(pa);
+          either_bytes.delete(pa);
+          written[pa].push_back(value);
+        end
       end
     end
     if (s.kind == 4)
@@ -499,6 +530,7 @@ module tb_store;
     s.kind = 0;
     s.eew_log = measure_eew;
     s.nreg = 8;
+    s.nf = 1;
     s.vl = 1024 >> measure_eew;
     s.vstart = 0;
     s.masked = 1'b0;
@@ -532,6 +564,12 @@ module tb_store;
     pick = $urandom_range(19);
     s.kind = pick < 8 ? 0 : pick < 10 ? 1 : pick < 11 ? 2 : pick < 14 ? 3 : pick < 17 ? 4 : 5;
     if (only_elements) s.kind = 3 + $urandom_range(2);
+    if (only_segments) s.kind = $urandom_range(3) == 0 ? 0 : 3 + $urandom_range(2);
+    s.nf = 1;
+    if (segment_odds > 0 && s.kind != 1 && s.kind != 2 && $urandom_range(19) < segment_odds) begin
+      s.nf = 2 + $urandom_range(6);
+      return element_store(s);
+    end
     if (s.kind >= 3) return element_store(s);
     s.eew_log = s.kind == 0 ? $urandom_range(3) : 0;
     s.nreg = s.kind == 1 ? (1 << $urandom_range(3)) : (1 << $urandom_range(3));
@@ -585,18 +623,38 @@ module tb_store;
         !canonical(va);
   endfunction
 
-  // Strided and indexed stores. Every element address falls in a mapped page, in the page
-  // below the top of the Sv39 range, or outside that range.
+  // A first segment that ends in the next page, so that a later field may fault alone.
+  function automatic longint unsigned straddle_base(store_t s, int span);
+    longint unsigned boundary = VIRT_BASE + 64'($urandom_range(1, PAGES - 2)) * 4096;
+    return boundary - 64'($urandom_range(1, span - 1)) & ~64'((1 << s.eew_log) - 1);
+  endfunction
+
+  // Strided, indexed and segment stores. Every element address falls in a mapped page, in the
+  // page below the top of the Sv39 range, or outside that range.
   function automatic store_t element_store(store_t s);
     int bytes;
     int n;
+    int span;
+    int emul_log;
     bit fits;
     s.eew_log = $urandom_range(3);
     bytes = 1 << s.eew_log;
-    s.nreg = 1 << $urandom_range(3);
-    s.idx_eew_log = $urandom_range(3);
-    if (s.kind >= 4) while ((s.nreg << s.idx_eew_log >> s.eew_log) > 8) s.nreg = s.nreg / 2;
-    n = s.nreg * 128 >> s.eew_log;
+    if (s.nf == 1) begin
+      s.nreg = 1 << $urandom_range(3);
+      s.idx_eew_log = $urandom_range(3);
+      if (s.kind >= 4) while ((s.nreg << s.idx_eew_log >> s.eew_log) > 8) s.nreg = s.nreg / 2;
+      n = s.nreg * 128 >> s.eew_log;
+    end else begin
+      // EMUL from 1/8 up to the largest that keeps every field within eight registers
+      emul_log = $urandom_range(s.nf <= 2 ? 5 : s.nf <= 4 ? 4 : 3) - 3;
+      s.nreg = emul_log > 0 ? 1 << emul_log : 1;
+      n = emul_log >= 0 ? (128 << emul_log) >> s.eew_log : (128 >> -emul_log) >> s.eew_log;
+      s.idx_eew_log = $urandom_range(3);
+      if (emul_log + s.idx_eew_log - s.eew_log > 3 || emul_log + s.idx_eew_log - s.eew_log < -3)
+        s.idx_eew_log = s.eew_log;
+      stat_segments++;
+    end
+    span = s.nf * bytes;
     s.vl = 1 + $urandom_range(n - 1);
     if ($urandom_range(3) == 0) s.vl = n;
     s.vstart = $urandom_range(5) == 0 ? $urandom_range(s.vl) : 0;
@@ -627,9 +685,10 @@ module tb_store;
         if ($urandom_range(15) == 0) s.stride = s.stride + 1;
         if (attempt > 10) s.vl = 1 + $urandom_range(7);
         s.base = VIRT_BASE + 64'($urandom_range(PAGES * 4096 - 1)) & ~64'(bytes - 1);
+        if (s.nf > 1 && $urandom_range(3) == 0) s.base = straddle_base(s, span);
         if ($urandom_range(19) == 0) s.base = TOP_VA + 64'($urandom_range(4095)) & ~64'(bytes - 1);
         fits = 1'b1;
-        for (int e = 0; e < s.vl && fits; e++) fits = in_range(element_va(s, e)) && in_range(element_va(s, e) + bytes - 1);
+        for (int e = 0; e < s.vl && fits; e++) fits = in_range(element_va(s, e)) && in_range(element_va(s, e) + span - 1);
         if (fits) break;
       end
       if (!fits) begin
@@ -637,6 +696,12 @@ module tb_store;
         s.vl = 1;
         s.base = VIRT_BASE + 64'd4096;
       end
+    end else if (s.kind == 0) begin
+      // unit-stride segments, now and then running out of the Sv39 range or misaligned
+      s.base = VIRT_BASE + 64'($urandom_range(PAGES * 4096 - 2048)) & ~64'(bytes - 1);
+      if ($urandom_range(3) == 0) s.base = straddle_base(s, span) - 64'($urandom_range(s.vl - 1) * span);
+      if ($urandom_range(24) == 0) s.base = TOP_VA + 64'(4096 - $urandom_range(1, 1024)) & ~64'(bytes - 1);
+      if ($urandom_range(19) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
     end else begin
       s.base = VIRT_BASE + 64'($urandom_range(PAGES * 4096 - 32768 - 64)) & ~64'(bytes - 1);
       if ($urandom_range(39) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
@@ -663,7 +728,7 @@ module tb_store;
       default: width = `BV_WIDTH_E8;
     endcase
     sumop = s.kind == 1 ? `BV_LUMOP_WHOLE : (s.kind == 2 ? `BV_LUMOP_MASK : `BV_LUMOP_PLAIN);
-    insn = {3'(s.kind == 1 ? s.nreg - 1 : 0), 1'b0, `BV_MOP_UNIT, !s.masked, sumop, 5'd10, width, 5'd8,
+    insn = {3'(s.kind == 1 ? s.nreg - 1 : s.nf - 1), 1'b0, `BV_MOP_UNIT, !s.masked, sumop, 5'd10, width, 5'd8,
             `BV_OP_STORE_FP};
     if (s.kind >= 3) begin
       // the width field sizes the indices of an indexed store
@@ -673,7 +738,7 @@ module tb_store;
         3: width = `BV_WIDTH_E64;
         default: width = `BV_WIDTH_E8;
       endcase
-      insn = {3'd0, 1'b0, s.kind == 3 ? `BV_MOP_STRIDED : s.kind == 4 ? `BV_MOP_IDX_UNORD : `BV_MOP_IDX_ORD,
+      insn = {3'(s.nf - 1), 1'b0, s.kind == 3 ? `BV_MOP_STRIDED : s.kind == 4 ? `BV_MOP_IDX_UNORD : `BV_MOP_IDX_ORD,
               !s.masked, s.kind == 3 ? 5'd11 : 5'd16, 5'd10, width, 5'd8, `BV_OP_STORE_FP};
     end
     u[`BV_UOP_INSN] = insn;
@@ -685,7 +750,7 @@ module tb_store;
     u[`BV_UOP_RS2] = s.stride;
     u[`BV_UOP_VL] = 11'(s.kind == 1 ? s.nreg * 128 : s.vl);
     u[`BV_UOP_VSTART] = 11'(s.vstart);
-    u[`BV_UOP_NREG] = 4'(s.nreg);
+    u[`BV_UOP_NREG] = 4'(s.nreg * s.nf);
     u[`BV_UOP_SCALAR] = s.base;
     u[`BV_UOP_PRIV] = `BV_PRIV_S;
     for (int r = 0; r < 8; r++) begin
@@ -832,6 +897,7 @@ module tb_store;
             fail($sformatf("rob %0d: cause %0d vstart %0d tval %h, expected %0d %0d %h", status_rob, status_cause,
                            status_vstart, status_tval, stores[i].cause, stores[i].fault_element, stores[i].tval));
           if (status_trap) stat_traps++;
+          if (status_trap && stores[i].trap && stores[i].fault_field > 0) stat_field_traps++;
           if (status_trap && !canonical(status_tval)) stat_outside++;
         end
       end
@@ -1042,6 +1108,11 @@ module tb_store;
     void'($value$plusargs("stores=%d", stores_total));
     if ($test$plusargs("no_kill")) kill_enable = 1'b0;
     only_elements = $test$plusargs("elements");
+    if ($test$plusargs("segments")) begin
+      only_segments = 1'b1;
+      segment_odds = 20;
+    end
+    void'($value$plusargs("segment_odds=%d", segment_odds));
     measuring = $test$plusargs("measure");
     void'($value$plusargs("kill_odds=%d", kill_odds));
     void'($value$plusargs("walk_min=%d", walk_min));
@@ -1132,8 +1203,9 @@ module tb_store;
       end
     if (bad != 0) fail($sformatf("%0d bytes differ from the reference", bad));
 
-    $display("unit %0d, whole %0d, mask %0d, strided %0d, unordered %0d, ordered %0d", stat_kinds[0], stat_kinds[1],
-             stat_kinds[2], stat_kinds[3], stat_kinds[4], stat_kinds[5]);
+    $display("unit %0d, whole %0d, mask %0d, strided %0d, unordered %0d, ordered %0d, segment %0d (traps at a later field %0d)",
+             stat_kinds[0], stat_kinds[1], stat_kinds[2], stat_kinds[3], stat_kinds[4], stat_kinds[5], stat_segments,
+             stat_field_traps);
     $display("stores %0d, traps %0d, killed %0d, writes %0d, load-check blocks %0d (%0d on a written line), walk races %0d, other walks %0d, resets %0d\nfaulting lines skipped %0d, misaligned traps %0d, tail beats %0d, traps outside Sv39 %0d",
              stores.size(), stat_traps, stat_killed, stat_writes, stat_blocks, stat_line_blocks, stat_walk_race,
              stat_background, stat_resets, stat_skipped_lines, stat_misaligned, stat_tail_beats,
