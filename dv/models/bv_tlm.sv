@@ -198,7 +198,7 @@ module bv_tlm
   // be reported illegal until their address generation is added below.
   localparam bit BUILT_STRIDED = 1'b1;
   localparam bit BUILT_INDEXED = 1'b1;
-  localparam bit BUILT_SEGMENT = 1'b1;  // loads only
+  localparam bit BUILT_SEGMENT = 1'b1;
   localparam bit BUILT_FAULT_FIRST = 1'b1;
 
   typedef struct {
@@ -416,7 +416,7 @@ module bv_tlm
       default: begin
         if (vtype_ill(insn.vtype)) return 1'b0;
         if (insn.mode == MODE_STRIDED && !BUILT_STRIDED) return 1'b0;
-        if (nf > 1 && !(BUILT_SEGMENT && insn.kind == KIND_LOAD)) return 1'b0;
+        if (nf > 1 && !BUILT_SEGMENT) return 1'b0;
         if (insn.mode == MODE_FAULT_FIRST && !BUILT_FAULT_FIRST) return 1'b0;
         emul8 = lmul_eighths(insn.vtype) * width_bytes(insn.bits[14:12]) / sew_bytes(insn.vtype);
         if (emul8 < 1 || emul8 > 64) return 1'b0;
@@ -453,6 +453,8 @@ module bv_tlm
     if (index8 < 1 || index8 > 64) return 1'b0;
     if (vd % data_regs != 0 || vs2 % index_regs != 0) return 1'b0;
     if (!fields_fit(vd, nf, data8)) return 1'b0;
+    // Store data and index groups are both sources, so only loads have overlap rules.
+    if (insn.kind == KIND_STORE) return 1'b1;
     if (!insn.bits[25] && vd == 0) return 1'b0;
     if (!overlap(vd, nf * data_regs, vs2, index_regs)) return 1'b1;
     if (nf > 1) return 1'b0;
@@ -657,7 +659,8 @@ module bv_tlm
         if (m_status_tval != insn.vaddr(index))
           flag(insn, $sformatf("tval %h, expected %h", m_status_tval, insn.vaddr(index)));
       end
-      insn.limit = m_status_vstart * insn.fields;
+      // A segment store keeps the fields below the faulting one, as Spike does.
+      insn.limit = insn.kind == KIND_STORE ? index : m_status_vstart * insn.fields;
       if (insn.limit > insn.evl) insn.limit = insn.evl;
     end
 
