@@ -183,8 +183,6 @@ module bv_store #(
   reg retired_reg;
   reg hull_known_reg;
   reg elem_reg;
-  reg indexed_reg;
-  reg [1:0] idx_eew_log_reg;
   reg [63:0] stride_reg;
   reg [47:0] idx_pregs_reg;
   reg [7:0] idx_zero_reg;
@@ -248,99 +246,21 @@ module bv_store #(
       ~walk_wait_reg & ~misaligned_reg & ~body_empty;
 
   // ELEMENT CURSOR
-  // Strided and indexed stores look up every active element, one a cycle, in element order.
-  // The cursor always holds the virtual address of its element in a register.
-  reg [11:0] el_reg;
-  reg [2:0] el_field_reg;
-  reg [10:0] el_pair_reg;  // segment x fields + field, the request RAM index
-  reg [2:0] fields_reg;  // fields per segment, less one
-  reg [1:0] field_log_reg;
-  reg [63:0] step_last_reg;  // from the last field to the next segment
-  reg [10:0] pair_start_reg;
-  reg [10:0] pair_end_reg;
-  reg [2:0] answer_field_reg;
-  reg [10:0] answer_pair_reg;
   wire [63:0] uop_stride = uop_unit_seg ? ({58'd0, uop_fields} << uop_eew_log) : stride_reg;
-  reg [63:0] el_va_reg;
-  reg el_va_valid_reg;
-  reg [10:0] answer_el_reg;
-  reg [63:0] answer_va_reg;
-  reg [3:0] prep_bit_reg;
-  reg [63:0] prep_stride_reg;
-  reg [4:0] idx_group_reg;
-  reg [4:0] idx_want_reg;
-  reg idx_loaded_reg;
-  reg idx_pending_reg;
-  reg [255:0] idx_data_reg;
-  reg [LINE_W-1:0] hull_low_reg;
-  reg [LINE_W-1:0] hull_high_reg;
-  reg hull_update_reg;  // the line of the last answer joins the hull a cycle later
-  reg [LINE_W-1:0] hull_line_reg;
-
-  function [63:0] index_at;
-    input [255:0] data;
-    input [4:0] byte_pos;
-    input [1:0] width_log;
-    reg [511:0] wide;
-    reg [63:0] raw;
-    begin
-      wide = {256'd0, data};
-      raw  = wide[{1'b0, byte_pos, 3'd0}+:64];
-      case (width_log)
-        2'd0: index_at = {56'd0, raw[7:0]};
-        2'd1: index_at = {48'd0, raw[15:0]};
-        2'd2: index_at = {32'd0, raw[31:0]};
-        default: index_at = raw;
-      endcase
-    end
-  endfunction
-
-  wire [63:0] base_full = {base_high_reg, base_reg};
-  wire [11:0] el_next = el_reg + 12'd1;
-  wire [13:0] el_idx_byte = {2'd0, el_reg} << idx_eew_log_reg;
-  wire [13:0] next_idx_byte = {2'd0, el_next} << idx_eew_log_reg;
-  wire el_group_loaded = idx_loaded_reg & (idx_group_reg == el_idx_byte[9:5]);
-  wire next_group_loaded = idx_loaded_reg & (idx_group_reg == next_idx_byte[9:5]);
-  wire [63:0] el_fill_va = base_full + index_at(idx_data_reg, el_idx_byte[4:0], idx_eew_log_reg);
-  wire [15:0] prep_start = {4'd0, start_reg};
-
-  reg el_aligned;
-  always @(*) begin
-    case (eew_log_reg)
-      2'd1: el_aligned = ~el_va_reg[0];
-      2'd2: el_aligned = ~|el_va_reg[1:0];
-      2'd3: el_aligned = ~|el_va_reg[2:0];
-      default: el_aligned = 1'b1;
-    endcase
-  end
-
-  wire el_canonical = (el_va_reg[63:38] == {26{el_va_reg[38]}});
-  // The mask bit of the cursor's element is kept in a register, loaded in the first
-  // translation cycle and then a cycle ahead of each step.
-  reg el_active_reg;
-  reg el_active_valid_reg;
-  wire el_active = el_active_reg;
-  wire el_ready = (state_reg == ST_XLATE) & elem_reg & (el_reg < end_reg) & el_va_valid_reg &
-      el_active_valid_reg & ~walk_wait_reg;
-  wire el_lookup = el_ready & el_active & el_aligned & el_canonical;
-  wire el_fault = el_ready & el_active & ~(el_aligned & el_canonical) & ~answer_reg;
-  wire el_skip = el_ready & ~el_active;
-  wire el_pass_end = (state_reg == ST_XLATE) & elem_reg & (el_reg >= end_reg) & ~answer_reg;
-
-  // A segment's fields are looked up in turn at consecutive addresses. A masked-off segment
-  // is skipped whole from its first field.
-  wire el_last_field = (el_field_reg == fields_reg);
-  wire [63:0] el_field_size = 64'd1 << eew_log_reg;
-  wire [63:0] el_next_va = (indexed_reg & (el_last_field | el_skip)) ?
-      (base_full + index_at(idx_data_reg, next_idx_byte[4:0], idx_eew_log_reg)) :
-      (el_va_reg + (el_skip ? stride_reg : el_last_field ? step_last_reg : el_field_size));
-  wire el_next_valid = ~indexed_reg | next_group_loaded | ~(el_last_field | el_skip);
-  wire [10:0] el_next_pair = el_pair_reg + (el_skip ? ({8'd0, fields_reg} + 11'd1) : 11'd1);
-
-  // An index read waits for the answer in flight, so that a rewind never moves the request.
-  wire idx_read = (state_reg == ST_XLATE) & indexed_reg & ~el_va_valid_reg & ~idx_pending_reg &
-      ~el_group_loaded & (el_reg < end_reg) & ~answer_reg;
-  wire [2:0] idx_reg_index = el_idx_byte[9:7];
+  wire el_prep_last;
+  wire el_lookup;
+  wire [26:0] el_vpn;
+  wire idx_read;
+  wire [2:0] idx_reg_index;
+  wire [1:0] idx_group;
+  wire el_trap;
+  wire [4:0] el_trap_cause;
+  wire [10:0] el_trap_vstart;
+  wire [63:0] el_trap_tval;
+  wire [11:0] el_trap_end;
+  wire el_pass_end;
+  wire [LINE_W-1:0] hull_low;
+  wire [LINE_W-1:0] hull_high;
 
   wire lookup = (req_open & req_canonical) | el_lookup;
 
@@ -354,7 +274,7 @@ module bv_store #(
   wire walk_seen = walk_prev_reg | s_tlb_walk_done;
 
   assign m_tlb_valid = lookup;
-  assign m_tlb_vpn   = elem_reg ? el_va_reg[38:12] : req_line[32:6];
+  assign m_tlb_vpn   = elem_reg ? el_vpn : req_line[32:6];
   assign m_tlb_priv  = priv_reg;
   assign m_tlb_sum   = sum_reg;
   assign m_tlb_mxr   = mxr_reg;
@@ -418,7 +338,7 @@ module bv_store #(
   assign m_status_trap = status_trap_reg;
   assign m_status_cause = status_cause_reg;
   assign m_status_tval = ~status_trap_reg ? 64'd0 : elem_reg ? status_tval_reg :
-      (base_full + ({53'd0, status_vstart_reg} << eew_log_reg));
+      (uop_base + ({53'd0, status_vstart_reg} << eew_log_reg));
   assign m_status_vstart = status_vstart_reg;
 
   // DATA READS
@@ -445,7 +365,7 @@ module bv_store #(
       idx_read ? idx_pregs_reg[idx_reg_index*6+:6] :
       scatter_read ? data_pregs_reg[sc_rd_reg*6+:6] :
       data_pregs_reg[issue_reg_index*6+:6];
-  assign m_rf_rd_group = mask_read ? mask_issue_reg[1:0] : idx_read ? el_idx_byte[6:5] :
+  assign m_rf_rd_group = mask_read ? mask_issue_reg[1:0] : idx_read ? idx_group :
       scatter_read ? sc_rd_group : group_issue_reg[1:0];
   assign m_rf_rd_zero = mask_read ? 1'b0 : idx_read ? idx_zero_reg[idx_reg_index] :
       scatter_read ? data_zero_reg[sc_rd_reg] : data_zero_reg[issue_reg_index];
@@ -503,7 +423,6 @@ module bv_store #(
   // ELEMENT WRITES
   wire sc_start = (state_reg == ST_RETIRE) & retired_reg & (inflight_reg == 4'd0) & elem_reg &
       ~body_empty;
-  wire [10:0] sc_el;
   wire sc_beat_valid;
   wire [BEAT_W-1:0] sc_beat_addr;
   wire [255:0] sc_beat_data;
@@ -512,40 +431,67 @@ module bv_store #(
   wire sc_done;
   wire sc_reads_done;
 
-  bv_store_scatter #(
+  bv_store_element #(
       .PA_W      (PA_W),
       .BEAT_DEPTH(FIFO_DEPTH)
-  ) u_scatter (
-      .clk           (clk),
-      .rst           (rst),
-      .s_start       (sc_start),
-      .s_start_el    (start_reg[10:0]),
-      .s_end_el      (end_reg[10:0]),
-      .s_start_pair  (pair_start_reg),
-      .s_end_pair    (pair_end_reg),
-      .s_fields      (fields_reg),
-      .s_field_log   (field_log_reg),
-      .s_eew_log     (eew_log_reg),
-      .s_req_valid   (answer_hit & elem_reg),
-      .s_req_el      (answer_pair_reg[9:0]),
-      .s_req_addr    ({s_tlb_ppn, answer_va_reg[11:0]}),
-      .m_rd_valid    (sc_rd_valid),
-      .s_rd_fire     (rf_fire & scatter_read),
-      .m_rd_reg      (sc_rd_reg),
-      .m_rd_group    (sc_rd_group),
-      .s_rd_resp_valid(s_rf_rd_valid & (state_reg == ST_EDATA)),
-      .s_rd_resp_data(s_rf_rd_data),
-      .m_el          (sc_el),
-      .s_el_active   (mask_reg[sc_el[9:0]]),
-      .m_beat_valid  (sc_beat_valid),
-      .m_beat_addr   (sc_beat_addr),
-      .m_beat_data   (sc_beat_data),
-      .m_beat_strb   (sc_beat_strb),
-      .s_beat_count  (fifo_count),
-      .s_beat_ready  (fifo_ready),
-      .m_busy        (sc_busy),
-      .m_done        (sc_done),
-      .m_reads_done  (sc_reads_done)
+  ) u_element (
+      .clk                (clk),
+      .rst                (rst),
+      .s_take             (uop_take & (state_reg == ST_IDLE)),
+      .s_enter            (state_reg == ST_ENTER),
+      .s_enter_start      (uop_start),
+      .s_enter_stride     (uop_stride),
+      .s_enter_fields     (uop_seg ? entry_nf_reg : 3'd0),
+      .s_enter_field_log  (uop_field_log),
+      .s_enter_eew_log    (uop_eew_log),
+      .s_enter_idx_eew_log(uop_width_log),
+      .s_enter_indexed    (uop_indexed),
+      .s_prep             (state_reg == ST_PREP),
+      .m_prep_last        (el_prep_last),
+      .s_active           ((state_reg == ST_XLATE) & elem_reg),
+      .s_base             (uop_base),
+      .s_start            (start_reg),
+      .s_end              (end_reg),
+      .s_mask             (mask_reg),
+      .s_walk_wait        (walk_wait_reg),
+      .s_answer_pending   (answer_reg),
+      .m_lookup           (el_lookup),
+      .m_vpn              (el_vpn),
+      .s_lookup_fire      (lookup_fire),
+      .s_answer_hit       (answer_hit),
+      .s_answer_miss      (answer_miss),
+      .s_answer_fault     (answer_fault),
+      .s_answer_access    (s_tlb_access),
+      .s_answer_ppn       (s_tlb_ppn),
+      .m_idx_read         (idx_read),
+      .m_idx_reg          (idx_reg_index),
+      .m_idx_group        (idx_group),
+      .s_idx_fire         (rf_fire),
+      .s_idx_resp_valid   (s_rf_rd_valid),
+      .s_resp_data        (s_rf_rd_data),
+      .m_trap             (el_trap),
+      .m_trap_cause       (el_trap_cause),
+      .m_trap_vstart      (el_trap_vstart),
+      .m_trap_tval        (el_trap_tval),
+      .m_trap_end         (el_trap_end),
+      .m_pass_end         (el_pass_end),
+      .m_hull_low         (hull_low),
+      .m_hull_high        (hull_high),
+      .s_write_start      (sc_start),
+      .m_data_read        (sc_rd_valid),
+      .m_data_reg         (sc_rd_reg),
+      .m_data_group       (sc_rd_group),
+      .s_data_fire        (rf_fire & scatter_read),
+      .s_data_resp_valid  (s_rf_rd_valid & (state_reg == ST_EDATA)),
+      .m_beat_valid       (sc_beat_valid),
+      .m_beat_addr        (sc_beat_addr),
+      .m_beat_data        (sc_beat_data),
+      .m_beat_strb        (sc_beat_strb),
+      .s_beat_count       (fifo_count),
+      .s_beat_ready       (fifo_ready),
+      .m_busy             (sc_busy),
+      .m_done             (sc_done),
+      .m_reads_done       (sc_reads_done)
   );
 
   wire write_push = beat_push | sc_beat_valid;
@@ -611,7 +557,7 @@ module bv_store #(
   end
 
   wire hull_split = (hull_first_line[32:6] != hull_last_line[32:6]);
-  wire hull_empty = elem_reg ? (hull_low_reg > hull_high_reg) : body_empty;
+  wire hull_empty = elem_reg ? (hull_low > hull_high) : body_empty;
   wire [5:0] hull_a_low = hull_first_line[5:0];
   wire [5:0] hull_a_high = hull_split ? 6'd63 : hull_last_line[5:0];
   wire [5:0] hull_b_high = hull_last_line[5:0];
@@ -665,7 +611,7 @@ module bv_store #(
   wire unit_hit = ((check_ppn == hull_first_ppn) & (check_index >= hull_a_low) &
       (check_index <= hull_a_high)) |
       (hull_split & (check_ppn == hull_last_ppn) & (check_index <= hull_b_high));
-  wire elem_hit = (s_ldchk_line >= hull_low_reg) & (s_ldchk_line <= hull_high_reg);
+  wire elem_hit = (s_ldchk_line >= hull_low) & (s_ldchk_line <= hull_high);
   wire front_hit = ~hull_empty & (elem_reg ? elem_hit : unit_hit);
   reg drain_block;
 
@@ -697,18 +643,14 @@ module bv_store #(
       squash_reg <= 1'b0;
       walk_wait_reg <= 1'b0;
       walk_prev_reg <= 1'b0;
-      hull_update_reg <= 1'b0;
       scan_done_reg <= 1'b0;
       status_valid_reg <= 1'b0;
       mask_issue_reg <= 3'd0;
       mask_got_reg <= 3'd0;
       sent_reg <= {COUNT_W{1'b0}};
       acked_reg <= {COUNT_W{1'b0}};
-      idx_pending_reg <= 1'b0;
     end else begin
       walk_prev_reg <= s_tlb_walk_done;
-      hull_update_reg <= answer_hit & elem_reg;
-      hull_line_reg <= {s_tlb_ppn, answer_va_reg[11:6]};
       status_valid_reg <= 1'b0;
       answer_reg <= lookup_fire;
       squash_reg <= lookup_fire & (answer_miss | answer_fault);
@@ -732,25 +674,13 @@ module bv_store #(
             acked_reg <= {COUNT_W{1'b0}};
             mask_issue_reg <= 3'd0;
             mask_got_reg <= 3'd0;
-            prep_bit_reg <= 4'd0;
             scan_done_reg <= 1'b0;
-            idx_loaded_reg <= 1'b0;
-            idx_pending_reg <= 1'b0;
-            hull_low_reg <= {LINE_W{1'b1}};
-            hull_high_reg <= {LINE_W{1'b0}};
             state_reg <= ST_ENTER;
           end
         end
 
         ST_ENTER: begin
           req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
-          el_reg <= uop_start;
-          el_field_reg <= 3'd0;
-          el_pair_reg <= uop_start[10:0] * uop_fields;
-          el_va_reg <= uop_base;
-          el_va_valid_reg <= ~uop_indexed;
-          el_active_valid_reg <= 1'b0;
-          prep_stride_reg <= uop_stride;
           if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
             state_reg <= ST_PREP;
           end else begin
@@ -758,15 +688,8 @@ module bv_store #(
           end
         end
 
-        // The first address of a strided store resumed at vstart is base + vstart * stride,
-        // formed by shift and add over the eleven bits of vstart.
         ST_PREP: begin
-          if (prep_start[prep_bit_reg]) begin
-            el_va_reg <= el_va_reg + prep_stride_reg;
-          end
-          prep_stride_reg <= {prep_stride_reg[62:0], 1'b0};
-          prep_bit_reg <= prep_bit_reg + 4'd1;
-          if (prep_bit_reg == 4'd10) begin
+          if (el_prep_last) begin
             state_reg <= (masked_reg & ~mask_zero_reg) ? ST_MASK : ST_XLATE;
           end
         end
@@ -785,69 +708,18 @@ module bv_store #(
 
         ST_XLATE: begin
           if (elem_reg) begin
-            if (s_rf_rd_valid) begin
-              idx_data_reg <= s_rf_rd_data;
-              idx_group_reg <= idx_want_reg;
-              idx_loaded_reg <= 1'b1;
-              idx_pending_reg <= 1'b0;
-            end
-            if (idx_read && rf_fire) begin
-              idx_pending_reg <= 1'b1;
-              idx_want_reg <= el_idx_byte[9:5];
-            end
-            if (lookup_fire) begin
-              answer_el_reg <= el_reg[10:0];
-              answer_field_reg <= el_field_reg;
-              answer_pair_reg <= el_pair_reg;
-              answer_va_reg <= el_va_reg;
-            end
-            if (!el_active_valid_reg) begin
-              el_active_reg <= mask_reg[el_reg[9:0]];
-              el_active_valid_reg <= 1'b1;
-            end
-            if (lookup_fire || el_skip) begin
-              el_pair_reg <= el_next_pair;
-              el_va_reg <= el_next_va;
-              el_va_valid_reg <= el_next_valid;
-              if (el_last_field || el_skip) begin
-                el_reg <= el_next;
-                el_field_reg <= 3'd0;
-                el_active_reg <= mask_reg[el_next[9:0]];
-              end else begin
-                el_field_reg <= el_field_reg + 3'd1;
-              end
-            end else if (indexed_reg && !el_va_valid_reg && el_group_loaded) begin
-              el_va_reg <= el_fill_va;
-              el_va_valid_reg <= 1'b1;
-            end
             if (walk_wait_reg && s_tlb_walk_done) begin
               walk_wait_reg <= 1'b0;
             end
             if (answer_miss) begin
-              el_reg <= {1'b0, answer_el_reg};
-              el_field_reg <= answer_field_reg;
-              el_pair_reg <= answer_pair_reg;
-              el_va_reg <= answer_va_reg;
-              el_va_valid_reg <= 1'b1;
-              el_active_reg <= 1'b1;
               walk_wait_reg <= ~walk_seen;
             end
-            if (hull_update_reg) begin
-              if (hull_line_reg < hull_low_reg) begin
-                hull_low_reg <= hull_line_reg;
-              end
-              if (hull_line_reg > hull_high_reg) begin
-                hull_high_reg <= hull_line_reg;
-              end
-            end
-            if (answer_fault || el_fault) begin
+            if (el_trap) begin
               status_valid_reg <= 1'b1;
               status_trap_reg <= 1'b1;
-              status_cause_reg <= el_fault ?
-                  (el_aligned ? `BV_CAUSE_ST_PAGE : `BV_CAUSE_ST_MISALIGN) :
-                  (s_tlb_access ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE);
-              status_vstart_reg <= el_fault ? el_reg[10:0] : answer_el_reg;
-              status_tval_reg <= el_fault ? el_va_reg : answer_va_reg;
+              status_cause_reg <= el_trap_cause;
+              status_vstart_reg <= el_trap_vstart;
+              status_tval_reg <= el_trap_tval;
               hull_known_reg <= 1'b1;
               state_reg <= ST_RETIRE;
             end else if (el_pass_end) begin
@@ -1017,13 +889,6 @@ module bv_store #(
       misaligned_reg <= uop_misaligned;
       mask_reg <= {1024{~uop_masked}};
       elem_reg <= uop_elem;
-      indexed_reg <= uop_indexed;
-      stride_reg <= uop_stride;
-      step_last_reg <= uop_stride - ({61'd0, entry_nf_reg} << uop_eew_log);
-      fields_reg <= uop_seg ? entry_nf_reg : 3'd0;
-      field_log_reg <= uop_field_log;
-      pair_start_reg <= uop_start[10:0] * uop_fields;
-      idx_eew_log_reg <= uop_width_log;
     end
     if (state_reg == ST_MASK && s_rf_rd_valid) begin
       mask_reg[{mask_got_reg[1:0], 8'd0}+:256] <= s_rf_rd_data;
@@ -1033,15 +898,8 @@ module bv_store #(
     if (state_reg == ST_SCAN && scan_done_reg && !(scan_hit_reg && !scan_in_line)) begin
       end_reg <= scan_misaligned_reg ? start_reg : scan_from_reg;
     end
-    // A fault in a segment keeps the fields below it, as Spike does, so the pass ends at the
-    // faulting field and the segment's data groups are still read.
-    if (state_reg == ST_XLATE && elem_reg && (answer_fault || el_fault)) begin
-      end_reg <= el_fault ? (el_reg + {11'd0, el_field_reg != 3'd0}) :
-          ({1'b0, answer_el_reg} + {11'd0, answer_field_reg != 3'd0});
-      pair_end_reg <= el_fault ? el_pair_reg : answer_pair_reg;
-    end
-    if (el_pass_end) begin
-      pair_end_reg <= el_pair_reg;
+    if (state_reg == ST_XLATE && elem_reg && el_trap) begin
+      end_reg <= el_trap_end;
     end
     if (answer_hit && !elem_reg) begin
       ppn_reg[answer_req_reg] <= s_tlb_ppn;
@@ -1102,8 +960,8 @@ module bv_store #(
       drain_a_high_reg[drain_free] <= hull_a_high;
       drain_b_high_reg[drain_free] <= hull_b_high;
       drain_elem_reg[drain_free] <= elem_reg;
-      drain_low_reg[drain_free] <= hull_low_reg;
-      drain_high_reg[drain_free] <= hull_high_reg;
+      drain_low_reg[drain_free] <= hull_low;
+      drain_high_reg[drain_free] <= hull_high;
     end
   end
 
@@ -1114,7 +972,7 @@ module bv_store #(
 
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
       scan_pos, fifo_ready,
-      beat_va[33:7], uop_first_pos, sc_busy, sc_el[10], uop_sew[2], el_idx_byte[13:10], next_idx_byte[13:10]};
+      beat_va[33:7], uop_first_pos, sc_busy, uop_sew[2]};
 
   assign m_idle = ~front_busy & ~(|drain_valid_reg) & ~done_valid_reg & ~rdone_valid_reg &
       (inflight_reg == 4'd0);

@@ -1,0 +1,338 @@
+// Element path of the store unit: translation cursor and writes of strided, indexed and segment stores.
+`include "bv_defs.vh"
+
+module bv_store_element #(
+    parameter PA_W = 48,
+    parameter BEAT_DEPTH = 8
+) (
+    input wire clk,
+    input wire rst,
+    input wire s_take,
+    input wire s_enter,
+    input wire [11:0] s_enter_start,
+    input wire [63:0] s_enter_stride,
+    input wire [2:0] s_enter_fields,  // fields per segment, less one
+    input wire [1:0] s_enter_field_log,
+    input wire [1:0] s_enter_eew_log,
+    input wire [1:0] s_enter_idx_eew_log,
+    input wire s_enter_indexed,
+    input wire s_prep,
+    output wire m_prep_last,
+    input wire s_active,
+    input wire [63:0] s_base,
+    input wire [11:0] s_start,
+    input wire [11:0] s_end,
+    input wire [1023:0] s_mask,
+    input wire s_walk_wait,
+    input wire s_answer_pending,
+    output wire m_lookup,
+    output wire [26:0] m_vpn,
+    input wire s_lookup_fire,
+    input wire s_answer_hit,
+    input wire s_answer_miss,
+    input wire s_answer_fault,
+    input wire s_answer_access,
+    input wire [PA_W-13:0] s_answer_ppn,
+    output wire m_idx_read,
+    output wire [2:0] m_idx_reg,
+    output wire [1:0] m_idx_group,
+    input wire s_idx_fire,
+    input wire s_idx_resp_valid,
+    input wire [255:0] s_resp_data,
+    output wire m_trap,
+    output wire [4:0] m_trap_cause,
+    output wire [10:0] m_trap_vstart,
+    output wire [63:0] m_trap_tval,
+    output wire [11:0] m_trap_end,
+    output wire m_pass_end,
+    output wire [PA_W-7:0] m_hull_low,
+    output wire [PA_W-7:0] m_hull_high,
+    input wire s_write_start,
+    output wire m_data_read,
+    output wire [2:0] m_data_reg,
+    output wire [1:0] m_data_group,
+    input wire s_data_fire,
+    input wire s_data_resp_valid,
+    output wire m_beat_valid,
+    output wire [PA_W-6:0] m_beat_addr,
+    output wire [255:0] m_beat_data,
+    output wire [31:0] m_beat_strb,
+    input wire [3:0] s_beat_count,
+    input wire s_beat_ready,
+    output wire m_busy,
+    output wire m_done,
+    output wire m_reads_done
+);
+
+  localparam LINE_W = PA_W - 6;
+
+  // CURSOR STATE
+  // Every active element is looked up, one a cycle, in element order. The cursor always holds
+  // the virtual address of its element in a register. Segments are walked field by field, and
+  // a pair index (segment x fields + field) numbers the request RAM.
+  reg [11:0] el_reg;
+  reg [2:0] el_field_reg;
+  reg [10:0] el_pair_reg;
+  reg [63:0] el_va_reg;
+  reg el_va_valid_reg;
+  reg [1:0] eew_log_reg;
+  reg [1:0] idx_eew_log_reg;
+  reg indexed_reg;
+  reg [63:0] stride_reg;
+  reg [63:0] step_last_reg;  // from the last field to the next segment
+  reg [2:0] fields_reg;
+  reg [1:0] field_log_reg;
+  reg [10:0] pair_start_reg;
+  reg [10:0] pair_end_reg;
+  reg [10:0] answer_el_reg;
+  reg [2:0] answer_field_reg;
+  reg [10:0] answer_pair_reg;
+  reg [63:0] answer_va_reg;
+  reg [3:0] prep_bit_reg;
+  reg [63:0] prep_stride_reg;
+  reg [4:0] idx_group_reg;
+  reg [4:0] idx_want_reg;
+  reg idx_loaded_reg;
+  reg idx_pending_reg;
+  reg [255:0] idx_data_reg;
+  reg [LINE_W-1:0] hull_low_reg;
+  reg [LINE_W-1:0] hull_high_reg;
+  reg hull_update_reg;  // the line of the last answer joins the hull a cycle later
+  reg [LINE_W-1:0] hull_line_reg;
+
+  function [63:0] index_at;
+    input [255:0] data;
+    input [4:0] byte_pos;
+    input [1:0] width_log;
+    reg [511:0] wide;
+    reg [63:0] raw;
+    begin
+      wide = {256'd0, data};
+      raw  = wide[{1'b0, byte_pos, 3'd0}+:64];
+      case (width_log)
+        2'd0: index_at = {56'd0, raw[7:0]};
+        2'd1: index_at = {48'd0, raw[15:0]};
+        2'd2: index_at = {32'd0, raw[31:0]};
+        default: index_at = raw;
+      endcase
+    end
+  endfunction
+
+  // NEXT ELEMENT
+  wire [11:0] el_next = el_reg + 12'd1;
+  wire [13:0] el_idx_byte = {2'd0, el_reg} << idx_eew_log_reg;
+  wire [13:0] next_idx_byte = {2'd0, el_next} << idx_eew_log_reg;
+  wire el_group_loaded = idx_loaded_reg & (idx_group_reg == el_idx_byte[9:5]);
+  wire next_group_loaded = idx_loaded_reg & (idx_group_reg == next_idx_byte[9:5]);
+  wire [63:0] el_fill_va = s_base + index_at(idx_data_reg, el_idx_byte[4:0], idx_eew_log_reg);
+  wire [15:0] prep_start = {4'd0, s_start};
+
+  reg el_aligned;
+  always @(*) begin
+    case (eew_log_reg)
+      2'd1: el_aligned = ~el_va_reg[0];
+      2'd2: el_aligned = ~|el_va_reg[1:0];
+      2'd3: el_aligned = ~|el_va_reg[2:0];
+      default: el_aligned = 1'b1;
+    endcase
+  end
+
+  wire el_canonical = (el_va_reg[63:38] == {26{el_va_reg[38]}});
+  // The mask bit of the cursor's element is kept in a register, loaded in the first
+  // translation cycle and then a cycle ahead of each step.
+  reg el_active_reg;
+  reg el_active_valid_reg;
+  wire el_ready = s_active & (el_reg < s_end) & el_va_valid_reg & el_active_valid_reg &
+      ~s_walk_wait;
+  wire el_lookup = el_ready & el_active_reg & el_aligned & el_canonical;
+  wire el_fault = el_ready & el_active_reg & ~(el_aligned & el_canonical) & ~s_answer_pending;
+  wire el_skip = el_ready & ~el_active_reg;
+  wire el_pass_end = s_active & (el_reg >= s_end) & ~s_answer_pending;
+
+  // A segment's fields are looked up in turn at consecutive addresses. A masked-off segment
+  // is skipped whole from its first field.
+  wire el_last_field = (el_field_reg == fields_reg);
+  wire [63:0] el_field_size = 64'd1 << eew_log_reg;
+  wire [63:0] el_next_va = (indexed_reg & (el_last_field | el_skip)) ?
+      (s_base + index_at(idx_data_reg, next_idx_byte[4:0], idx_eew_log_reg)) :
+      (el_va_reg + (el_skip ? stride_reg : el_last_field ? step_last_reg : el_field_size));
+  wire el_next_valid = ~indexed_reg | next_group_loaded | ~(el_last_field | el_skip);
+  wire [10:0] el_next_pair = el_pair_reg + (el_skip ? ({8'd0, fields_reg} + 11'd1) : 11'd1);
+
+  // An index read waits for the answer in flight, so that a rewind never moves the request.
+  wire idx_read = s_active & indexed_reg & ~el_va_valid_reg & ~idx_pending_reg &
+      ~el_group_loaded & (el_reg < s_end) & ~s_answer_pending;
+
+  assign m_prep_last = (prep_bit_reg == 4'd10);
+  assign m_lookup = el_lookup;
+  assign m_vpn = el_va_reg[38:12];
+  assign m_idx_read = idx_read;
+  assign m_idx_reg = el_idx_byte[9:7];
+  assign m_idx_group = el_idx_byte[6:5];
+  assign m_pass_end = el_pass_end;
+  assign m_hull_low = hull_low_reg;
+  assign m_hull_high = hull_high_reg;
+
+  // TRAP
+  // A fault in a segment keeps the fields below it, as Spike does, so the write pass ends at
+  // the faulting field and the data groups of its segment are still read.
+  wire answer_fault = s_active & s_answer_fault;
+  wire [10:0] trap_el = el_fault ? el_reg[10:0] : answer_el_reg;
+  wire [2:0] trap_field = el_fault ? el_field_reg : answer_field_reg;
+
+  assign m_trap = answer_fault | el_fault;
+  assign m_trap_cause = el_fault ? (el_aligned ? `BV_CAUSE_ST_PAGE : `BV_CAUSE_ST_MISALIGN) :
+      (s_answer_access ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE);
+  assign m_trap_vstart = trap_el;
+  assign m_trap_tval = el_fault ? el_va_reg : answer_va_reg;
+  assign m_trap_end = {1'b0, trap_el} + {11'd0, trap_field != 3'd0};
+
+  // CURSOR CONTROL
+  always @(posedge clk) begin
+    if (rst) begin
+      hull_update_reg <= 1'b0;
+      idx_pending_reg <= 1'b0;
+    end else begin
+      hull_update_reg <= s_answer_hit & s_active;
+      hull_line_reg <= {s_answer_ppn, answer_va_reg[11:6]};
+
+      if (s_take) begin
+        prep_bit_reg <= 4'd0;
+        idx_loaded_reg <= 1'b0;
+        idx_pending_reg <= 1'b0;
+        hull_low_reg <= {LINE_W{1'b1}};
+        hull_high_reg <= {LINE_W{1'b0}};
+      end
+
+      if (s_enter) begin
+        el_reg <= s_enter_start;
+        el_field_reg <= 3'd0;
+        el_pair_reg <= s_enter_start[10:0] * ({8'd0, s_enter_fields} + 11'd1);
+        el_va_reg <= s_base;
+        el_va_valid_reg <= ~s_enter_indexed;
+        el_active_valid_reg <= 1'b0;
+        eew_log_reg <= s_enter_eew_log;
+        idx_eew_log_reg <= s_enter_idx_eew_log;
+        indexed_reg <= s_enter_indexed;
+        stride_reg <= s_enter_stride;
+        prep_stride_reg <= s_enter_stride;
+        step_last_reg <= s_enter_stride - ({61'd0, s_enter_fields} << s_enter_eew_log);
+        fields_reg <= s_enter_fields;
+        field_log_reg <= s_enter_field_log;
+        pair_start_reg <= s_enter_start[10:0] * ({8'd0, s_enter_fields} + 11'd1);
+      end
+
+      // The first address of a strided store resumed at vstart is base + vstart * stride,
+      // formed by shift and add over the eleven bits of vstart.
+      if (s_prep) begin
+        if (prep_start[prep_bit_reg]) begin
+          el_va_reg <= el_va_reg + prep_stride_reg;
+        end
+        prep_stride_reg <= {prep_stride_reg[62:0], 1'b0};
+        prep_bit_reg <= prep_bit_reg + 4'd1;
+      end
+
+      if (s_active) begin
+        if (s_idx_resp_valid) begin
+          idx_data_reg <= s_resp_data;
+          idx_group_reg <= idx_want_reg;
+          idx_loaded_reg <= 1'b1;
+          idx_pending_reg <= 1'b0;
+        end
+        if (idx_read && s_idx_fire) begin
+          idx_pending_reg <= 1'b1;
+          idx_want_reg <= el_idx_byte[9:5];
+        end
+        if (s_lookup_fire) begin
+          answer_el_reg <= el_reg[10:0];
+          answer_field_reg <= el_field_reg;
+          answer_pair_reg <= el_pair_reg;
+          answer_va_reg <= el_va_reg;
+        end
+        if (!el_active_valid_reg) begin
+          el_active_reg <= s_mask[el_reg[9:0]];
+          el_active_valid_reg <= 1'b1;
+        end
+        if (s_lookup_fire || el_skip) begin
+          el_pair_reg <= el_next_pair;
+          el_va_reg <= el_next_va;
+          el_va_valid_reg <= el_next_valid;
+          if (el_last_field || el_skip) begin
+            el_reg <= el_next;
+            el_field_reg <= 3'd0;
+            el_active_reg <= s_mask[el_next[9:0]];
+          end else begin
+            el_field_reg <= el_field_reg + 3'd1;
+          end
+        end else if (indexed_reg && !el_va_valid_reg && el_group_loaded) begin
+          el_va_reg <= el_fill_va;
+          el_va_valid_reg <= 1'b1;
+        end
+        if (s_answer_miss) begin
+          el_reg <= {1'b0, answer_el_reg};
+          el_field_reg <= answer_field_reg;
+          el_pair_reg <= answer_pair_reg;
+          el_va_reg <= answer_va_reg;
+          el_va_valid_reg <= 1'b1;
+          el_active_reg <= 1'b1;
+        end
+        if (hull_update_reg) begin
+          if (hull_line_reg < hull_low_reg) begin
+            hull_low_reg <= hull_line_reg;
+          end
+          if (hull_line_reg > hull_high_reg) begin
+            hull_high_reg <= hull_line_reg;
+          end
+        end
+        if (m_trap) begin
+          pair_end_reg <= el_fault ? el_pair_reg : answer_pair_reg;
+        end
+        if (el_pass_end) begin
+          pair_end_reg <= el_pair_reg;
+        end
+      end
+    end
+  end
+
+  // ELEMENT WRITES
+  wire [10:0] write_el;
+
+  bv_store_scatter #(
+      .PA_W      (PA_W),
+      .BEAT_DEPTH(BEAT_DEPTH)
+  ) u_scatter (
+      .clk            (clk),
+      .rst            (rst),
+      .s_start        (s_write_start),
+      .s_start_el     (s_start[10:0]),
+      .s_end_el       (s_end[10:0]),
+      .s_start_pair   (pair_start_reg),
+      .s_end_pair     (pair_end_reg),
+      .s_fields       (fields_reg),
+      .s_field_log    (field_log_reg),
+      .s_eew_log      (eew_log_reg),
+      .s_req_valid    (s_answer_hit & s_active),
+      .s_req_el       (answer_pair_reg[9:0]),
+      .s_req_addr     ({s_answer_ppn, answer_va_reg[11:0]}),
+      .m_rd_valid     (m_data_read),
+      .s_rd_fire      (s_data_fire),
+      .m_rd_reg       (m_data_reg),
+      .m_rd_group     (m_data_group),
+      .s_rd_resp_valid(s_data_resp_valid),
+      .s_rd_resp_data (s_resp_data),
+      .m_el           (write_el),
+      .s_el_active    (s_mask[write_el[9:0]]),
+      .m_beat_valid   (m_beat_valid),
+      .m_beat_addr    (m_beat_addr),
+      .m_beat_data    (m_beat_data),
+      .m_beat_strb    (m_beat_strb),
+      .s_beat_count   (s_beat_count),
+      .s_beat_ready   (s_beat_ready),
+      .m_busy         (m_busy),
+      .m_done         (m_done),
+      .m_reads_done   (m_reads_done)
+  );
+
+  wire unused = ^{el_idx_byte[13:10], next_idx_byte[13:10], write_el[10]};
+
+endmodule
