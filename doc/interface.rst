@@ -493,13 +493,13 @@ Rules:
   read ID stays busy until the last beat of the burst has arrived.
 * Store writes leave in program order. A store keeps its line range, and
   blocks younger loads of those lines, from the moment it leaves the store
-  queue until the B response of its last write. The range of a strided or
-  indexed store is every physical line from the lowest to the highest line
-  that its active elements touch.
-* A strided or indexed store writes one beat per element, except that
-  consecutive elements in one 32-byte beat whose bytes do not overlap share
-  a write. Elements that write the same bytes go out as separate writes in
-  element order.
+  queue until the B response of its last write. The range of a strided,
+  indexed or segment store is every physical line from the lowest to the
+  highest line that its active elements touch.
+* A strided, indexed or segment store writes one beat per element (per field
+  of a segment), except that consecutive elements in one 32-byte beat whose
+  bytes do not overlap share a write. Elements that write the same bytes go
+  out as separate writes in element order.
 * A store write waits while an older, translated load of the same line has a
   read that has not been sent or a beat that has not yet been taken from the
   read buffer.
@@ -512,7 +512,8 @@ exactly once. Within the unit the following hold:
 
 * Stores reach memory only after the instruction has retired. Unit-stride,
   strided, whole-register and ordered indexed stores write their elements in
-  element order.
+  element order. Segment stores of every form write their segments in
+  element order and the fields of a segment in field order.
 * Stores that overlap reach memory in program order.
 * A load never reads a byte that an older store still has to write. A load
   may pass an older store when their line ranges are disjoint.
@@ -570,12 +571,14 @@ bits 63 to 38 are not all equal raises a page fault, in every mode. A fault-only
 at element 0 traps. One that faults at element i > 0 does not trap, reports
 ``m_status_vl_valid`` with vl = i, and writes elements below i.
 
-A segment access that faults in segment i writes no field of segment i, and
-reports vstart = i with the address of the first faulting field as tval.
-Spike writes the fields of segment i below the faulting one before it traps.
-Those bytes are rewritten when the access resumes at vstart = i, so the
-comparison with Spike takes either Spike's value or the value before the
-instruction for them, and requires Spike's value for every other byte.
+A segment access that faults in segment i reports vstart = i with the
+address of the first faulting field as tval. A segment load writes no field
+of segment i. Spike writes the fields of segment i below the faulting one
+before it traps. Those bytes are rewritten when the access resumes at
+vstart = i, so the comparison with Spike takes either Spike's value or the
+value before the instruction for them, and requires Spike's value for every
+other byte. A segment store writes the fields of segment i below the faulting
+one, as Spike does, and writes them again when it resumes at vstart = i.
 
 Instructions
 ------------

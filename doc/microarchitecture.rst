@@ -42,7 +42,7 @@ Units
      - address generation, translation requests, reads, byte steering,
        old-destination merges, load-store checks
    * - Store unit
-     - ``bv_store``, ``bv_store_scatter``
+     - ``bv_store``, ``bv_store_element``, ``bv_store_scatter``
      - address generation, translation and status, release after
        retirement, write data, B accounting, element-mode request RAM
    * - Translation
@@ -1140,7 +1140,8 @@ order after retirement. It registers each micro-op as it is taken and decodes
 it in the next cycle, because the micro-op arrives late from the scheduler's
 select. A fault scan result is registered before it is acted on. Unit-stride, whole-register and mask stores are
 translated by line, and the physical page of each of their up to 17 lines is
-kept in registers. Strided and indexed stores run in element mode:
+kept in registers. Strided, indexed and segment stores run in element mode,
+in ``bv_store_element``:
 
 * The cursor holds the virtual address of one element in a register and
   looks up every active element, one a cycle. The next address is the
@@ -1152,14 +1153,28 @@ kept in registers. Strided and indexed stores run in element mode:
   EEW from the width field and its index registers from the P2 list.
 * A strided store resumed at a nonzero vstart first forms base + vstart x
   stride by shift and add over the eleven bits of vstart.
+* A segment store walks its fields in turn, so a segment costs one lookup
+  per field. The field address steps by the EEW, and the last field steps to
+  the next segment by the stride less the fields below it, or to the base
+  plus the next index. A masked-off segment is skipped in one cycle. A
+  unit-stride segment store runs as a strided one whose stride is the
+  segment size. Elements are numbered as pairs (segment x fields + field).
+* A fault at field f of segment i reports vstart = i and keeps fields 0 to
+  f-1 of segment i, as Spike does, so the write pass ends at that pair.
 * A misaligned or non-canonical active element traps without a lookup, once
   the answer for the element before it is known.
 * Every translated element writes its physical address into a 1,024 x 64
-  request RAM (``bv_ram_1r1w``), so the write side never translates again
-  and a fence after retirement cannot change where the store writes.
-* The write side (``bv_store_scatter``) reads the data groups into a
-  four-entry queue, reads the request RAM for one element a cycle and merges
-  consecutive elements of one beat while their bytes do not overlap.
+  request RAM (``bv_ram_1r1w``) at its pair index, so the write side never
+  translates again and a fence after retirement cannot change where the
+  store writes. A segment store has at most 1,024 pairs because fields x
+  EMUL is at most 8.
+* The write side (``bv_store_scatter``) reads the data groups into a ring
+  of eight 256-bit slots, group g of every field in turn (field f sits
+  f x EMUL registers above the first, a fractional EMUL counting as one).
+  It frees a group's slots together once its last segment is written, reads
+  the request RAM for one pair a cycle and merges consecutive elements of
+  one beat while their bytes do not overlap. A store of eight fields
+  therefore reads no group ahead.
 
 The line range of an element-mode store is the span from its lowest to its
 highest translated physical line, so its load check is two compares.
