@@ -80,6 +80,7 @@ module bv_store_element #(
   reg indexed_reg;
   reg [63:0] stride_reg;
   reg [63:0] step_last_reg;  // from the last field to the next segment
+  reg entered_reg;
   reg [2:0] fields_reg;
   reg [1:0] field_log_reg;
   reg [10:0] pair_start_reg;
@@ -192,7 +193,9 @@ module bv_store_element #(
     if (rst) begin
       hull_update_reg <= 1'b0;
       idx_pending_reg <= 1'b0;
+      entered_reg <= 1'b0;
     end else begin
+      entered_reg <= s_enter;
       hull_update_reg <= s_answer_hit & s_active;
       hull_line_reg <= {s_answer_ppn, answer_va_reg[11:6]};
 
@@ -216,10 +219,15 @@ module bv_store_element #(
         indexed_reg <= s_enter_indexed;
         stride_reg <= s_enter_stride;
         prep_stride_reg <= s_enter_stride;
-        step_last_reg <= s_enter_stride - ({61'd0, s_enter_fields} << s_enter_eew_log);
         fields_reg <= s_enter_fields;
         field_log_reg <= s_enter_field_log;
         pair_start_reg <= s_enter_start[10:0] * ({8'd0, s_enter_fields} + 11'd1);
+      end
+
+      // The step from the last field is formed a cycle after entry, off the decode path. The
+      // first lookup comes no earlier than the second translation cycle.
+      if (entered_reg) begin
+        step_last_reg <= stride_reg - ({61'd0, fields_reg} << eew_log_reg);
       end
 
       // The first address of a strided store resumed at vstart is base + vstart * stride,
