@@ -594,5 +594,4 @@ are always left undisturbed, whatever vta and vma say.
 Features not built in this release also raise an illegal-instruction trap, so
 that no program can hang on them. These are slides, vrgather, vcompress and
 viota at LMUL above 1 (and vrgatherei16 whose index group spans more than one
-register), and segment stores. The known-issues list in the README tracks
-them.
+register). The known-issues list in the README tracks them.

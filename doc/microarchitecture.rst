@@ -1125,8 +1125,8 @@ Dispatch sends indexed loads with the index group on the P2 list (index
 EMUL = index EEW / SEW x LMUL), and segment loads with fields x EMUL data
 registers, each renamed. Decode applies the range, alignment and overlap
 rules of the RVV specification to both groups. Indexed and segment stores are
-decoded the same way, with the data registers as sources on the P3 list, and
-stay trapped until the store unit takes them.
+decoded the same way, with their fields x EMUL data registers as sources on
+the P3 list. Their data and index groups may overlap, because both are read.
 
 The gather engine sustains 0.762 elements a cycle over one vluxei64.v at e64
 and m8 (128 random indices into a 256 KiB table under one 2 MiB page, 40-cycle
