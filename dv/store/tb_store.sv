@@ -623,10 +623,12 @@ module tb_store;
         !canonical(va);
   endfunction
 
-  // A first segment that ends in the next page, so that a later field may fault alone.
+  // A first segment that ends in the next page, mostly a faulting one, so that a later field
+  // may fault alone.
   function automatic longint unsigned straddle_base(store_t s, int span);
-    longint unsigned boundary = VIRT_BASE + 64'($urandom_range(1, PAGES - 2)) * 4096;
-    return boundary - 64'($urandom_range(1, span - 1)) & ~64'((1 << s.eew_log) - 1);
+    int page = $urandom_range(1, PAGES - 2);
+    for (int attempt = 0; attempt < 8 && page_kind[page] == 0; attempt++) page = $urandom_range(1, PAGES - 2);
+    return VIRT_BASE + 64'(page) * 4096 - 64'($urandom_range(1, span - 1)) & ~64'((1 << s.eew_log) - 1);
   endfunction
 
   // Strided, indexed and segment stores. Every element address falls in a mapped page, in the
@@ -1211,6 +1213,7 @@ module tb_store;
              stat_background, stat_resets, stat_skipped_lines, stat_misaligned, stat_tail_beats,
              stat_outside);
     if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
+    if (only_segments && stat_field_traps == 0) fail("no trap at a field above the first");
     if (errors == 0) $display("PASS tb_store seed %0d", seed);
     else begin
       $display("FAIL tb_store seed %0d: %0d errors", seed, errors);
