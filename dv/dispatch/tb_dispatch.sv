@@ -869,7 +869,6 @@ module tb_dispatch;
       o.name = "strided";
       mop = 2;
       if (rnd(3) == 0) nf = 1 + rnd(7);
-      if (store_op && nf != 0) o.flags = F_UNBUILT;
     end else if (sel == 16) begin
       // the index group sits in the lumop field
       int log;
@@ -881,11 +880,9 @@ module tb_dispatch;
       log = o.mem_eew - spec_sew + lmul_log(spec_lmul);
       if (log > 0 && log <= 3 && rnd(3) != 0) lumop = lumop & ~((1 << log) - 1);
       if (rnd(3) == 0) lumop = vd;
-      if (store_op && nf != 0) o.flags = F_UNBUILT;
     end else if (sel == 17) begin
       o.name = "segment";
       nf = 1 + rnd(7);
-      if (store_op) o.flags = F_UNBUILT;
     end else if (sel == 18) begin
       o.name = store_op ? "mem-reserved" : "vleff";
       lumop  = 5'b10000;

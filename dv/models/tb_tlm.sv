@@ -455,16 +455,19 @@ module tb_tlm;
     done(8);
     expect_clean("masked store");
 
-    // segment stores are not built and must be reported illegal
+    // segment store of two e32 fields at vl 8, two beats in element order
     send(9, segment_store(5'd4, 5'd10), 64'h4000_0000);
-    status(9, 1, 5'd2, 64'h0, 11'd0);
+    status(9);
     retire();
-    kill();
+    write(8, 48'h8020_0000, 32'hffff_ffff);
+    write(9, 48'h8020_0020, 32'hffff_ffff);
+    response(8);
+    response(9);
     done(9);
     idle = 1;
     step();
     idle = 0;
-    expect_clean("illegal segment store and idle");
+    expect_clean("segment store and idle");
     random_traffic(300);
     expect_clean("random legal traffic");
 
