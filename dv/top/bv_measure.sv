@@ -35,6 +35,10 @@ module bv_measure (
   bit              sampled;
   longint          read_cycles[$];
   longint          beat_cycles[$];
+  bv_tlm_pkg::insn_record read_owners[$];  // per read, from the reference model
+  bv_tlm_pkg::insn_record beat_owners[$];
+  bit              read_pending;
+  bit       [5:0]  read_pending_id;
 
   initial begin
     enabled = $value$plusargs("measure_writes=%s", prefix);
@@ -66,6 +70,9 @@ module bv_measure (
       writes.delete();
       read_cycles.delete();
       beat_cycles.delete();
+      read_owners.delete();
+      beat_owners.delete();
+      read_pending = 1'b0;
       sampled = 1'b0;
     end else begin
       for (int preg = 0; preg < 64; preg++)
@@ -76,10 +83,24 @@ module bv_measure (
         last_word[preg][group] = word;
       end
       sampled = 1'b1;
+
+      // The reference model files a read at the clock edge that takes it,
+      // so its owner is looked up one cycle later.
+      if (read_pending) read_owners.push_back(owner_of(read_pending_id));
+      read_pending = read_issued;
+      read_pending_id = tb_top.m_axi_arid;
       if (read_issued) read_cycles.push_back(cycle);
-      if (beat_taken) beat_cycles.push_back(cycle);
+      if (beat_taken) begin
+        beat_cycles.push_back(cycle);
+        beat_owners.push_back(owner_of(tb_top.m_axi_rid));
+      end
     end
   end
+
+  function automatic bv_tlm_pkg::insn_record owner_of(bit [5:0] id);
+    if (tb_top.tlm.reads[id] == null) return null;
+    return tb_top.tlm.reads[id].insn;
+  endfunction
 
   // DECODE
   function automatic bit [31:0] bits_of(int index);
@@ -97,6 +118,13 @@ module bv_measure (
 
   function automatic bit is_indexed_load(int index);
     return is_load(index) && bits_of(index)[26];
+  endfunction
+
+  // A read belongs to a retired load when the reference model filed it under
+  // the same instruction word and base address.
+  function automatic bit issued_for(bv_tlm_pkg::insn_record owner, int index);
+    return owner != null && !owner.killed && owner.bits == bits_of(index) &&
+        owner.rs1 == tb_top.core.insns[retired[index].insn].rs1;
   endfunction
 
   // Write cycles of one group of a physical register while its owner ran
@@ -176,7 +204,8 @@ module bv_measure (
   endfunction
 
   // ISSUE SLOTS BEHIND A GATHER
-  // The window runs from the gather's first read to its last beat. A slot
+  // The window runs from the gather's own first read to its own last beat,
+  // so the reads of older loads still in flight do not open it. A slot
   // counts when some other arithmetic instruction writes a group in lane 0
   // one pipeline latency later.
   function automatic int report_slots(int latency);
@@ -193,10 +222,13 @@ module bv_measure (
       $error("measure: no gather retired, the issue-slot measure did not run");
       return 1;
     end
-    foreach (read_cycles[index])
-    if (read_cycles[index] >= retired[gather].sent && first < 0) first = read_cycles[index];
+    foreach (read_owners[index])
+    if (first < 0 && read_cycles[index] >= retired[gather].sent &&
+        issued_for(read_owners[index], gather))
+      first = read_cycles[index];
     foreach (beat_cycles[index])
-    if (beat_cycles[index] >= first && beat_cycles[index] <= retired[gather].done)
+    if (beat_cycles[index] >= first && beat_cycles[index] <= retired[gather].done &&
+        issued_for(beat_owners[index], gather))
       last = beat_cycles[index];
     if (first < 0 || last < first) begin
       $error("measure: the gather made no read, the issue-slot measure did not run");
@@ -215,8 +247,8 @@ module bv_measure (
     used = busy.size();
     percent = int'(100 * used / (last - first + 1));
     $display("MEASURE %s_issue_slots_percent %0d 90", prefix, percent);
-    $display("measure: %0d of %0d cycles behind the gather had a group issued", used,
-             last - first + 1);
+    $display("measure: %0d of %0d cycles behind the gather (%0d to %0d) had a group issued",
+             used, last - first + 1, first, last);
     if ($value$plusargs("slots_limit=%d", limit) && percent < limit) begin
       $error("measure: %0d%% of issue slots used behind the gather, limit %0d%%", percent, limit);
       return 1;
