@@ -105,12 +105,12 @@ module bv_lane_seq (
   // bank of an integer result, the only one written three cycles after placement). A refused
   // request holds its bank against new group-ops from the next cycle, and the port then ignores
   // the stage for that bank, so neither side can starve the other.
-  reg [3:0] rd_hold_reg;
   reg [3:0] wr_hold_reg;
   wire [NCLS*4-1:0] stage_rd_banks;
   wire [3:0] stage_wr_banks;
   wire [3:0] stage_rd_any = stage_rd_banks[3:0] | stage_rd_banks[7:4] | stage_rd_banks[11:8];
-  wire [3:0] rd_taken1 = rd_busy_reg[4+:4] | (stage_rd_any & ~rd_hold_reg);
+  reg [H*4-1:0] rd_guard_reg;
+  wire [3:0] rd_taken1 = rd_busy_reg[4+:4] | (stage_rd_any & ~rd_guard_reg[4+:4]);
   wire [3:0] wr_taken3 = wr_busy_reg[CW_LAT*4+:4] | (stage_wr_banks & ~wr_hold_reg);
 
   wire ld_wr_free = ~wr_taken3[ld_wr_bank];
@@ -167,15 +167,46 @@ module bv_lane_seq (
 
   always @(posedge clk) begin
     if (rst) begin
-      rd_hold_reg <= 4'd0;
       wr_hold_reg <= 4'd0;
     end else begin
-      rd_hold_reg <= rd_refused;
       wr_hold_reg <= wr_refused;
     end
   end
 
-  wire [H*4-1:0] rd_blocked = rd_busy_reg | {{(H - 1) {rd_hold_reg}}, 4'd0};
+  // LOAD READ STREAM
+  // The load unit reads index, mask and old-destination groups back to back, each in the bank
+  // after the last. Group-ops reserve reads up to five cycles ahead, so a hold that starts with a
+  // refusal costs such a read several cycles behind a stream of three-operand group-ops. While
+  // the load port asks, placement therefore keeps one bank phase clear at every offset. A read
+  // waits at most three cycles for its bank to come round in that phase, and a group-op stream
+  // meeting the phase waits until its own free bank matches it, after which both run at full
+  // rate. The phase starts with the first request, one cycle after its own read.
+  reg stream_live_reg;
+  reg [1:0] stream_bank_reg;  // bank in the clear phase in this cycle
+  wire stream_live = s_ld_rd_valid & ~s_ld_rd_zero;
+  wire [1:0] stream_bank_next = stream_live_reg ? stream_bank_reg + 2'd1 : ld_rd_bank - 2'd1;
+  reg [H*4-1:0] rd_guard_next;
+  integer so;
+
+  always @(*) begin
+    rd_guard_next = {{(H - 1) {rd_refused}}, 4'd0};
+    for (so = 1; so < H; so = so + 1) begin
+      if (stream_live) rd_guard_next[so*4+((stream_bank_next+so)%4)] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stream_live_reg <= 1'b0;
+      rd_guard_reg <= {H * 4{1'b0}};
+    end else begin
+      stream_live_reg <= stream_live;
+      rd_guard_reg <= rd_guard_next;
+    end
+    stream_bank_reg <= stream_bank_next;
+  end
+
+  wire [H*4-1:0] rd_blocked = rd_busy_reg | rd_guard_reg;
 
   // DIVIDER WRITE REQUESTS
   wire [1:0] divider_busy;
