@@ -324,8 +324,11 @@ module bv_load_pass #(
   assign m_tlb_mxr   = mxr_reg;
 
   // INSTALLED PAGE RANGE
-  wire [PPN_W-1:0] install_first = s_tlb_mega ? {s_tlb_ppn[PPN_W-1:9], 9'd0} : s_tlb_ppn;
-  wire [PPN_W-1:0] install_last = s_tlb_mega ? {s_tlb_ppn[PPN_W-1:9], 9'h1ff} : s_tlb_ppn;
+  // M mode does not translate, so an answer there is kept as a 2 MiB page. A random gather then
+  // needs one lookup per 2 MiB instead of one per 4 KiB page.
+  wire install_mega = s_tlb_mega | (priv_reg == `BV_PRIV_M);
+  wire [PPN_W-1:0] install_first = install_mega ? {s_tlb_ppn[PPN_W-1:9], 9'd0} : s_tlb_ppn;
+  wire [PPN_W-1:0] install_last = install_mega ? {s_tlb_ppn[PPN_W-1:9], 9'h1ff} : s_tlb_ppn;
   wire [LINE_W-1:0] install_low = {install_first, 6'd0};
   wire [LINE_W-1:0] install_high = {install_last, 6'h3f};
 
@@ -466,7 +469,7 @@ module bv_load_pass #(
             tab_valid_reg[lk_slot_reg] <= 1'b1;
             tab_vpn_reg[lk_slot_reg] <= lk_vpn_reg;
             tab_ppn_reg[lk_slot_reg] <= s_tlb_ppn;
-            tab_mega_reg[lk_slot_reg] <= s_tlb_mega;
+            tab_mega_reg[lk_slot_reg] <= install_mega;
             tab_last_reg[lk_slot_reg] <= lk_unit_reg;
             if (~hull_valid_reg || install_low < hull_low_reg) begin
               hull_low_reg <= install_low;
