@@ -109,8 +109,8 @@ says so, and its rule is already in the specification.
      - An old register is freed once its replacer has retired, no ROB
        entry's read set holds it, and its own writer is done.
      - ``dispatch_random_s1`` to ``_s3`` (release rule);
-       ``top_perf_independence_m1``, ``_m4``, ``_m8`` (known: the target is
-       still missed, see the README)
+       ``top_perf_independence_m1``, ``_m4`` (met), ``_m8`` (known: the
+       target is still missed, see the README)
    * - 12
      - A 110-cycle ``vfdiv`` with 31 retired instructions behind it: a kill
        freed nothing and the port stayed shut for about 75 cycles.
@@ -172,7 +172,7 @@ says so, and its rule is already in the specification.
        cleared when it is reads-done or killed, and an old register waits
        only for the read sets that hold it.
      - ``dispatch_random_s1`` to ``_s3`` (reference release from read
-       sets); ``top_perf_independence_m1``, ``_m4``, ``_m8`` (known)
+       sets); ``top_perf_independence_m1``, ``_m4`` (met), ``_m8`` (known)
    * - 19
      - 32 instructions reported trap-free before any retired, then all
        retired behind a long ``vfdiv``: the cap of 24 never applied, and a
@@ -223,8 +223,8 @@ says so, and its rule is already in the specification.
        addresses from the table.
      - ``top_load_gather_rate`` (met); ``top_load_gather_remap`` (reads of a
        retired gather continue across an sfence.vma and a remap);
-       ``top_perf_independence_m1``, ``_m4``, ``_m8`` (known: the target is
-       still missed, see the README)
+       ``top_perf_independence_m1``, ``_m4`` (met), ``_m8`` (known: the
+       target is still missed, see the README)
    * - 23
      - ``vmul.vv v4,v1,v1`` reads P5, ``vadd.vv v1,v2,v3`` replaces it, both
        retired. The last read of the ``vmul`` frees P5 in cycle k and a kill

@@ -448,6 +448,15 @@ the hold lasts the port ignores the stage for that bank, so neither side can
 starve the other. A central read is never placed in the cycle in which its
 word is written, because the bank returns the old word there.
 
+The load port reads its index, mask and old-destination groups back to back,
+each in the bank after the last, while a group-op reserves reads up to five
+cycles ahead. While the load port asks, placement therefore also keeps one
+bank phase clear at every offset (bank b + o at offset o). The phase starts
+with the first request, holding its bank one cycle after the read it asked
+for, and advances one bank a cycle. A load read finds its bank in that phase
+within three cycles, and a group-op stream that meets the phase waits until
+its own free bank matches it, after which both run at full rate.
+
 Narrowing group-ops write half of destination group s/2 on every step (lanes
 2h and 2h+1), and only the odd step announces the group. The mask-result
 packer derives its destination groups from the step number, and the v0 word
@@ -1096,7 +1105,9 @@ segment for segment accesses. It runs in four parts:
   4-entry page table of the load (virtual page, physical page, page size). A
   unit is checked at its first byte and, when it runs into the next page, at
   that page as well. A new page goes to the TLB, one lookup at a time, and is
-  installed in an entry that the request stages have passed. The first
+  installed in an entry that the request stages have passed. An answer to an
+  M-mode lookup is installed as a 2 MiB page, because M mode does not
+  translate, so a random gather in M mode needs one lookup per 2 MiB. The first
   misaligned, non-canonical or faulting unit ends the pass, and the status
   goes out when the pass ends. Index registers are read one group at a time
   into a 4-group queue for the pass and are copied into a 32-group index
