@@ -351,6 +351,10 @@ module tb_lane_seq;
   int pending_stable[$];
   bit mix_mode = 0;
   int mix_kind = 0;
+  int stream_preg = -1;  // load-port stream of kind 3: register and next group
+  int stream_group = 0;
+  int stream_reads = 0;
+  int stream_wait_max = 0;
   bit directed = 0;
   int dir_wr_preg[$];
   int dir_wr_group[$];
@@ -1142,6 +1146,10 @@ module tb_lane_seq;
   localparam RD_WAIT_MAX = 2 * `BV_SEQ_HORIZON;
 
   task automatic drive_central();
+    if (mix_mode && mix_kind == 3) begin
+      drive_stream();
+      return;
+    end
     for (int port = 0; port < 3; port++) begin
       if (rd_valid[port] && !rd_taken[port]) begin
         rd_wait[port]++;
@@ -1216,6 +1224,32 @@ module tb_lane_seq;
         wr_final[port] = (cw_parts[port] == 1);
       end
     end
+  endtask
+
+  // The load port asks for the four groups of one stable register after another, a new
+  // request in the cycle after each is taken, as the load unit reads index registers.
+  task automatic drive_stream();
+    if (rd_valid[0] && !rd_taken[0]) begin
+      rd_wait[0]++;
+      if (measuring && rd_wait[0] > stream_wait_max) stream_wait_max = rd_wait[0];
+      return;
+    end
+    if (rd_taken[0] && measuring) stream_reads++;
+    rd_valid[0] = 1'b0;
+    rd_taken[0] = 1'b0;
+    rd_wait[0]  = 0;
+    if (stop_new) return;
+    if (stream_preg < 0 || stream_group == 4) begin
+      stream_preg  = pick_stable();
+      stream_group = 0;
+      if (stream_preg < 0) return;
+    end
+    readers[stream_preg]++;
+    rd_valid[0] = 1'b1;
+    rd_preg[0]  = stream_preg;
+    rd_group[0] = stream_group;
+    rd_zero[0]  = 1'b0;
+    stream_group++;
   endtask
 
   task automatic central_accepts();
@@ -1646,7 +1680,8 @@ module tb_lane_seq;
     for (int p = 0; p < 64; p++) state[p] = (p < 40) ? STABLE : FREE;
 
     // random traffic with a reset in the middle
-    rate_only = $test$plusargs("rate") || $test$plusargs("chain_phases");
+    rate_only = $test$plusargs("rate") || $test$plusargs("chain_phases") ||
+                $test$plusargs("load_stream");
     reset_at  = total_cycles / 2 + $urandom_range(200);
     for (int i = 0; i < (rate_only ? 0 : total_cycles); i++) begin
       if (i == reset_at) begin
@@ -1706,6 +1741,31 @@ module tb_lane_seq;
         $display("ERROR: sustained rate below 3 reads and 2 writes a cycle");
       end
       mix_mode = 0;
+      drain();
+    end
+
+    // an FP stream of three reads a group-op beside a load-port stream of group reads
+    if ($test$plusargs("load_stream")) begin
+      mix_mode = 1;
+      mix_kind = 3;
+      for (int i = 0; i < 60; i++) step_cycle(1);
+      mix_cycles = 0;
+      mix_gops = 0;
+      stream_reads = 0;
+      stream_wait_max = 0;
+      measuring = 1;
+      for (int i = 0; i < 400; i++) step_cycle(1);
+      measuring = 0;
+      $display(
+          "MEASURE mix=fp_fma_vv+load_stream group_ops_per_cycle=%0.2f load_reads_per_cycle=%0.2f longest_load_wait=%0d",
+          real'(mix_gops) / mix_cycles, real'(stream_reads) / mix_cycles, stream_wait_max);
+      // The clear bank phase of the load port comes round to every bank within three cycles.
+      if (stream_reads == 0 || stream_wait_max > 3) begin
+        errors++;
+        $display("ERROR: a load-port read waited %0d cycles beside an FP stream", stream_wait_max);
+      end
+      mix_mode = 0;
+      stream_preg = -1;
       drain();
     end
 
