@@ -449,7 +449,7 @@ starve the other. A central read is never placed in the cycle in which its
 word is written, because the bank returns the old word there.
 
 The load port reads its index, mask and old-destination groups back to back,
-each in the bank after the last, while a group-op reserves reads up to five
+each in the bank after the last, while a group-op reserves reads up to eight
 cycles ahead. While the load port asks, placement therefore also keeps one
 bank phase clear at every offset (bank b + o at offset o). The phase starts
 with the first request, holding its bank one cycle after the read it asked

@@ -175,8 +175,8 @@ module bv_lane_seq (
 
   // LOAD READ STREAM
   // The load unit reads index, mask and old-destination groups back to back, each in the bank
-  // after the last. Group-ops reserve reads up to five cycles ahead, so a hold that starts with a
-  // refusal costs such a read several cycles behind a stream of three-operand group-ops. While
+  // after the last. Group-ops reserve reads up to eight cycles ahead, so a hold that starts with
+  // a refusal costs such a read several cycles behind a stream of three-operand group-ops. While
   // the load port asks, placement therefore keeps one bank phase clear at every offset. A read
   // waits at most three cycles for its bank to come round in that phase, and a group-op stream
   // meeting the phase waits until its own free bank matches it, after which both run at full
