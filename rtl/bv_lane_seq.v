@@ -198,12 +198,13 @@ module bv_lane_seq (
   always @(posedge clk) begin
     if (rst) begin
       stream_live_reg <= 1'b0;
+      stream_bank_reg <= 2'd0;
       rd_guard_reg <= {H * 4{1'b0}};
     end else begin
       stream_live_reg <= stream_live;
+      stream_bank_reg <= stream_bank_next;
       rd_guard_reg <= rd_guard_next;
     end
-    stream_bank_reg <= stream_bank_next;
   end
 
   wire [H*4-1:0] rd_blocked = rd_busy_reg | rd_guard_reg;
