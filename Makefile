@@ -6,7 +6,7 @@ TESTS ?=
 export TESTS
 UNITS ?=
 
-.PHONY: all lint test elab model synth pnr mutants formal clean
+.PHONY: all lint test elab model synth pnr mutants formal coverage clean
 
 all: lint test elab
 
@@ -44,6 +44,10 @@ formal:
 
 mutants:
 	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)
+
+# Line and branch coverage from a Verilator build of the top-level testbench (outside CI).
+coverage:
+	bash dv/scripts/coverage.sh
 
 clean:
 	rm -rf build
@@ -102,7 +106,7 @@ $(PROGRAM_DIR)/%.log: $(PROGRAM_DIR)/%.elf
 $(PROGRAM_DIR)/%.trace: $(PROGRAM_DIR)/%.log $(PROGRAM_DIR)/%.init.hex dv/scripts/spike_trace.py
 	python3 dv/scripts/spike_trace.py $< $(PROGRAM_DIR)/$*.init.hex $@ $(PROGRAM_DIR)/$*.final.hex
 
-test mutants: programs
+test mutants coverage: programs
 
 # FPU VECTORS
 # The vector files named by the FPU tests are generated at test time and never committed.
