@@ -165,6 +165,12 @@ module tb_perm;
   int pd;
   int pold;
   int p1;
+  int pd_group[8];  // register r of a permute group; entry 0 is pd, pold or p1
+  int pold_group[8];
+  int p1_group[8];
+  bit zold_group[8];
+  bit z1_group[8];
+  int dests;
   int p2[8];
   int pm;
   bit z1;
@@ -181,14 +187,16 @@ module tb_perm;
   logic [4:0] expect_fflags = 0;
 
   // observed
-  logic [1023:0] seen_vd;
-  int writes_seen[4];
+  logic [8191:0] expect_group;
+  logic [8191:0] seen_vd;
+  int writes_seen[8][4];
   int results_seen;
   int rdone_seen;
   int done_seen;
   int start_cycle;
   int result_cycle;
   int group0_cycle;
+  int last_write_cycle;
   bit killed;
   int kill_cycle;
 
@@ -371,6 +379,82 @@ module tb_perm;
     endcase
   endtask
 
+  function automatic void set_group_element(ref logic [8191:0] vd, input int idx, input int sewb,
+                                            input logic [63:0] v);
+    for (int b = 0; b < sewb; b++) vd[idx*sewb+b] = v[b];
+  endfunction
+
+  // Reference for slides, gathers, vcompress and viota over whole register groups.
+  task automatic compute_group_expected;
+    logic [1023:0] v0 = read_reg(pm, zm);
+    logic [8191:0] src = '0;
+    logic [8191:0] indices = '0;
+    logic [8191:0] old = '0;
+    int sewb = 8 << sew;
+    int max = vlmax(sew, lmul);
+    logic [63:0] x;
+    for (int r = 0; r < 8; r++) begin
+      src[1024*r+:1024] = read_reg(p2[r], z2);
+      indices[1024*r+:1024] = read_reg(p1_group[r], z1_group[r]);
+      old[1024*r+:1024] = read_reg(pold_group[r], zold_group[r]);
+    end
+    expect_group = old;
+    case (op)
+      SLIDEUP, SLIDEDOWN, SLIDE1UP, SLIDE1DOWN, FSLIDE1UP, FSLIDE1DOWN: begin
+        // offsets compare as unsigned 64-bit values
+        logic [64:0] offset = (op == SLIDEUP || op == SLIDEDOWN) ? {1'b0, scalar} : 65'd1;
+        x = scalar;
+        if (op == FSLIDE1UP || op == FSLIDE1DOWN) begin
+          if (sewb == 32 && scalar[63:32] != 32'hffffffff) x = 64'h7fc00000;
+          if (sewb == 16 && scalar[63:16] != 48'hffffffffffff) x = 64'h7e00;
+        end
+        for (int i = vstart; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          case (op)
+            SLIDEUP:
+            if (65'(i) >= offset)
+              set_group_element(expect_group, i, sewb, element(src, i - int'(offset), sewb));
+            SLIDEDOWN:
+            set_group_element(expect_group, i, sewb, (65'(i) + offset < 65'(max)) ?
+                              element(src, i + int'(offset), sewb) : 64'd0);
+            SLIDE1UP, FSLIDE1UP:
+            set_group_element(expect_group, i, sewb, (i == 0) ? x : element(src, i - 1, sewb));
+            default:
+            set_group_element(expect_group, i, sewb, (i == vl - 1) ? x : element(src, i + 1, sewb));
+          endcase
+        end
+      end
+      GATHER_VV, GATHER_VX, GATHER_VI, GATHER_EI16: begin
+        logic [63:0] index;
+        for (int i = vstart; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          index = (op == GATHER_EI16) ? element(indices, i, 16) :
+                  (op == GATHER_VV) ? element(indices, i, sewb) : scalar;
+          set_group_element(expect_group, i, sewb, (index >= 64'(max)) ? 64'd0 :
+                            element(src, int'(index), sewb));
+        end
+      end
+      COMPRESS: begin
+        int k = 0;
+        for (int i = 0; i < vl; i++) begin
+          if (indices[i]) begin
+            set_group_element(expect_group, k, sewb, element(src, i, sewb));
+            k++;
+          end
+        end
+      end
+      IOTA: begin
+        int count = 0;
+        for (int i = vstart; i < vl; i++) begin
+          if (!(vm || v0[i])) continue;
+          set_group_element(expect_group, i, sewb, 64'(count));
+          if (src[i]) count++;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
   // Slide offsets: zero, small, around VLMAX, far past it and past 2^63.
   function automatic logic [63:0] pick_offset(int max);
     case ($urandom % 8)
@@ -410,10 +494,8 @@ module tb_perm;
     if ((op == FMV_F_S || op == FMV_S_F) && sew == 0) sew = 1 + $urandom % 3;
     if (op == WRED && sew == 3) sew = 2;
     if ((op == FSLIDE1UP || op == FSLIDE1DOWN) && sew == 0) sew = 1 + $urandom % 3;
-    // slides are built for groups of one register
-    if (op >= SLIDEUP && lmul >= 1 && lmul <= 3) lmul = ($urandom % 2) ? 0 : 5 + $urandom % 3;
-    // vrgatherei16 indices must fit one register as well
-    if (op == GATHER_EI16 && sew == 0 && lmul == 0) lmul = 5 + $urandom % 3;
+    // the vrgatherei16 index group is at most eight registers
+    if (op == GATHER_EI16 && sew == 0 && lmul == 3) lmul = 2;
     if (lmul >= 5 && vlmax(sew, lmul) == 0) lmul = 0;
     vm = (op == MV_X_S || op == FMV_F_S || op == MV_S_X || op == FMV_S_F || op == MLOGIC ||
           op == COMPRESS) ? 1 :
@@ -540,14 +622,19 @@ module tb_perm;
 
     // distinct registers
     foreach (used[i]) used[i] = 0;
-    pd   = pick_free(used);
-    pold = pick_free(used);
-    p1   = pick_free(used);
+    foreach (pd_group[i]) pd_group[i] = pick_free(used);
+    foreach (pold_group[i]) pold_group[i] = pick_free(used);
+    foreach (p1_group[i]) p1_group[i] = pick_free(used);
+    pd   = pd_group[0];
+    pold = pold_group[0];
+    p1   = p1_group[0];
     pm   = pick_free(used);
     foreach (p2[i]) p2[i] = pick_free(used);
-    z1   = ($urandom % 8 == 0);
+    foreach (z1_group[i]) z1_group[i] = ($urandom % 8 == 0);
+    foreach (zold_group[i]) zold_group[i] = ($urandom % 8 == 0);
+    z1   = z1_group[0];
     z2   = ($urandom % 8 == 0);
-    zold = ($urandom % 8 == 0);
+    zold = zold_group[0];
     zm   = ($urandom % 8 == 0);
     for (int p = 0; p < 64; p++)
       regs[p] = {32{$urandom}} ^ {$urandom, $urandom, $urandom, $urandom,
@@ -566,9 +653,9 @@ module tb_perm;
     // gather indices mostly inside VLMAX, with some just past it
     if ((op == GATHER_VV || op == GATHER_EI16) && ($urandom % 4 != 0)) begin
       int index_bits = (op == GATHER_EI16) ? 16 : (8 << sew);
-      for (int i = 0; i < 1024 / index_bits; i++) begin
+      for (int i = 0; i < 8192 / index_bits; i++) begin
         logic [63:0] index = $urandom % (max + 4);
-        for (int b = 0; b < index_bits; b++) regs[p1][i*index_bits+b] = index[b];
+        for (int b = 0; b < index_bits; b++) regs[p1_group[i/(1024/index_bits)]][(i%(1024/index_bits))*index_bits+b] = index[b];
       end
     end
     if ((op == FSLIDE1UP || op == FSLIDE1DOWN) && ($urandom % 4 != 0)) begin
@@ -599,19 +686,33 @@ module tb_perm;
     uop[`BV_UOP_NREG] = nreg;
     uop[`BV_UOP_SCALAR] = scalar;
     uop[`BV_UOP_RS2] = {$urandom, $urandom};
-    uop[`BV_UOP_PD] = {$urandom, $urandom} & ~48'h3f | pd;
-    uop[`BV_UOP_POLD] = {$urandom, $urandom} & ~48'h3f | pold;
-    uop[`BV_UOP_P1] = {$urandom, $urandom} & ~48'h3f | p1;
+    for (int j = 0; j < 8; j++) begin
+      uop[`BV_UOP_PD] = uop[`BV_UOP_PD] | (48'(pd_group[j]) << (6 * j));
+      uop[`BV_UOP_POLD] = uop[`BV_UOP_POLD] | (48'(pold_group[j]) << (6 * j));
+      uop[`BV_UOP_P1] = uop[`BV_UOP_P1] | (48'(p1_group[j]) << (6 * j));
+    end
     for (int j = 0; j < 8; j++) uop[`BV_UOP_P2] = uop[`BV_UOP_P2] | (48'(p2[j]) << (6 * j));
     uop[`BV_UOP_P3] = {$urandom, $urandom};
     uop[`BV_UOP_PM] = pm;
-    uop[`BV_UOP_ZOLD] = {7'h7f & $urandom, zold};
-    uop[`BV_UOP_Z1] = {7'h7f & $urandom, z1};
+    for (int j = 0; j < 8; j++) begin
+      uop[`BV_UOP_ZOLD] = uop[`BV_UOP_ZOLD] | (8'(zold_group[j]) << j);
+      uop[`BV_UOP_Z1] = uop[`BV_UOP_Z1] | (8'(z1_group[j]) << j);
+    end
     uop[`BV_UOP_Z2] = {8{z2}};
     uop[`BV_UOP_ZM] = zm;
     has_dest = (nreg != 0);
     has_result = (op == MV_X_S || op == FMV_F_S || op == CPOP || op == FIRST);
-    compute_expected();
+    dests = 1;
+    if (op >= SLIDEUP && op <= IOTA) begin
+      dests = (lmul >= 1 && lmul <= 3) ? regs_of(lmul) : 1;
+      uop[`BV_UOP_NREG] = dests;
+      compute_expected();
+      compute_group_expected();
+    end else begin
+      compute_expected();
+      expect_group = '0;
+      expect_group[1023:0] = expect_vd;
+    end
   endtask
 
   function automatic int pick_free(ref int used[64]);
@@ -661,8 +762,12 @@ module tb_perm;
     uop[`BV_UOP_ZM] = 1'b0;
     has_dest = 1;
     has_result = 0;
+    uop[`BV_UOP_NREG] = 1;
+    dests = 1;
     expect_vd = read_reg(pold, zold);
     for (int b = 0; b < dbits; b++) expect_vd[b] = fexpected[b];
+    expect_group = '0;
+    expect_group[1023:0] = expect_vd;
     expect_fflags = fflags;
   endtask
 
@@ -710,14 +815,20 @@ module tb_perm;
       if (m_wr_valid && m_wr_ready) begin
         if (!active || killed) begin
           fail($sformatf("write of preg %0d with no live micro-op", m_wr_preg));
-        end else if (!has_dest || m_wr_preg != pd) begin
-          fail($sformatf("write to preg %0d, destination %0d", m_wr_preg, pd));
         end else begin
-          if (writes_seen[m_wr_group] != 0) fail($sformatf("group %0d written twice", m_wr_group));
-          writes_seen[m_wr_group]++;
-          if (!m_wr_final || m_wr_strb !== '1) fail("partial or non-final group write");
-          seen_vd[256*m_wr_group+:256] = m_wr_data;
-          if (m_wr_group == 0) group0_cycle = cycle - start_cycle;
+          int r = -1;
+          for (int j = 0; j < dests; j++) if (m_wr_preg == pd_group[j]) r = j;
+          if (!has_dest || r < 0) begin
+            fail($sformatf("write to preg %0d, destination %0d", m_wr_preg, pd));
+          end else begin
+            if (writes_seen[r][m_wr_group] != 0)
+              fail($sformatf("register %0d group %0d written twice", r, m_wr_group));
+            writes_seen[r][m_wr_group]++;
+            if (!m_wr_final || m_wr_strb !== '1) fail("partial or non-final group write");
+            seen_vd[1024*r+256*m_wr_group+:256] = m_wr_data;
+            if (m_wr_group == 0 && r == 0) group0_cycle = cycle - start_cycle;
+            if (r == dests - 1 && m_wr_group == 3) last_write_cycle = cycle - start_cycle;
+          end
         end
       end
       if (m_result_valid && m_result_ready) begin
@@ -763,12 +874,15 @@ module tb_perm;
   int kills = 0;
   int resets = 0;
   int op_runs[OP_COUNT];
+  int group_runs[OP_COUNT];  // runs at LMUL 2 to 8
+  int group_cycles[OP_COUNT][4];  // longest run at SEW 8 without backpressure, by LMUL
 
   task automatic run_uop(bit allow_kill, int measure);
     int kill_at;
     int wait_cycles;
     seen_vd = 'x;
-    foreach (writes_seen[i]) writes_seen[i] = 0;
+    foreach (writes_seen[i, g]) writes_seen[i][g] = 0;
+    last_write_cycle = -1;
     results_seen = 0;
     rdone_seen = 0;
     done_seen = 0;
@@ -797,7 +911,7 @@ module tb_perm;
 
     wait_cycles = 0;
     // ordered FP sums take one element per adder latency
-    while (!killed && done_seen == 0 && wait_cycles < ((op == FRED) ? 20000 : 2000)) begin
+    while (!killed && done_seen == 0 && wait_cycles < ((op == FRED || dests > 1) ? 20000 : 2000)) begin
       if (kill_at > 0 && wait_cycles == kill_at && ($urandom % 4 == 0)) begin
         // reset in mid-operation, with the register-file model reset alongside
         rst = 1;
@@ -848,28 +962,38 @@ module tb_perm;
       if (has_result && results_seen != 1)
         fail($sformatf("%s: %0d results", op.name(), results_seen));
       if (has_dest) begin
-        for (int g = 0; g < 4; g++) begin
-          if (writes_seen[g] != 1)
-            fail($sformatf("%s: group %0d written %0d times", op.name(), g, writes_seen[g]));
+        for (int r = 0; r < dests; r++) begin
+          for (int g = 0; g < 4; g++) begin
+            if (writes_seen[r][g] != 1)
+              fail($sformatf("%s: register %0d group %0d written %0d times", op.name(), r, g,
+                             writes_seen[r][g]));
+          end
         end
-        if (seen_vd !== expect_vd)
-          fail($sformatf(
-               "%s sew %0d lmul %0d vl %0d vstart %0d vm %0d func %0d: vd differs\n seen     %h\n expected %h",
-               op.name(),
-               sew,
-               lmul,
-               vl,
-               vstart,
-               vm,
-               func,
-               seen_vd,
-               expect_vd
-               ));
+        for (int r = 0; r < dests; r++) begin
+          if (seen_vd[1024*r+:1024] !== expect_group[1024*r+:1024])
+            fail($sformatf(
+                 "%s sew %0d lmul %0d vl %0d vstart %0d vm %0d func %0d scalar %h: register %0d differs\n seen     %h\n expected %h",
+                 op.name(),
+                 sew,
+                 lmul,
+                 vl,
+                 vstart,
+                 vm,
+                 func,
+                 scalar,
+                 r,
+                 seen_vd[1024*r+:1024],
+                 expect_group[1024*r+:1024]
+                 ));
+        end
       end else begin
-        foreach (writes_seen[g])
-        if (writes_seen[g] != 0) fail("write from an operation with no destination");
+        foreach (writes_seen[r, g])
+        if (writes_seen[r][g] != 0) fail("write from an operation with no destination");
       end
       op_runs[op]++;
+      if (dests > 1) group_runs[op]++;
+      if (measure == 3 && last_write_cycle > group_cycles[op][lmul])
+        group_cycles[op][lmul] = last_write_cycle;
       if (measure >= 0) begin
         int lat = (measure == 2) ? group0_cycle : result_cycle;
         int slot = (measure == 2 && !vm) ? 3 : measure;
@@ -930,9 +1054,31 @@ module tb_perm;
 
     if ($value$plusargs("fred_vectors=%s", fred_path)) run_fred_file(fred_path);
 
+    // permute cycles per register group, SEW 8, full vl, free ports
+    ready_bias = 100;
+    foreach (group_cycles[i, l]) group_cycles[i][l] = -1;
+    for (int i = 0; i < 8; i++) begin
+      foreach (group_cycles[o]) begin
+        if (op_t'(o) < SLIDEUP || op_t'(o) > IOTA) continue;
+        for (int l = 0; l < 4; l++) begin
+          if (op_t'(o) == GATHER_EI16 && l == 3) continue;
+          make_uop(o, 0, l);
+          run_uop(0, 3);
+        end
+      end
+    end
+    foreach (group_cycles[o]) begin
+      if (op_t'(o) < SLIDEUP || op_t'(o) > IOTA) continue;
+      $display("MEASURE perm %s SEW 8 cycles to last write: LMUL 1 %0d, LMUL 2 %0d, LMUL 4 %0d, LMUL 8 %0d",
+               op_t'(o).name(), group_cycles[o][0], group_cycles[o][1], group_cycles[o][2],
+               group_cycles[o][3]);
+    end
+
     for (int i = 0; i < OP_COUNT; i++) begin
       $display("COVER %s %0d", op_t'(i).name(), op_runs[i]);
       if (uops >= 1000 && op_runs[i] == 0) fail($sformatf("%s never completed", op_t'(i).name()));
+      if (uops >= 1000 && op_t'(i) >= SLIDEUP && op_t'(i) <= IOTA && group_runs[i] == 0)
+        fail($sformatf("%s never completed at LMUL above 1", op_t'(i).name()));
     end
     if (errors == 0)
       $display("PASS tb_perm seed=%0d uops=%0d kills=%0d resets=%0d", seed, count, kills, resets);
