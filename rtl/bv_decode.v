@@ -659,17 +659,16 @@ module bv_decode (
   // NOT BUILT IN THIS RELEASE
   // Every encoding below raises illegal instruction so that nothing waits on a missing unit.
   // Remove a line once its feature is in.
-  wire unbuilt = ((feature == FEAT_SLIDE) & (lmul_log > 5'sd0)) |
-                 ((feature == FEAT_GATHER) & ((lmul_log > 5'sd0) | (s1_log > 5'sd0))) |
-                 ((feature == FEAT_COMPRESS) & (lmul_log > 5'sd0)) |
-                 ((feature == FEAT_IOTA) & (lmul_log > 5'sd0)) |
-                 ((feature == FEAT_SEGMENT) & m_store);
+  wire unbuilt = (feature == FEAT_SEGMENT) & m_store;
 
   always @(*) begin
     m_illegal = ~known | vtype_bad | (~m_cfg & (range_bad | align_bad | overlap_bad |
                 mask_overlap_bad | vm_bad | vstart_bad | sew_bad | field_nonzero | seg_bad |
                 idx_bad | idx_overlap_bad)) | unbuilt;
   end
+
+  wire group_permute = m_vd_write & ((feature == FEAT_SLIDE) | (feature == FEAT_GATHER) |
+                                     (feature == FEAT_COMPRESS) | (feature == FEAT_IOTA));
 
   // SPLIT PLAN
   reg [7:0] body;
@@ -711,9 +710,12 @@ module bv_decode (
     end else begin
       m_uop_mask = {7'd0, single_uop};
     end
-    m_nreg = (m_shape != `BV_SHAPE_MEM) ? {3'd0, m_vd_write} :
+    // A permute that reads across its group renames every register of its destination group.
+    m_nreg = group_permute ? dest_regs :
+             (m_shape != `BV_SHAPE_MEM) ? {3'd0, m_vd_write} :
              segmented ? mem_regs[3:0] : dest_regs;
-    m_p1_count = use_s1 ? ((m_shape == `BV_SHAPE_MASKGEN) ? s1_regs : 4'd1) : 4'd0;
+    m_p1_count = ~use_s1 ? 4'd0 :
+                 ((m_shape == `BV_SHAPE_MASKGEN) | (feature == FEAT_GATHER)) ? s1_regs : 4'd1;
     m_p1_shift = ((m_shape == `BV_SHAPE_WIDEN) | (m_shape == `BV_SHAPE_WIDEN_W)) ? 2'd1 : 2'd0;
     m_p2_count = indexed ? idx_regs :
                  ~use_s2 ? 4'd0 :

@@ -254,21 +254,23 @@ module bv_dispatch #(
 
   wire [2:0] cur_k = bit_index(cur_bit);
 
-  // Loads take their registers one a cycle ahead and the last one with the micro-op.
-  wire [7:0] load_need = load ? ((8'd1 << nreg) - 8'd1) : 8'd0;
+  // Loads and group permutes take their registers one a cycle ahead and the last one with the
+  // micro-op.
+  wire many = load | ((cls == `BV_CLS_PERM) & (nreg > 4'd1));
+  wire [7:0] load_need = many ? ((8'd1 << nreg) - 8'd1) : 8'd0;
   wire [7:0] load_left = load_need & ~d_alloc_reg;
   wire [7:0] load_bit = load_left & (~load_left + 8'd1);
   wire load_many = ((load_left & ~load_bit) != 8'd0);
   wire [2:0] load_j = bit_index(load_bit);
 
   wire live = d_valid_reg & ~illegal & ~recovering;
-  wire prep_alloc = live & load & has_uop & load_many & entry_ok & cand_valid;
-  wire handshake_alloc = load ? (load_left != 8'd0) : vd_write;
-  wire uop_valid = live & has_uop & entry_ok & ~(load & load_many) &
+  wire prep_alloc = live & many & has_uop & load_many & entry_ok & cand_valid;
+  wire handshake_alloc = many ? (load_left != 8'd0) : vd_write;
+  wire uop_valid = live & has_uop & entry_ok & ~(many & load_many) &
                    (~handshake_alloc | cand_valid);
   wire uop_fire = uop_valid & stage_ready;
   wire alloc_fire = prep_alloc | (uop_fire & handshake_alloc);
-  wire [2:0] alloc_j = load ? load_j : cur_k;
+  wire [2:0] alloc_j = many ? load_j : cur_k;
   wire [4:0] alloc_areg = vd + {2'b00, alloc_j};
   wire finish = d_valid_reg & ~recovering & entry_ok & (illegal | ~has_uop | (uop_fire & last_uop));
   wire rob_alloc = d_valid_reg & ~recovering & ~d_rob_valid_reg & rob_room;
@@ -368,7 +370,7 @@ module bv_dispatch #(
         d_rob_reg <= rob_tail;
       end
       if (uop_fire) d_sent_reg <= d_sent_reg | cur_bit;
-      if (alloc_fire && load) d_alloc_reg <= d_alloc_reg | load_bit;
+      if (alloc_fire && many) d_alloc_reg <= d_alloc_reg | load_bit;
     end
   end
 
@@ -401,11 +403,11 @@ module bv_dispatch #(
   wire alloc_zold = ~map_written[alloc_areg];
 
   always @(posedge clk) begin
-    if (alloc_fire && load && d_alloc_reg == 8'd0) begin
+    if (alloc_fire && many && d_alloc_reg == 8'd0) begin
       d_pm_reg <= lookup(map, 5'd0);
       d_zm_reg <= ~map_written[0];
     end
-    if (alloc_fire && load) begin
+    if (alloc_fire && many) begin
       d_pd_reg[alloc_j*`BV_PREG_W+:`BV_PREG_W] <= cand;
       d_pold_reg[alloc_j*`BV_PREG_W+:`BV_PREG_W] <= alloc_old;
       d_zold_reg[alloc_j] <= alloc_zold;
@@ -430,7 +432,7 @@ module bv_dispatch #(
     pd_list   = {`BV_PLIST_W{1'b0}};
     pold_list = {`BV_PLIST_W{1'b0}};
     zold_list = 8'd0;
-    if (load) begin
+    if (many) begin
       pd_list   = d_pd_reg;
       pold_list = d_pold_reg;
       zold_list = d_zold_reg;
@@ -480,12 +482,13 @@ module bv_dispatch #(
   wire [63:0] scalar = (scalar_sel == 2'd0) ? d_rs1_reg :
                        (scalar_sel == 2'd1) ? d_frs1_reg :
                        (scalar_sel == 2'd2) ? {{59{vs1[4]}}, vs1} : {59'd0, vs1};
-  // A load may have renamed v0 or its index registers during its own allocation cycles.
-  wire early_mask = load & (d_alloc_reg != 8'd0);
+  // A load may have renamed v0 or its index registers during its own allocation cycles, and a
+  // vslidedown its source group.
+  wire early_mask = many & (d_alloc_reg != 8'd0);
   wire [`BV_PREG_W-1:0] pm = early_mask ? d_pm_reg : lookup(map, 5'd0);
   wire zm = early_mask ? d_zm_reg : ~map_written[0];
   always @(posedge clk) begin
-    if (alloc_fire && load && d_alloc_reg == 8'd0) begin
+    if (alloc_fire && many && d_alloc_reg == 8'd0) begin
       d_p2_reg <= p2_list;
       d_z2_reg <= z2_list;
     end
@@ -590,7 +593,7 @@ module bv_dispatch #(
       read_use[j] = (j < p1_count);
       read_use[`BV_MAXREG+j] = (j < p2_count);
       read_use[2*`BV_MAXREG+j] = (j < p3_count);
-      read_use[3*`BV_MAXREG+j] = load ? (j < nreg) : (vd_write & (j == 0));
+      read_use[3*`BV_MAXREG+j] = many ? (j < nreg) : (vd_write & (j == 0));
     end
     read_use[4*`BV_MAXREG] = ~d_insn_reg[`BV_VM];
   end

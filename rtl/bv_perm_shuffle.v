@@ -323,7 +323,7 @@ module bv_perm_shuffle (
   reg [6:0] local_element;
   reg [2:0] byte_lane;
   reg [10:0] element;
-  reg [63:0] index;
+  reg [63:0] gather_at;
   reg [11:0] source_element;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [14:0] source_byte;
@@ -342,14 +342,14 @@ module bv_perm_shuffle (
       byte_lane = byte_index[2:0] & ~(3'b111 << sew);
       element = dest_base + {4'd0, local_element};
       body = (element >= vstart) & (element < vl) & (~masked | mask_reg[element[9:0]]);
-      index = index_vector ? gather_index(index_reg, element[6:0] - index_base[6:0],
+      gather_at = index_vector ? gather_index(index_reg, element[6:0] - index_base[6:0],
                                           index16 ? `BV_SEW_16 : sew) : scalar;
       zero = 1'b0;
       insert = 1'b0;
       reach = 1'b1;
       if (gather) begin
-        zero = (|index[63:11]) | (index[10:0] >= vlmax);
-        source_element = {1'b0, index[10:0]};
+        zero = (|gather_at[63:11]) | (gather_at[10:0] >= vlmax);
+        source_element = {1'b0, gather_at[10:0]};
       end else if (down) begin
         source_element = {1'b0, element} + offset;
         zero = ~one & (source_element >= {1'b0, vlmax});

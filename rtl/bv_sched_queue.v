@@ -403,7 +403,14 @@ module bv_sched_queue #(
                            (in_opm & (in_funct6 == `BV_F6_VMUNARY0));
       wire in_scalar_in = (in_funct6 == `BV_F6_VWXUNARY0) &
                           ((in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF));
-      wire [3:0] in_count1 = ~in_vector_vs1 ? 4'd0 : in_gather ? in_lmul_regs : 4'd1;
+      // vrgatherei16 indices are 16 bits wide, so their group is LMUL x 16 / SEW registers.
+      wire [2:0] in_sew = s_uop[`BV_UOP_SEW];
+      wire signed [4:0] in_index_log = $signed({{2{in_lmul[2]}}, in_lmul}) + 5'sd1 -
+                                       $signed({2'b00, in_sew});
+      wire [3:0] in_index_regs = (in_index_log <= 5'sd0) ? 4'd1 : (4'd1 << in_index_log[1:0]);
+      wire in_index16 = in_gather & (in_funct6 == `BV_F6_VRGATHEREI16);
+      wire [3:0] in_count1 = ~in_vector_vs1 ? 4'd0 : in_index16 ? in_index_regs :
+                             in_gather ? in_lmul_regs : 4'd1;
       wire [3:0] in_count2 = in_scalar_in ? 4'd0 : in_single_vs2 ? 4'd1 : in_lmul_regs;
 
       reg [SLOTS-1:0] need;

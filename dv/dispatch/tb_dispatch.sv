@@ -223,7 +223,7 @@ module tb_dispatch;
   localparam OPCODE_STORE = `BV_OP_STORE_FP;
   localparam F_RESERVED = 1;
   localparam F_UNBUILT = 2;
-  localparam F_ONE_REG = 4;  // built for LMUL of 1 and below
+  localparam F_GROUP = 4;  // permute that renames its whole destination group as one micro-op
 
   typedef struct {
     bit [31:0] bits;
@@ -333,6 +333,7 @@ module tb_dispatch;
   integer cov_status_held = 0;
   integer cov_illegal[string];
   integer cov_split[string];
+  integer cov_group[string];  // permutes renamed as a group of more than one register
   integer cov_cfg[string];
   integer cov_uops = 0;
   integer cov_reset = 0;
@@ -672,7 +673,7 @@ module tb_dispatch;
         o.src1 = SRC_NONE;
         o.forbid_vs2 = 1;
         o.body = BODY_ALWAYS;
-        o.flags = F_ONE_REG;
+        o.flags = F_GROUP;
       end
       33: begin
         o.name = "vrgather";
@@ -684,7 +685,7 @@ module tb_dispatch;
         o.forbid_vs1 = 1;
         o.forbid_vs2 = 1;
         o.body = BODY_ALWAYS;
-        o.flags = F_ONE_REG;
+        o.flags = F_GROUP;
       end
       34: begin
         o.name = "vcompress";
@@ -699,7 +700,7 @@ module tb_dispatch;
         o.forbid_vs1 = 1;
         o.forbid_vs2 = 1;
         o.body = BODY_ALWAYS;
-        o.flags = F_ONE_REG;
+        o.flags = F_GROUP;
       end
       35: begin
         o.name = "viota";
@@ -713,7 +714,7 @@ module tb_dispatch;
         o.vstart0 = 1;
         o.forbid_vs2 = 1;
         o.body = BODY_ALWAYS;
-        o.flags = F_ONE_REG;
+        o.flags = F_GROUP;
       end
       36: begin
         o.name = "vfredusum";
@@ -736,7 +737,7 @@ module tb_dispatch;
         o.shape = `BV_SHAPE_WHOLE;
         o.src1 = SRC_NONE;
         o.body = BODY_ALWAYS;
-        o.flags = F_ONE_REG;
+        o.flags = F_GROUP;
       end
       38: begin
         o.name = "vwmul";
@@ -1009,7 +1010,6 @@ module tb_dispatch;
 
     if (o.flags & F_RESERVED) why = "reserved encoding";
     else if ((o.flags & F_UNBUILT) != 0) why = {"not built ", o.name};
-    else if ((o.flags & F_ONE_REG) != 0 && lm > 0) why = {"not built ", o.name, " above LMUL 1"};
     else if (!o.no_vtype && spec_vill) why = "vill";
     else if (o.vm_req == 1 && vm == 0) why = "vm must be 1";
     else if (o.vm_req == 0 && vm == 1) why = "vm must be 0";
@@ -1027,8 +1027,10 @@ module tb_dispatch;
     else if (vm == 0 && vd == 0 && (o.dst == DST_VEC || o.dst == DST_WIDE || o.dst == DST_MEM ||
                                     (o.dst == DST_ONE && o.name != "vmand")))
       why = "masked vd v0";
-    else if (o.forbid_vs2 && vd == vs2) why = "vd overlaps vs2";
-    else if (o.forbid_vs1 && vd == vs1) why = "vd overlaps vs1";
+    else if (o.forbid_vs2 && groups_meet(vd, regs_of(dlog), vs2, regs_of(s2log)))
+      why = "vd overlaps vs2";
+    else if (o.forbid_vs1 && groups_meet(vd, regs_of(dlog), vs1, regs_of(s1log)))
+      why = "vd overlaps vs1";
     else if (overlap_bad(o, vd, dlog, vs1, s1log, vs2, s2log)) why = "overlap";
     else if (o.indexed && (o.mem_eew - sew + lm > 3 || o.mem_eew - sew + lm < -3))
       why = "index emul";
@@ -1241,9 +1243,10 @@ module tb_dispatch;
     // destination
     for (j = 0; j < 8; j++) want_pd[j] = -1;
     n = 0;
-    if (o.load) begin
-      n = mem_fields(o) * regs_of(dlog);
+    if (o.load || (o.flags & F_GROUP) != 0) begin
+      n = o.load ? mem_fields(o) * regs_of(dlog) : regs_of(dlog);
       for (j = 0; j < n; j++) want_pd[j] = vd + j;
+      if (!o.load && n > 1) cov_group[o.name] = cov_group.exists(o.name) ? cov_group[o.name] + 1 : 1;
     end else if (o.dst != DST_NONE) begin
       n = 1;
       want_pd[0] = (o.shape == `BV_SHAPE_MASKGEN || o.dst == DST_ONE || o.dst == DST_RED) ? vd : vd + k;
@@ -1286,7 +1289,8 @@ module tb_dispatch;
         check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, regs_of(s1log), "p1", id);
       else if (o.shape == `BV_SHAPE_WIDEN || o.shape == `BV_SHAPE_WIDEN_W)
         check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k / 2, 1, "p1", id);
-      else if (o.shape == `BV_SHAPE_WHOLE) check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, 1, "p1", id);
+      else if (o.shape == `BV_SHAPE_WHOLE)
+        check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1, regs_of(s1log), "p1", id);
       else check_list(u[`BV_UOP_P1], u[`BV_UOP_Z1], vs1 + k, 1, "p1", id);
     end else if (u[`BV_UOP_P1] != 0) fail("p1 not empty");
     if (o.src2 != SRC_NONE) begin
@@ -2265,6 +2269,8 @@ module tb_dispatch;
     foreach (cov_illegal[s]) $display("illegal: %-24s %0d", s, cov_illegal[s]);
     foreach (cov_cfg[s]) $display("vsetvl: %s", s);
     $display("split shapes covered: %0d", cov_split.num());
+    foreach (cov_group[s]) $display("group permute: %-12s %0d", s, cov_group[s]);
+    if (mode == 0 && cov_group.num() == 0) fail("a permute never renamed a group of registers");
     $display("releases in the kill cycle %0d, in the recovery cycle %0d", cov_release_kill,
              cov_release_recovery);
     if (mode == 2 && (cov_release_kill == 0 || cov_release_recovery == 0 || cov_kill_retire == 0))
