@@ -35,8 +35,9 @@ says so, and its rule is already in the specification.
      - The scheduler checks, for every step, the v0 group that holds that
        step's mask bits. Permute micro-ops wait for every source group.
      - ``sched_random_1`` to ``_3`` (per-step readiness); ``top_vlm_late_line``,
-       ``top_mask_v0_late_line``; ``top_perm_slide``, ``top_perm_gather``
-       (slides and vrgather at LMUL 1 and below)
+       ``top_mask_v0_late_line``; ``top_perm_slide``, ``top_perm_gather``;
+       ``top_perm_groups`` (every permute right after the loads of its
+       sources, LMUL 1/8 to 8)
    * - 3
      - A gather, an FMA and a store ahead of ``vmv.x.s``: the scalar result
        rode the in-order status and took over 50 cycles.

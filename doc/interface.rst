@@ -588,8 +588,6 @@ instruction other than loads, stores and the vsetvl family, as Spike does and
 as the RVV specification permits for arithmetic. Tail and masked-off elements
 are always left undisturbed, whatever vta and vma say.
 
-Features not built in this release also raise an illegal-instruction trap, so
-that no program can hang on them. These are slides, vrgather, vcompress and
-viota at LMUL above 1 (and vrgatherei16 whose index group spans more than one
-register), and segment stores. The known-issues list in the README tracks
-them.
+Segment stores are not built in this release and also raise an
+illegal-instruction trap, so that no program can hang on them. The
+known-issues list in the README tracks them.

@@ -999,19 +999,79 @@ central port, one tree per SEW, instead of folding in the lanes. This keeps
 the lane slots free and meets the latency target for unmasked reductions at
 LMUL = 1.
 
-The shuffle engine works on groups of one register (LMUL of 1 or below). It
-reads the four groups of vs2, the four old groups of vd, the four groups of
-vs1 for vrgather.vv, vrgatherei16 and vcompress, and group 0 of v0 when the
-instruction is masked. Each destination group then passes two registered
-stages. The first gives every destination byte a route: a source byte
-address, the scalar, zero, or the old byte. The second is a 128-to-1 byte
-crossbar over vs2. Slides compute the address from the offset, which
-saturates at 255 elements, so offsets past VLMAX and past 2^63 behave as the
-specification says. Gathers compute it from the index and give zero for an
-index at or past VLMAX. viota takes a parallel prefix count of the group's
-mask bits on top of a count carried from the groups before it. vcompress
-first packs the selected elements, one a cycle and lowest first, into a
-register, and then writes it through the same route stage.
+The shuffle engine builds one destination register at a time, in register
+order, in a 1024-bit assembly buffer. Dispatch renames every register of the
+destination group for one permute micro-op, one allocation a cycle as for a
+load, and the scheduler issues the micro-op only when every group of vs2, the
+vs1 or index group, the old destination group and v0 is ready. The engine
+first reads v0 (the groups that vl reaches) when the instruction is masked,
+and the mask source of vcompress or viota. For each destination register it
+then reads
+
+* the old register into the buffer, and for vrgather.vv and vrgatherei16 the
+  index registers that hold its indices (two for vrgatherei16 at SEW 8),
+* one source register per pass, each followed by four route and crossbar
+  cycles that overwrite the buffer bytes whose source lies in that register,
+* and writes the buffer's four groups.
+
+A slide passes over the two source registers that its destination register
+draws from, clamped to the group. vrgather.vx and vrgather.vi pass over the
+one register that holds the indexed element, and vrgather.vv and
+vrgatherei16 over every source register. Each destination byte gets a route
+in a registered stage (a source byte address, the scalar, or zero) and a
+128-to-1 byte crossbar over the pass register writes it. Zeros and scalars
+are written in every pass. The slide offset saturates at 2047 elements, so
+offsets past VLMAX and past 2^63 give zero or leave the element alone, as the
+specification says, and gathers give zero for an index at or past VLMAX.
+Tail and masked-off bytes keep the old value. viota runs no pass and writes a
+parallel prefix count of each group's mask bits on top of a count carried
+from the groups before it. vcompress keeps a cursor over the source
+registers: it reads each one once, moves one selected element a cycle into
+the buffer, and writes a destination register when it is full or the
+selection is exhausted. Registers past the last compressed element are
+copied from the old group.
+
+Read responses come back in request order and a tag FIFO steers each into
+its buffer. Crossbar and pack steps start only when every response is back.
+With free ports and a read latency of three cycles, a destination register
+takes 4 cycles of old reads, 4 or 8 of index reads for vrgather.vv and
+vrgatherei16, about 12 per pass (4 reads, the read latency and 5 crossbar
+cycles) and 4 of writes. ``perm_random_1`` prints the cycles from
+acceptance to the last write at SEW 8 and full vl for every instruction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - LMUL 1
+     - LMUL 2
+     - LMUL 4
+     - LMUL 8
+   * - vslideup.vx, vslidedown.vx
+     - 24
+     - 60
+     - 133
+     - 279
+   * - vrgather.vx
+     - 24
+     - 46
+     - 91
+     - 181
+   * - vrgather.vv
+     - 28
+     - 82
+     - 275
+     - 997
+   * - viota.m
+     - 19
+     - 36
+     - 72
+     - 144
+   * - vcompress.vm (random selection)
+     - 88
+     - 182
+     - 360
+     - 691
 
 The FP reduction engine adds in element order, which the specification
 allows for the unordered forms and which Spike uses, so the result and the
@@ -1030,12 +1090,10 @@ lane write of that group lands later in lanes 1 to 3.
 
 Limits of this release:
 
-* Slides, gathers, vcompress and viota with LMUL above 1 raise illegal
-  instruction, as does vrgatherei16 whose index group spans more than one
-  register. Dispatch renames one destination register for a permute
-  micro-op, and the shuffle engine holds one register of each source.
-* The shuffle engine reads its groups before it writes any, so it does not
-  reach one group a cycle. It takes about 13 reads, then 4 writes.
+* The shuffle engine does not overlap the reads of one destination register
+  with the crossbar or the writes of another, so it does not reach one group
+  a cycle. vrgather.vv reads every source register again for each
+  destination register.
 * Timing is not met in either engine. ``make synth`` gives -713 ps into the
   shuffle engine's route stage (the viota count and its carried base) and
   -770 ps in the FP64 adder, from the product register into the alignment

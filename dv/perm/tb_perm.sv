@@ -470,7 +470,10 @@ module tb_perm;
   endfunction
 
   // RANDOM MICRO-OP
+  bit full_vl = 0;
+
   function automatic int pick_vl(int max);
+    if (full_vl) return max;
     case ($urandom % 6)
       0: return 0;
       1: return 1;
@@ -1056,6 +1059,7 @@ module tb_perm;
 
     // permute cycles per register group, SEW 8, full vl, free ports
     ready_bias = 100;
+    full_vl = 1;
     foreach (group_cycles[i, l]) group_cycles[i][l] = -1;
     for (int i = 0; i < 8; i++) begin
       foreach (group_cycles[o]) begin
