@@ -85,9 +85,11 @@ decode stage.
   has been transferred to the core. A trimmed vl from that status becomes the
   speculative vl in the same cycle, and the ROB entry keeps it as the vl to
   commit at retirement, so the core and the unit change vl together.
-* A load whose registers are allocated ahead of its micro-op keeps the
-  mappings of v0 and of its index registers from before its first
-  allocation, because the destination group may overlap either of them.
+* A load, and a slide, gather, vcompress or viota at LMUL above 1, takes one
+  register of its destination group a cycle ahead of its single micro-op and
+  the last one with it. It keeps the mappings of v0 and of its index or vs2
+  registers from before its first allocation, because the destination group
+  may overlap them (vslidedown may overlap vs2).
 * An instruction counts as dispatched when its last micro-op leaves the output
   stage. It cannot be reported, or retired, while one of its micro-ops is
   still held there.

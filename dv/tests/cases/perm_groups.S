@@ -1,8 +1,8 @@
 // Slides, vrgather, vrgatherei16, vcompress and viota at every SEW over LMUL 1/8 to 8, masked
 // and unmasked, with a tail of three elements. Every instruction comes right after the loads of
-// its own sources, so it must wait for their data. Slide offsets are 0, 5, VLMAX - 1, 2000 and
-// 2^63 + 3, gather scalars are in range, at VLMAX and past 2^63, and index tables reach past
-// VLMAX.
+// its own sources, so it must wait for their data. vslidedown and vslide1down also run with vd
+// on vs2. Slide offsets are 0, 5, VLMAX - 1, 2000 and 2^63 + 3, gather scalars are in range,
+// at VLMAX and past 2^63, and index tables reach past VLMAX.
 #include "bv_test.h"
 
 // one permute after a fresh vs2 group (and v0 when masked)
@@ -38,6 +38,8 @@
     one        \sew, \m, vslidedown.vi v24, v8, 31
     one        \sew, \m, vslide1up.vx v24, v8, a7
     one        \sew, \m, vslide1down.vx v24, v8, a7
+    one        \sew, \m, vslidedown.vx v8, v8, a2
+    one        \sew, \m, vslide1down.vx v8, v8, a7
   .if \sew > 8
     one        \sew, \m, vfslide1up.vf v24, v8, fa0
     one        \sew, \m, vfslide1down.vf v24, v8, fa0
