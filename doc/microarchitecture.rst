@@ -1011,7 +1011,9 @@ and the mask source of vcompress or viota. For each destination register it
 then reads
 
 * the old register into the buffer, and for vrgather.vv and vrgatherei16 the
-  index registers that hold its indices (two for vrgatherei16 at SEW 8),
+  index groups that hold its indices (eight for vrgatherei16 at SEW 8, two at
+  SEW 32 and one at SEW 64) into the bottom of the index buffer, so an
+  element finds its index at its own position,
 * one source register per pass, each followed by four route and crossbar
   cycles that overwrite the buffer bytes whose source lies in that register,
 * and writes the buffer's four groups.
@@ -1036,7 +1038,7 @@ copied from the old group.
 Read responses come back in request order and a tag FIFO steers each into
 its buffer. Crossbar and pack steps start only when every response is back.
 With free ports and a read latency of three cycles, a destination register
-takes 4 cycles of old reads, 4 or 8 of index reads for vrgather.vv and
+takes 4 cycles of old reads, 1 to 8 of index reads for vrgather.vv and
 vrgatherei16, about 12 per pass (4 reads, the read latency and 5 crossbar
 cycles) and 4 of writes. ``perm_random_1`` prints the cycles from
 acceptance to the last write at SEW 8 and full vl for every instruction:

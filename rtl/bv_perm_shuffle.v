@@ -140,16 +140,13 @@ module bv_perm_shuffle (
   wire [2:0] pass_last = index_vector ? last_reg : gather ? scalar_reg :
                          clamp_reg(last_reg_wide, last_reg);
 
-  // GATHER INDEX REGISTERS
-  // The indices of one destination register fill one index register, or two for vrgatherei16
-  // at SEW 8, and a part of one at SEW 32 and 64.
-  wire [2:0] index_shift = index16 ? 3'd6 : element_shift;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [10:0] index_first_wide = dest_base >> index_shift;
-  wire [2:0] index_first = index_first_wide[2:0];
-  wire [10:0] index_base = {8'd0, index_first} << index_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] index_reads = ~index_vector ? 4'd0 : (index16 & (sew == `BV_SEW_8)) ? 4'd8 : 4'd4;
+  // GATHER INDEX GROUPS
+  // The indices of one destination register fill one index register, or for vrgatherei16 two
+  // at SEW 8, two groups at SEW 32 and one at SEW 64. Only those groups are read, and they land
+  // from the bottom of the index buffer, so an element finds its index at its own position in
+  // the destination register.
+  wire [4:0] index_start = index16 ? dest_base[8:4] : {dest_reg, 2'b00};
+  wire [3:0] index_reads = ~index_vector ? 4'd0 : index16 ? (4'd8 >> sew) : 4'd4;
 
   // READ PROGRAM
   // ST_PROLOGUE reads v0 at counts 0 to 3 and the mask source at 4 to 7, ST_OLD the old
@@ -163,7 +160,7 @@ module bv_perm_shuffle (
   wire [7:0] z2_tags = uop_reg[`BV_UOP_Z2];
 
   wire [2:0] index_count = read_count_reg[2:0] - 3'd4;
-  wire [2:0] index_reg_sel = index_first + {2'd0, index_count[2]};
+  wire [4:0] index_group = index_start + {2'd0, index_count};
   reg read_want;
   reg read_last;
   reg [5:0] rd_preg;
@@ -200,8 +197,9 @@ module bv_perm_shuffle (
           rd_zero = zold_tags[dest_reg];
           rd_target = TO_OLD;
         end else begin
-          rd_preg = list_entry(p1_list, index_reg_sel);
-          rd_zero = z1_tags[index_reg_sel];
+          rd_preg = list_entry(p1_list, index_group[4:2]);
+          rd_zero = z1_tags[index_group[4:2]];
+          rd_group = index_group[1:0];
           rd_target = TO_INDEX;
           rd_slot = index_count[2:0];
         end
@@ -310,6 +308,12 @@ module bv_perm_shuffle (
     end
   end
 
+  // v0 bits of the destination register
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1023:0] dest_mask_wide = mask_reg >> dest_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [127:0] dest_mask = dest_mask_wide[127:0];
+
   // BYTE ROUTES OF ONE DESTINATION GROUP
   // Each destination byte gets a source byte address, or takes the scalar or a zero. A byte is
   // written in the pass whose register holds its source, and zeros and scalars in every pass.
@@ -341,8 +345,8 @@ module bv_perm_shuffle (
       local_element = byte_index >> sew;
       byte_lane = byte_index[2:0] & ~(3'b111 << sew);
       element = dest_base + {4'd0, local_element};
-      body = (element >= vstart) & (element < vl) & (~masked | mask_reg[element[9:0]]);
-      gather_at = index_vector ? gather_index(index_reg, element[6:0] - index_base[6:0],
+      body = (element >= vstart) & (element < vl) & (~masked | dest_mask[local_element]);
+      gather_at = index_vector ? gather_index(index_reg, local_element,
                                           index16 ? `BV_SEW_16 : sew) : scalar;
       zero = 1'b0;
       insert = 1'b0;
@@ -456,10 +460,16 @@ module bv_perm_shuffle (
       default: pack_enable = 128'hff << {pack_local[3:0], 3'b000};
     endcase
   end
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [9:0] pack_byte_wide = {3'd0, pack_local[6:0]} << sew;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [1023:0] pack_data = {960'd0, pack_value} << {pack_byte_wide[6:0], 3'd0};
+  // the element repeated at its width, so that the byte enables place it
+  reg [1023:0] pack_data;
+  always @(*) begin
+    case (sew)
+      `BV_SEW_8: pack_data = {128{pack_value[7:0]}};
+      `BV_SEW_16: pack_data = {64{pack_value[15:0]}};
+      `BV_SEW_32: pack_data = {32{pack_value[31:0]}};
+      default: pack_data = {16{pack_value}};
+    endcase
+  end
 
   // DESTINATION ASSEMBLY
   integer q;
