@@ -1072,10 +1072,10 @@ acceptance to the last write at SEW 8 and full vl for every instruction:
      - 72
      - 144
    * - vcompress.vm (random selection)
-     - 88
-     - 182
-     - 360
-     - 691
+     - 92
+     - 173
+     - 354
+     - 693
 
 The FP reduction engine adds in element order, which the specification
 allows for the unordered forms and which Spike uses, so the result and the
