@@ -1016,7 +1016,8 @@ then reads
   element finds its index at its own position,
 * one source register per pass, each followed by four route and crossbar
   cycles that overwrite the buffer bytes whose source lies in that register,
-* and writes the buffer's four groups.
+* and writes the buffer's four groups, each as soon as the crossbar of the
+  last pass has filled it.
 
 A slide passes over the two source registers that its destination register
 draws from, clamped to the group. vrgather.vx and vrgather.vi pass over the
@@ -1039,9 +1040,10 @@ Read responses come back in request order and a tag FIFO steers each into
 its buffer. Crossbar and pack steps start only when every response is back.
 With free ports and a read latency of three cycles, a destination register
 takes 4 cycles of old reads, 1 to 8 of index reads for vrgather.vv and
-vrgatherei16, about 12 per pass (4 reads, the read latency and 5 crossbar
-cycles) and 4 of writes. ``perm_random_1`` prints the cycles from
-acceptance to the last write at SEW 8 and full vl for every instruction:
+vrgatherei16, and about 12 per pass (4 reads, the read latency and 5
+crossbar cycles), with 2 more for the last write. ``perm_random_1`` prints
+the cycles from acceptance to the last write at SEW 8 and full vl for every
+instruction:
 
 .. list-table::
    :header-rows: 1
@@ -1052,30 +1054,30 @@ acceptance to the last write at SEW 8 and full vl for every instruction:
      - LMUL 4
      - LMUL 8
    * - vslideup.vx, vslidedown.vx
-     - 24
-     - 60
-     - 133
-     - 279
+     - 20
+     - 52
+     - 117
+     - 247
    * - vrgather.vx
-     - 24
-     - 46
-     - 91
-     - 181
+     - 20
+     - 38
+     - 75
+     - 149
    * - vrgather.vv
-     - 28
-     - 82
-     - 275
-     - 997
+     - 24
+     - 74
+     - 259
+     - 965
    * - viota.m
-     - 19
-     - 36
-     - 72
-     - 144
+     - 15
+     - 28
+     - 56
+     - 112
    * - vcompress.vm (random selection)
-     - 92
-     - 173
-     - 354
-     - 693
+     - 89
+     - 191
+     - 353
+     - 694
 
 The FP reduction engine adds in element order, which the specification
 allows for the unordered forms and which Spike uses, so the result and the

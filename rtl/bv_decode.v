@@ -667,8 +667,9 @@ module bv_decode (
                 idx_bad | idx_overlap_bad)) | unbuilt;
   end
 
-  wire group_permute = m_vd_write & ((feature == FEAT_SLIDE) | (feature == FEAT_GATHER) |
-                                     (feature == FEAT_COMPRESS) | (feature == FEAT_IOTA));
+  wire group_permute = has_dest & ~scalar_only &
+                       ((feature == FEAT_SLIDE) | (feature == FEAT_GATHER) |
+                        (feature == FEAT_COMPRESS) | (feature == FEAT_IOTA));
 
   // SPLIT PLAN
   reg [7:0] body;

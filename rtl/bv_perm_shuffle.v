@@ -62,6 +62,7 @@ module bv_perm_shuffle (
   reg [2:0] pass_reg;  // source register of the current pass
   reg [2:0] cross_group_reg;
   reg [1:0] write_group_reg;
+  reg [2:0] crossed_reg;  // groups the crossbar has filled in this pass
   reg rdone_sent_reg;
   reg [10:0] iota_base_reg;
   reg pack_started_reg;
@@ -487,7 +488,11 @@ module bv_perm_shuffle (
   end
 
   // WRITE PORT
-  wire write_on = busy_reg & ~killed_reg & ~cur_killed & (state_reg == ST_WRITE) & settled;
+  // In the last pass a group is written as soon as the crossbar has filled it.
+  wire last_pass = iota | (pass_reg == pass_last);
+  wire early_write = (state_reg == ST_CROSS) & last_pass & ({1'b0, write_group_reg} < crossed_reg);
+  wire write_on = busy_reg & ~killed_reg & ~cur_killed & settled &
+                  ((state_reg == ST_WRITE) | early_write);
   assign m_wr_valid = write_on;
   assign m_wr_preg = list_entry(pd_list, dest_reg);
   assign m_wr_group = write_group_reg;
@@ -541,7 +546,8 @@ module bv_perm_shuffle (
         end
       end
       ST_CROSS: begin
-        if (cross_done) state_next = (~iota & (pass_reg != pass_last)) ? ST_SOURCE : ST_WRITE;
+        if (dest_written) state_next = (dest_reg == last_reg) ? ST_FINISH : ST_OLD;
+        else if (cross_done) state_next = last_pass ? ST_WRITE : ST_SOURCE;
       end
       ST_PACK: begin
         if (pack_step & pack_empty & ~pack_sources_done) state_next = ST_SOURCE;
@@ -565,6 +571,7 @@ module bv_perm_shuffle (
       pass_reg <= 3'd0;
       cross_group_reg <= 3'd4;
       write_group_reg <= 2'd0;
+      crossed_reg <= 3'd0;
       rdone_sent_reg <= 1'b0;
       route_valid_reg <= 1'b0;
       iota_base_reg <= 11'd0;
@@ -581,6 +588,7 @@ module bv_perm_shuffle (
       pass_reg <= 3'd0;
       cross_group_reg <= 3'd4;
       write_group_reg <= 2'd0;
+      crossed_reg <= 3'd0;
       rdone_sent_reg <= 1'b0;
       route_valid_reg <= 1'b0;
       iota_base_reg <= 11'd0;
@@ -609,6 +617,8 @@ module bv_perm_shuffle (
       if ((state_reg == ST_OLD) & (state_next == ST_CROSS)) cross_group_reg <= 3'd0;
       if (route_load) cross_group_reg <= cross_group_reg + 3'd1;
       route_valid_reg <= route_load;
+      if (state_reg != ST_CROSS) crossed_reg <= 3'd0;
+      else if (route_valid_reg) crossed_reg <= crossed_reg + 3'd1;
       if (route_load & iota) iota_base_reg <= iota_base_reg + {3'd0, iota_sums[8*31+:8]};
 
       // compress
