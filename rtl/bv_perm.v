@@ -475,18 +475,6 @@ module bv_perm (
     end
   endfunction
 
-  // Identity of the reduction function, sign-extended to 64 bits so narrower trees take its
-  // top bit and the bits below their own top.
-  reg [63:0] identity;
-  always @(*) begin
-    case (red_reg)
-      RED_AND, RED_MINU: identity = {64{1'b1}};
-      RED_MIN: identity = {1'b0, {63{1'b1}}};
-      RED_MAX: identity = {1'b1, 63'd0};
-      default: identity = 64'd0;
-    endcase
-  end
-
   function [63:0] extend;
     input [63:0] value;
     input [2:0] width;
@@ -501,110 +489,22 @@ module bv_perm (
     end
   endfunction
 
-  // ELEMENT ENABLES OF THIS VS2 GROUP
-  // The body enables and mask offset of the next vs2 group are prepared a cycle ahead, to keep
-  // the vl and vstart compares off the tree path.
-  wire [4:0] next_index = ~busy_reg ? 5'd0 : resp_index_reg + 5'd1;
-  wire [2:0] next_sew = ~busy_reg ? s_uop[`BV_UOP_SEW] : sew;
-  wire [10:0] next_vstart = ~busy_reg ? s_uop[`BV_UOP_VSTART] : vstart;
-  wire [10:0] next_vl = ~busy_reg ? s_uop[`BV_UOP_VL] : vl;
-  wire [9:0] next_base = {next_index, 5'd0} >> next_sew;
-  reg [31:0] next_body_on;
-  reg [10:0] element_index;
-  integer e;
-  always @(*) begin
-    for (e = 0; e < 32; e = e + 1) begin
-      element_index   = {1'b0, next_base} + e[10:0];
-      next_body_on[e] = (element_index >= next_vstart) & (element_index < next_vl);
-    end
-  end
-
-  reg [ 7:0] mask_offset_reg;
-  reg [31:0] body_on_reg;
-  always @(posedge clk) begin
-    if (~busy_reg | resp_src2) begin
-      mask_offset_reg <= next_base[7:0];
-      body_on_reg <= next_body_on;
-    end
-  end
-
-  reg [31:0] element_on;
-  always @(*) begin
-    for (e = 0; e < 32; e = e + 1) begin
-      element_on[e] = body_on_reg[e] & (~masked | mask_reg[mask_offset_reg+e[7:0]]);
-    end
-  end
-
-  // ONE TREE PER SEW
-  // Each tree is only as wide as its widest result, which keeps the SEW=8 and SEW=16 trees short.
-  reg [511:0] leaves8;
-  reg [511:0] leaves16;
-  reg [511:0] leaves32;
-  reg [255:0] leaves64;
-  always @(*) begin
-    for (e = 0; e < 32; e = e + 1) begin
-      leaves8[16*e+:16] = element_on[e] ?
-          {{8{red_signed & s_rd_data[8*e+7]}}, s_rd_data[8*e+:8]} : {identity[63], identity[14:0]};
-    end
-    for (e = 0; e < 16; e = e + 1) begin
-      leaves16[32*e+:32] = element_on[e] ?
-          {{16{red_signed & s_rd_data[16*e+15]}}, s_rd_data[16*e+:16]} : {identity[63], identity[30:0]};
-    end
-    for (e = 0; e < 8; e = e + 1) begin
-      leaves32[64*e+:64] = element_on[e] ?
-          {{32{red_signed & s_rd_data[32*e+31]}}, s_rd_data[32*e+:32]} : identity;
-    end
-    for (e = 0; e < 4; e = e + 1) begin
-      leaves64[64*e+:64] = element_on[e] ? s_rd_data[64*e+:64] : identity;
-    end
-  end
-
-  wire [15:0] tree8;
-  wire [31:0] tree16;
-  wire [63:0] tree32;
-  wire [63:0] tree64;
-  bv_perm_fold #(
-      .WIDTH (16),
-      .LEAVES(32)
-  ) u_fold8 (
-      .s_function(red_reg),
-      .s_leaves  (leaves8),
-      .m_value   (tree8)
+  wire [63:0] group_value;
+  bv_perm_reduce u_reduce (
+      .clk          (clk),
+      .s_prepare    (~busy_reg | resp_src2),
+      .s_next_index (~busy_reg ? 5'd0 : resp_index_reg + 5'd1),
+      .s_next_sew   (~busy_reg ? s_uop[`BV_UOP_SEW] : sew),
+      .s_next_vstart(~busy_reg ? s_uop[`BV_UOP_VSTART] : vstart),
+      .s_next_vl    (~busy_reg ? s_uop[`BV_UOP_VL] : vl),
+      .s_function   (red_reg),
+      .s_signed     (red_signed),
+      .s_sew        (sew),
+      .s_masked     (masked),
+      .s_mask       (mask_reg),
+      .s_group      (s_rd_data),
+      .m_value      (group_value)
   );
-  bv_perm_fold #(
-      .WIDTH (32),
-      .LEAVES(16)
-  ) u_fold16 (
-      .s_function(red_reg),
-      .s_leaves  (leaves16),
-      .m_value   (tree16)
-  );
-  bv_perm_fold #(
-      .WIDTH (64),
-      .LEAVES(8)
-  ) u_fold32 (
-      .s_function(red_reg),
-      .s_leaves  (leaves32),
-      .m_value   (tree32)
-  );
-  bv_perm_fold #(
-      .WIDTH (64),
-      .LEAVES(4)
-  ) u_fold64 (
-      .s_function(red_reg),
-      .s_leaves  (leaves64),
-      .m_value   (tree64)
-  );
-
-  reg [63:0] group_value;
-  always @(*) begin
-    case (sew)
-      `BV_SEW_8: group_value = extend({48'd0, tree8}, 3'd1, red_signed);
-      `BV_SEW_16: group_value = extend({32'd0, tree16}, 3'd2, red_signed);
-      `BV_SEW_32: group_value = tree32;
-      default: group_value = tree64;
-    endcase
-  end
 
   wire [ 2:0] dest_width = widen_reg ? sew + 3'd1 : sew;
   reg  [63:0] accumulator_reg;
