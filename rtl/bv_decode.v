@@ -249,8 +249,7 @@ module bv_decode (
         `BV_F6_VSMUL: begin
           known = 1'b1;
           if (form_i) begin
-            // vmv<nr>r.v copies whole registers and ignores vl
-            uses_vtype = 1'b0;
+            // vmv<nr>r.v copies whole registers and ignores vl, but traps with vill as Spike does
             known = (vs1 == 5'd0) | (vs1 == 5'd1) | (vs1 == 5'd3) | (vs1 == 5'd7);
             dest_log = (vs1 == 5'd7) ? 5'sd3 : (vs1 == 5'd3) ? 5'sd2 : (vs1 == 5'd1) ? 5'sd1 : 5'sd0;
             s2_log = dest_log;
