@@ -850,10 +850,42 @@ module bv_perm (
   assign m_rdone_valid = shuffle_busy ? shuffle_rdone_valid :
                          fred_busy ? fred_rdone_valid : rdone_now;
   assign m_rdone_rob = shuffle_busy ? shuffle_rdone_rob : fred_busy ? fred_rdone_rob : rob;
-  assign m_done_valid = shuffle_busy ? shuffle_done_valid : fred_busy ? fred_done_valid : done_now;
-  assign m_done_rob = shuffle_busy ? shuffle_done_rob : fred_busy ? fred_done_rob : rob;
-  assign m_done_fflags = fred_busy ? fred_done_fflags : 5'd0;
+  wire done_any = shuffle_busy ? shuffle_done_valid : fred_busy ? fred_done_valid : done_now;
+  wire [4:0] done_any_rob = shuffle_busy ? shuffle_done_rob : fred_busy ? fred_done_rob : rob;
+  wire [4:0] done_any_fflags = fred_busy ? fred_done_fflags : 5'd0;
+
+  // DONE DELAY
+  // Every engine reports done one cycle after the grant of its last write, and the sequencer
+  // writes lane 3 six cycles after the grant. The report waits here so that it follows the
+  // write in every lane.
+  localparam DONE_LAG = 6;
+  reg [DONE_LAG-1:0] done_valid_reg;
+  reg [4:0] done_rob_reg[0:DONE_LAG-1];
+  reg [4:0] done_fflags_reg[0:DONE_LAG-1];
+  integer stage;
+  always @(posedge clk) begin
+    if (rst) begin
+      done_valid_reg <= {DONE_LAG{1'b0}};
+    end else begin
+      done_valid_reg[0] <= done_any & ~(s_kill & s_kill_mask[done_any_rob]);
+      for (stage = 1; stage < DONE_LAG; stage = stage + 1) begin
+        done_valid_reg[stage] <= done_valid_reg[stage-1] &
+                                 ~(s_kill & s_kill_mask[done_rob_reg[stage-1]]);
+      end
+    end
+    done_rob_reg[0] <= done_any_rob;
+    done_fflags_reg[0] <= done_any_fflags;
+    for (stage = 1; stage < DONE_LAG; stage = stage + 1) begin
+      done_rob_reg[stage] <= done_rob_reg[stage-1];
+      done_fflags_reg[stage] <= done_fflags_reg[stage-1];
+    end
+  end
+
+  wire done_last_killed = s_kill & s_kill_mask[done_rob_reg[DONE_LAG-1]];
+  assign m_done_valid = done_valid_reg[DONE_LAG-1] & ~done_last_killed;
+  assign m_done_rob = done_rob_reg[DONE_LAG-1];
+  assign m_done_fflags = done_fflags_reg[DONE_LAG-1];
   assign m_done_vxsat = 1'b0;
-  assign m_idle = ~busy_reg & ~engine_busy;
+  assign m_idle = ~busy_reg & ~engine_busy & ~|done_valid_reg;
 
 endmodule

@@ -28,8 +28,9 @@ module bv_perm_chk (
       !m_wr_valid && !m_result_valid && !m_done_valid && !m_rdone_valid);
   a_idle_read :
   assert property (@(posedge clk) disable iff (rst) m_idle && m_rd_valid |-> s_uop_valid);
+  // A done report still on its way out keeps the unit busy, but not closed.
   a_idle_ready :
-  assert property (@(posedge clk) disable iff (rst) m_idle == s_uop_ready);
+  assert property (@(posedge clk) disable iff (rst) m_idle |-> s_uop_ready);
   a_reset_idle :
   assert property (@(posedge clk) rst |=> m_idle);
 
