@@ -1,3 +1,5 @@
+`include "bv_defs.vh"
+
 module bv_probe;
 
   // INTERNAL PATHS
@@ -31,6 +33,30 @@ module bv_probe;
       13: return tb_top.dut.g_lane[3].u_lane.g_bank[1].u_ram.mem_reg[word];
       14: return tb_top.dut.g_lane[3].u_lane.g_bank[2].u_ram.mem_reg[word];
       default: return tb_top.dut.g_lane[3].u_lane.g_bank[3].u_ram.mem_reg[word];
+    endcase
+  endfunction
+
+  // PERMUTE ISSUE AND LANE 0 WRITES
+  function automatic bit perm_issue();
+    return tb_top.dut.pmq_valid && tb_top.dut.pmq_ready;
+  endfunction
+
+  function automatic bit [31:0] perm_issue_insn();
+    return tb_top.dut.pmq_uop[31:0];
+  endfunction
+
+  function automatic bit [5:0] perm_issue_dest();
+    return tb_top.dut.pmq_uop[`BV_UOP_PD] & 6'h3f;
+  endfunction
+
+  // lane 0's bank write in this cycle, as {enable, word}
+  function automatic bit [6:0] lane0_write(int bank);
+    bit [23:0] addr = tb_top.dut.g_lane[0].u_lane.wr_addr;
+    case (bank)
+      0: return {tb_top.dut.g_lane[0].u_lane.wr_go[0], addr[5:0]};
+      1: return {tb_top.dut.g_lane[0].u_lane.wr_go[1], addr[11:6]};
+      2: return {tb_top.dut.g_lane[0].u_lane.wr_go[2], addr[17:12]};
+      default: return {tb_top.dut.g_lane[0].u_lane.wr_go[3], addr[23:18]};
     endcase
   endfunction
 

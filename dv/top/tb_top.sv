@@ -362,6 +362,13 @@ module tb_top;
       .beat_taken (m_axi_rvalid && m_axi_rready)
   );
 
+  bv_issue_latency issue_latency (
+      .clk         (clk),
+      .rst         (rst),
+      .cycle       (cycle),
+      .result_valid(m_result_valid)
+  );
+
   always @(satp) walker.set_satp(satp);
 
   // The reference model takes v0 while the instruction is still on offer
@@ -619,7 +626,7 @@ module tb_top;
     walker.report();
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
-    measures_missing = measure.report();
+    measures_missing = measure.report() + issue_latency.report();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
         memory_mismatches == 0 && events_missing == 0 && write_errors == 0 &&
         measures_missing == 0 &&
