@@ -31,8 +31,10 @@ module bv_lane_seq (
     input  wire [                           5:0] s_pm_rd_preg,
     input  wire [                           1:0] s_pm_rd_group,
     input  wire                                  s_pm_rd_zero,
+    input  wire                                  s_pm_rd_whole,
     output wire                                  m_pm_rd_valid,
     output wire [                         255:0] m_pm_rd_data,
+    output wire [                         767:0] m_pm_rd_upper,
     input  wire                                  s_ld_wr_valid,
     output wire                                  s_ld_wr_ready,
     input  wire [                           5:0] s_ld_wr_preg,
@@ -99,6 +101,8 @@ module bv_lane_seq (
   wire [1:0] ld_rd_bank = s_ld_rd_preg[1:0] + s_ld_rd_group;
   wire [1:0] st_rd_bank = s_st_rd_preg[1:0] + s_st_rd_group;
   wire [1:0] pm_rd_bank = s_pm_rd_preg[1:0] + s_pm_rd_group;
+  // A whole read takes the four groups of one register, one from each bank, in one cycle.
+  wire [3:0] pm_rd_banks = s_pm_rd_whole ? 4'hf : (4'd1 << pm_rd_bank);
 
   // Group-op placement reads only registered state. A central port keeps clear of the banks the
   // group-ops in the stage might take next cycle (the read banks of every operand, and the write
@@ -135,7 +139,11 @@ module bv_lane_seq (
 
   wire ld_rd_clear = s_ld_rd_zero | ~stale(wr_next_en, wr_next_addr, ld_rd_bank, s_ld_rd_preg);
   wire st_rd_clear = s_st_rd_zero | ~stale(wr_next_en, wr_next_addr, st_rd_bank, s_st_rd_preg);
-  wire pm_rd_clear = s_pm_rd_zero | ~stale(wr_next_en, wr_next_addr, pm_rd_bank, s_pm_rd_preg);
+  wire pm_rd_clear = s_pm_rd_zero | ~(
+      (pm_rd_banks[0] & stale(wr_next_en, wr_next_addr, 2'd0, s_pm_rd_preg)) |
+      (pm_rd_banks[1] & stale(wr_next_en, wr_next_addr, 2'd1, s_pm_rd_preg)) |
+      (pm_rd_banks[2] & stale(wr_next_en, wr_next_addr, 2'd2, s_pm_rd_preg)) |
+      (pm_rd_banks[3] & stale(wr_next_en, wr_next_addr, 2'd3, s_pm_rd_preg)));
 
   wire [3:0] rd_busy1 = rd_taken1;
   wire ld_rd_free = s_ld_rd_zero | ~rd_busy1[ld_rd_bank];
@@ -144,7 +152,7 @@ module bv_lane_seq (
   wire st_rd_free = s_st_rd_zero | ~rd_busy2[st_rd_bank];
   wire st_rd_go = s_st_rd_valid & st_rd_free & st_rd_clear & ~rst;
   wire [3:0] rd_busy3 = rd_busy2 | ((st_rd_go & ~s_st_rd_zero) ? (4'd1 << st_rd_bank) : 4'd0);
-  wire pm_rd_free = s_pm_rd_zero | ~rd_busy3[pm_rd_bank];
+  wire pm_rd_free = s_pm_rd_zero | ~|(rd_busy3 & pm_rd_banks);
   wire pm_rd_go = s_pm_rd_valid & pm_rd_free & pm_rd_clear & ~rst;
 
   assign s_ld_wr_ready = ld_wr_free & ~rst;
@@ -156,12 +164,12 @@ module bv_lane_seq (
   wire [3:0] central_rd_request =
       ((s_ld_rd_valid & ~s_ld_rd_zero) ? (4'd1 << ld_rd_bank) : 4'd0) |
       ((s_st_rd_valid & ~s_st_rd_zero) ? (4'd1 << st_rd_bank) : 4'd0) |
-      ((s_pm_rd_valid & ~s_pm_rd_zero) ? (4'd1 << pm_rd_bank) : 4'd0);
+      ((s_pm_rd_valid & ~s_pm_rd_zero) ? pm_rd_banks : 4'd0);
   wire [3:0] central_wr_request = (s_ld_wr_valid ? (4'd1 << ld_wr_bank) : 4'd0) |
                                   (s_pm_wr_valid ? (4'd1 << pm_wr_bank) : 4'd0);
   wire [3:0] rd_refused = ((s_ld_rd_valid & ~s_ld_rd_zero & ~ld_rd_go) ? (4'd1 << ld_rd_bank) : 4'd0) |
                           ((s_st_rd_valid & ~s_st_rd_zero & ~st_rd_go) ? (4'd1 << st_rd_bank) : 4'd0) |
-                          ((s_pm_rd_valid & ~s_pm_rd_zero & ~pm_rd_go) ? (4'd1 << pm_rd_bank) : 4'd0);
+                          ((s_pm_rd_valid & ~s_pm_rd_zero & ~pm_rd_go) ? pm_rd_banks : 4'd0);
   wire [3:0] wr_refused = ((s_ld_wr_valid & ~ld_wr_go) ? (4'd1 << ld_wr_bank) : 4'd0) |
                           ((s_pm_wr_valid & ~pm_wr_go) ? (4'd1 << pm_wr_bank) : 4'd0);
 
@@ -682,9 +690,11 @@ module bv_lane_seq (
       add_rd_en[4+st_rd_bank] = 1'b1;
       add_rd_addr[(4+st_rd_bank)*6+:6] = add_rd_addr[(4+st_rd_bank)*6+:6] | s_st_rd_preg;
     end
-    if (pm_rd_go && !s_pm_rd_zero) begin
-      add_rd_en[4+pm_rd_bank] = 1'b1;
-      add_rd_addr[(4+pm_rd_bank)*6+:6] = add_rd_addr[(4+pm_rd_bank)*6+:6] | s_pm_rd_preg;
+    for (ap = 0; ap < 4; ap = ap + 1) begin
+      if (pm_rd_go && !s_pm_rd_zero && pm_rd_banks[ap]) begin
+        add_rd_en[4+ap] = 1'b1;
+        add_rd_addr[(4+ap)*6+:6] = add_rd_addr[(4+ap)*6+:6] | s_pm_rd_preg;
+      end
     end
 
     // held divider results
@@ -735,7 +745,7 @@ module bv_lane_seq (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0] ahead_next_banks = ahead_taken & ~ahead_blocked;
   wire [3:0] central_next_banks = rd_busy3 & ~rd_busy1 |
-                                  ((pm_rd_go & ~s_pm_rd_zero) ? (4'd1 << pm_rd_bank) : 4'd0);
+                                  ((pm_rd_go & ~s_pm_rd_zero) ? pm_rd_banks : 4'd0);
   wire [3:0] placed_next_banks = take_rd_en[4+:4] | take_rd_en[H*4+4+:4] | take_rd_en[2*H*4+4+:4];
   wire [3:0] central_write_banks = (ld_wr_go ? (4'd1 << ld_wr_bank) : 4'd0) |
                                    (pm_wr_go ? (4'd1 << pm_wr_bank) : 4'd0);
@@ -1016,6 +1026,7 @@ module bv_lane_seq (
   reg [2:0] crd_valid_reg[0:CR_LAT-1];
   reg [2:0] crd_zero_reg[0:CR_LAT-1];
   reg [5:0] crd_bank_reg[0:CR_LAT-1];
+  reg crd_whole_reg[0:CR_LAT-1];
   wire [2:0] crd_valid;
   wire [3*256-1:0] crd_data;
   wire [NCLS*4*`BV_LXW_W-1:0] xwr;
@@ -1033,9 +1044,11 @@ module bv_lane_seq (
     end
     crd_zero_reg[0] <= {s_pm_rd_zero, s_st_rd_zero, s_ld_rd_zero};
     crd_bank_reg[0] <= {pm_rd_bank, st_rd_bank, ld_rd_bank};
+    crd_whole_reg[0] <= s_pm_rd_whole;
     for (cr = 1; cr < CR_LAT; cr = cr + 1) begin
       crd_zero_reg[cr] <= crd_zero_reg[cr-1];
       crd_bank_reg[cr] <= crd_bank_reg[cr-1];
+      crd_whole_reg[cr] <= crd_whole_reg[cr-1];
     end
   end
 
@@ -1060,8 +1073,10 @@ module bv_lane_seq (
       .s_crd_en     (crd_valid_reg[CR_LAT-1]),
       .s_crd_zero   (crd_zero_reg[CR_LAT-1]),
       .s_crd_bank   (crd_bank_reg[CR_LAT-1]),
+      .s_crd_whole  (crd_whole_reg[CR_LAT-1]),
       .m_crd_valid  (crd_valid),
       .m_crd_data   (crd_data),
+      .m_crd_upper  (m_pm_rd_upper),
       .s_post_valid (post_now_valid),
       .s_post       (post_now),
       .m_xwr        (xwr),

@@ -14,8 +14,10 @@ module bv_perm (
     output wire [5:0] m_rd_preg,
     output wire [1:0] m_rd_group,
     output wire m_rd_zero,
+    output wire m_rd_whole,
     input wire s_rd_valid,
     input wire [255:0] s_rd_data,
+    input wire [767:0] s_rd_upper,  // groups 1 to 3 of a whole read
     output wire m_wr_valid,
     input wire m_wr_ready,
     output wire [5:0] m_wr_preg,
@@ -60,12 +62,7 @@ module bv_perm (
 
   // reduction functions
   localparam [2:0] RED_SUM = 3'd0;
-  localparam [2:0] RED_AND = 3'd1;
-  localparam [2:0] RED_OR = 3'd2;
-  localparam [2:0] RED_XOR = 3'd3;
-  localparam [2:0] RED_MINU = 3'd4;
   localparam [2:0] RED_MIN = 3'd5;
-  localparam [2:0] RED_MAXU = 3'd6;
   localparam [2:0] RED_MAX = 3'd7;
 
   function [5:0] list_entry;
@@ -137,7 +134,7 @@ module bv_perm (
   reg [1:0] in_phase;
   always @(*) begin
     case (in_op)
-      OP_REDUCE: in_phase = PHASE_SRC1;
+      OP_REDUCE: in_phase = PHASE_BODY;
       OP_MOVE_IN: in_phase = in_has_dest ? PHASE_OLD : PHASE_DONE;
       OP_COUNT, OP_FIRST: in_phase = (in_groups == 3'd0) ? PHASE_DONE : PHASE_BODY;
       default: in_phase = PHASE_BODY;
@@ -167,14 +164,13 @@ module bv_perm (
   wire has_dest = (uop_reg[`BV_UOP_NREG] != 4'd0);
   wire cur_killed = s_kill & s_kill_mask[rob];
 
-  wire [4:0] last_src2 = (lmul == `BV_LMUL_2) ? 5'd7 : (lmul == `BV_LMUL_4) ? 5'd15 :
-                         (lmul == `BV_LMUL_8) ? 5'd31 : 5'd3;
+  wire [4:0] last_src2 = (lmul == `BV_LMUL_2) ? 5'd1 : (lmul == `BV_LMUL_4) ? 5'd3 :
+                         (lmul == `BV_LMUL_8) ? 5'd7 : 5'd0;
 
   // READ SEQUENCE
   reg [1:0] phase_reg;
   reg [4:0] index_reg;  // body group, or vs2 group for reductions
   reg [1:0] sub_reg;  // read kind within a body group
-  reg [1:0] mask_group_reg;
   reg mask_loaded_reg;
 
   // READ-SIDE VIEW
@@ -190,16 +186,15 @@ module bv_perm (
   wire [4:0] view_index = fresh ? 5'd0 : index_reg;
   wire [1:0] view_sub = fresh ? KIND_MASK : sub_reg;
   wire view_mask_loaded = ~fresh & mask_loaded_reg;
-  wire [2:0] view_sew = view_uop[`BV_UOP_SEW];
   wire [2:0] view_lmul = view_uop[`BV_UOP_LMUL];
   wire view_masked = ~view_uop[`BV_VM];
   wire view_has_dest = (view_uop[`BV_UOP_NREG] != 4'd0);
   wire view_killed = s_kill & s_kill_mask[view_uop[`BV_UOP_ROB]];
-  wire [4:0] view_last_src2 = (view_lmul == `BV_LMUL_2) ? 5'd7 : (view_lmul == `BV_LMUL_4) ? 5'd15 :
-                              (view_lmul == `BV_LMUL_8) ? 5'd31 : 5'd3;
+  wire [4:0] view_last_src2 = (view_lmul == `BV_LMUL_2) ? 5'd1 : (view_lmul == `BV_LMUL_4) ? 5'd3 :
+                              (view_lmul == `BV_LMUL_8) ? 5'd7 : 5'd0;
 
-  wire [1:0] red_mask_group = view_index[4:3] >> view_sew;
-  wire red_need_mask = view_masked & (~view_mask_loaded | (red_mask_group != mask_group_reg));
+  // A reduction reads v0, each vs2 register and the old destination whole.
+  wire red_need_mask = view_masked & ~view_mask_loaded;
 
   // Kinds used in a body group of each operation.
   reg [3:0] body_kinds;
@@ -230,7 +225,7 @@ module bv_perm (
   end
 
   wire [1:0] body_group = view_index[1:0];
-  wire [2:0] src2_slot = (view_op == OP_REDUCE) ? view_index[4:2] : 3'd0;
+  wire [2:0] src2_slot = (view_op == OP_REDUCE) ? view_index[2:0] : 3'd0;
   wire [5:0] p1 = list_entry(view_uop[`BV_UOP_P1], 3'd0);
   wire [5:0] p2 = list_entry(view_uop[`BV_UOP_P2], src2_slot);
   wire [5:0] pold = list_entry(view_uop[`BV_UOP_POLD], 3'd0);
@@ -242,7 +237,7 @@ module bv_perm (
     case (kind)
       KIND_MASK: begin
         rd_preg  = view_uop[`BV_UOP_PM];
-        rd_group = (view_op == OP_REDUCE) ? red_mask_group : body_group;
+        rd_group = (view_op == OP_REDUCE) ? 2'd0 : body_group;
         rd_zero  = view_uop[`BV_UOP_ZM];
       end
       KIND_SRC1: begin
@@ -252,12 +247,12 @@ module bv_perm (
       end
       KIND_SRC2: begin
         rd_preg  = p2;
-        rd_group = body_group;
+        rd_group = (view_op == OP_REDUCE) ? 2'd0 : body_group;
         rd_zero  = tag_entry(view_uop[`BV_UOP_Z2], src2_slot);
       end
       default: begin
         rd_preg  = pold;
-        rd_group = body_group;
+        rd_group = (view_phase == PHASE_OLD) ? 2'd0 : body_group;
         rd_zero  = tag_entry(view_uop[`BV_UOP_ZOLD], 3'd0);
       end
     endcase
@@ -290,6 +285,8 @@ module bv_perm (
   wire reading = (fresh ? core_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
   wire core_rd_valid = reading & room & tag_room & ~view_killed;
   wire rd_fire = core_rd_valid & m_rd_ready;
+  wire core_rd_whole = (view_phase == PHASE_OLD) |
+                       ((view_op == OP_REDUCE) & ((kind == KIND_MASK) | (kind == KIND_SRC2)));
 
   // next read position
   reg [1:0] phase_next;
@@ -304,8 +301,14 @@ module bv_perm (
     index_next = view_index;
     sub_next   = view_sub;
     case (view_phase)
+      // vs1 of a reduction goes between the first vs2 register and the rest
       PHASE_SRC1: begin
-        phase_next = PHASE_BODY;
+        if (view_last_src2 != 5'd0) begin
+          phase_next = PHASE_BODY;
+        end else begin
+          index_next = 5'd0;
+          phase_next = view_has_dest ? PHASE_OLD : PHASE_DONE;
+        end
       end
       PHASE_BODY: begin
         if (kind == KIND_MASK) begin
@@ -314,7 +317,10 @@ module bv_perm (
           sub_next = KIND_SRC2;
         end else if (body_end_kind) begin
           sub_next = KIND_MASK;
-          if (view_index == body_last) begin
+          if ((view_op == OP_REDUCE) & (view_index == 5'd0)) begin
+            index_next = 5'd1;
+            phase_next = PHASE_SRC1;
+          end else if (view_index == body_last) begin
             index_next = 5'd0;
             phase_next = ((view_op == OP_REDUCE) & view_has_dest) ? PHASE_OLD : PHASE_DONE;
           end else begin
@@ -325,10 +331,7 @@ module bv_perm (
         end
       end
       PHASE_OLD: begin
-        if (view_index == 5'd3) begin
-          phase_next = PHASE_DONE;
-        end
-        index_next = view_index + 5'd1;
+        phase_next = PHASE_DONE;
       end
       default: begin
         phase_next = PHASE_DONE;
@@ -455,25 +458,8 @@ module bv_perm (
   // REDUCTION
   // Inactive elements take the identity of the function, and sums wrap at the tree width because
   // only the low SEW or 2*SEW bits of the result are kept.
-  wire       red_signed = (red_reg == RED_MIN) | (red_reg == RED_MAX) |
-                          (widen_reg & (funct6_low == 3'd1)) | (red_reg == RED_SUM) & ~widen_reg;
-  function [63:0] combine_pair;
-    input [2:0] red;
-    input [63:0] left;
-    input [63:0] right;
-    begin
-      case (red)
-        RED_AND:  combine_pair = left & right;
-        RED_OR:   combine_pair = left | right;
-        RED_XOR:  combine_pair = left ^ right;
-        RED_MINU: combine_pair = (left < right) ? left : right;
-        RED_MIN:  combine_pair = ($signed(left) < $signed(right)) ? left : right;
-        RED_MAXU: combine_pair = (left > right) ? left : right;
-        RED_MAX:  combine_pair = ($signed(left) > $signed(right)) ? left : right;
-        default:  combine_pair = left + right;
-      endcase
-    end
-  endfunction
+  wire red_signed = (red_reg == RED_MIN) | (red_reg == RED_MAX) |
+                    (widen_reg & (funct6_low == 3'd1)) | (red_reg == RED_SUM) & ~widen_reg;
 
   function [63:0] extend;
     input [63:0] value;
@@ -489,34 +475,41 @@ module bv_perm (
     end
   endfunction
 
-  wire [63:0] group_value;
+  wire [2:0] dest_width = widen_reg ? sew + 3'd1 : sew;
+  wire [1023:0] whole_data = {s_rd_upper, s_rd_data};
+  wire red_op = (op_reg == OP_REDUCE);
+  wire folded;  // every vs2 register has been folded
+  wire [63:0] reduced;
   bv_perm_reduce u_reduce (
-      .clk          (clk),
-      .s_prepare    (~busy_reg | resp_src2),
-      .s_next_index (~busy_reg ? 5'd0 : resp_index_reg + 5'd1),
-      .s_next_sew   (~busy_reg ? s_uop[`BV_UOP_SEW] : sew),
-      .s_next_vstart(~busy_reg ? s_uop[`BV_UOP_VSTART] : vstart),
-      .s_next_vl    (~busy_reg ? s_uop[`BV_UOP_VL] : vl),
-      .s_function   (red_reg),
-      .s_signed     (red_signed),
-      .s_sew        (sew),
-      .s_masked     (masked),
-      .s_mask       (mask_reg),
-      .s_group      (s_rd_data),
-      .m_value      (group_value)
+      .clk             (clk),
+      .rst             (rst),
+      .s_start         (core_uop_valid & ~busy_reg),
+      .s_start_sew     (s_uop[`BV_UOP_SEW]),
+      .s_start_vstart  (s_uop[`BV_UOP_VSTART]),
+      .s_start_vl      (s_uop[`BV_UOP_VL]),
+      .s_function      (red_reg),
+      .s_signed        (red_signed),
+      .s_sew           (sew),
+      .s_vstart        (vstart),
+      .s_vl            (vl),
+      .s_masked        (masked),
+      .s_mask_valid    (resp_mask & red_op),
+      .s_mask          (whole_data),
+      .s_initial_valid (resp_src1 & red_op),
+      .s_initial       (extend(s_rd_data[63:0], dest_width, red_signed)),
+      .s_register_valid(resp_src2 & red_op),
+      .s_register_last (resp_index_reg == last_src2),
+      .s_register      (whole_data),
+      .m_done          (folded),
+      .m_value         (reduced)
   );
 
-  wire [ 2:0] dest_width = widen_reg ? sew + 3'd1 : sew;
-  reg  [63:0] accumulator_reg;
-  wire [63:0] initial_value = extend(s_rd_data[63:0], dest_width, red_signed);
-  // The tree result is registered before it meets the accumulator, to split the path in two.
-  reg  [63:0] group_value_reg;
-  reg         group_valid_reg;
-  reg         group_last_reg;
-  wire [63:0] folded = combine_pair(red_reg, accumulator_reg, group_value_reg);
-  reg         folded_reg;  // every vs2 group has been folded
-
   // OLD GROUPS
+  // Mask results take their old groups one at a time through the buffer. A reduction or a move
+  // in reads the old destination whole into a register and writes its groups from there.
+  wire whole_old = (op_reg == OP_REDUCE) | (op_reg == OP_MOVE_IN);
+  reg [1023:0] old_whole_reg;
+  reg [2:0] old_left_reg;  // groups of the whole old destination still to merge
   bv_fifo #(
       .WIDTH  (256),
       .DEPTH  (8),
@@ -524,7 +517,7 @@ module bv_perm (
   ) u_old (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(resp_old & ~old_direct),
+      .s_valid(resp_old & ~whole_old & ~old_direct),
       .s_ready(old_ready),
       .s_data (s_rd_data),
       .m_valid(old_valid),
@@ -544,22 +537,20 @@ module bv_perm (
     if (fp_move & (sew == `BV_SEW_16) & ~&scalar[63:16]) move_value = 64'h7e00;
   end
   wire [2:0] element0_width = (op_reg == OP_MOVE_IN) ? sew : dest_width;
-  // The last fold goes straight into the merge, so element 0 can leave in the cycle it is known.
-  wire final_fold = group_valid_reg & group_last_reg;
-  wire [63:0] reduced = folded_reg ? accumulator_reg : folded;
   wire [63:0] element0_value = (op_reg == OP_MOVE_IN) ? move_value : reduced;
   wire [63:0] element0_enable = (element0_width == 3'd0) ? 64'hff :
                                 (element0_width == 3'd1) ? 64'hffff :
                                 (element0_width == 3'd2) ? 64'hffffffff : {64{1'b1}};
   wire element0_write = (write_group_reg == 2'd0) & (vstart < vl);
 
-  wire [255:0] old_group = old_valid ? old_data : s_rd_data;
+  wire [255:0] old_group = whole_old ? old_whole_reg[256*write_group_reg+:256] :
+                           old_valid ? old_data : s_rd_data;
   reg combine_ready;
   reg [255:0] merged;
   always @(*) begin
     case (op_reg)
       OP_SET, OP_LOGIC: combine_ready = new_valid;
-      OP_REDUCE: combine_ready = folded_reg | final_fold | (write_group_reg != 2'd0);
+      OP_REDUCE: combine_ready = folded | (write_group_reg != 2'd0);
       default: combine_ready = 1'b1;
     endcase
     merged = old_group;
@@ -571,8 +562,9 @@ module bv_perm (
   end
   // An old group that arrives with nothing queued ahead of it bypasses its buffer, and a merged
   // group bypasses the write buffer when that is empty, to keep vredsum inside its latency target.
-  assign combine = (old_valid | resp_old) & combine_ready & ~killed_reg & write_ready;
-  assign old_direct = combine & ~old_valid;
+  wire old_present = whole_old ? (old_left_reg != 3'd0) : (old_valid | resp_old);
+  assign combine = busy_reg & old_present & combine_ready & ~killed_reg & write_ready;
+  assign old_direct = combine & ~whole_old & ~old_valid;
   wire write_direct = combine & ~write_valid & m_wr_ready;
 
   // WRITE PORT
@@ -630,7 +622,6 @@ module bv_perm (
       index_reg <= 5'd0;
       sub_reg <= KIND_MASK;
       mask_loaded_reg <= 1'b0;
-      mask_group_reg <= 2'd0;
       old_flight_reg <= 4'd0;
       resp_index_reg <= 5'd0;
       write_group_reg <= 2'd0;
@@ -638,9 +629,7 @@ module bv_perm (
       found_reg <= 1'b0;
       count_reg <= 11'd0;
       first_reg <= 11'd0;
-      folded_reg <= 1'b0;
-      group_valid_reg <= 1'b0;
-      group_last_reg <= 1'b0;
+      old_left_reg <= 3'd0;
       result_valid_reg <= 1'b0;
       result_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
@@ -656,9 +645,6 @@ module bv_perm (
         sub_reg <= rd_fire ? sub_next : KIND_MASK;
         mask_loaded_reg <= rd_fire & (view_mask_loaded | (kind == KIND_MASK));
       end
-      if (rd_fire & (kind == KIND_MASK)) begin
-        mask_group_reg <= rd_group;
-      end
       old_flight_reg <= old_flight_reg + {3'd0, rd_fire & (kind == KIND_OLD)} - {3'd0, resp_old};
 
       // response side
@@ -667,8 +653,7 @@ module bv_perm (
         found_reg <= 1'b0;
         count_reg <= 11'd0;
         first_reg <= {11{1'b1}};
-        folded_reg <= (in_op == OP_REDUCE) & (s_uop[`BV_UOP_VL] == 11'd0);
-        group_valid_reg <= 1'b0;
+        old_left_reg <= 3'd0;
         write_group_reg <= 2'd0;
         writes_reg <= 3'd0;
         result_valid_reg <= 1'b0;
@@ -683,10 +668,12 @@ module bv_perm (
             first_reg <= {1'b0, resp_index_reg[1:0], lowest_index};
           end
         end
-        group_valid_reg <= resp_src2 & (op_reg == OP_REDUCE);
-        group_last_reg  <= resp_index_reg == last_src2;
-        if (group_valid_reg & group_last_reg) begin
-          folded_reg <= 1'b1;
+        if (killed_reg) begin
+          old_left_reg <= 3'd0;
+        end else if (resp_old & whole_old) begin
+          old_left_reg <= 3'd4;
+        end else if (combine & whole_old) begin
+          old_left_reg <= old_left_reg - 3'd1;
         end
         if (combine) write_group_reg <= write_group_reg + 2'd1;
         if (wr_fire) writes_reg <= writes_reg + 3'd1;
@@ -727,12 +714,9 @@ module bv_perm (
       widen_reg <= in_widen;
       groups_reg <= in_groups;
     end
-    if (resp_src1 & (op_reg == OP_REDUCE)) begin
-      accumulator_reg <= initial_value;
-    end else if (group_valid_reg) begin
-      accumulator_reg <= folded;
+    if (resp_old & whole_old) begin
+      old_whole_reg <= whole_data;
     end
-    group_value_reg <= group_value;
     if (busy_reg & (op_reg == OP_MOVE_OUT) & resp_src2) begin
       result_reg <= (funct3 == `BV_OPFVV) ? (box_element | ({64{1'b1}} << (7'd8 << sew))) :
                     out_element;
@@ -837,6 +821,7 @@ module bv_perm (
   assign m_rd_preg = shuffle_busy ? shuffle_rd_preg : fred_busy ? fred_rd_preg : rd_preg;
   assign m_rd_group = shuffle_busy ? shuffle_rd_group : fred_busy ? fred_rd_group : rd_group;
   assign m_rd_zero = shuffle_busy ? shuffle_rd_zero : fred_busy ? fred_rd_zero : rd_zero;
+  assign m_rd_whole = ~shuffle_busy & ~fred_busy & core_rd_whole;
   assign m_wr_valid = shuffle_busy ? shuffle_wr_valid : fred_busy ? fred_wr_valid : core_wr_valid;
   assign m_wr_preg = shuffle_busy ? shuffle_wr_preg : fred_busy ? fred_wr_preg : core_wr_preg;
   assign m_wr_group = shuffle_busy ? shuffle_wr_group : fred_busy ? fred_wr_group : core_wr_group;

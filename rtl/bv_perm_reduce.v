@@ -1,39 +1,38 @@
-// Integer reduction of one vs2 group: element enables, inactive elements and the tree per SEW.
+// Integer reduction of whole vs2 registers, one register a cycle in three stages.
 `include "bv_defs.vh"
 
 module bv_perm_reduce (
-    input  wire         clk,
-    input  wire         s_prepare,      // load the enables of the next group
-    input  wire [  4:0] s_next_index,
-    input  wire [  2:0] s_next_sew,
-    input  wire [ 10:0] s_next_vstart,
-    input  wire [ 10:0] s_next_vl,
-    input  wire [  2:0] s_function,
-    input  wire         s_signed,
-    input  wire [  2:0] s_sew,
-    input  wire         s_masked,
-    input  wire [255:0] s_mask,
-    input  wire [255:0] s_group,
-    output reg  [ 63:0] m_value
+    input  wire          clk,
+    input  wire          rst,
+    input  wire          s_start,           // a micro-op is accepted
+    input  wire [   2:0] s_start_sew,
+    input  wire [  10:0] s_start_vstart,
+    input  wire [  10:0] s_start_vl,
+    input  wire [   2:0] s_function,
+    input  wire          s_signed,
+    input  wire [   2:0] s_sew,
+    input  wire [  10:0] s_vstart,
+    input  wire [  10:0] s_vl,
+    input  wire          s_masked,
+    input  wire          s_mask_valid,      // all of v0
+    input  wire [1023:0] s_mask,
+    input  wire          s_initial_valid,   // element 0 of vs1, extended
+    input  wire [  63:0] s_initial,
+    input  wire          s_register_valid,
+    input  wire          s_register_last,
+    input  wire [1023:0] s_register,
+    output wire          m_done,
+    output wire [  63:0] m_value
 );
 
   // reduction functions
   localparam [2:0] RED_AND = 3'd1;
+  localparam [2:0] RED_OR = 3'd2;
+  localparam [2:0] RED_XOR = 3'd3;
   localparam [2:0] RED_MINU = 3'd4;
   localparam [2:0] RED_MIN = 3'd5;
+  localparam [2:0] RED_MAXU = 3'd6;
   localparam [2:0] RED_MAX = 3'd7;
-
-  // Identity of the reduction function, sign-extended to 64 bits so narrower trees take its
-  // top bit and the bits below their own top.
-  reg [63:0] identity;
-  always @(*) begin
-    case (s_function)
-      RED_AND, RED_MINU: identity = {64{1'b1}};
-      RED_MIN: identity = {1'b0, {63{1'b1}}};
-      RED_MAX: identity = {1'b1, 63'd0};
-      default: identity = 64'd0;
-    endcase
-  end
 
   function [63:0] extend;
     input [63:0] value;
@@ -49,104 +48,270 @@ module bv_perm_reduce (
     end
   endfunction
 
-  // ELEMENT ENABLES OF THIS VS2 GROUP
-  // The body enables and mask offset of the next vs2 group are prepared a cycle ahead, to keep
-  // the vl and vstart compares off the tree path.
-  wire [9:0] next_base = {s_next_index, 5'd0} >> s_next_sew;
-  reg [31:0] next_body_on;
-  reg [10:0] element_index;
-  integer e;
-  always @(*) begin
-    for (e = 0; e < 32; e = e + 1) begin
-      element_index   = {1'b0, next_base} + e[10:0];
-      next_body_on[e] = (element_index >= s_next_vstart) & (element_index < s_next_vl);
-    end
-  end
-
-  reg [ 7:0] mask_offset_reg;
-  reg [31:0] body_on_reg;
+  // FUNCTION CONTROLS
+  // The function is decoded into registers, one cycle behind the micro-op's own registers and
+  // long before its first register arrives, so that no decode sits in front of the fan-out to
+  // the trees. Inactive elements take the identity of the function, sign-extended to 64 bits so
+  // narrower trees take its top bit and the bits below their own top.
+  reg [4:0] select_reg;  // sum, and, or, xor, min or max
+  reg compare_signed_reg;
+  reg max_reg;
+  reg extend_signed_reg;
+  reg [63:0] identity_reg;
   always @(posedge clk) begin
-    if (s_prepare) begin
-      mask_offset_reg <= next_base[7:0];
-      body_on_reg <= next_body_on;
-    end
-  end
-
-  reg [31:0] element_on;
-  always @(*) begin
-    for (e = 0; e < 32; e = e + 1) begin
-      element_on[e] = body_on_reg[e] & (~s_masked | s_mask[mask_offset_reg+e[7:0]]);
-    end
-  end
-
-  // ONE TREE PER SEW
-  // Each tree is only as wide as its widest result, which keeps the SEW=8 and SEW=16 trees short.
-  reg [511:0] leaves8;
-  reg [511:0] leaves16;
-  reg [511:0] leaves32;
-  reg [255:0] leaves64;
-  always @(*) begin
-    for (e = 0; e < 32; e = e + 1) begin
-      leaves8[16*e+:16] = element_on[e] ?
-          {{8{s_signed & s_group[8*e+7]}}, s_group[8*e+:8]} : {identity[63], identity[14:0]};
-    end
-    for (e = 0; e < 16; e = e + 1) begin
-      leaves16[32*e+:32] = element_on[e] ?
-          {{16{s_signed & s_group[16*e+15]}}, s_group[16*e+:16]} : {identity[63], identity[30:0]};
-    end
-    for (e = 0; e < 8; e = e + 1) begin
-      leaves32[64*e+:64] = element_on[e] ?
-          {{32{s_signed & s_group[32*e+31]}}, s_group[32*e+:32]} : identity;
-    end
-    for (e = 0; e < 4; e = e + 1) begin
-      leaves64[64*e+:64] = element_on[e] ? s_group[64*e+:64] : identity;
-    end
-  end
-
-  wire [15:0] tree8;
-  wire [31:0] tree16;
-  wire [63:0] tree32;
-  wire [63:0] tree64;
-  bv_perm_fold #(
-      .WIDTH (16),
-      .LEAVES(32)
-  ) u_fold8 (
-      .s_function(s_function),
-      .s_leaves  (leaves8),
-      .m_value   (tree8)
-  );
-  bv_perm_fold #(
-      .WIDTH (32),
-      .LEAVES(16)
-  ) u_fold16 (
-      .s_function(s_function),
-      .s_leaves  (leaves16),
-      .m_value   (tree16)
-  );
-  bv_perm_fold #(
-      .WIDTH (64),
-      .LEAVES(8)
-  ) u_fold32 (
-      .s_function(s_function),
-      .s_leaves  (leaves32),
-      .m_value   (tree32)
-  );
-  bv_perm_fold #(
-      .WIDTH (64),
-      .LEAVES(4)
-  ) u_fold64 (
-      .s_function(s_function),
-      .s_leaves  (leaves64),
-      .m_value   (tree64)
-  );
-
-  always @(*) begin
-    case (s_sew)
-      `BV_SEW_8: m_value = extend({48'd0, tree8}, 3'd1, s_signed);
-      `BV_SEW_16: m_value = extend({32'd0, tree16}, 3'd2, s_signed);
-      `BV_SEW_32: m_value = tree32;
-      default: m_value = tree64;
+    case (s_function)
+      RED_AND: select_reg <= 5'b00010;
+      RED_OR: select_reg <= 5'b00100;
+      RED_XOR: select_reg <= 5'b01000;
+      RED_MINU, RED_MIN, RED_MAXU, RED_MAX: select_reg <= 5'b10000;
+      default: select_reg <= 5'b00001;
+    endcase
+    compare_signed_reg <= (s_function == RED_MIN) | (s_function == RED_MAX);
+    max_reg <= (s_function == RED_MAXU) | (s_function == RED_MAX);
+    extend_signed_reg <= s_signed;
+    case (s_function)
+      RED_AND, RED_MINU: identity_reg <= {64{1'b1}};
+      RED_MIN: identity_reg <= {1'b0, {63{1'b1}}};
+      RED_MAX: identity_reg <= {1'b1, 63'd0};
+      default: identity_reg <= 64'd0;
     endcase
   end
+
+  function [63:0] combine_pair;
+    input [63:0] left;
+    input [63:0] right;
+    reg take_left;
+    begin
+      take_left = ({left[63] ^ compare_signed_reg, left[62:0]} <
+                   {right[63] ^ compare_signed_reg, right[62:0]}) ^ max_reg;
+      combine_pair = ({64{select_reg[0]}} & (left + right)) | ({64{select_reg[1]}} & (left & right)) |
+                     ({64{select_reg[2]}} & (left | right)) | ({64{select_reg[3]}} & (left ^ right)) |
+                     ({64{select_reg[4]}} & (take_left ? left : right));
+    end
+  endfunction
+
+  // ELEMENT ENABLES OF THE NEXT REGISTER
+  // The enables of a register are prepared in the cycle before it arrives, from vl, vstart and
+  // its slice of v0, to keep the compares and the mask shift off the tree path.
+  reg  [   2:0] index_reg;  // register expected next
+  reg  [1023:0] mask_reg;
+  reg  [ 127:0] enable_reg;
+  wire [   2:0] prepare_index = s_start ? 3'd0 : index_reg + {2'd0, s_register_valid};
+  wire [   2:0] prepare_sew = s_start ? s_start_sew : s_sew;
+  wire [  10:0] prepare_vstart = s_start ? s_start_vstart : s_vstart;
+  wire [  10:0] prepare_vl = s_start ? s_start_vl : s_vl;
+  wire [1023:0] prepare_mask = s_mask_valid ? s_mask : mask_reg;
+  wire [   7:0] elements = 8'd128 >> prepare_sew;
+  wire [  10:0] base = {1'b0, prepare_index, 7'd0} >> prepare_sew;
+  wire [1023:0] mask_slice = prepare_mask >> base;
+  wire          use_mask = ~s_start & s_masked;
+  reg  [ 127:0] enable_next;
+  reg  [  10:0] element_index;
+  integer e;
+  always @(*) begin
+    for (e = 0; e < 128; e = e + 1) begin
+      element_index = base + e[10:0];
+      enable_next[e] = (e[7:0] < elements) & (element_index >= prepare_vstart) &
+                       (element_index < prepare_vl) & (~use_mask | mask_slice[e]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_mask_valid) mask_reg <= s_mask;
+    if (s_start | s_mask_valid | s_register_valid) enable_reg <= enable_next;
+  end
+
+  // FIRST STAGE: LEAVES AND ONE LEVEL
+  reg [2047:0] leaves8;
+  reg [2047:0] leaves16;
+  reg [2047:0] leaves32;
+  reg [1023:0] leaves64;
+  always @(*) begin
+    for (e = 0; e < 128; e = e + 1) begin
+      leaves8[16*e+:16] = enable_reg[e] ?
+          {{8{extend_signed_reg & s_register[8*e+7]}}, s_register[8*e+:8]} : {identity_reg[63], identity_reg[14:0]};
+    end
+    for (e = 0; e < 64; e = e + 1) begin
+      leaves16[32*e+:32] = enable_reg[e] ?
+          {{16{extend_signed_reg & s_register[16*e+15]}}, s_register[16*e+:16]} :
+          {identity_reg[63], identity_reg[30:0]};
+    end
+    for (e = 0; e < 32; e = e + 1) begin
+      leaves32[64*e+:64] = enable_reg[e] ?
+          {{32{extend_signed_reg & s_register[32*e+31]}}, s_register[32*e+:32]} : identity_reg;
+    end
+    for (e = 0; e < 16; e = e + 1) begin
+      leaves64[64*e+:64] = enable_reg[e] ? s_register[64*e+:64] : identity_reg;
+    end
+  end
+
+  wire [1023:0] first8;
+  wire [1023:0] first16;
+  wire [1023:0] first32;
+  wire [ 511:0] first64;
+  bv_perm_fold #(
+      .WIDTH  (16),
+      .LEAVES (128),
+      .OUTPUTS(64)
+  ) u_first8 (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  (leaves8),
+      .m_values  (first8)
+  );
+  bv_perm_fold #(
+      .WIDTH  (32),
+      .LEAVES (64),
+      .OUTPUTS(32)
+  ) u_first16 (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  (leaves16),
+      .m_values  (first16)
+  );
+  bv_perm_fold #(
+      .WIDTH  (64),
+      .LEAVES (32),
+      .OUTPUTS(16)
+  ) u_first32 (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  (leaves32),
+      .m_values  (first32)
+  );
+  bv_perm_fold #(
+      .WIDTH  (64),
+      .LEAVES (16),
+      .OUTPUTS(8)
+  ) u_first64 (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  (leaves64),
+      .m_values  (first64)
+  );
+
+  reg [1023:0] first_reg;
+  reg          first_valid_reg;
+  reg          first_last_reg;
+  always @(posedge clk) begin
+    case (s_sew)
+      `BV_SEW_8: first_reg <= first8;
+      `BV_SEW_16: first_reg <= first16;
+      `BV_SEW_32: first_reg <= first32;
+      default: first_reg <= {512'd0, first64};
+    endcase
+    first_last_reg <= s_register_last;
+  end
+
+  // SECOND STAGE: DOWN TO TWO VALUES
+  wire [31:0] second8;
+  wire [63:0] second16;
+  wire [127:0] second32;
+  wire [127:0] second64;
+  bv_perm_fold #(
+      .WIDTH  (16),
+      .LEAVES (64),
+      .OUTPUTS(2)
+  ) u_second8 (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  (first_reg),
+      .m_values  (second8)
+  );
+  bv_perm_fold #(
+      .WIDTH  (32),
+      .LEAVES (32),
+      .OUTPUTS(2)
+  ) u_second16 (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  (first_reg),
+      .m_values  (second16)
+  );
+  bv_perm_fold #(
+      .WIDTH  (64),
+      .LEAVES (16),
+      .OUTPUTS(2)
+  ) u_second32 (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  (first_reg),
+      .m_values  (second32)
+  );
+  bv_perm_fold #(
+      .WIDTH  (64),
+      .LEAVES (8),
+      .OUTPUTS(2)
+  ) u_second64 (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  (first_reg[511:0]),
+      .m_values  (second64)
+  );
+
+  reg [127:0] second_reg;
+  reg         second_valid_reg;
+  reg         second_last_reg;
+  reg         initial_loaded_reg;
+  wire        accumulate = second_valid_reg & initial_loaded_reg;
+  always @(posedge clk) begin
+    if (first_valid_reg) begin
+      case (s_sew)
+        `BV_SEW_8:
+        second_reg <= {
+          extend({48'd0, second8[31:16]}, 3'd1, extend_signed_reg), extend({48'd0, second8[15:0]}, 3'd1, extend_signed_reg)
+        };
+        `BV_SEW_16:
+        second_reg <= {
+          extend({32'd0, second16[63:32]}, 3'd2, extend_signed_reg),
+          extend({32'd0, second16[31:0]}, 3'd2, extend_signed_reg)
+        };
+        `BV_SEW_32: second_reg <= second32;
+        default: second_reg <= second64;
+      endcase
+      second_last_reg <= first_last_reg;
+    end
+  end
+
+  // THIRD STAGE: ACCUMULATE
+  // vs1 is read after the first register, so that register may wait here for it. Later
+  // registers are read after vs1 and never find this stage still full.
+  reg [63:0] accumulator_reg;
+  reg done_reg;
+  always @(posedge clk) begin
+    if (s_initial_valid) begin
+      accumulator_reg <= s_initial;
+    end else if (accumulate) begin
+      accumulator_reg <= combine_pair(accumulator_reg, combine_pair(second_reg[63:0], second_reg[127:64]));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst | s_start) begin
+      index_reg <= 3'd0;
+      first_valid_reg <= 1'b0;
+      second_valid_reg <= 1'b0;
+      initial_loaded_reg <= 1'b0;
+      done_reg <= 1'b0;
+    end else begin
+      if (s_register_valid) index_reg <= index_reg + 3'd1;
+      first_valid_reg <= s_register_valid;
+      if (first_valid_reg) second_valid_reg <= 1'b1;
+      else if (accumulate) second_valid_reg <= 1'b0;
+      if (s_initial_valid) initial_loaded_reg <= 1'b1;
+      if (accumulate & second_last_reg) done_reg <= 1'b1;
+    end
+  end
+
+  assign m_done  = done_reg;
+  assign m_value = accumulator_reg;
 
 endmodule

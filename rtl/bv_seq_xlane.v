@@ -12,8 +12,10 @@ module bv_seq_xlane (
     input  wire [                             2:0] s_crd_en,
     input  wire [                             2:0] s_crd_zero,
     input  wire [                             5:0] s_crd_bank,
+    input  wire                                    s_crd_whole,
     output reg  [                             2:0] m_crd_valid,
     output reg  [                       3*256-1:0] m_crd_data,
+    output reg  [                           767:0] m_crd_upper,
     input  wire [            `BV_LANE_CLASSES-1:0] s_post_valid,
     input  wire [         `BV_LANE_CLASSES*24-1:0] s_post,
     output reg  [`BV_LANE_CLASSES*4*`BV_LXW_W-1:0] m_xwr,
@@ -132,6 +134,17 @@ module bv_seq_xlane (
         m_crd_data[port*256+:256] <= s_crd_zero[port] ? 256'd0 :
             bank_group(s_crd_bank[port*2+:2], aligned[0], aligned[1], aligned[2], aligned[3]);
       end
+    end
+  end
+
+  // Groups 1 to 3 of a whole read on the permute port sit in the three banks after group 0.
+  always @(posedge clk) begin
+    if (s_crd_en[2] & s_crd_whole) begin
+      m_crd_upper <= s_crd_zero[2] ? 768'd0 : {
+        bank_group(s_crd_bank[5:4] + 2'd3, aligned[0], aligned[1], aligned[2], aligned[3]),
+        bank_group(s_crd_bank[5:4] + 2'd2, aligned[0], aligned[1], aligned[2], aligned[3]),
+        bank_group(s_crd_bank[5:4] + 2'd1, aligned[0], aligned[1], aligned[2], aligned[3])
+      };
     end
   end
 

@@ -180,8 +180,10 @@ module bv_vpu #(
   wire [             5:0] pm_rf_rd_preg;
   wire [             1:0] pm_rf_rd_group;
   wire                    pm_rf_rd_zero;
+  wire                    pm_rf_rd_whole;
   wire                    pm_rf_rd_resp_valid;
   wire [           255:0] pm_rf_rd_resp_data;
+  wire [           767:0] pm_rf_rd_resp_upper;
 
   // CENTRAL REGISTER WRITES (load, permute)
   wire                    ld_rf_wr_valid;
@@ -462,8 +464,10 @@ module bv_vpu #(
       .s_pm_rd_preg      (pm_rf_rd_preg),
       .s_pm_rd_group     (pm_rf_rd_group),
       .s_pm_rd_zero      (pm_rf_rd_zero),
+      .s_pm_rd_whole     (pm_rf_rd_whole),
       .m_pm_rd_valid     (pm_rf_rd_resp_valid),
       .m_pm_rd_data      (pm_rf_rd_resp_data),
+      .m_pm_rd_upper     (pm_rf_rd_resp_upper),
       .s_ld_wr_valid     (ld_rf_wr_valid),
       .s_ld_wr_ready     (ld_rf_wr_ready),
       .s_ld_wr_preg      (ld_rf_wr_preg),
@@ -518,8 +522,10 @@ module bv_vpu #(
       .m_rd_preg     (pm_rf_rd_preg),
       .m_rd_group    (pm_rf_rd_group),
       .m_rd_zero     (pm_rf_rd_zero),
+      .m_rd_whole    (pm_rf_rd_whole),
       .s_rd_valid    (pm_rf_rd_resp_valid),
       .s_rd_data     (pm_rf_rd_resp_data),
+      .s_rd_upper    (pm_rf_rd_resp_upper),
       .m_wr_valid    (pm_rf_wr_valid),
       .m_wr_ready    (pm_rf_wr_ready),
       .m_wr_preg     (pm_rf_wr_preg),

@@ -30,6 +30,8 @@ module tb_lane_seq;
   logic [5:0] rd_preg[3];
   logic [1:0] rd_group[3];
   logic [2:0] rd_zero;
+  logic rd_whole = 1'b0;  // permute port only
+  wire [767:0] rd_resp_upper;
   wire [2:0] rd_resp_valid;
   wire [255:0] rd_resp_data[3];
   logic [1:0] wr_valid;
@@ -79,8 +81,10 @@ module tb_lane_seq;
       .s_pm_rd_preg (rd_preg[2]),
       .s_pm_rd_group(rd_group[2]),
       .s_pm_rd_zero (rd_zero[2]),
+      .s_pm_rd_whole(rd_whole),
       .m_pm_rd_valid(rd_resp_valid[2]),
       .m_pm_rd_data (rd_resp_data[2]),
+      .m_pm_rd_upper(rd_resp_upper),
       .s_ld_wr_valid(wr_valid[0]),
       .s_ld_wr_ready(wr_ready[0]),
       .s_ld_wr_preg (wr_preg[0]),
@@ -341,6 +345,8 @@ module tb_lane_seq;
   int crd_group[3][$];
   bit crd_zero[3][$];
   int crd_cycle[3][$];
+  bit crd_whole[$];
+  int rd_whole_count = 0;
   logic [2:0] rd_taken = '0;
   int rd_wait[3];
   int rd_fresh_count = 0;
@@ -806,9 +812,16 @@ module tb_lane_seq;
           // No write reaches a group between its read and the response, so rf holds the value read.
           int p = crd_preg[port].pop_front();
           int g = crd_group[port].pop_front();
-          logic [255:0] d = crd_zero[port].pop_front() ? 256'd0 : rf[p][g];
+          bit zero = crd_zero[port].pop_front();
+          logic [255:0] d = zero ? 256'd0 : rf[p][g];
           int t = crd_cycle[port].pop_front();
+          bit whole = (port == 2) ? crd_whole.pop_front() : 1'b0;
+          logic [767:0] upper = zero ? 768'd0 : {rf[p][3], rf[p][2], rf[p][1]};
           readers[p]--;
+          if (whole && upper !== rd_resp_upper) begin
+            errors++;
+            $display("ERROR cycle %0d: whole read of preg %0d, groups 1 to 3", cycle, p);
+          end
           if (d !== rd_resp_data[port] || cycle - t != RD_LATENCY) begin
             errors++;
             $display("ERROR cycle %0d port %0d: read data or latency (%0d)", cycle, port,
@@ -821,6 +834,8 @@ module tb_lane_seq;
         crd_group[port].push_back(rd_group[port]);
         crd_zero[port].push_back(rd_zero[port]);
         crd_cycle[port].push_back(cycle);
+        if (port == 2) crd_whole.push_back(rd_whole);
+        if (port == 2 && rd_whole) rd_whole_count++;
         rd_taken[port] = 1'b1;
         central_rd_count++;
       end
@@ -1181,6 +1196,11 @@ module tb_lane_seq;
           rd_preg[port]  = p;
           rd_group[port] = g;
           rd_zero[port]  = $urandom_range(7) == 0;
+          // a quarter of the permute port's reads of settled registers take all four groups
+          if (port == 2) begin
+            rd_whole = state[p] == STABLE && $urandom_range(3) == 0;
+            if (rd_whole) rd_group[port] = 2'd0;
+          end
         end
       end
     end
@@ -1373,6 +1393,7 @@ module tb_lane_seq;
       crd_group[port].delete();
       crd_zero[port].delete();
       crd_cycle[port].delete();
+      crd_whole.delete();
       rd_taken[port] = 1'b0;
       rd_wait[port]  = 0;
     end
@@ -1735,6 +1756,7 @@ module tb_lane_seq;
     $display(
         "central reads of announced groups %0d, steered onto a busy bank %0d, longest wait %0d",
         rd_fresh_count, rd_clash_count, rd_wait_max);
+    $display("whole-register reads on the permute port %0d", rd_whole_count);
     $display("divider starts %0d, held results written %0d", div_start_count, div_write_count);
     if (errors == 0) $display("PASS tb_lane_seq seed %0d", seed);
     else $display("FAIL tb_lane_seq seed %0d errors %0d", seed, errors);

@@ -37,6 +37,8 @@ module tb_perm;
   wire                 m_rd_zero;
   reg                  s_rd_valid;
   reg  [        255:0] s_rd_data;
+  wire                 m_rd_whole;
+  reg  [        767:0] s_rd_upper;
   wire                 m_wr_valid;
   reg                  m_wr_ready;
   wire [          5:0] m_wr_preg;
@@ -71,7 +73,9 @@ module tb_perm;
       .m_rd_group    (m_rd_group),
       .m_rd_zero     (m_rd_zero),
       .s_rd_valid    (s_rd_valid),
+      .m_rd_whole    (m_rd_whole),
       .s_rd_data     (s_rd_data),
+      .s_rd_upper    (s_rd_upper),
       .m_wr_valid    (m_wr_valid),
       .m_wr_ready    (m_wr_ready),
       .m_wr_preg     (m_wr_preg),
@@ -95,7 +99,9 @@ module tb_perm;
 
   // REGISTER FILE MODEL
   logic [1023:0] regs[64];
-  logic [255:0] pipe_data[$];
+  // A whole read answers with all four groups of the register. Its groups above 0 are
+  // scrambled on an ordinary read, so a unit that takes them there fails.
+  logic [1023:0] pipe_data[$];
   int pipe_due[$];
   int ready_bias;
 
@@ -103,12 +109,15 @@ module tb_perm;
     s_rd_valid <= 1'b0;
     if (!rst) begin
       if (m_rd_valid && m_rd_ready) begin
-        pipe_data.push_back(m_rd_zero ? 256'd0 : regs[m_rd_preg][256*m_rd_group+:256]);
+        if (m_rd_whole && m_rd_group != 0) fail("whole read of a group other than 0");
+        if (m_rd_zero) pipe_data.push_back(1024'd0);
+        else if (m_rd_whole) pipe_data.push_back(regs[m_rd_preg]);
+        else pipe_data.push_back({{24{$urandom}}, regs[m_rd_preg][256*m_rd_group+:256]});
         pipe_due.push_back(cycle + rd_latency);
       end
       if (pipe_due.size() != 0 && pipe_due[0] == cycle + 1) begin
         s_rd_valid <= 1'b1;
-        s_rd_data  <= pipe_data.pop_front();
+        {s_rd_upper, s_rd_data} <= pipe_data.pop_front();
         void'(pipe_due.pop_front());
       end
     end else begin
@@ -896,6 +905,7 @@ module tb_perm;
     s_kill_mask = 0;
     s_rd_valid = 0;
     s_rd_data = 0;
+    s_rd_upper = 0;
     ready_bias = 100;
     latency_worst = '{-1, -1, -1, -1};
     repeat (4) @(posedge clk);
