@@ -259,7 +259,17 @@ Central register ports
 The load, store and permute units read whole groups through the sequencer
 (``rd``: preg, group, zero tag, valid/ready). The data returns in request
 order on a valid-only response a fixed number of cycles later, and the
-requester must take it. The load and permute units write through the
+requester must take it. The load and store ports answer six cycles after the
+grant from a register. The permute port answers five cycles after the grant,
+straight from the lane words, because the permute unit registers its
+reduction operands itself.
+
+The permute port can also read a whole register (``whole`` set, group 0).
+The four groups of a register sit in four different banks, so the port takes
+all four banks in one cycle and answers with groups 1 to 3 on ``upper``
+beside group 0. A whole read waits until all four banks are free in the
+cycle after the grant, and a refused whole read holds all four against new
+group-ops, as a refused single read holds its one bank. The load and permute units write through the
 sequencer (``wr``: preg, group, 256 data bits, 32 byte strobes, ``final``,
 valid/ready). The ready is the grant of a write slot. A write with ``final``
 set is the last write of that group, and the sequencer then announces it to
@@ -271,9 +281,9 @@ Completion events
 Each micro-op reports reads-done once (``rdone``) when its last source read
 has happened in every lane, and done once (``done``, with fflags and vxsat of
 its active elements) when its last write has happened in every lane. A
-central write reaches lane 3 six cycles after its grant, so the load unit
-holds its done report for six cycles after its engine has seen the last
-grant. The
+central write reaches lane 3 six cycles after its grant, so the load and
+permute units hold their done reports for six cycles after their engines
+have seen the last grant. The
 sequencer has one pair of event ports per lane class, and the load, store and
 permute units one pair each. Dispatch counts the micro-ops of each
 instruction. The load and store units send one status report per instruction
@@ -994,10 +1004,31 @@ ports, and only the one holding the micro-op drives them:
      - ``bv_perm_fred``
      - vfredusum, vfredosum, vfwredusum, vfwredosum, vfredmin, vfredmax
 
-Integer reductions fold in the core engine from groups read through the
-central port, one tree per SEW, instead of folding in the lanes. This keeps
-the lane slots free and meets the latency target for unmasked reductions at
-LMUL = 1.
+Integer reductions fold in the core engine (``bv_perm_reduce``) instead of
+in the lanes, which keeps the lane slots free. The engine reads v0 (when
+masked), the first vs2 register, vs1, the other vs2 registers and the old
+destination, each in one whole read. The tree takes one vs2 register a cycle
+in four registered stages:
+
+#. leaves and one level, straight from the read port;
+#. two levels;
+#. down to two values, extended to 64 bits;
+#. the last level and the accumulator, which starts at vs1's element 0.
+
+Each stage holds one tree per SEW and keeps the one for the micro-op's SEW.
+The element enables of a register (body and v0 bits) are prepared in the
+cycle before it arrives, and the reduction function is decoded into
+registers long before, so neither sits on the tree path. The sums and
+compares use a written-out prefix carry network. The first register waits in
+the fourth stage until vs1 has arrived, which happens only when the read of
+vs1 was delayed. The result is merged into group 0 of the old destination
+and written first, then groups 1 to 3.
+
+At LMUL 1 unmasked, group 0 of vd is written in lane 0 12 cycles after the
+micro-op leaves the permute queue (``top_perf_scalar_issue``): the vs2 read
+is granted in the issue cycle, its words arrive 5 cycles later, the four
+stages take 4 cycles and the write reaches lane 0 3 cycles after its grant.
+A masked reduction reads v0 first and takes one cycle more.
 
 The shuffle engine works on groups of one register (LMUL of 1 or below). It
 reads the four groups of vs2, the four old groups of vd, the four groups of
@@ -1025,8 +1056,9 @@ in place of a multiplier. A sum takes six cycles per active element and one
 per inactive element, and vfredmin and vfredmax take two per active element.
 The flags of every step are ORed onto ``m_done_fflags``.
 
-Every engine reports done one cycle after its last write grant, because the
-lane write of that group lands later in lanes 1 to 3.
+Every engine sees its last write grant one cycle before its done event, and
+the unit holds the event for six more cycles, so that the report follows the
+write in every lane (``top_perm_done_after_writes``).
 
 Limits of this release:
 
@@ -1039,7 +1071,9 @@ Limits of this release:
 * Timing is not met in either engine. ``make synth`` gives -713 ps into the
   shuffle engine's route stage (the viota count and its carried base) and
   -770 ps in the FP64 adder, from the product register into the alignment
-  stage. ``bv_perm`` as a whole is 142,599 cells.
+  stage. ``bv_perm`` as a whole is 142,599 cells. These figures predate the
+  whole-register reduction, which adds some 55,000 cells, and ``make synth``
+  has not been run since.
 
 Memory units
 ------------

@@ -484,6 +484,7 @@ module bv_perm (
       .clk             (clk),
       .rst             (rst),
       .s_start         (core_uop_valid & ~busy_reg),
+      .s_idle          (~busy_reg),
       .s_start_sew     (s_uop[`BV_UOP_SEW]),
       .s_start_vstart  (s_uop[`BV_UOP_VSTART]),
       .s_start_vl      (s_uop[`BV_UOP_VL]),

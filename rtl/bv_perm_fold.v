@@ -7,11 +7,44 @@ module bv_perm_fold #(
     parameter OUTPUTS = 1    // a power of two below LEAVES, the level the tree stops at
 ) (
     input  wire [              4:0] s_select,  // one-hot: sum, and, or, xor, min or max
-    input  wire                     s_signed,  // signed compare
+    input  wire                     s_signed,  // signed compare, else unsigned
     input  wire                     s_max,
     input  wire [ LEAVES*WIDTH-1:0] s_leaves,
     output wire [OUTPUTS*WIDTH-1:0] m_values
 );
+
+  // PREFIX CARRIES
+  // The sum uses a Kogge-Stone carry network written out in gates, because synthesis left the
+  // plain operator as a ripple chain on this path. Bit i of the result is the carry out of bits
+  // i to 0 of a + b + carry_in.
+  function [WIDTH-1:0] carries;
+    input [WIDTH-1:0] a;
+    input [WIDTH-1:0] b;
+    input carry_in;
+    reg [WIDTH-1:0] generate_now;
+    reg [WIDTH-1:0] propagate_now;
+    reg [WIDTH-1:0] generate_next;
+    reg [WIDTH-1:0] propagate_next;
+    integer span;
+    integer bit_index;
+    begin
+      generate_now = a & b;
+      propagate_now = a ^ b;
+      generate_now[0] = generate_now[0] | (propagate_now[0] & carry_in);
+      for (span = 1; span < WIDTH; span = span * 2) begin
+        generate_next  = generate_now;
+        propagate_next = propagate_now;
+        for (bit_index = span; bit_index < WIDTH; bit_index = bit_index + 1) begin
+          generate_next[bit_index] = generate_now[bit_index] |
+                                     (propagate_now[bit_index] & generate_now[bit_index-span]);
+          propagate_next[bit_index] = propagate_now[bit_index] & propagate_now[bit_index-span];
+        end
+        generate_now  = generate_next;
+        propagate_now = propagate_next;
+      end
+      carries = generate_now;
+    end
+  endfunction
 
   // The function arrives decoded and registered, because its selects fan out to every node.
   function [WIDTH-1:0] combine;
@@ -19,13 +52,16 @@ module bv_perm_fold #(
     input [WIDTH-1:0] right;
     reg [WIDTH-1:0] left_key;
     reg [WIDTH-1:0] right_key;
+    reg [WIDTH-1:0] sum_carries;
     reg take_left;
     begin
       left_key = {left[WIDTH-1] ^ s_signed, left[WIDTH-2:0]};
       right_key = {right[WIDTH-1] ^ s_signed, right[WIDTH-2:0]};
       take_left = (left_key < right_key) ^ s_max;
-      combine = ({WIDTH{s_select[0]}} & (left + right)) | ({WIDTH{s_select[1]}} & (left & right)) |
-                ({WIDTH{s_select[2]}} & (left | right)) | ({WIDTH{s_select[3]}} & (left ^ right)) |
+      sum_carries = carries(left, right, 1'b0);
+      combine = ({WIDTH{s_select[0]}} & (left ^ right ^ {sum_carries[WIDTH-2:0], 1'b0})) |
+                ({WIDTH{s_select[1]}} & (left & right)) | ({WIDTH{s_select[2]}} & (left | right)) |
+                ({WIDTH{s_select[3]}} & (left ^ right)) |
                 ({WIDTH{s_select[4]}} & (take_left ? left : right));
     end
   endfunction

@@ -1,10 +1,11 @@
-// Integer reduction of whole vs2 registers, one register a cycle in three stages.
+// Integer reduction of whole vs2 registers, one register a cycle in four stages.
 `include "bv_defs.vh"
 
 module bv_perm_reduce (
     input  wire          clk,
     input  wire          rst,
     input  wire          s_start,           // a micro-op is accepted
+    input  wire          s_idle,            // no micro-op held, enables follow s_start_*
     input  wire [   2:0] s_start_sew,
     input  wire [  10:0] s_start_vstart,
     input  wire [  10:0] s_start_vl,
@@ -77,18 +78,6 @@ module bv_perm_reduce (
     endcase
   end
 
-  function [63:0] combine_pair;
-    input [63:0] left;
-    input [63:0] right;
-    reg take_left;
-    begin
-      take_left = ({left[63] ^ compare_signed_reg, left[62:0]} <
-                   {right[63] ^ compare_signed_reg, right[62:0]}) ^ max_reg;
-      combine_pair = ({64{select_reg[0]}} & (left + right)) | ({64{select_reg[1]}} & (left & right)) |
-                     ({64{select_reg[2]}} & (left | right)) | ({64{select_reg[3]}} & (left ^ right)) |
-                     ({64{select_reg[4]}} & (take_left ? left : right));
-    end
-  endfunction
 
   // ELEMENT ENABLES OF THE NEXT REGISTER
   // The enables of a register are prepared in the cycle before it arrives, from vl, vstart and
@@ -96,15 +85,15 @@ module bv_perm_reduce (
   reg  [   2:0] index_reg;  // register expected next
   reg  [1023:0] mask_reg;
   reg  [ 127:0] enable_reg;
-  wire [   2:0] prepare_index = s_start ? 3'd0 : index_reg + {2'd0, s_register_valid};
-  wire [   2:0] prepare_sew = s_start ? s_start_sew : s_sew;
-  wire [  10:0] prepare_vstart = s_start ? s_start_vstart : s_vstart;
-  wire [  10:0] prepare_vl = s_start ? s_start_vl : s_vl;
+  wire [   2:0] prepare_index = s_idle ? 3'd0 : index_reg + {2'd0, s_register_valid};
+  wire [   2:0] prepare_sew = s_idle ? s_start_sew : s_sew;
+  wire [  10:0] prepare_vstart = s_idle ? s_start_vstart : s_vstart;
+  wire [  10:0] prepare_vl = s_idle ? s_start_vl : s_vl;
   wire [1023:0] prepare_mask = s_mask_valid ? s_mask : mask_reg;
   wire [   7:0] elements = 8'd128 >> prepare_sew;
   wire [  10:0] base = {1'b0, prepare_index, 7'd0} >> prepare_sew;
   wire [1023:0] mask_slice = prepare_mask >> base;
-  wire          use_mask = ~s_start & s_masked;
+  wire          use_mask = ~s_idle & s_masked;
   reg  [ 127:0] enable_next;
   reg  [  10:0] element_index;
   integer e;
@@ -118,10 +107,13 @@ module bv_perm_reduce (
 
   always @(posedge clk) begin
     if (s_mask_valid) mask_reg <= s_mask;
-    if (s_start | s_mask_valid | s_register_valid) enable_reg <= enable_next;
+    if (s_idle | s_mask_valid | s_register_valid) enable_reg <= enable_next;
   end
 
   // FIRST STAGE: LEAVES AND ONE LEVEL
+  // For vredmin and vredmax the trees compare unsigned, on values whose top bit is inverted at
+  // the leaves and restored after the third stage. This keeps the signed select off every node.
+  // The whole read arrives straight from the lanes, unregistered, so this stage is kept short.
   reg [2047:0] leaves8;
   reg [2047:0] leaves16;
   reg [2047:0] leaves32;
@@ -129,19 +121,24 @@ module bv_perm_reduce (
   always @(*) begin
     for (e = 0; e < 128; e = e + 1) begin
       leaves8[16*e+:16] = enable_reg[e] ?
-          {{8{extend_signed_reg & s_register[8*e+7]}}, s_register[8*e+:8]} : {identity_reg[63], identity_reg[14:0]};
+          {{8{extend_signed_reg & s_register[8*e+7]}}, s_register[8*e+:8]} :
+          {identity_reg[63], identity_reg[14:0]};
+      leaves8[16*e+15] = leaves8[16*e+15] ^ compare_signed_reg;
     end
     for (e = 0; e < 64; e = e + 1) begin
       leaves16[32*e+:32] = enable_reg[e] ?
           {{16{extend_signed_reg & s_register[16*e+15]}}, s_register[16*e+:16]} :
           {identity_reg[63], identity_reg[30:0]};
+      leaves16[32*e+31] = leaves16[32*e+31] ^ compare_signed_reg;
     end
     for (e = 0; e < 32; e = e + 1) begin
       leaves32[64*e+:64] = enable_reg[e] ?
           {{32{extend_signed_reg & s_register[32*e+31]}}, s_register[32*e+:32]} : identity_reg;
+      leaves32[64*e+63] = leaves32[64*e+63] ^ compare_signed_reg;
     end
     for (e = 0; e < 16; e = e + 1) begin
       leaves64[64*e+:64] = enable_reg[e] ? s_register[64*e+:64] : identity_reg;
+      leaves64[64*e+63] = leaves64[64*e+63] ^ compare_signed_reg;
     end
   end
 
@@ -155,7 +152,7 @@ module bv_perm_reduce (
       .OUTPUTS(64)
   ) u_first8 (
       .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
+      .s_signed  (1'b0),
       .s_max     (max_reg),
       .s_leaves  (leaves8),
       .m_values  (first8)
@@ -166,7 +163,7 @@ module bv_perm_reduce (
       .OUTPUTS(32)
   ) u_first16 (
       .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
+      .s_signed  (1'b0),
       .s_max     (max_reg),
       .s_leaves  (leaves16),
       .m_values  (first16)
@@ -177,7 +174,7 @@ module bv_perm_reduce (
       .OUTPUTS(16)
   ) u_first32 (
       .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
+      .s_signed  (1'b0),
       .s_max     (max_reg),
       .s_leaves  (leaves32),
       .m_values  (first32)
@@ -188,7 +185,7 @@ module bv_perm_reduce (
       .OUTPUTS(8)
   ) u_first64 (
       .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
+      .s_signed  (1'b0),
       .s_max     (max_reg),
       .s_leaves  (leaves64),
       .m_values  (first64)
@@ -207,18 +204,18 @@ module bv_perm_reduce (
     first_last_reg <= s_register_last;
   end
 
-  // SECOND STAGE: DOWN TO TWO VALUES
-  wire [31:0] second8;
-  wire [63:0] second16;
-  wire [127:0] second32;
+  // SECOND STAGE: TWO LEVELS
+  wire [255:0] second8;
+  wire [255:0] second16;
+  wire [255:0] second32;
   wire [127:0] second64;
   bv_perm_fold #(
       .WIDTH  (16),
       .LEAVES (64),
-      .OUTPUTS(2)
+      .OUTPUTS(16)
   ) u_second8 (
       .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
+      .s_signed  (1'b0),
       .s_max     (max_reg),
       .s_leaves  (first_reg),
       .m_values  (second8)
@@ -226,10 +223,10 @@ module bv_perm_reduce (
   bv_perm_fold #(
       .WIDTH  (32),
       .LEAVES (32),
-      .OUTPUTS(2)
+      .OUTPUTS(8)
   ) u_second16 (
       .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
+      .s_signed  (1'b0),
       .s_max     (max_reg),
       .s_leaves  (first_reg),
       .m_values  (second16)
@@ -237,10 +234,10 @@ module bv_perm_reduce (
   bv_perm_fold #(
       .WIDTH  (64),
       .LEAVES (16),
-      .OUTPUTS(2)
+      .OUTPUTS(4)
   ) u_second32 (
       .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
+      .s_signed  (1'b0),
       .s_max     (max_reg),
       .s_leaves  (first_reg),
       .m_values  (second32)
@@ -251,46 +248,124 @@ module bv_perm_reduce (
       .OUTPUTS(2)
   ) u_second64 (
       .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
+      .s_signed  (1'b0),
       .s_max     (max_reg),
       .s_leaves  (first_reg[511:0]),
       .m_values  (second64)
   );
 
-  reg [127:0] second_reg;
+  reg [255:0] second_reg;
   reg         second_valid_reg;
   reg         second_last_reg;
-  reg         initial_loaded_reg;
-  wire        accumulate = second_valid_reg & initial_loaded_reg;
   always @(posedge clk) begin
-    if (first_valid_reg) begin
+    case (s_sew)
+      `BV_SEW_8: second_reg <= second8;
+      `BV_SEW_16: second_reg <= second16;
+      `BV_SEW_32: second_reg <= second32;
+      default: second_reg <= {128'd0, second64};
+    endcase
+    second_last_reg <= first_last_reg;
+  end
+
+  // THIRD STAGE: DOWN TO TWO VALUES
+  wire [ 31:0] third8;
+  wire [ 63:0] third16;
+  wire [127:0] third32;
+  bv_perm_fold #(
+      .WIDTH  (16),
+      .LEAVES (16),
+      .OUTPUTS(2)
+  ) u_third8 (
+      .s_select  (select_reg),
+      .s_signed  (1'b0),
+      .s_max     (max_reg),
+      .s_leaves  (second_reg),
+      .m_values  (third8)
+  );
+  bv_perm_fold #(
+      .WIDTH  (32),
+      .LEAVES (8),
+      .OUTPUTS(2)
+  ) u_third16 (
+      .s_select  (select_reg),
+      .s_signed  (1'b0),
+      .s_max     (max_reg),
+      .s_leaves  (second_reg),
+      .m_values  (third16)
+  );
+  bv_perm_fold #(
+      .WIDTH  (64),
+      .LEAVES (4),
+      .OUTPUTS(2)
+  ) u_third32 (
+      .s_select  (select_reg),
+      .s_signed  (1'b0),
+      .s_max     (max_reg),
+      .s_leaves  (second_reg),
+      .m_values  (third32)
+  );
+
+  wire [15:0] top16 = {compare_signed_reg, 15'd0};
+  wire [31:0] top32 = {compare_signed_reg, 31'd0};
+  wire [63:0] top64 = {compare_signed_reg, 63'd0};
+  reg [127:0] third_reg;
+  reg         third_valid_reg;
+  reg         third_last_reg;
+  reg         initial_loaded_reg;
+  wire        accumulate = third_valid_reg & initial_loaded_reg;
+  always @(posedge clk) begin
+    if (second_valid_reg) begin
       case (s_sew)
         `BV_SEW_8:
-        second_reg <= {
-          extend({48'd0, second8[31:16]}, 3'd1, extend_signed_reg), extend({48'd0, second8[15:0]}, 3'd1, extend_signed_reg)
+        third_reg <= {
+          extend({48'd0, third8[31:16] ^ top16}, 3'd1, extend_signed_reg),
+          extend({48'd0, third8[15:0] ^ top16}, 3'd1, extend_signed_reg)
         };
         `BV_SEW_16:
-        second_reg <= {
-          extend({32'd0, second16[63:32]}, 3'd2, extend_signed_reg),
-          extend({32'd0, second16[31:0]}, 3'd2, extend_signed_reg)
+        third_reg <= {
+          extend({32'd0, third16[63:32] ^ top32}, 3'd2, extend_signed_reg),
+          extend({32'd0, third16[31:0] ^ top32}, 3'd2, extend_signed_reg)
         };
-        `BV_SEW_32: second_reg <= second32;
-        default: second_reg <= second64;
+        `BV_SEW_32: third_reg <= third32 ^ {top64, top64};
+        default: third_reg <= second_reg[127:0] ^ {top64, top64};
       endcase
-      second_last_reg <= first_last_reg;
+      third_last_reg <= second_last_reg;
     end
   end
 
-  // THIRD STAGE: ACCUMULATE
+  // FOURTH STAGE: ACCUMULATE
   // vs1 is read after the first register, so that register may wait here for it. Later
   // registers are read after vs1 and never find this stage still full.
-  reg [63:0] accumulator_reg;
-  reg done_reg;
+  reg  [63:0] accumulator_reg;
+  reg         done_reg;
+  wire [63:0] pair;
+  wire [63:0] accumulated;
+  bv_perm_fold #(
+      .WIDTH (64),
+      .LEAVES(2)
+  ) u_pair (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  (third_reg),
+      .m_values  (pair)
+  );
+  bv_perm_fold #(
+      .WIDTH (64),
+      .LEAVES(2)
+  ) u_accumulate (
+      .s_select  (select_reg),
+      .s_signed  (compare_signed_reg),
+      .s_max     (max_reg),
+      .s_leaves  ({pair, accumulator_reg}),
+      .m_values  (accumulated)
+  );
+
   always @(posedge clk) begin
     if (s_initial_valid) begin
       accumulator_reg <= s_initial;
     end else if (accumulate) begin
-      accumulator_reg <= combine_pair(accumulator_reg, combine_pair(second_reg[63:0], second_reg[127:64]));
+      accumulator_reg <= accumulated;
     end
   end
 
@@ -299,15 +374,17 @@ module bv_perm_reduce (
       index_reg <= 3'd0;
       first_valid_reg <= 1'b0;
       second_valid_reg <= 1'b0;
+      third_valid_reg <= 1'b0;
       initial_loaded_reg <= 1'b0;
       done_reg <= 1'b0;
     end else begin
       if (s_register_valid) index_reg <= index_reg + 3'd1;
       first_valid_reg <= s_register_valid;
-      if (first_valid_reg) second_valid_reg <= 1'b1;
-      else if (accumulate) second_valid_reg <= 1'b0;
+      second_valid_reg <= first_valid_reg;
+      if (second_valid_reg) third_valid_reg <= 1'b1;
+      else if (accumulate) third_valid_reg <= 1'b0;
       if (s_initial_valid) initial_loaded_reg <= 1'b1;
-      if (accumulate & second_last_reg) done_reg <= 1'b1;
+      if (accumulate & third_last_reg) done_reg <= 1'b1;
     end
   end
 

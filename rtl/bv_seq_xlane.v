@@ -13,9 +13,9 @@ module bv_seq_xlane (
     input  wire [                             2:0] s_crd_zero,
     input  wire [                             5:0] s_crd_bank,
     input  wire                                    s_crd_whole,
-    output reg  [                             2:0] m_crd_valid,
-    output reg  [                       3*256-1:0] m_crd_data,
-    output reg  [                           767:0] m_crd_upper,
+    output wire [                             2:0] m_crd_valid,
+    output wire [                       3*256-1:0] m_crd_data,
+    output wire [                           767:0] m_crd_upper,
     input  wire [            `BV_LANE_CLASSES-1:0] s_post_valid,
     input  wire [         `BV_LANE_CLASSES*24-1:0] s_post,
     output reg  [`BV_LANE_CLASSES*4*`BV_LXW_W-1:0] m_xwr,
@@ -118,35 +118,42 @@ module bv_seq_xlane (
   end
 
   // CENTRAL READ GATHER
+  // The load and store ports are registered here. The permute port leaves without a register,
+  // one cycle earlier, because the permute unit registers its whole reads itself at the start of
+  // its reduction tree.
+  reg [1:0] crd_valid_reg;
+  reg [511:0] crd_data_reg;
   integer port;
 
   always @(posedge clk) begin
     if (rst) begin
-      m_crd_valid <= 3'd0;
+      crd_valid_reg <= 2'd0;
     end else begin
-      m_crd_valid <= s_crd_en;
+      crd_valid_reg <= s_crd_en[1:0];
     end
   end
 
   always @(posedge clk) begin
-    for (port = 0; port < 3; port = port + 1) begin
+    for (port = 0; port < 2; port = port + 1) begin
       if (s_crd_en[port]) begin
-        m_crd_data[port*256+:256] <= s_crd_zero[port] ? 256'd0 :
+        crd_data_reg[port*256+:256] <= s_crd_zero[port] ? 256'd0 :
             bank_group(s_crd_bank[port*2+:2], aligned[0], aligned[1], aligned[2], aligned[3]);
       end
     end
   end
 
-  // Groups 1 to 3 of a whole read on the permute port sit in the three banks after group 0.
-  always @(posedge clk) begin
-    if (s_crd_en[2] & s_crd_whole) begin
-      m_crd_upper <= s_crd_zero[2] ? 768'd0 : {
-        bank_group(s_crd_bank[5:4] + 2'd3, aligned[0], aligned[1], aligned[2], aligned[3]),
-        bank_group(s_crd_bank[5:4] + 2'd2, aligned[0], aligned[1], aligned[2], aligned[3]),
-        bank_group(s_crd_bank[5:4] + 2'd1, aligned[0], aligned[1], aligned[2], aligned[3])
-      };
-    end
-  end
+  // Groups 1 to 3 of a whole read sit in the three banks after group 0.
+  wire [1:0] pm_bank = s_crd_bank[5:4];
+  assign m_crd_valid = {s_crd_en[2], crd_valid_reg};
+  assign m_crd_data = {
+    s_crd_zero[2] ? 256'd0 : bank_group(pm_bank, aligned[0], aligned[1], aligned[2], aligned[3]),
+    crd_data_reg
+  };
+  assign m_crd_upper = (s_crd_zero[2] | ~s_crd_whole) ? 768'd0 : {
+    bank_group(pm_bank + 2'd3, aligned[0], aligned[1], aligned[2], aligned[3]),
+    bank_group(pm_bank + 2'd2, aligned[0], aligned[1], aligned[2], aligned[3]),
+    bank_group(pm_bank + 2'd1, aligned[0], aligned[1], aligned[2], aligned[3])
+  };
 
   // RESULT ROUTES AND MASK PACKER
   genvar c;

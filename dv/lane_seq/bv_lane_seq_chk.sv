@@ -70,13 +70,15 @@ module bv_lane_seq_chk #(
   assert property (@(posedge clk) disable iff (rst) accept[2] && divide[2] |-> !divider_busy[1]);
 
   // CENTRAL READS
+  // The permute port answers one cycle earlier than the others.
   for (genvar p = 0; p < 3; p++) begin : g_port
+    localparam int LATENCY = (p == 2) ? RD_LATENCY - 1 : RD_LATENCY;
     a_rd_answer :
     assert property (@(posedge clk) disable iff (rst)
-        rd_valid[p] && rd_ready[p] |-> ##RD_LATENCY rd_resp_valid[p]);
+        rd_valid[p] && rd_ready[p] |-> ##LATENCY rd_resp_valid[p]);
     a_rd_asked :
     assert property (@(posedge clk) disable iff (rst) rd_resp_valid[p] |-> $past(
-        rd_valid[p] && rd_ready[p], RD_LATENCY
+        rd_valid[p] && rd_ready[p], LATENCY
     ));
   end
 

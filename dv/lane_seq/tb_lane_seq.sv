@@ -14,7 +14,7 @@ module tb_lane_seq;
 
   localparam NCLS = 3;
   localparam int LAT[3] = '{`BV_LAT_ALU, `BV_LAT_MUL, `BV_LAT_FMA};
-  localparam RD_LATENCY = 6;
+  localparam RD_LATENCY = 6;  // one less on the permute port
 
   // DUT
   logic [NCLS-1:0] gop_valid;
@@ -822,7 +822,7 @@ module tb_lane_seq;
             errors++;
             $display("ERROR cycle %0d: whole read of preg %0d, groups 1 to 3", cycle, p);
           end
-          if (d !== rd_resp_data[port] || cycle - t != RD_LATENCY) begin
+          if (d !== rd_resp_data[port] || cycle - t != RD_LATENCY - (port == 2)) begin
             errors++;
             $display("ERROR cycle %0d port %0d: read data or latency (%0d)", cycle, port,
                      cycle - t);
