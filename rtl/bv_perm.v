@@ -285,7 +285,7 @@ module bv_perm (
   wire reading = (fresh ? core_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
   wire core_rd_valid = reading & room & tag_room & ~view_killed;
   wire rd_fire = core_rd_valid & m_rd_ready;
-  wire core_rd_whole = (view_phase == PHASE_OLD) |
+  wire core_rd_whole = ((view_phase == PHASE_OLD) & (view_index != 5'd0)) |
                        ((view_op == OP_REDUCE) & ((kind == KIND_MASK) | (kind == KIND_SRC2)));
 
   // next read position
@@ -331,7 +331,10 @@ module bv_perm (
         end
       end
       PHASE_OLD: begin
-        phase_next = PHASE_DONE;
+        if (view_index != 5'd0) begin
+          phase_next = PHASE_DONE;
+        end
+        index_next = 5'd1;
       end
       default: begin
         phase_next = PHASE_DONE;
@@ -507,10 +510,13 @@ module bv_perm (
 
   // OLD GROUPS
   // Mask results take their old groups one at a time through the buffer. A reduction or a move
-  // in reads the old destination whole into a register and writes its groups from there.
+  // in reads group 0 of the old destination alone and then the whole register into a register,
+  // and writes its groups from there. Group 0 is read alone because a single bank is found free
+  // sooner than four, and only group 0 stands between the result and its first write.
   wire whole_old = (op_reg == OP_REDUCE) | (op_reg == OP_MOVE_IN);
   reg [1023:0] old_whole_reg;
-  reg [2:0] old_left_reg;  // groups of the whole old destination still to merge
+  reg [3:0] old_have_reg;  // groups of the old destination held
+  reg [2:0] old_left_reg;  // groups still to merge
   bv_fifo #(
       .WIDTH  (256),
       .DEPTH  (8),
@@ -563,7 +569,8 @@ module bv_perm (
   end
   // An old group that arrives with nothing queued ahead of it bypasses its buffer, and a merged
   // group bypasses the write buffer when that is empty, to keep vredsum inside its latency target.
-  wire old_present = whole_old ? (old_left_reg != 3'd0) : (old_valid | resp_old);
+  wire old_present = whole_old ? (old_left_reg != 3'd0) & old_have_reg[write_group_reg] :
+                                 (old_valid | resp_old);
   assign combine = busy_reg & old_present & combine_ready & ~killed_reg & write_ready;
   assign old_direct = combine & ~whole_old & ~old_valid;
   wire write_direct = combine & ~write_valid & m_wr_ready;
@@ -631,6 +638,7 @@ module bv_perm (
       count_reg <= 11'd0;
       first_reg <= 11'd0;
       old_left_reg <= 3'd0;
+      old_have_reg <= 4'd0;
       result_valid_reg <= 1'b0;
       result_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
@@ -654,7 +662,8 @@ module bv_perm (
         found_reg <= 1'b0;
         count_reg <= 11'd0;
         first_reg <= {11{1'b1}};
-        old_left_reg <= 3'd0;
+        old_left_reg <= 3'd4;
+        old_have_reg <= 4'd0;
         write_group_reg <= 2'd0;
         writes_reg <= 3'd0;
         result_valid_reg <= 1'b0;
@@ -669,11 +678,10 @@ module bv_perm (
             first_reg <= {1'b0, resp_index_reg[1:0], lowest_index};
           end
         end
-        if (killed_reg) begin
-          old_left_reg <= 3'd0;
-        end else if (resp_old & whole_old) begin
-          old_left_reg <= 3'd4;
-        end else if (combine & whole_old) begin
+        if (resp_old & whole_old) begin
+          old_have_reg <= old_have_reg[0] ? 4'hf : 4'h1;
+        end
+        if (combine & whole_old) begin
           old_left_reg <= old_left_reg - 3'd1;
         end
         if (combine) write_group_reg <= write_group_reg + 2'd1;
@@ -715,8 +723,11 @@ module bv_perm (
       widen_reg <= in_widen;
       groups_reg <= in_groups;
     end
-    if (resp_old & whole_old) begin
-      old_whole_reg <= whole_data;
+    if (resp_old & whole_old & ~old_have_reg[0]) begin
+      old_whole_reg[255:0] <= s_rd_data;
+    end
+    if (resp_old & whole_old & old_have_reg[0]) begin
+      old_whole_reg[1023:256] <= s_rd_upper;
     end
     if (busy_reg & (op_reg == OP_MOVE_OUT) & resp_src2) begin
       result_reg <= (funct3 == `BV_OPFVV) ? (box_element | ({64{1'b1}} << (7'd8 << sew))) :

@@ -14,9 +14,9 @@ module bv_perm_fold #(
 );
 
   // PREFIX CARRIES
-  // The sum uses a Kogge-Stone carry network written out in gates, because synthesis left the
-  // plain operator as a ripple chain on this path. Bit i of the result is the carry out of bits
-  // i to 0 of a + b + carry_in.
+  // The sum and the compare use a Kogge-Stone carry network written out in gates, because
+  // synthesis left the plain operators as ripple chains on this path. Bit i of the result is the
+  // carry out of bits i to 0 of a + b + carry_in.
   function [WIDTH-1:0] carries;
     input [WIDTH-1:0] a;
     input [WIDTH-1:0] b;
@@ -48,21 +48,27 @@ module bv_perm_fold #(
 
   // The function arrives decoded and registered, because its selects fan out to every node.
   function [WIDTH-1:0] combine;
+    input [4:0] select;
+    input compare_signed;
+    input maximum;
     input [WIDTH-1:0] left;
     input [WIDTH-1:0] right;
     reg [WIDTH-1:0] left_key;
     reg [WIDTH-1:0] right_key;
     reg [WIDTH-1:0] sum_carries;
+    reg [WIDTH-1:0] compare_carries;
     reg take_left;
     begin
-      left_key = {left[WIDTH-1] ^ s_signed, left[WIDTH-2:0]};
-      right_key = {right[WIDTH-1] ^ s_signed, right[WIDTH-2:0]};
-      take_left = (left_key < right_key) ^ s_max;
+      left_key = {left[WIDTH-1] ^ compare_signed, left[WIDTH-2:0]};
+      right_key = {right[WIDTH-1] ^ compare_signed, right[WIDTH-2:0]};
+      // left < right when left + ~right + 1 carries nothing out of the top
+      compare_carries = carries(left_key, ~right_key, 1'b1);
+      take_left = ~compare_carries[WIDTH-1] ^ maximum;
       sum_carries = carries(left, right, 1'b0);
-      combine = ({WIDTH{s_select[0]}} & (left ^ right ^ {sum_carries[WIDTH-2:0], 1'b0})) |
-                ({WIDTH{s_select[1]}} & (left & right)) | ({WIDTH{s_select[2]}} & (left | right)) |
-                ({WIDTH{s_select[3]}} & (left ^ right)) |
-                ({WIDTH{s_select[4]}} & (take_left ? left : right));
+      combine = ({WIDTH{select[0]}} & (left ^ right ^ {sum_carries[WIDTH-2:0], 1'b0})) |
+                ({WIDTH{select[1]}} & (left & right)) | ({WIDTH{select[2]}} & (left | right)) |
+                ({WIDTH{select[3]}} & (left ^ right)) |
+                ({WIDTH{select[4]}} & (take_left ? left : right));
     end
   endfunction
 
@@ -75,7 +81,7 @@ module bv_perm_fold #(
       assign node[LEAVES-1+i] = s_leaves[WIDTH*i+:WIDTH];
     end
     for (i = OUTPUTS - 1; i < LEAVES - 1; i = i + 1) begin : g_node
-      assign node[i] = combine(node[2*i+1], node[2*i+2]);
+      assign node[i] = combine(s_select, s_signed, s_max, node[2*i+1], node[2*i+2]);
     end
     for (i = 0; i < OUTPUTS; i = i + 1) begin : g_out
       assign m_values[WIDTH*i+:WIDTH] = node[OUTPUTS-1+i];
