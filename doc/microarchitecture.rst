@@ -1006,9 +1006,12 @@ ports, and only the one holding the micro-op drives them:
 
 Integer reductions fold in the core engine (``bv_perm_reduce``) instead of
 in the lanes, which keeps the lane slots free. The engine reads v0 (when
-masked), the first vs2 register, vs1, the other vs2 registers and the old
-destination, each in one whole read. The tree takes one vs2 register a cycle
-in four registered stages:
+masked) and the first vs2 register whole, then vs1, the other vs2 registers
+(whole), group 0 of the old destination and last the whole old destination.
+Group 0 is read alone first because one bank is found free sooner than four
+under other traffic, and only that group stands before the result's write.
+vmv.s.x and vfmv.s.f read the old destination the same way. The tree takes
+one vs2 register a cycle in four registered stages:
 
 #. leaves and one level, straight from the read port;
 #. two levels;
