@@ -1013,18 +1013,23 @@ under other traffic, and only that group stands before the result's write.
 vmv.s.x and vfmv.s.f read the old destination the same way. The tree takes
 one vs2 register a cycle in four registered stages:
 
-#. leaves and one level, straight from the read port;
-#. two levels;
+#. leaves and one level of two-input nodes, straight from the read port;
+#. one level of four-input nodes;
 #. down to two values, extended to 64 bits;
-#. the last level and the accumulator, which starts at vs1's element 0.
+#. one four-input node over the two values, the accumulator and the
+   identity. The accumulator starts at vs1's element 0.
 
 Each stage holds one tree per SEW and keeps the one for the micro-op's SEW.
-The element enables of a register (body and v0 bits) are prepared in the
-cycle before it arrives, and the reduction function is decoded into
-registers long before, so neither sits on the tree path. The sums and
-compares use a written-out prefix carry network. The first register waits in
-the fourth stage until vs1 has arrived, which happens only when the read of
-vs1 was delayed. The result is merged into group 0 of the old destination
+The trees and the accumulator work on keys, on which every min and max is an
+unsigned minimum: the top bit is inverted for vredmin and vredmax and every
+bit for vredmax and vredmaxu. A four-input node adds in carry-save form and
+takes its minimum from six compares made side by side. Sums and compares use
+a written-out prefix carry network, because synthesis built the plain
+operators as ripple chains. The element enables of a register (body and v0
+bits) are prepared in the cycle before it arrives, and the reduction function
+is decoded into registers long before, so neither sits on the tree path. The
+first register waits in the fourth stage until vs1 has arrived, which happens
+only when the read of vs1 was delayed. The result is merged into group 0 of the old destination
 and written first, then groups 1 to 3.
 
 At LMUL 1 unmasked, group 0 of vd is written in lane 0 12 cycles after the

@@ -110,9 +110,15 @@ module bv_perm_reduce (
     if (s_idle | s_mask_valid | s_register_valid) enable_reg <= enable_next;
   end
 
+  // KEYS
+  // The trees and the accumulator hold keys, on which every min and max is an unsigned minimum:
+  // the top bit is inverted for a signed compare and every bit for a maximum. This keeps the
+  // function's selects off the compares of every node.
+  wire [15:0] key16 = {16{max_reg}} ^ {compare_signed_reg, 15'd0};
+  wire [31:0] key32 = {32{max_reg}} ^ {compare_signed_reg, 31'd0};
+  wire [63:0] key64 = {64{max_reg}} ^ {compare_signed_reg, 63'd0};
+
   // FIRST STAGE: LEAVES AND ONE LEVEL
-  // For vredmin and vredmax the trees compare unsigned, on values whose top bit is inverted at
-  // the leaves and restored after the third stage. This keeps the signed select off every node.
   // The whole read arrives straight from the lanes, unregistered, so this stage is kept short.
   reg [2047:0] leaves8;
   reg [2047:0] leaves16;
@@ -123,22 +129,22 @@ module bv_perm_reduce (
       leaves8[16*e+:16] = enable_reg[e] ?
           {{8{extend_signed_reg & s_register[8*e+7]}}, s_register[8*e+:8]} :
           {identity_reg[63], identity_reg[14:0]};
-      leaves8[16*e+15] = leaves8[16*e+15] ^ compare_signed_reg;
+      leaves8[16*e+:16] = leaves8[16*e+:16] ^ key16;
     end
     for (e = 0; e < 64; e = e + 1) begin
       leaves16[32*e+:32] = enable_reg[e] ?
           {{16{extend_signed_reg & s_register[16*e+15]}}, s_register[16*e+:16]} :
           {identity_reg[63], identity_reg[30:0]};
-      leaves16[32*e+31] = leaves16[32*e+31] ^ compare_signed_reg;
+      leaves16[32*e+:32] = leaves16[32*e+:32] ^ key32;
     end
     for (e = 0; e < 32; e = e + 1) begin
       leaves32[64*e+:64] = enable_reg[e] ?
           {{32{extend_signed_reg & s_register[32*e+31]}}, s_register[32*e+:32]} : identity_reg;
-      leaves32[64*e+63] = leaves32[64*e+63] ^ compare_signed_reg;
+      leaves32[64*e+:64] = leaves32[64*e+:64] ^ key64;
     end
     for (e = 0; e < 16; e = e + 1) begin
       leaves64[64*e+:64] = enable_reg[e] ? s_register[64*e+:64] : identity_reg;
-      leaves64[64*e+63] = leaves64[64*e+63] ^ compare_signed_reg;
+      leaves64[64*e+:64] = leaves64[64*e+:64] ^ key64;
     end
   end
 
@@ -152,8 +158,6 @@ module bv_perm_reduce (
       .OUTPUTS(64)
   ) u_first8 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (leaves8),
       .m_values  (first8)
   );
@@ -163,8 +167,6 @@ module bv_perm_reduce (
       .OUTPUTS(32)
   ) u_first16 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (leaves16),
       .m_values  (first16)
   );
@@ -174,8 +176,6 @@ module bv_perm_reduce (
       .OUTPUTS(16)
   ) u_first32 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (leaves32),
       .m_values  (first32)
   );
@@ -185,8 +185,6 @@ module bv_perm_reduce (
       .OUTPUTS(8)
   ) u_first64 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (leaves64),
       .m_values  (first64)
   );
@@ -204,7 +202,7 @@ module bv_perm_reduce (
     first_last_reg <= s_register_last;
   end
 
-  // SECOND STAGE: TWO LEVELS
+  // SECOND STAGE: ONE LEVEL OF FOUR-INPUT NODES
   wire [255:0] second8;
   wire [255:0] second16;
   wire [255:0] second32;
@@ -212,44 +210,40 @@ module bv_perm_reduce (
   bv_perm_fold #(
       .WIDTH  (16),
       .LEAVES (64),
-      .OUTPUTS(16)
+      .OUTPUTS(16),
+      .RADIX  (4)
   ) u_second8 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (first_reg),
       .m_values  (second8)
   );
   bv_perm_fold #(
       .WIDTH  (32),
       .LEAVES (32),
-      .OUTPUTS(8)
+      .OUTPUTS(8),
+      .RADIX  (4)
   ) u_second16 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (first_reg),
       .m_values  (second16)
   );
   bv_perm_fold #(
       .WIDTH  (64),
       .LEAVES (16),
-      .OUTPUTS(4)
+      .OUTPUTS(4),
+      .RADIX  (4)
   ) u_second32 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (first_reg),
       .m_values  (second32)
   );
   bv_perm_fold #(
       .WIDTH  (64),
       .LEAVES (8),
-      .OUTPUTS(2)
+      .OUTPUTS(2),
+      .RADIX  (4)
   ) u_second64 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (first_reg[511:0]),
       .m_values  (second64)
   );
@@ -268,28 +262,37 @@ module bv_perm_reduce (
   end
 
   // THIRD STAGE: DOWN TO TWO VALUES
+  // The narrow keys are turned back into values to be extended, and into 64-bit keys again.
+  wire [ 63:0] quarter8;
   wire [ 31:0] third8;
   wire [ 63:0] third16;
   wire [127:0] third32;
   bv_perm_fold #(
       .WIDTH  (16),
       .LEAVES (16),
+      .OUTPUTS(4),
+      .RADIX  (4)
+  ) u_quarter8 (
+      .s_select  (select_reg),
+      .s_leaves  (second_reg),
+      .m_values  (quarter8)
+  );
+  bv_perm_fold #(
+      .WIDTH  (16),
+      .LEAVES (4),
       .OUTPUTS(2)
   ) u_third8 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
-      .s_leaves  (second_reg),
+      .s_leaves  (quarter8),
       .m_values  (third8)
   );
   bv_perm_fold #(
       .WIDTH  (32),
       .LEAVES (8),
-      .OUTPUTS(2)
+      .OUTPUTS(2),
+      .RADIX  (4)
   ) u_third16 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (second_reg),
       .m_values  (third16)
   );
@@ -299,15 +302,10 @@ module bv_perm_reduce (
       .OUTPUTS(2)
   ) u_third32 (
       .s_select  (select_reg),
-      .s_signed  (1'b0),
-      .s_max     (max_reg),
       .s_leaves  (second_reg),
       .m_values  (third32)
   );
 
-  wire [15:0] top16 = {compare_signed_reg, 15'd0};
-  wire [31:0] top32 = {compare_signed_reg, 31'd0};
-  wire [63:0] top64 = {compare_signed_reg, 63'd0};
   reg [127:0] third_reg;
   reg         third_valid_reg;
   reg         third_last_reg;
@@ -318,16 +316,16 @@ module bv_perm_reduce (
       case (s_sew)
         `BV_SEW_8:
         third_reg <= {
-          extend({48'd0, third8[31:16] ^ top16}, 3'd1, extend_signed_reg),
-          extend({48'd0, third8[15:0] ^ top16}, 3'd1, extend_signed_reg)
+          extend({48'd0, third8[31:16] ^ key16}, 3'd1, extend_signed_reg) ^ key64,
+          extend({48'd0, third8[15:0] ^ key16}, 3'd1, extend_signed_reg) ^ key64
         };
         `BV_SEW_16:
         third_reg <= {
-          extend({32'd0, third16[63:32] ^ top32}, 3'd2, extend_signed_reg),
-          extend({32'd0, third16[31:0] ^ top32}, 3'd2, extend_signed_reg)
+          extend({32'd0, third16[63:32] ^ key32}, 3'd2, extend_signed_reg) ^ key64,
+          extend({32'd0, third16[31:0] ^ key32}, 3'd2, extend_signed_reg) ^ key64
         };
-        `BV_SEW_32: third_reg <= third32 ^ {top64, top64};
-        default: third_reg <= second_reg[127:0] ^ {top64, top64};
+        `BV_SEW_32: third_reg <= third32;
+        default: third_reg <= second_reg[127:0];
       endcase
       third_last_reg <= second_last_reg;
     end
@@ -336,34 +334,23 @@ module bv_perm_reduce (
   // FOURTH STAGE: ACCUMULATE
   // vs1 is read after the first register, so that register may wait here for it. Later
   // registers are read after vs1 and never find this stage still full.
-  reg  [63:0] accumulator_reg;
+  reg  [63:0] accumulator_reg;  // a key
   reg         done_reg;
-  wire [63:0] pair;
   wire [63:0] accumulated;
   bv_perm_fold #(
-      .WIDTH (64),
-      .LEAVES(2)
-  ) u_pair (
-      .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
-      .s_max     (max_reg),
-      .s_leaves  (third_reg),
-      .m_values  (pair)
-  );
-  bv_perm_fold #(
-      .WIDTH (64),
-      .LEAVES(2)
+      .WIDTH  (64),
+      .LEAVES (4),
+      .OUTPUTS(1),
+      .RADIX  (4)
   ) u_accumulate (
       .s_select  (select_reg),
-      .s_signed  (compare_signed_reg),
-      .s_max     (max_reg),
-      .s_leaves  ({pair, accumulator_reg}),
+      .s_leaves  ({identity_reg ^ key64, third_reg, accumulator_reg}),
       .m_values  (accumulated)
   );
 
   always @(posedge clk) begin
     if (s_initial_valid) begin
-      accumulator_reg <= s_initial;
+      accumulator_reg <= s_initial ^ key64;
     end else if (accumulate) begin
       accumulator_reg <= accumulated;
     end
@@ -389,6 +376,6 @@ module bv_perm_reduce (
   end
 
   assign m_done  = done_reg;
-  assign m_value = accumulator_reg;
+  assign m_value = accumulator_reg ^ key64;
 
 endmodule
