@@ -993,7 +993,7 @@ ports, and only the one holding the micro-op drives them:
      - Module
      - Instructions
    * - Core
-     - ``bv_perm``
+     - ``bv_perm``, ``bv_perm_reduce``
      - scalar moves, vcpop, vfirst, vmsbf/sif/sof, mask logic, integer
        reductions (vwredsum and vwredsumu included)
    * - Shuffle
