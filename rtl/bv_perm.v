@@ -169,7 +169,7 @@ module bv_perm (
 
   // READ SEQUENCE
   reg [1:0] phase_reg;
-  reg [4:0] index_reg;  // body group, or vs2 group for reductions
+  reg [4:0] index_reg;  // body group, or vs2 register for reductions
   reg [1:0] sub_reg;  // read kind within a body group
   reg mask_loaded_reg;
 
@@ -193,7 +193,7 @@ module bv_perm (
   wire [4:0] view_last_src2 = (view_lmul == `BV_LMUL_2) ? 5'd1 : (view_lmul == `BV_LMUL_4) ? 5'd3 :
                               (view_lmul == `BV_LMUL_8) ? 5'd7 : 5'd0;
 
-  // A reduction reads v0, each vs2 register and the old destination whole.
+  // A reduction reads v0 and each vs2 register whole.
   wire red_need_mask = view_masked & ~view_mask_loaded;
 
   // Kinds used in a body group of each operation.
