@@ -267,11 +267,12 @@ reduction operands itself.
 The permute port can also read a whole register (``whole`` set, group 0).
 The four groups of a register sit in four different banks, so the port takes
 all four banks in one cycle and answers with groups 1 to 3 on ``upper``
-beside group 0. A whole read waits until all four banks are free in the
-cycle after the grant, and a refused whole read holds all four against new
-group-ops, as a refused single read holds its one bank. The load and permute units write through the
-sequencer (``wr``: preg, group, 256 data bits, 32 byte strobes, ``final``,
-valid/ready). The ready is the grant of a write slot. A write with ``final``
+beside group 0. A whole read is granted only when all four banks are free in
+the next cycle, and a refused whole read holds all four against new
+group-ops, as a refused single read holds its one bank.
+
+The load and permute units write through the sequencer (``wr``: preg, group,
+256 data bits, 32 byte strobes, ``final``, valid/ready). The ready is the grant of a write slot. A write with ``final``
 set is the last write of that group, and the sequencer then announces it to
 the scoreboard. Each group of a fresh register is announced exactly once.
 
@@ -1029,8 +1030,8 @@ operators as ripple chains. The element enables of a register (body and v0
 bits) are prepared in the cycle before it arrives, and the reduction function
 is decoded into registers long before, so neither sits on the tree path. The
 first register waits in the fourth stage until vs1 has arrived, which happens
-only when the read of vs1 was delayed. The result is merged into group 0 of the old destination
-and written first, then groups 1 to 3.
+only when the read of vs1 was delayed. The result is merged into group 0 of
+the old destination and written first, then groups 1 to 3.
 
 At LMUL 1 unmasked, group 0 of vd is written in lane 0 12 cycles after the
 micro-op leaves the permute queue (``top_perf_scalar_issue``): the vs2 read
