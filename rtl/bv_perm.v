@@ -14,8 +14,10 @@ module bv_perm (
     output wire [5:0] m_rd_preg,
     output wire [1:0] m_rd_group,
     output wire m_rd_zero,
+    output wire m_rd_whole,
     input wire s_rd_valid,
     input wire [255:0] s_rd_data,
+    input wire [767:0] s_rd_upper,  // groups 1 to 3 of a whole read
     output wire m_wr_valid,
     input wire m_wr_ready,
     output wire [5:0] m_wr_preg,
@@ -60,12 +62,7 @@ module bv_perm (
 
   // reduction functions
   localparam [2:0] RED_SUM = 3'd0;
-  localparam [2:0] RED_AND = 3'd1;
-  localparam [2:0] RED_OR = 3'd2;
-  localparam [2:0] RED_XOR = 3'd3;
-  localparam [2:0] RED_MINU = 3'd4;
   localparam [2:0] RED_MIN = 3'd5;
-  localparam [2:0] RED_MAXU = 3'd6;
   localparam [2:0] RED_MAX = 3'd7;
 
   function [5:0] list_entry;
@@ -137,7 +134,7 @@ module bv_perm (
   reg [1:0] in_phase;
   always @(*) begin
     case (in_op)
-      OP_REDUCE: in_phase = PHASE_SRC1;
+      OP_REDUCE: in_phase = PHASE_BODY;
       OP_MOVE_IN: in_phase = in_has_dest ? PHASE_OLD : PHASE_DONE;
       OP_COUNT, OP_FIRST: in_phase = (in_groups == 3'd0) ? PHASE_DONE : PHASE_BODY;
       default: in_phase = PHASE_BODY;
@@ -167,14 +164,13 @@ module bv_perm (
   wire has_dest = (uop_reg[`BV_UOP_NREG] != 4'd0);
   wire cur_killed = s_kill & s_kill_mask[rob];
 
-  wire [4:0] last_src2 = (lmul == `BV_LMUL_2) ? 5'd7 : (lmul == `BV_LMUL_4) ? 5'd15 :
-                         (lmul == `BV_LMUL_8) ? 5'd31 : 5'd3;
+  wire [4:0] last_src2 = (lmul == `BV_LMUL_2) ? 5'd1 : (lmul == `BV_LMUL_4) ? 5'd3 :
+                         (lmul == `BV_LMUL_8) ? 5'd7 : 5'd0;
 
   // READ SEQUENCE
   reg [1:0] phase_reg;
-  reg [4:0] index_reg;  // body group, or vs2 group for reductions
+  reg [4:0] index_reg;  // body group, or vs2 register for reductions
   reg [1:0] sub_reg;  // read kind within a body group
-  reg [1:0] mask_group_reg;
   reg mask_loaded_reg;
 
   // READ-SIDE VIEW
@@ -190,16 +186,15 @@ module bv_perm (
   wire [4:0] view_index = fresh ? 5'd0 : index_reg;
   wire [1:0] view_sub = fresh ? KIND_MASK : sub_reg;
   wire view_mask_loaded = ~fresh & mask_loaded_reg;
-  wire [2:0] view_sew = view_uop[`BV_UOP_SEW];
   wire [2:0] view_lmul = view_uop[`BV_UOP_LMUL];
   wire view_masked = ~view_uop[`BV_VM];
   wire view_has_dest = (view_uop[`BV_UOP_NREG] != 4'd0);
   wire view_killed = s_kill & s_kill_mask[view_uop[`BV_UOP_ROB]];
-  wire [4:0] view_last_src2 = (view_lmul == `BV_LMUL_2) ? 5'd7 : (view_lmul == `BV_LMUL_4) ? 5'd15 :
-                              (view_lmul == `BV_LMUL_8) ? 5'd31 : 5'd3;
+  wire [4:0] view_last_src2 = (view_lmul == `BV_LMUL_2) ? 5'd1 : (view_lmul == `BV_LMUL_4) ? 5'd3 :
+                              (view_lmul == `BV_LMUL_8) ? 5'd7 : 5'd0;
 
-  wire [1:0] red_mask_group = view_index[4:3] >> view_sew;
-  wire red_need_mask = view_masked & (~view_mask_loaded | (red_mask_group != mask_group_reg));
+  // A reduction reads v0 and each vs2 register whole.
+  wire red_need_mask = view_masked & ~view_mask_loaded;
 
   // Kinds used in a body group of each operation.
   reg [3:0] body_kinds;
@@ -230,7 +225,7 @@ module bv_perm (
   end
 
   wire [1:0] body_group = view_index[1:0];
-  wire [2:0] src2_slot = (view_op == OP_REDUCE) ? view_index[4:2] : 3'd0;
+  wire [2:0] src2_slot = (view_op == OP_REDUCE) ? view_index[2:0] : 3'd0;
   wire [5:0] p1 = list_entry(view_uop[`BV_UOP_P1], 3'd0);
   wire [5:0] p2 = list_entry(view_uop[`BV_UOP_P2], src2_slot);
   wire [5:0] pold = list_entry(view_uop[`BV_UOP_POLD], 3'd0);
@@ -242,7 +237,7 @@ module bv_perm (
     case (kind)
       KIND_MASK: begin
         rd_preg  = view_uop[`BV_UOP_PM];
-        rd_group = (view_op == OP_REDUCE) ? red_mask_group : body_group;
+        rd_group = (view_op == OP_REDUCE) ? 2'd0 : body_group;
         rd_zero  = view_uop[`BV_UOP_ZM];
       end
       KIND_SRC1: begin
@@ -252,12 +247,12 @@ module bv_perm (
       end
       KIND_SRC2: begin
         rd_preg  = p2;
-        rd_group = body_group;
+        rd_group = (view_op == OP_REDUCE) ? 2'd0 : body_group;
         rd_zero  = tag_entry(view_uop[`BV_UOP_Z2], src2_slot);
       end
       default: begin
         rd_preg  = pold;
-        rd_group = body_group;
+        rd_group = (view_phase == PHASE_OLD) ? 2'd0 : body_group;
         rd_zero  = tag_entry(view_uop[`BV_UOP_ZOLD], 3'd0);
       end
     endcase
@@ -290,6 +285,8 @@ module bv_perm (
   wire reading = (fresh ? core_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
   wire core_rd_valid = reading & room & tag_room & ~view_killed;
   wire rd_fire = core_rd_valid & m_rd_ready;
+  wire core_rd_whole = ((view_phase == PHASE_OLD) & (view_index != 5'd0)) |
+                       ((view_op == OP_REDUCE) & ((kind == KIND_MASK) | (kind == KIND_SRC2)));
 
   // next read position
   reg [1:0] phase_next;
@@ -304,8 +301,14 @@ module bv_perm (
     index_next = view_index;
     sub_next   = view_sub;
     case (view_phase)
+      // vs1 of a reduction goes between the first vs2 register and the rest
       PHASE_SRC1: begin
-        phase_next = PHASE_BODY;
+        if (view_last_src2 != 5'd0) begin
+          phase_next = PHASE_BODY;
+        end else begin
+          index_next = 5'd0;
+          phase_next = view_has_dest ? PHASE_OLD : PHASE_DONE;
+        end
       end
       PHASE_BODY: begin
         if (kind == KIND_MASK) begin
@@ -314,7 +317,10 @@ module bv_perm (
           sub_next = KIND_SRC2;
         end else if (body_end_kind) begin
           sub_next = KIND_MASK;
-          if (view_index == body_last) begin
+          if ((view_op == OP_REDUCE) & (view_index == 5'd0)) begin
+            index_next = 5'd1;
+            phase_next = PHASE_SRC1;
+          end else if (view_index == body_last) begin
             index_next = 5'd0;
             phase_next = ((view_op == OP_REDUCE) & view_has_dest) ? PHASE_OLD : PHASE_DONE;
           end else begin
@@ -325,10 +331,10 @@ module bv_perm (
         end
       end
       PHASE_OLD: begin
-        if (view_index == 5'd3) begin
+        if (view_index != 5'd0) begin
           phase_next = PHASE_DONE;
         end
-        index_next = view_index + 5'd1;
+        index_next = 5'd1;
       end
       default: begin
         phase_next = PHASE_DONE;
@@ -455,37 +461,8 @@ module bv_perm (
   // REDUCTION
   // Inactive elements take the identity of the function, and sums wrap at the tree width because
   // only the low SEW or 2*SEW bits of the result are kept.
-  wire       red_signed = (red_reg == RED_MIN) | (red_reg == RED_MAX) |
-                          (widen_reg & (funct6_low == 3'd1)) | (red_reg == RED_SUM) & ~widen_reg;
-  function [63:0] combine_pair;
-    input [2:0] red;
-    input [63:0] left;
-    input [63:0] right;
-    begin
-      case (red)
-        RED_AND:  combine_pair = left & right;
-        RED_OR:   combine_pair = left | right;
-        RED_XOR:  combine_pair = left ^ right;
-        RED_MINU: combine_pair = (left < right) ? left : right;
-        RED_MIN:  combine_pair = ($signed(left) < $signed(right)) ? left : right;
-        RED_MAXU: combine_pair = (left > right) ? left : right;
-        RED_MAX:  combine_pair = ($signed(left) > $signed(right)) ? left : right;
-        default:  combine_pair = left + right;
-      endcase
-    end
-  endfunction
-
-  // Identity of the reduction function, sign-extended to 64 bits so narrower trees take its
-  // top bit and the bits below their own top.
-  reg [63:0] identity;
-  always @(*) begin
-    case (red_reg)
-      RED_AND, RED_MINU: identity = {64{1'b1}};
-      RED_MIN: identity = {1'b0, {63{1'b1}}};
-      RED_MAX: identity = {1'b1, 63'd0};
-      default: identity = 64'd0;
-    endcase
-  end
+  wire red_signed = (red_reg == RED_MIN) | (red_reg == RED_MAX) |
+                    (widen_reg & (funct6_low == 3'd1)) | (red_reg == RED_SUM) & ~widen_reg;
 
   function [63:0] extend;
     input [63:0] value;
@@ -501,122 +478,45 @@ module bv_perm (
     end
   endfunction
 
-  // ELEMENT ENABLES OF THIS VS2 GROUP
-  // The body enables and mask offset of the next vs2 group are prepared a cycle ahead, to keep
-  // the vl and vstart compares off the tree path.
-  wire [4:0] next_index = ~busy_reg ? 5'd0 : resp_index_reg + 5'd1;
-  wire [2:0] next_sew = ~busy_reg ? s_uop[`BV_UOP_SEW] : sew;
-  wire [10:0] next_vstart = ~busy_reg ? s_uop[`BV_UOP_VSTART] : vstart;
-  wire [10:0] next_vl = ~busy_reg ? s_uop[`BV_UOP_VL] : vl;
-  wire [9:0] next_base = {next_index, 5'd0} >> next_sew;
-  reg [31:0] next_body_on;
-  reg [10:0] element_index;
-  integer e;
-  always @(*) begin
-    for (e = 0; e < 32; e = e + 1) begin
-      element_index   = {1'b0, next_base} + e[10:0];
-      next_body_on[e] = (element_index >= next_vstart) & (element_index < next_vl);
-    end
-  end
-
-  reg [ 7:0] mask_offset_reg;
-  reg [31:0] body_on_reg;
-  always @(posedge clk) begin
-    if (~busy_reg | resp_src2) begin
-      mask_offset_reg <= next_base[7:0];
-      body_on_reg <= next_body_on;
-    end
-  end
-
-  reg [31:0] element_on;
-  always @(*) begin
-    for (e = 0; e < 32; e = e + 1) begin
-      element_on[e] = body_on_reg[e] & (~masked | mask_reg[mask_offset_reg+e[7:0]]);
-    end
-  end
-
-  // ONE TREE PER SEW
-  // Each tree is only as wide as its widest result, which keeps the SEW=8 and SEW=16 trees short.
-  reg [511:0] leaves8;
-  reg [511:0] leaves16;
-  reg [511:0] leaves32;
-  reg [255:0] leaves64;
-  always @(*) begin
-    for (e = 0; e < 32; e = e + 1) begin
-      leaves8[16*e+:16] = element_on[e] ?
-          {{8{red_signed & s_rd_data[8*e+7]}}, s_rd_data[8*e+:8]} : {identity[63], identity[14:0]};
-    end
-    for (e = 0; e < 16; e = e + 1) begin
-      leaves16[32*e+:32] = element_on[e] ?
-          {{16{red_signed & s_rd_data[16*e+15]}}, s_rd_data[16*e+:16]} : {identity[63], identity[30:0]};
-    end
-    for (e = 0; e < 8; e = e + 1) begin
-      leaves32[64*e+:64] = element_on[e] ?
-          {{32{red_signed & s_rd_data[32*e+31]}}, s_rd_data[32*e+:32]} : identity;
-    end
-    for (e = 0; e < 4; e = e + 1) begin
-      leaves64[64*e+:64] = element_on[e] ? s_rd_data[64*e+:64] : identity;
-    end
-  end
-
-  wire [15:0] tree8;
-  wire [31:0] tree16;
-  wire [63:0] tree32;
-  wire [63:0] tree64;
-  bv_perm_fold #(
-      .WIDTH (16),
-      .LEAVES(32)
-  ) u_fold8 (
-      .s_function(red_reg),
-      .s_leaves  (leaves8),
-      .m_value   (tree8)
+  wire [2:0] dest_width = widen_reg ? sew + 3'd1 : sew;
+  wire [1023:0] whole_data = {s_rd_upper, s_rd_data};
+  wire red_op = (op_reg == OP_REDUCE);
+  wire folded;  // every vs2 register has been folded
+  wire [63:0] reduced;
+  bv_perm_reduce u_reduce (
+      .clk             (clk),
+      .rst             (rst),
+      .s_start         (core_uop_valid & ~busy_reg),
+      .s_idle          (~busy_reg),
+      .s_start_sew     (s_uop[`BV_UOP_SEW]),
+      .s_start_vstart  (s_uop[`BV_UOP_VSTART]),
+      .s_start_vl      (s_uop[`BV_UOP_VL]),
+      .s_function      (red_reg),
+      .s_signed        (red_signed),
+      .s_sew           (sew),
+      .s_vstart        (vstart),
+      .s_vl            (vl),
+      .s_masked        (masked),
+      .s_mask_valid    (resp_mask & red_op),
+      .s_mask          (whole_data),
+      .s_initial_valid (resp_src1 & red_op),
+      .s_initial       (extend(s_rd_data[63:0], dest_width, red_signed)),
+      .s_register_valid(resp_src2 & red_op),
+      .s_register_last (resp_index_reg == last_src2),
+      .s_register      (whole_data),
+      .m_done          (folded),
+      .m_value         (reduced)
   );
-  bv_perm_fold #(
-      .WIDTH (32),
-      .LEAVES(16)
-  ) u_fold16 (
-      .s_function(red_reg),
-      .s_leaves  (leaves16),
-      .m_value   (tree16)
-  );
-  bv_perm_fold #(
-      .WIDTH (64),
-      .LEAVES(8)
-  ) u_fold32 (
-      .s_function(red_reg),
-      .s_leaves  (leaves32),
-      .m_value   (tree32)
-  );
-  bv_perm_fold #(
-      .WIDTH (64),
-      .LEAVES(4)
-  ) u_fold64 (
-      .s_function(red_reg),
-      .s_leaves  (leaves64),
-      .m_value   (tree64)
-  );
-
-  reg [63:0] group_value;
-  always @(*) begin
-    case (sew)
-      `BV_SEW_8: group_value = extend({48'd0, tree8}, 3'd1, red_signed);
-      `BV_SEW_16: group_value = extend({32'd0, tree16}, 3'd2, red_signed);
-      `BV_SEW_32: group_value = tree32;
-      default: group_value = tree64;
-    endcase
-  end
-
-  wire [ 2:0] dest_width = widen_reg ? sew + 3'd1 : sew;
-  reg  [63:0] accumulator_reg;
-  wire [63:0] initial_value = extend(s_rd_data[63:0], dest_width, red_signed);
-  // The tree result is registered before it meets the accumulator, to split the path in two.
-  reg  [63:0] group_value_reg;
-  reg         group_valid_reg;
-  reg         group_last_reg;
-  wire [63:0] folded = combine_pair(red_reg, accumulator_reg, group_value_reg);
-  reg         folded_reg;  // every vs2 group has been folded
 
   // OLD GROUPS
+  // Mask results take their old groups one at a time through the buffer. A reduction or a move
+  // in reads group 0 of the old destination alone and then the whole register into a register,
+  // and writes its groups from there. Group 0 is read alone because a single bank is found free
+  // sooner than four, and only group 0 stands between the result and its first write.
+  wire whole_old = (op_reg == OP_REDUCE) | (op_reg == OP_MOVE_IN);
+  reg [1023:0] old_whole_reg;
+  reg [3:0] old_have_reg;  // groups of the old destination held
+  reg [2:0] old_left_reg;  // groups still to merge
   bv_fifo #(
       .WIDTH  (256),
       .DEPTH  (8),
@@ -624,7 +524,7 @@ module bv_perm (
   ) u_old (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(resp_old & ~old_direct),
+      .s_valid(resp_old & ~whole_old & ~old_direct),
       .s_ready(old_ready),
       .s_data (s_rd_data),
       .m_valid(old_valid),
@@ -644,22 +544,20 @@ module bv_perm (
     if (fp_move & (sew == `BV_SEW_16) & ~&scalar[63:16]) move_value = 64'h7e00;
   end
   wire [2:0] element0_width = (op_reg == OP_MOVE_IN) ? sew : dest_width;
-  // The last fold goes straight into the merge, so element 0 can leave in the cycle it is known.
-  wire final_fold = group_valid_reg & group_last_reg;
-  wire [63:0] reduced = folded_reg ? accumulator_reg : folded;
   wire [63:0] element0_value = (op_reg == OP_MOVE_IN) ? move_value : reduced;
   wire [63:0] element0_enable = (element0_width == 3'd0) ? 64'hff :
                                 (element0_width == 3'd1) ? 64'hffff :
                                 (element0_width == 3'd2) ? 64'hffffffff : {64{1'b1}};
   wire element0_write = (write_group_reg == 2'd0) & (vstart < vl);
 
-  wire [255:0] old_group = old_valid ? old_data : s_rd_data;
+  wire [255:0] old_group = whole_old ? old_whole_reg[256*write_group_reg+:256] :
+                           old_valid ? old_data : s_rd_data;
   reg combine_ready;
   reg [255:0] merged;
   always @(*) begin
     case (op_reg)
       OP_SET, OP_LOGIC: combine_ready = new_valid;
-      OP_REDUCE: combine_ready = folded_reg | final_fold | (write_group_reg != 2'd0);
+      OP_REDUCE: combine_ready = folded | (write_group_reg != 2'd0);
       default: combine_ready = 1'b1;
     endcase
     merged = old_group;
@@ -671,8 +569,10 @@ module bv_perm (
   end
   // An old group that arrives with nothing queued ahead of it bypasses its buffer, and a merged
   // group bypasses the write buffer when that is empty, to keep vredsum inside its latency target.
-  assign combine = (old_valid | resp_old) & combine_ready & ~killed_reg & write_ready;
-  assign old_direct = combine & ~old_valid;
+  wire old_present = whole_old ? (old_left_reg != 3'd0) & old_have_reg[write_group_reg] :
+                                 (old_valid | resp_old);
+  assign combine = busy_reg & old_present & combine_ready & ~killed_reg & write_ready;
+  assign old_direct = combine & ~whole_old & ~old_valid;
   wire write_direct = combine & ~write_valid & m_wr_ready;
 
   // WRITE PORT
@@ -730,7 +630,6 @@ module bv_perm (
       index_reg <= 5'd0;
       sub_reg <= KIND_MASK;
       mask_loaded_reg <= 1'b0;
-      mask_group_reg <= 2'd0;
       old_flight_reg <= 4'd0;
       resp_index_reg <= 5'd0;
       write_group_reg <= 2'd0;
@@ -738,9 +637,8 @@ module bv_perm (
       found_reg <= 1'b0;
       count_reg <= 11'd0;
       first_reg <= 11'd0;
-      folded_reg <= 1'b0;
-      group_valid_reg <= 1'b0;
-      group_last_reg <= 1'b0;
+      old_left_reg <= 3'd0;
+      old_have_reg <= 4'd0;
       result_valid_reg <= 1'b0;
       result_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
@@ -756,9 +654,6 @@ module bv_perm (
         sub_reg <= rd_fire ? sub_next : KIND_MASK;
         mask_loaded_reg <= rd_fire & (view_mask_loaded | (kind == KIND_MASK));
       end
-      if (rd_fire & (kind == KIND_MASK)) begin
-        mask_group_reg <= rd_group;
-      end
       old_flight_reg <= old_flight_reg + {3'd0, rd_fire & (kind == KIND_OLD)} - {3'd0, resp_old};
 
       // response side
@@ -767,8 +662,8 @@ module bv_perm (
         found_reg <= 1'b0;
         count_reg <= 11'd0;
         first_reg <= {11{1'b1}};
-        folded_reg <= (in_op == OP_REDUCE) & (s_uop[`BV_UOP_VL] == 11'd0);
-        group_valid_reg <= 1'b0;
+        old_left_reg <= 3'd4;
+        old_have_reg <= 4'd0;
         write_group_reg <= 2'd0;
         writes_reg <= 3'd0;
         result_valid_reg <= 1'b0;
@@ -783,10 +678,11 @@ module bv_perm (
             first_reg <= {1'b0, resp_index_reg[1:0], lowest_index};
           end
         end
-        group_valid_reg <= resp_src2 & (op_reg == OP_REDUCE);
-        group_last_reg  <= resp_index_reg == last_src2;
-        if (group_valid_reg & group_last_reg) begin
-          folded_reg <= 1'b1;
+        if (resp_old & whole_old) begin
+          old_have_reg <= old_have_reg[0] ? 4'hf : 4'h1;
+        end
+        if (combine & whole_old) begin
+          old_left_reg <= old_left_reg - 3'd1;
         end
         if (combine) write_group_reg <= write_group_reg + 2'd1;
         if (wr_fire) writes_reg <= writes_reg + 3'd1;
@@ -827,12 +723,12 @@ module bv_perm (
       widen_reg <= in_widen;
       groups_reg <= in_groups;
     end
-    if (resp_src1 & (op_reg == OP_REDUCE)) begin
-      accumulator_reg <= initial_value;
-    end else if (group_valid_reg) begin
-      accumulator_reg <= folded;
+    if (resp_old & whole_old & ~old_have_reg[0]) begin
+      old_whole_reg[255:0] <= s_rd_data;
     end
-    group_value_reg <= group_value;
+    if (resp_old & whole_old & old_have_reg[0]) begin
+      old_whole_reg[1023:256] <= s_rd_upper;
+    end
     if (busy_reg & (op_reg == OP_MOVE_OUT) & resp_src2) begin
       result_reg <= (funct3 == `BV_OPFVV) ? (box_element | ({64{1'b1}} << (7'd8 << sew))) :
                     out_element;
@@ -937,6 +833,7 @@ module bv_perm (
   assign m_rd_preg = shuffle_busy ? shuffle_rd_preg : fred_busy ? fred_rd_preg : rd_preg;
   assign m_rd_group = shuffle_busy ? shuffle_rd_group : fred_busy ? fred_rd_group : rd_group;
   assign m_rd_zero = shuffle_busy ? shuffle_rd_zero : fred_busy ? fred_rd_zero : rd_zero;
+  assign m_rd_whole = ~shuffle_busy & ~fred_busy & core_rd_whole;
   assign m_wr_valid = shuffle_busy ? shuffle_wr_valid : fred_busy ? fred_wr_valid : core_wr_valid;
   assign m_wr_preg = shuffle_busy ? shuffle_wr_preg : fred_busy ? fred_wr_preg : core_wr_preg;
   assign m_wr_group = shuffle_busy ? shuffle_wr_group : fred_busy ? fred_wr_group : core_wr_group;
@@ -950,10 +847,42 @@ module bv_perm (
   assign m_rdone_valid = shuffle_busy ? shuffle_rdone_valid :
                          fred_busy ? fred_rdone_valid : rdone_now;
   assign m_rdone_rob = shuffle_busy ? shuffle_rdone_rob : fred_busy ? fred_rdone_rob : rob;
-  assign m_done_valid = shuffle_busy ? shuffle_done_valid : fred_busy ? fred_done_valid : done_now;
-  assign m_done_rob = shuffle_busy ? shuffle_done_rob : fred_busy ? fred_done_rob : rob;
-  assign m_done_fflags = fred_busy ? fred_done_fflags : 5'd0;
+  wire done_any = shuffle_busy ? shuffle_done_valid : fred_busy ? fred_done_valid : done_now;
+  wire [4:0] done_any_rob = shuffle_busy ? shuffle_done_rob : fred_busy ? fred_done_rob : rob;
+  wire [4:0] done_any_fflags = fred_busy ? fred_done_fflags : 5'd0;
+
+  // DONE DELAY
+  // Every engine reports done one cycle after the grant of its last write, and the sequencer
+  // writes lane 3 six cycles after the grant. The report waits here so that it follows the
+  // write in every lane.
+  localparam DONE_LAG = 6;
+  reg [DONE_LAG-1:0] done_valid_reg;
+  reg [4:0] done_rob_reg[0:DONE_LAG-1];
+  reg [4:0] done_fflags_reg[0:DONE_LAG-1];
+  integer stage;
+  always @(posedge clk) begin
+    if (rst) begin
+      done_valid_reg <= {DONE_LAG{1'b0}};
+    end else begin
+      done_valid_reg[0] <= done_any & ~(s_kill & s_kill_mask[done_any_rob]);
+      for (stage = 1; stage < DONE_LAG; stage = stage + 1) begin
+        done_valid_reg[stage] <= done_valid_reg[stage-1] &
+                                 ~(s_kill & s_kill_mask[done_rob_reg[stage-1]]);
+      end
+    end
+    done_rob_reg[0] <= done_any_rob;
+    done_fflags_reg[0] <= done_any_fflags;
+    for (stage = 1; stage < DONE_LAG; stage = stage + 1) begin
+      done_rob_reg[stage] <= done_rob_reg[stage-1];
+      done_fflags_reg[stage] <= done_fflags_reg[stage-1];
+    end
+  end
+
+  wire done_last_killed = s_kill & s_kill_mask[done_rob_reg[DONE_LAG-1]];
+  assign m_done_valid = done_valid_reg[DONE_LAG-1] & ~done_last_killed;
+  assign m_done_rob = done_rob_reg[DONE_LAG-1];
+  assign m_done_fflags = done_fflags_reg[DONE_LAG-1];
   assign m_done_vxsat = 1'b0;
-  assign m_idle = ~busy_reg & ~engine_busy;
+  assign m_idle = ~busy_reg & ~engine_busy & ~|done_valid_reg;
 
 endmodule

@@ -368,6 +368,13 @@ module tb_top;
       .cycle(cycle)
   );
 
+  bv_issue_latency issue_latency (
+      .clk         (clk),
+      .rst         (rst),
+      .cycle       (cycle),
+      .result_valid(m_result_valid)
+  );
+
   always @(satp) walker.set_satp(satp);
 
   // The reference model takes v0 while the instruction is still on offer
@@ -628,7 +635,7 @@ module tb_top;
     walker.report();
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
-    measures_missing = measure.report();
+    measures_missing = measure.report() + issue_latency.report();
     timing_errors = timing.report();
     walk_errors = check_walks();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
