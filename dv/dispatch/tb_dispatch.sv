@@ -12,7 +12,7 @@ module tb_dispatch;
   integer seed;
   integer errors = 0;
   integer cycle = 0;
-  integer mode;  // 0 random, 1 directed, 2 kills placed on releases
+  integer mode;  // 0 random, 1 directed, 2 kills placed on releases, 3 acceptance rate
 
   // DUT PORTS
   reg s_insn_valid;
@@ -521,7 +521,7 @@ module tb_dispatch;
           vs1 = 2;
           o.flags = F_RESERVED;
         end
-        o.no_vtype = 1;
+        // vill traps a whole-register move too, as Spike does
         o.src1 = SRC_NONE;
         o.scalar_kind = 2;
       end
@@ -1400,6 +1400,7 @@ module tb_dispatch;
   endfunction
 
   function automatic int delay(int id);
+    if (mode == 3) return 2;
     if (ins_long[id]) return 150 + rnd(150);
     return (rnd(8) == 0) ? 5 + rnd(40) : 1 + rnd(4);
   endfunction
@@ -1448,6 +1449,8 @@ module tb_dispatch;
   integer sent_limit;
   integer long_phase = 0;
   integer wide_phase = 0;
+  integer rate_cycles = 0;  // cycles of the rate window
+  integer rate_accepts = 0;  // instructions accepted in it
   integer uop_stall = 0;
   integer dones_seen = 0;
   integer results_seen = 0;
@@ -1503,6 +1506,17 @@ module tb_dispatch;
     pick = rnd(100);
     if (mode == 1 && long_phase) begin
       o = make_op(0, 0);
+    end else if (mode == 3) begin
+      // unmasked vadd.vv at e64, m1 behind one vsetvli, one micro-op each
+      if (!spec_vill && spec_lmul == 0 && spec_sew == 3) begin
+        o = make_op(0, 0);
+        o.bits[25] = 1'b1;
+      end else begin
+        o = make_cfg();
+        o.name = "vsetvli";
+        o.flags = 0;
+        o.bits = {1'b0, 11'b00000011000, 5'd0, 3'b111, 5'd1, `BV_OP_V};
+      end
     end else if (wide_phase) begin
       // vsetvli x1, x0, e8, m8 then vadd.vv v8, v16, v24 style traffic that drains the free list
       if (!spec_vill && spec_lmul == 3 && spec_sew == 0) begin
@@ -1532,7 +1546,7 @@ module tb_dispatch;
         {$urandom, $urandom} : {56'd0, 1'b0, 1'b0, rnd(25) == 0 ? 3'd4 + 3'(rnd(4)) : 3'(rnd(4)),
                                 (rnd(8) == 0) ? 3'd4 : 3'(rnd(4))};
     ins_frs1[id] = {$urandom, $urandom};
-    ins_vstart[id] = (rnd(8) == 0 && !wide_phase) ? rnd(300) : 0;
+    ins_vstart[id] = (rnd(8) == 0 && !wide_phase && mode != 3) ? rnd(300) : 0;
     ins_tag[id] = next_tag;
     next_tag = (next_tag + 1) % 256;
     ins_state[id] = 0;
@@ -1824,6 +1838,10 @@ module tb_dispatch;
     end
 
     // accepted instruction
+    if (mode == 3 && cycle >= 200 && cycle < 2200) begin
+      rate_cycles++;
+      if (s_insn_valid && s_insn_ready) rate_accepts++;
+    end
     if (s_insn_valid && s_insn_ready) begin
       if (s_kill) fail("instruction driven in a kill cycle");
       accept(pending_id);
@@ -2045,18 +2063,18 @@ module tb_dispatch;
     else if (mode == 0 && rnd(400) == 0) s_kill = 1;
 
     // retire the oldest reported instruction
-    if (!hold_retire && !(stop_send && !s_kill) && rnd(3) != 0) begin
+    if (!hold_retire && !(stop_send && !s_kill) && (mode == 3 || rnd(3) != 0)) begin
       id = next_retire;
       while (id < n_ins && ins_state[id] == 4) id++;
       if (id < n_ins && ins_state[id] == 1) s_retire_valid = 1;
     end
     if (stop_send && !s_kill) s_retire_valid = 0;
 
-    m_status_ready = (rnd(5) != 0);
+    m_status_ready = (mode == 3) || (rnd(5) != 0);
     if (mode == 0 && m_status_valid && rnd(60) == 0) s_kill = 1;
-    m_uop_ready = (uop_stall > 0) ? 0 : (rnd(6) != 0);
+    m_uop_ready = (uop_stall > 0) ? 0 : (mode == 3 || rnd(6) != 0);
     if (uop_stall > 0) uop_stall--;
-    else if (rnd(300) == 0) uop_stall = 30 + rnd(60);
+    else if (mode != 3 && rnd(300) == 0) uop_stall = 30 + rnd(60);
 
     // instruction stream
     if (s_kill) begin
@@ -2064,7 +2082,7 @@ module tb_dispatch;
       if (pending_id >= 0) ins_state[pending_id] = 4;
       pending_id = -1;
     end else if (!s_insn_valid || pending_id < 0) begin
-      if (!stop_send && n_ins < sent_limit && rnd(5) != 0) begin
+      if (!stop_send && n_ins < sent_limit && (mode == 3 || rnd(5) != 0)) begin
         new_instruction();
         s_insn_valid = 1;
         s_insn_bits = ins_op[pending_id].bits;
@@ -2272,6 +2290,11 @@ module tb_dispatch;
              cov_release_recovery);
     if (mode == 2 && (cov_release_kill == 0 || cov_release_recovery == 0 || cov_kill_retire == 0))
       fail("a kill never met a release in its kill or recovery cycle, or a retirement");
+    if (mode == 3) begin
+      $display("MEASURE dispatch_rate %0d instructions in %0d cycles", rate_accepts, rate_cycles);
+      if (rate_cycles == 0 || rate_accepts * 100 < rate_cycles * 95)
+        fail("fewer than 0.95 instructions accepted a cycle");
+    end
     if (errors == 0 && dones_seen > 100) $display("PASS tb_dispatch seed=%0d", seed);
     else $display("FAIL tb_dispatch seed=%0d errors=%0d", seed, errors);
     if (errors != 0) $error("FAIL");
