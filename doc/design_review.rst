@@ -61,7 +61,8 @@ says so, and its rule is already in the specification.
        (``BV_UOP_PD``, ``BV_UOP_P2``, ``BV_UOP_PM``).
      - ``top_load_segment``, ``top_load_gather_slow_walker`` and their kill
        variants; ``dispatch_random_s1`` to ``_s3`` (register counts and
-       index lists). Segment stores are not built.
+       index lists); ``top_store_segment``, ``top_store_segment_fault`` and
+       ``store_segments`` for the store side.
    * - 6
      - Unordered scatter with duplicate indices: Spike writes in element
        order, the unit may not.
