@@ -1,28 +1,36 @@
 #!/usr/bin/env bash
-# Runs the random program of every seed in SEEDS with the plusargs in ARGS.
+# Runs the random program of every seed in SEEDS with the plusargs in ARGS,
+# JOBS at a time. KIND names the program family (randall by default, rand or randx).
 set -u
 root=${BV_ROOT:-$(cd "$(dirname "$0")/../.." && pwd)}
 export BV_ROOT=$root
 : "${SIM_RUN:?SIM_RUN is not set}"
-passed=0
-failed=0
-failures=()
-for seed in ${SEEDS:?SEEDS is not set}; do
-  dir=$root/build/random/run_$seed
+export kind=${KIND:-randall}
+export ARGS=${ARGS:-}
+
+# ONE SEED
+run_seed() {
+  local seed=$1
+  local dir=$root/build/random/run_${kind}_$seed
+  local command
   mkdir -p "$dir"
   command=${SIM_RUN//@LIST@/$root/dv/top/tb_top.f}
   command=${command//@TOP@/tb_top}
   command=${command//@SEED@/$seed}
   (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $command +seed="$seed" \
-    +program=../../programs/rand_$seed ${ARGS:-} >sim.log 2>&1)
+    +program=../../programs/${kind}_$seed $ARGS >sim.log 2>&1)
   if [ $? -eq 0 ] && grep -q '^PASS' "$dir/sim.log"; then
-    passed=$((passed + 1))
-    echo "rand_$seed pass"
+    echo "${kind}_$seed pass"
   else
-    failed=$((failed + 1))
-    failures+=("rand_$seed")
-    echo "rand_$seed FAIL (build/random/run_$seed/sim.log)"
+    echo "${kind}_$seed FAIL (build/random/run_${kind}_$seed/sim.log)"
   fi
-done
+}
+export -f run_seed
+export root
+
+# SUMMARY
+results=$(printf '%s\n' ${SEEDS:?SEEDS is not set} | xargs -P "${JOBS:-1}" -I{} bash -c 'run_seed {}' | tee /dev/stderr)
+passed=$(grep -c ' pass$' <<<"$results")
+failed=$(grep -c ' FAIL ' <<<"$results")
 echo "random: $passed passed, $failed failed"
-[ $failed -eq 0 ] || { echo "failed: ${failures[*]}"; exit 1; }
+[ "$failed" -eq 0 ] || { echo "failed: $(grep ' FAIL ' <<<"$results" | cut -d' ' -f1 | tr '\n' ' ')"; exit 1; }
