@@ -453,6 +453,8 @@ module bv_tlm
     if (index8 < 1 || index8 > 64) return 1'b0;
     if (vd % data_regs != 0 || vs2 % index_regs != 0) return 1'b0;
     if (!fields_fit(vd, nf, data8)) return 1'b0;
+    // a store reads both groups, so they may overlap each other and v0
+    if (insn.kind == KIND_STORE) return 1'b1;
     if (!insn.bits[25] && vd == 0) return 1'b0;
     if (!overlap(vd, nf * data_regs, vs2, index_regs)) return 1'b1;
     if (nf > 1) return 1'b0;
