@@ -378,7 +378,9 @@ module tb_top;
       bytes   = s_insn_bits[14:12] == 3'b000 ? 1 : 1 << s_insn_bits[13:12];
       offsets = new[8192 / (8 * bytes)];
       foreach (offsets[i]) begin
-        bit [63:0] word = '0;
+        // static in this block, so it is cleared here and not in its declaration
+        bit [63:0] word;
+        word = '0;
         for (int b = 0; b < bytes; b++) word[b*8+:8] = insn_index[(i*bytes+b)*8+:8];
         offsets[i] = word;
       end
