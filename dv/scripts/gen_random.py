@@ -1160,7 +1160,15 @@ class Generator(BasicGenerator):
             return False
         size = eew // 8
         span = max(1, self.vl) * size * fields
-        offset = self.placed(span, size)
+        if fields == 1:
+            offset = self.placed(span, size)
+        else:
+            # A page end inside a segment would let Spike write the fields below
+            # the fault past the trimmed vl, which the spec allows and the unit
+            # need not do, so page ends fall between segments.
+            boundary = PAGE * self.rng.randrange(1, WINDOW_PAGES)
+            offset = boundary - size * fields * self.rng.randrange(max(1, self.vl) + 1)
+            offset = max(0, offset)
         self.base(offset)
         if self.chance(40):
             # unmap a page the load reaches late, so that it trims vl instead of trapping
