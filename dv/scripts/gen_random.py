@@ -685,9 +685,6 @@ class Generator(BasicGenerator):
     def fp_register(self):
         return "f%d" % self.rng.randrange(8)
 
-    def vlmax(self):
-        return int(VLEN * self.lmul_value() / self.sew)
-
     # VTYPE
     def set_vtype(self):
         sew = self.rng.choice(SEWS)
