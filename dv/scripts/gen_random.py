@@ -623,6 +623,7 @@ FP_SPECIAL = {
 }
 
 INDEX_TABLE = 1024
+ZERO_STRIDE_STORE = 128
 INDEX_LIMIT = WINDOW - 2 * PAGE
 NAMES = {0.125: "mf8", 0.25: "mf4", 0.5: "mf2", 1: "m1", 2: "m2", 4: "m4", 8: "m8"}
 
@@ -1011,13 +1012,16 @@ class Generator(BasicGenerator):
                 self.check_store(1)
         return True
 
-    def stride(self, size, extent):
-        """A stride in bytes and the window offset of element 0, or None when none fits."""
+    def stride(self, size, extent, store):
+        """A stride in bytes, the window offset of element 0 and the bytes reached."""
         count = max(1, self.vl)
         choices = [0, size, 2 * size, -size, 3 * size, -5 * size, extent, 9 * extent, 520,
                    PAGE, -PAGE - extent, size * self.rng.randrange(-64, 65)]
+        # Each write to the same bytes waits for the B of the one before, so a
+        # long zero-stride store outlasts the core model's progress timeout.
         fitting = [stride for stride in choices
-                   if abs(stride) * (count - 1) + extent <= WINDOW and stride % size == 0]
+                   if abs(stride) * (count - 1) + extent <= WINDOW and stride % size == 0
+                   and (stride != 0 or not store or count <= ZERO_STRIDE_STORE)]
         stride = self.rng.choice(fitting)
         reach = abs(stride) * (count - 1)
         if stride >= 0:
@@ -1034,7 +1038,7 @@ class Generator(BasicGenerator):
         store = self.chance(45)
         masked = self.chance(30)
         size = eew // 8
-        stride, offset, first, last = self.stride(size, size)
+        stride, offset, first, last = self.stride(size, size, store)
         self.base(offset)
         self.emit("li         a1, %d" % stride)
         self.fault(first, last)
@@ -1122,7 +1126,7 @@ class Generator(BasicGenerator):
             offset = self.placed(span, size)
             first, last = offset, offset + span - 1
         elif mode == "strided":
-            stride, offset, first, last = self.stride(size, segment)
+            stride, offset, first, last = self.stride(size, segment, store)
         else:
             offset = self.rng.randrange(0, WINDOW - self.index_limit(eew) - 64, 8)
             first, last = offset, offset + self.index_limit(eew) + 63
