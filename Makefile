@@ -58,9 +58,9 @@ PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fi
                  $(wildcard dv/tests/fixtures/*.inc dv/tests/cases/*.inc)
 PROGRAM_NAMES  = $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
 
-# Random programs: randall_N draws from every class the unit implements,
-# randx_N adds the classes still trapped by dispatch, and rand_N keeps the
-# first, smaller mix of the older CI seeds. The tests name the CI seeds, and
+# Random programs: randall_N draws from every class the unit implements
+# (randlong_N with 500 steps), randx_N adds the classes still trapped by
+# dispatch, and rand_N keeps the first, smaller mix of the older CI seeds. The tests name the CI seeds, and
 # RANDOM_SEEDS picks further ones for make random.
 RANDOM_DIR     = build/random
 RANDOM_LENGTH ?= 300
@@ -68,7 +68,7 @@ RANDOM_SEEDS  ?= 101 102 103 104 105 106 107 108
 RANDOM_ARGS   ?= +kill_permille=15 +wrong_path=4 +l2_lat_min=1 +l2_lat_max=60 +l2_stall=25
 RANDOM_KIND   ?= randall
 RANDOM_JOBS   ?= 1
-RANDOM_TESTED  = $(sort $(filter rand_% randall_% randx_%,$(notdir $(shell sed -n 's/.*+program=\([^ ]*\).*/\1/p' dv/*/tests.txt))))
+RANDOM_TESTED  = $(sort $(filter rand_% randall_% randlong_% randx_%,$(notdir $(shell sed -n 's/.*+program=\([^ ]*\).*/\1/p' dv/*/tests.txt))))
 
 .PHONY: programs random
 .SECONDARY:
@@ -92,6 +92,10 @@ $(RANDOM_DIR)/rand_%.S: dv/scripts/gen_random.py
 $(RANDOM_DIR)/randall_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(RANDOM_DIR)
 	python3 dv/scripts/gen_random.py --seed $* --length $(RANDOM_LENGTH) -o $@
+
+$(RANDOM_DIR)/randlong_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(RANDOM_DIR)
+	python3 dv/scripts/gen_random.py --seed $* --length 500 -o $@
 
 $(RANDOM_DIR)/randx_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(RANDOM_DIR)
