@@ -62,10 +62,12 @@ PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fi
                  $(wildcard dv/tests/fixtures/*.inc dv/tests/cases/*.inc)
 PROGRAM_NAMES  = $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
 
-# Random programs: randall_N draws from every class the unit implements
-# (randlong_N with 500 steps), randx_N adds the classes still trapped by
-# dispatch, and rand_N keeps the first, smaller mix of the older CI seeds. The tests name the CI seeds, and
-# RANDOM_SEEDS picks further ones for make random.
+# Random programs: randall_N draws from every class the unit implements except
+# segment stores and slides, gathers, compress and iota above LMUL 1 (randlong_N
+# with 500 steps), randx_N adds those two, and rand_N keeps the first, smaller
+# mix of the older CI seeds. Each mix keeps its programs as they were when its
+# tests were added. The tests name the CI seeds, and RANDOM_SEEDS picks further
+# ones for make random.
 RANDOM_DIR     = build/random
 RANDOM_LENGTH ?= 300
 RANDOM_SEEDS  ?= 101 102 103 104 105 106 107 108

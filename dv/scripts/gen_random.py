@@ -536,8 +536,8 @@ CLASSES = (
     ("scalar", 3),
 )
 
-# Instructions that dispatch still traps. Each is offered only when its switch
-# is on, by --with NAME or --future, and moves into the default by setting it here.
+# Classes that the default mix leaves out, so that the programs of its existing
+# seeds stay as they were. Each is offered by --with NAME, and all by --future.
 FEATURES = {
     "segment_store": False,
     "grouped_permute": False,
@@ -1337,9 +1337,9 @@ def main():
     parser.add_argument("--mix", choices=["full", "basic"], default="full",
                         help="basic is the first mix, which the older CI seeds keep")
     parser.add_argument("--with", dest="features", action="append", default=[],
-                        choices=sorted(FEATURES), help="offer one class that dispatch still traps")
+                        choices=sorted(FEATURES), help="offer one class that the default mix leaves out")
     parser.add_argument("--future", action="store_true",
-                        help="offer every class that dispatch still traps")
+                        help="offer every class that the default mix leaves out")
     parser.add_argument("--length", type=int, default=300)
     parser.add_argument("-o", "--output", required=True)
     arguments = parser.parse_args()
