@@ -1238,7 +1238,11 @@ segment for segment accesses. It runs in four parts:
 Records, read tracking and old values carry the load's generation or buffer
 half, so the write side finishes one load while the front translates and
 requests the next. Records of a load killed on the front alone are dropped
-when they reach the head, and the memory port drops their beats. The load's
+when they reach the head, and the memory port drops their beats. Such
+records can sit ahead of the records of the load sent again after the kill,
+so the write side never takes a head that holds one as the end of its
+stream. It waits for them to drain, or it would write old values alone and
+leave the new load's beats to the next load. The load's
 hull for the store check is the union of the pages in its table, and it
 blocks younger stores until the write side has taken every beat of the load.
 

@@ -580,7 +580,10 @@ module bv_load_gather #(
   wire steer_done;
   wire back_load;
   wire next_slot = back_active_reg ? ~back_slot_reg : 1'b0;
-  wire back_r_quiet = ~back_same_reg | (r_quiet & running);
+  // Records of a load killed on the front alone can still sit ahead of the records of the
+  // load sent again after it. The write side waits for them to drain before it takes an empty
+  // head as the end of its stream, or it would flush its groups with old values alone.
+  wire back_r_quiet = (~back_same_reg | (r_quiet & running)) & ~elem_dead;
   wire back_r_finished = ~back_same_reg | (r_finished & running);
 
   bv_load_steer u_steer (

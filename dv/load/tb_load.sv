@@ -783,6 +783,8 @@ module tb_load;
   int stat_trims = 0;
   int stat_gather_overlap = 0;  // cycles with a gather written while the next one issues
   int stat_gather_front_kills = 0;
+  int stat_resent_behind_dead = 0;  // cycles with records of a killed send ahead of a live load
+  bit resent_running = 1'b0;
 
   always @(posedge clk) begin
     if (!rst && u_dut.u_gather.back_active_reg && !u_dut.u_gather.back_same_reg &&
@@ -790,6 +792,9 @@ module tb_load;
       stat_gather_overlap++;
       if (u_dut.u_gather.kill_now && !u_dut.u_gather.kill_back) stat_gather_front_kills++;
     end
+    if (!rst && resent_running && u_dut.u_gather.elem_dead && u_dut.u_gather.active &&
+        u_dut.u_gather.back_active_reg)
+      stat_resent_behind_dead++;
   end
 
   function automatic bit [2:0] width_code(int eew_log);
@@ -1364,6 +1369,51 @@ module tb_load;
     stat_pairs++;
   endtask
 
+  // A strided load killed on the front alone once all its elements are queued behind an older
+  // one that waits on slow memory, then sent again at once with the same ROB index. The
+  // records of the killed send are still ahead of the new ones when the older load finishes.
+  task automatic run_resent(load_t first, load_t second);
+    int guard = 0;
+    first.bank = 0;
+    second.bank = 1;
+    first.rob = $urandom_range(0, 14);
+    second.rob = first.rob + $urandom_range(1, 16);
+    memory_fixed(150);
+    prepare_registers();
+    pair_running = 1'b1;
+    resent_running = 1'b1;
+    oldest_rob = first.rob;
+    send(first);
+    send(second);
+    while (guard++ < 2000 && !(u_dut.u_gather.running && u_dut.u_gather.r_finished &&
+                               u_dut.u_gather.back_active_reg && !u_dut.u_gather.back_same_reg))
+      @(posedge clk);
+    if (guard < 2000) begin
+      kill <= 1'b1;
+      kill_mask <= 32'd1 << second.rob;
+      @(posedge clk);
+      kill <= 1'b0;
+      kill_mask <= 0;
+      stat_killed++;
+      send(second);
+    end
+    guard = 0;
+    while (guard < 20000 && (rob_done[first.rob] == 0 || rob_done[second.rob] == 0)) begin
+      @(posedge clk);
+      guard++;
+      if (rob_done[first.rob] != 0) oldest_rob = second.rob;
+    end
+    repeat (RF_LATENCY + 40) @(posedge clk);
+    pair_running = 1'b0;
+    resent_running = 1'b0;
+    memory_random();
+    if (guard >= 20000) stuck("a re-sent gather never finished");
+    check_load(first);
+    check_load(second);
+    stat_loads += 2;
+    stat_pairs++;
+  endtask
+
   // BANDWIDTH
   task automatic measure(int eew_log);
     load_t ld;
@@ -1656,6 +1706,24 @@ module tb_load;
       end
     end
 
+    $display("strided loads sent again after a kill behind a slow one");
+    for (int n = 0; n < 8; n++) begin
+      load_t second;
+      for (int k = 0; k < 2; k++) begin
+        random_general(ld, KIND_STRIDED);
+        ld.nf = 1;
+        ld.eew_log = 0;
+        ld.emul_log = -3;
+        ld.nreg = 1;
+        ld.vl = $urandom_range(4, 16);
+        ld.vstart = 0;
+        ld.base = MEGA_VA + ($urandom_range(0, 4095) & ~((64'd1 << ld.eew_log) - 1));
+        ld.stride = longint'($urandom_range(1, 40)) << ld.eew_log;
+        if (k == 0) second = ld;
+      end
+      run_resent(ld, second);
+    end
+
     u_walker.report();
     $display(
         "loads: %0d checked, %0d trapped, %0d killed, %0d bytes from memory, %0d store queries blocked, %0d pairs",
@@ -1665,8 +1733,10 @@ module tb_load;
     $display("store queries blocked on a translated line not yet read: %0d", stchk_held_blocked);
     $display("two gathers in flight for %0d cycles, %0d kills of the younger alone, %0d vl trims",
              stat_gather_overlap, stat_gather_front_kills, stat_trims);
+    $display("records of a killed gather ahead of its new send for %0d cycles",
+             stat_resent_behind_dead);
     if (stat_overlap < 500 || stat_front_kills == 0 || stat_gather_overlap < 500 ||
-        stat_gather_front_kills == 0) begin
+        stat_gather_front_kills == 0 || stat_resent_behind_dead == 0) begin
       $error("too little overlap of two loads to judge");
       errors++;
     end
