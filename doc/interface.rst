@@ -573,12 +573,16 @@ at element 0 traps. One that faults at element i > 0 does not trap, reports
 
 A segment access that faults in segment i reports vstart = i with the
 address of the first faulting field as tval. A segment load writes no field
-of segment i. Spike writes the fields of segment i below the faulting one
-before it traps. Those bytes are rewritten when the access resumes at
-vstart = i, so the comparison with Spike takes either Spike's value or the
-value before the instruction for them, and requires Spike's value for every
-other byte. A segment store writes the fields of segment i below the faulting
-one, as Spike does, and writes them again when it resumes at vstart = i.
+of segment i. It may read the fields of segment i below the faulting field,
+because all memory is idempotent main memory, but it never reads the
+faulting field, a field above it or a later segment.
+
+Spike writes the fields of segment i below the faulting one before it traps.
+Those bytes are rewritten when the access resumes at vstart = i, so the
+comparison with Spike takes either Spike's value or the value before the
+instruction for them, and requires Spike's value for every other byte. A
+segment store writes the fields of segment i below the faulting one, as Spike
+does, and writes them again when it resumes at vstart = i.
 
 Instructions
 ------------

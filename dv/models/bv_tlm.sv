@@ -40,6 +40,7 @@ package bv_tlm_pkg;
     int fields = 1;  // segment accesses count one element per field
     int evl;  // elements the instruction spans
     int limit;  // elements below this may be accessed
+    int read_limit;  // loads: elements below this may be read
     bit masked;
     bit mask_known;
     bit [1023:0] mask;
@@ -75,6 +76,11 @@ package bv_tlm_pkg;
 
     function bit maybe(int element);
       return element >= vstart && element < limit &&
+          (!masked || !mask_known || mask[element/fields]);
+    endfunction
+
+    function bit may_read(int element);
+      return element >= vstart && element < read_limit &&
           (!masked || !mask_known || mask[element/fields]);
     endfunction
 
@@ -541,6 +547,7 @@ module bv_tlm
       end
       insn.evl    = insn.legal ? element_count(insn) : 0;
       insn.limit  = insn.evl;
+      insn.read_limit = insn.evl;
       insn.masked = !s_insn_bits[25];
       if (insn.masked && pending_masks.exists(insn.tag)) begin
         insn.mask_known = 1'b1;
@@ -584,6 +591,19 @@ module bv_tlm
     return store ? `BV_CAUSE_ST_PAGE : `BV_CAUSE_LD_PAGE;
   endfunction
 
+  // Reads of a segment load may reach the fields of the faulting segment below its
+  // lowest faulting field, although none of them is written.
+  function automatic int segment_read_limit(insn_record insn, int segment);
+    bit faults;
+    int first = segment * insn.fields;
+    if (first >= insn.evl) return insn.evl;
+    for (int f = 0; f < insn.fields; f++) begin
+      void'(fault_cause(insn, first + f, faults));
+      if (faults) return first + f;
+    end
+    return first;
+  endfunction
+
   task automatic check_status(insn_record insn);
     int index = m_status_vstart;
     bit faults;
@@ -599,6 +619,7 @@ module bv_tlm
     if (m_status_trap && m_status_cause == `BV_CAUSE_ILLEGAL) begin
       insn.trapped = 1'b1;
       insn.limit   = 0;
+      insn.read_limit = 0;
       if (insn.kind != KIND_OTHER && insn.legal)
         flag(insn, "reported illegal, legal as a memory access");
       if (m_status_vstart != insn.vstart)
@@ -635,7 +656,10 @@ module bv_tlm
           m_status_vl * insn.fields >= insn.evl)
         flag(insn, $sformatf("vl trimmed to %0d from %0d, vstart %0d", m_status_vl,
                              insn.evl / insn.fields, insn.vstart / insn.fields));
-      else insn.limit = m_status_vl * insn.fields;
+      else begin
+        insn.limit = m_status_vl * insn.fields;
+        insn.read_limit = segment_read_limit(insn, m_status_vl);
+      end
       spec_vl = m_status_vl;
       insn.vl_after = m_status_vl;
     end
@@ -663,6 +687,8 @@ module bv_tlm
       // A segment store keeps the fields below the faulting one, as Spike does.
       insn.limit = insn.kind == KIND_STORE ? index : m_status_vstart * insn.fields;
       if (insn.limit > insn.evl) insn.limit = insn.evl;
+      insn.read_limit = insn.kind == KIND_LOAD ? segment_read_limit(insn, m_status_vstart) :
+          insn.limit;
     end
 
     // every element below the limit must translate
@@ -677,11 +703,11 @@ module bv_tlm
       end
     end
 
-    // freeze the addresses, and nothing above the limit may have been read
+    // freeze the addresses, and nothing at or above the faulting element may have been read
     for (int e = 0; e < insn.evl; e++) begin
-      if (e >= insn.limit && insn.issued[e] != 0)
-        flag(insn, $sformatf("element %0d read above the trap at %0d", e, insn.limit));
-      insn.pa[e] = insn.maybe(e) ? physical(insn, e) : -1;
+      if (e >= insn.read_limit && insn.issued[e] != 0)
+        flag(insn, $sformatf("element %0d read above the trap at %0d", e, insn.read_limit));
+      insn.pa[e] = insn.may_read(e) ? physical(insn, e) : -1;
     end
     insn.frozen = 1'b1;
 
@@ -734,11 +760,11 @@ module bv_tlm
       // a beat is read again when elements of other lines come between.
       bit run = insn.mode inside {MODE_STRIDED, MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED} ||
           insn.fields > 1;
-      if (insn.kind != KIND_LOAD || insn.trapped && insn.limit == 0) continue;
-      for (int e = insn.vstart; e < insn.limit; e++) begin
+      if (insn.kind != KIND_LOAD || insn.trapped && insn.read_limit == 0) continue;
+      for (int e = insn.vstart; e < insn.read_limit; e++) begin
         longint signed addr;
         bit inside_read;
-        if (!insn.maybe(e)) continue;
+        if (!insn.may_read(e)) continue;
         addr = physical(insn, e);
         inside_read = addr >= 0 && addr >= low && addr + insn.eew_bytes <= high;
         if (run && read.elements.size() != 0 && (!inside_read || insn.issued[e] != 0)) break;
@@ -777,7 +803,7 @@ module bv_tlm
 
   function automatic bit explained_by_ghost(longint unsigned low, longint unsigned high);
     foreach (ghosts[i]) begin
-      for (int e = ghosts[i].vstart; e < ghosts[i].limit; e++) begin
+      for (int e = ghosts[i].vstart; e < ghosts[i].read_limit; e++) begin
         longint signed addr = physical(ghosts[i], e);
         if (addr >= 0 && addr >= low && addr + ghosts[i].eew_bytes <= high) return 1'b1;
       end
@@ -985,11 +1011,11 @@ module bv_tlm
       flag(insn, $sformatf("done carries tag %0h", m_done_tag));
     insn.done = 1'b1;
     if (insn.kind == KIND_LOAD) begin
-      for (int e = insn.vstart; e < insn.limit; e++) begin
+      for (int e = insn.vstart; e < insn.read_limit; e++) begin
         string problem = "";
         if (insn.issued[e] > 1)
           problem = $sformatf("element %0d read %0d times", e, insn.issued[e]);
-        else if (insn.sure(e) && insn.issued[e] == 0)
+        else if (e < insn.limit && insn.sure(e) && insn.issued[e] == 0)
           problem = $sformatf("element %0d never read", e);
         else if (insn.issued[e] != 0 && !insn.answered[e])
           problem = $sformatf("done before element %0d was answered", e);
