@@ -575,14 +575,18 @@ A segment access that faults in segment i reports vstart = i with the
 address of the first faulting field as tval. A segment load writes no field
 of segment i. It may read the fields of segment i below the faulting field,
 because all memory is idempotent main memory, but it never reads the
-faulting field, a field above it or a later segment.
+faulting field, a field above it or a later segment. The same holds for a
+fault-only-first segment load trimmed to vl = i, which leaves every field of
+segment i and above undisturbed as tail.
 
-Spike writes the fields of segment i below the faulting one before it traps.
-Those bytes are rewritten when the access resumes at vstart = i, so the
-comparison with Spike takes either Spike's value or the value before the
-instruction for them, and requires Spike's value for every other byte. A
-segment store writes the fields of segment i below the faulting one, as Spike
-does, and writes them again when it resumes at vstart = i.
+Spike writes the fields of segment i below the faulting one before it traps
+or trims. After a trap those bytes are rewritten when the access resumes at
+vstart = i, so the comparison with Spike takes either Spike's value or the
+value before the instruction for them, and requires Spike's value for every
+other byte. After a trim the comparison takes the value before the
+instruction for them, as the specification permits either. A segment store
+writes the fields of segment i below the faulting one, as Spike does, and
+writes them again when it resumes at vstart = i.
 
 Instructions
 ------------

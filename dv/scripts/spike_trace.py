@@ -61,6 +61,38 @@ def is_fault_only_first(bits):
     return (bits & 0x7F) == 0x07 and ((bits >> 26) & 3) == 0 and ((bits >> 20) & 0x1F) == 0x10
 
 
+def keep_trimmed_tail(machine, bits, writes):
+    """Register writes of a fault-only-first load with the elements from its new vl up to the
+    old one put back to their values before it. Spike writes the fields of the trimming
+    segment below the faulting one, which the specification permits, but the unit leaves
+    every element at or past the new vl undisturbed."""
+    written = dict(writes)
+    if "c3104_vl" not in written:
+        return writes
+    new_vl = int(written["c3104_vl"], 16)
+    eew_bytes = {0: 1, 5: 2, 6: 4, 7: 8}[(bits >> 12) & 7]
+    sew_bytes = 1 << ((machine.vtype >> 3) & 7)
+    lmul_eighths = {0: 8, 1: 16, 2: 32, 3: 64, 5: 1, 6: 2, 7: 4}[machine.vtype & 7]
+    field_registers = max(1, lmul_eighths * eew_bytes // sew_bytes // 8)
+    fields = ((bits >> 29) & 7) + 1
+    vd = (bits >> 7) & 0x1F
+    register_bytes = VLEN_HEX // 2
+    values = {}
+    for key, value_text in writes:
+        if key[0] == "v":
+            values[int(key[1:])] = int(value_text, 16)
+    for field in range(fields):
+        for element in range(new_vl, machine.vl):
+            start = element * eew_bytes
+            register = vd + field * field_registers + start // register_bytes
+            if register not in values:
+                continue
+            mask = ((1 << (8 * eew_bytes)) - 1) << (8 * (start % register_bytes))
+            values[register] = (values[register] & ~mask) | (machine.v[register] & mask)
+    return [(key, "%x" % values[int(key[1:])]) if key[0] == "v" else (key, value_text)
+            for key, value_text in writes]
+
+
 def scalar_load_bytes(bits, length):
     """Access size of a scalar integer or FP load, or 0 for any other instruction."""
     if length == 4:
@@ -327,6 +359,8 @@ def main():
                 if vector:
                     pending = new_record(machine, sequence, pc, bits, priv)
                     sequence += 1
+                if vector and is_fault_only_first(bits):
+                    writes = keep_trimmed_tail(machine, bits, writes)
                 for key, value_text in writes:
                     machine.apply(key, value_text)
                 # Spike logs virtual addresses, the image and the core model want physical

@@ -1,9 +1,8 @@
 // vlseg3e8ff.v whose segment 21 straddles the end of a mapped page into an
-// unmapped one. The load trims vl to 21 without a trap. Spike writes field 0
-// of segment 21 (element 21 of v8), which lies past the new vl. The spec
-// lets a fault-only-first load update elements between the new and the old
-// vl, so either value is correct there, but the testbench compares with
-// Spike exactly.
+// unmapped one. The load trims vl to 21 without a trap and must leave every
+// field of segment 21 undisturbed. Spike writes field 0 of segment 21
+// (element 21 of v8), which the spec permits, so the trace takes the old
+// value there, and only the body is stored to memory.
 #include "bv_test.h"
 
 TEST_BEGIN(PRIV_S)
@@ -20,7 +19,7 @@ TEST_BEGIN(PRIV_S)
     csrr       t4, vl
     sd         t4, 0(a1)
     addi       a1, a1, 64
-    vs4r.v     v8, (a1)
+    vsseg3e8.v v8, (a1)
     TEST_PASS
 
 // TRAP HANDLER
