@@ -1238,11 +1238,11 @@ segment for segment accesses. It runs in four parts:
 Records, read tracking and old values carry the load's generation or buffer
 half, so the write side finishes one load while the front translates and
 requests the next. Records of a load killed on the front alone are dropped
-when they reach the head, and the memory port drops their beats. Such
-records can sit ahead of the records of the load sent again after the kill,
-so the write side never takes a head that holds one as the end of its
-stream. It waits for them to drain, or it would write old values alone and
-leave the new load's beats to the next load. The load's
+when they reach the head, and the memory port drops their beats. The front
+takes no new load until they have drained, because the write side would
+take them, queued ahead of the new load's records, for the end of its stream
+and write old values alone, and a few kills in a row would bring the 2-bit
+generation round to theirs. The load's
 hull for the store check is the union of the pages in its table, and it
 blocks younger stores until the write side has taken every beat of the load.
 

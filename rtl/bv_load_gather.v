@@ -208,6 +208,10 @@ module bv_load_gather #(
   reg [LINE_W-1:0] back_hull_low_reg;
   reg [LINE_W-1:0] back_hull_high_reg;
   reg back_hull_valid_reg;
+  reg [6:0] front_elems_reg;  // records queued by the front load
+  reg [6:0] front_tracks_reg;
+  reg [6:0] dead_elems_reg;  // records of loads killed on the front alone
+  reg [6:0] dead_tracks_reg;
 
   wire active = (state_reg != ST_IDLE);
   wire kill_now = s_kill & s_kill_mask[rob_reg] & active;
@@ -580,10 +584,7 @@ module bv_load_gather #(
   wire steer_done;
   wire back_load;
   wire next_slot = back_active_reg ? ~back_slot_reg : 1'b0;
-  // Records of a load killed on the front alone can still sit ahead of the records of the
-  // load sent again after it. The write side waits for them to drain before it takes an empty
-  // head as the end of its stream, or it would flush its groups with old values alone.
-  wire back_r_quiet = (~back_same_reg | (r_quiet & running)) & ~elem_dead;
+  wire back_r_quiet = ~back_same_reg | (r_quiet & running);
   wire back_r_finished = ~back_same_reg | (r_finished & running);
 
   bv_load_steer u_steer (
@@ -670,8 +671,35 @@ module bv_load_gather #(
       back_in_hull;
   assign m_stchk_block = front_block | back_block;
 
-  assign s_uop_ready = ~rst & ~rst_hold_reg & ~active & (tag_count == 4'd0);
+  // A new load waits until every record of a load killed on the front alone has drained.
+  // Otherwise the write side could take the dead records ahead of the new load's for the end
+  // of its stream, and after a few kills in a row the generation could come round to theirs.
+  wire dead_pending = (dead_elems_reg != 7'd0) | (dead_tracks_reg != 7'd0);
+  assign s_uop_ready = ~rst & ~rst_hold_reg & ~active & (tag_count == 4'd0) & ~dead_pending;
   assign m_idle = ~active & ~back_active_reg & (tag_count == 4'd0);
+
+  // DEAD RECORDS
+  wire track_push = m_rd_valid & m_rd_ready;
+  wire kill_front_alone = kill_now & ~kill_back;
+
+  always @(posedge clk) begin
+    if (rst | uop_take) begin
+      front_elems_reg  <= 7'd0;
+      front_tracks_reg <= 7'd0;
+    end else begin
+      front_elems_reg  <= front_elems_reg + {6'd0, rc_move};
+      front_tracks_reg <= front_tracks_reg + {6'd0, track_push};
+    end
+    if (rst | kill_back) begin
+      dead_elems_reg  <= 7'd0;
+      dead_tracks_reg <= 7'd0;
+    end else begin
+      dead_elems_reg <= dead_elems_reg - {6'd0, elem_dead} +
+          (kill_front_alone ? front_elems_reg + {6'd0, rc_move} : 7'd0);
+      dead_tracks_reg <= dead_tracks_reg - {6'd0, track_dead} +
+          (kill_front_alone ? front_tracks_reg + {6'd0, track_push} : 7'd0);
+    end
+  end
 
   // CONTROL
   always @(posedge clk) begin

@@ -783,7 +783,7 @@ module tb_load;
   int stat_trims = 0;
   int stat_gather_overlap = 0;  // cycles with a gather written while the next one issues
   int stat_gather_front_kills = 0;
-  int stat_resent_behind_dead = 0;  // cycles with records of a killed send ahead of a live load
+  int stat_resent_behind_dead = 0;  // cycles a re-send waits on records of its killed send
   bit resent_running = 1'b0;
 
   always @(posedge clk) begin
@@ -792,7 +792,7 @@ module tb_load;
       stat_gather_overlap++;
       if (u_dut.u_gather.kill_now && !u_dut.u_gather.kill_back) stat_gather_front_kills++;
     end
-    if (!rst && resent_running && u_dut.u_gather.elem_dead && u_dut.u_gather.active &&
+    if (!rst && resent_running && uop_valid && u_dut.u_gather.dead_pending &&
         u_dut.u_gather.back_active_reg)
       stat_resent_behind_dead++;
   end
@@ -1371,7 +1371,7 @@ module tb_load;
 
   // A strided load killed on the front alone once all its elements are queued behind an older
   // one that waits on slow memory, then sent again at once with the same ROB index. The
-  // records of the killed send are still ahead of the new ones when the older load finishes.
+  // records of the killed send are still queued behind the older load's.
   task automatic run_resent(load_t first, load_t second);
     int guard = 0;
     first.bank = 0;
@@ -1733,7 +1733,7 @@ module tb_load;
     $display("store queries blocked on a translated line not yet read: %0d", stchk_held_blocked);
     $display("two gathers in flight for %0d cycles, %0d kills of the younger alone, %0d vl trims",
              stat_gather_overlap, stat_gather_front_kills, stat_trims);
-    $display("records of a killed gather ahead of its new send for %0d cycles",
+    $display("gathers sent again held by records of their killed send for %0d cycles",
              stat_resent_behind_dead);
     if (stat_overlap < 500 || stat_front_kills == 0 || stat_gather_overlap < 500 ||
         stat_gather_front_kills == 0 || stat_resent_behind_dead == 0) begin
