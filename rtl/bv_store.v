@@ -62,9 +62,7 @@ module bv_store #(
 
   localparam PPN_W = PA_W - 12;
   localparam REQS = 17;  // lines touched by 1024 bytes at any offset
-  localparam DRAINS = 4;
   localparam BEAT_W = PA_W - 5;
-  localparam FIFO_W = 5 + BEAT_W + 256 + 32;
   localparam FIFO_DEPTH = 8;
 
   localparam ST_IDLE = 4'd0;
@@ -402,7 +400,6 @@ module bv_store #(
   wire [4:0] group_last = end_byte[9:5] - {4'd0, ~|end_byte[4:0]};
   wire [2:0] issue_reg_index = group_issue_reg[4:2];
   wire fifo_ready;
-  wire fifo_valid;
   wire [3:0] fifo_count;
   wire [3:0] credit = fifo_count + inflight_reg + 4'd2;
 
@@ -518,46 +515,9 @@ module bv_store #(
   );
 
   wire write_push = beat_push | sc_beat_valid;
-  wire [FIFO_W-1:0] write_entry = sc_beat_valid ?
-      {rob_reg, sc_beat_addr, sc_beat_data, sc_beat_strb} :
-      {rob_reg, beat_ppn, beat_va[6:0], beat_data, beat_en};
-
-  // WRITE QUEUE
-  wire [FIFO_W-1:0] fifo_out;
-  wire write_fire = m_wr_valid & m_wr_ready;
-
-  bv_fifo #(
-      .WIDTH  (FIFO_W),
-      .DEPTH  (FIFO_DEPTH),
-      .DEPTH_W(3)
-  ) u_writes (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(write_push),
-      .s_ready(fifo_ready),
-      .s_data (write_entry),
-      .m_valid(fifo_valid),
-      .m_ready(write_fire),
-      .m_data (fifo_out),
-      .m_count(fifo_count)
-  );
-
-  // Beats carry their store's ROB index, because the front takes the next store while the
-  // last beats of the previous one still wait here.
-  wire [4:0] head_rob = fifo_out[FIFO_W-1-:5];
-  wire [BEAT_W-1:0] head_beat = fifo_out[FIFO_W-6-:BEAT_W];
-  assign m_stchk_line = head_beat[BEAT_W-1:1];
-  assign m_stchk_rob = head_rob;
-  assign m_wr_valid = fifo_valid & ~s_stchk_block;
-  assign m_wr_addr = {head_beat, 5'd0};
-  assign m_wr_data = fifo_out[32+:256];
-  assign m_wr_strb = fifo_out[31:0];
-  assign m_wr_tag = head_rob;
-
-  // WRITE COUNTS
-  reg [COUNT_W-1:0] sent_reg;
-  reg [COUNT_W-1:0] acked_reg;
-  wire front_ack = s_wr_done_valid & (s_wr_done_tag == rob_reg) & front_busy;
+  wire [BEAT_W-1:0] write_beat = sc_beat_valid ? sc_beat_addr : {beat_ppn, beat_va[6:0]};
+  wire [255:0] write_data = sc_beat_valid ? sc_beat_data : beat_data;
+  wire [31:0] write_strb = sc_beat_valid ? sc_beat_strb : beat_en;
 
   // HULL
   // The hull is the span of lines the store may write, in up to two pages.
@@ -585,45 +545,69 @@ module bv_store #(
   wire [5:0] hull_a_high = hull_split ? 6'd63 : hull_last_line[5:0];
   wire [5:0] hull_b_high = hull_last_line[5:0];
 
-  // DRAIN TABLE
-  reg [DRAINS-1:0] drain_valid_reg;
-  reg [4:0] drain_rob_reg[0:DRAINS-1];
-  reg [COUNT_W-1:0] drain_sent_reg[0:DRAINS-1];
-  reg [COUNT_W-1:0] drain_acked_reg[0:DRAINS-1];
-  reg [DRAINS-1:0] drain_elem_reg;
-  reg [LINE_W-1:0] drain_low_reg[0:DRAINS-1];
-  reg [LINE_W-1:0] drain_high_reg[0:DRAINS-1];
-  reg [DRAINS-1:0] drain_empty_reg;
-  reg [DRAINS-1:0] drain_split_reg;
-  reg [PPN_W-1:0] drain_ppn_a_reg[0:DRAINS-1];
-  reg [PPN_W-1:0] drain_ppn_b_reg[0:DRAINS-1];
-  reg [5:0] drain_a_low_reg[0:DRAINS-1];
-  reg [5:0] drain_a_high_reg[0:DRAINS-1];
-  reg [5:0] drain_b_high_reg[0:DRAINS-1];
+  // READS DONE
+  wire reads_done = (data_resp & (group_resp_reg[4:0] == group_last)) | sc_reads_done |
+      ((state_reg == ST_RETIRE) & retired_reg & (inflight_reg == 4'd0) & body_empty);
 
-  reg [1:0] drain_free;
-  reg drain_free_any;
-  reg [1:0] drain_finish;
-  reg drain_finish_any;
+  // DRAIN
+  wire leave_ready;
+  wire [4:0] head_rob;
+  wire drain_busy;
+  wire drain_block;
+  wire leave = (state_reg == ST_LEAVE) & leave_ready;
 
-  always @(*) begin
-    drain_free = 2'd0;
-    drain_free_any = 1'b0;
-    drain_finish = 2'd0;
-    drain_finish_any = 1'b0;
-    for (i = DRAINS - 1; i >= 0; i = i - 1) begin
-      if (!drain_valid_reg[i]) begin
-        drain_free = i[1:0];
-        drain_free_any = 1'b1;
-      end
-      if (drain_valid_reg[i] && drain_sent_reg[i] == drain_acked_reg[i]) begin
-        drain_finish = i[1:0];
-        drain_finish_any = 1'b1;
-      end
-    end
-  end
-
-  wire leave = (state_reg == ST_LEAVE) & drain_free_any;
+  bv_store_drain #(
+      .PA_W      (PA_W),
+      .FIFO_DEPTH(FIFO_DEPTH),
+      .COUNT_W   (COUNT_W)
+  ) u_drain (
+      .clk            (clk),
+      .rst            (rst),
+      .s_push_valid   (write_push),
+      .s_push_ready   (fifo_ready),
+      .s_push_rob     (rob_reg),
+      .s_push_beat    (write_beat),
+      .s_push_data    (write_data),
+      .s_push_strb    (write_strb),
+      .m_queue_count  (fifo_count),
+      .m_wr_valid     (m_wr_valid),
+      .m_wr_ready     (m_wr_ready),
+      .m_wr_addr      (m_wr_addr),
+      .m_wr_data      (m_wr_data),
+      .m_wr_strb      (m_wr_strb),
+      .m_wr_tag       (m_wr_tag),
+      .s_wr_done_valid(s_wr_done_valid),
+      .s_wr_done_tag  (s_wr_done_tag),
+      .m_stchk_line   (m_stchk_line),
+      .m_stchk_rob    (m_stchk_rob),
+      .s_stchk_block  (s_stchk_block),
+      .s_front_take   (uop_take & (state_reg == ST_IDLE)),
+      .s_front_busy   (front_busy),
+      .s_front_rob    (rob_reg),
+      .s_leave_valid  (state_reg == ST_LEAVE),
+      .m_leave_ready  (leave_ready),
+      .s_leave_elem   (elem_reg),
+      .s_leave_empty  (hull_empty),
+      .s_leave_split  (hull_split),
+      .s_leave_ppn_a  (hull_first_ppn),
+      .s_leave_ppn_b  (hull_last_ppn),
+      .s_leave_a_low  (hull_a_low),
+      .s_leave_a_high (hull_a_high),
+      .s_leave_b_high (hull_b_high),
+      .s_leave_low    (hull_low_reg),
+      .s_leave_high   (hull_high_reg),
+      .s_reads_done   (reads_done),
+      .s_rob_head     (s_rob_head),
+      .s_ldchk_line   (s_ldchk_line),
+      .s_ldchk_rob    (s_ldchk_rob),
+      .m_ldchk_block  (drain_block),
+      .m_rdone_valid  (m_rdone_valid),
+      .m_rdone_rob    (m_rdone_rob),
+      .m_done_valid   (m_done_valid),
+      .m_done_rob     (m_done_rob),
+      .m_head_rob     (head_rob),
+      .m_busy         (drain_busy)
+  );
 
   // LOAD CHECK
   wire [4:0] load_age = s_ldchk_rob - s_rob_head;
@@ -636,24 +620,6 @@ module bv_store #(
       (hull_split & (check_ppn == hull_last_ppn) & (check_index <= hull_b_high));
   wire elem_hit = (s_ldchk_line >= hull_low_reg) & (s_ldchk_line <= hull_high_reg);
   wire front_hit = ~hull_empty & (elem_reg ? elem_hit : unit_hit);
-  reg drain_block;
-
-  always @(*) begin
-    drain_block = 1'b0;
-    for (i = 0; i < DRAINS; i = i + 1) begin
-      if (drain_valid_reg[i] && !drain_empty_reg[i] &&
-          ((drain_rob_reg[i] - s_rob_head) < load_age) &&
-          (drain_elem_reg[i] ?
-           ((s_ldchk_line >= drain_low_reg[i]) && (s_ldchk_line <= drain_high_reg[i])) :
-           (((check_ppn == drain_ppn_a_reg[i]) && (check_index >= drain_a_low_reg[i]) &&
-             (check_index <= drain_a_high_reg[i])) ||
-            (drain_split_reg[i] && (check_ppn == drain_ppn_b_reg[i]) &&
-             (check_index <= drain_b_high_reg[i]))))) begin
-        drain_block = 1'b1;
-      end
-    end
-  end
-
   assign m_ldchk_block = (front_older & (~hull_known_reg | front_hit)) | drain_block;
 
   // FRONT CONTROL
@@ -671,8 +637,6 @@ module bv_store #(
       status_valid_reg <= 1'b0;
       mask_issue_reg <= 3'd0;
       mask_got_reg <= 3'd0;
-      sent_reg <= {COUNT_W{1'b0}};
-      acked_reg <= {COUNT_W{1'b0}};
       idx_pending_reg <= 1'b0;
     end else begin
       walk_prev_reg <= s_tlb_walk_done;
@@ -684,12 +648,6 @@ module bv_store #(
       if (retire_now) begin
         retired_reg <= 1'b1;
       end
-      if (write_push) begin
-        sent_reg <= sent_reg + 1'b1;
-      end
-      if (front_ack) begin
-        acked_reg <= acked_reg + 1'b1;
-      end
 
       case (state_reg)
         ST_IDLE: begin
@@ -697,8 +655,6 @@ module bv_store #(
             retired_reg <= 1'b0;
             hull_known_reg <= 1'b0;
             walk_wait_reg <= 1'b0;
-            sent_reg <= {COUNT_W{1'b0}};
-            acked_reg <= {COUNT_W{1'b0}};
             mask_issue_reg <= 3'd0;
             mask_got_reg <= 3'd0;
             prep_bit_reg <= 4'd0;
@@ -995,72 +951,11 @@ module bv_store #(
     end
   end
 
-  // DRAIN CONTROL
-  wire reads_done = (data_resp & (group_resp_reg[4:0] == group_last)) | sc_reads_done |
-      ((state_reg == ST_RETIRE) & retired_reg & (inflight_reg == 4'd0) & body_empty);
-
-  wire [1:0] done_slot = drain_finish;
-  reg done_valid_reg;
-  reg [4:0] done_rob_reg;
-  reg rdone_valid_reg;
-  reg [4:0] rdone_rob_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      drain_valid_reg <= {DRAINS{1'b0}};
-      done_valid_reg  <= 1'b0;
-      rdone_valid_reg <= 1'b0;
-    end else begin
-      done_valid_reg  <= drain_finish_any;
-      rdone_valid_reg <= reads_done;
-      for (i = 0; i < DRAINS; i = i + 1) begin
-        if (drain_valid_reg[i] && s_wr_done_valid && s_wr_done_tag == drain_rob_reg[i]) begin
-          drain_acked_reg[i] <= drain_acked_reg[i] + 1'b1;
-        end
-      end
-      if (drain_finish_any) begin
-        drain_valid_reg[done_slot] <= 1'b0;
-      end
-      if (leave) begin
-        drain_valid_reg[drain_free] <= 1'b1;
-        drain_acked_reg[drain_free] <= acked_reg + {{(COUNT_W - 1) {1'b0}}, front_ack};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (drain_finish_any) begin
-      done_rob_reg <= drain_rob_reg[done_slot];
-    end
-    if (reads_done) begin
-      rdone_rob_reg <= rob_reg;
-    end
-    if (leave) begin
-      drain_rob_reg[drain_free] <= rob_reg;
-      drain_sent_reg[drain_free] <= sent_reg;
-      drain_empty_reg[drain_free] <= hull_empty;
-      drain_split_reg[drain_free] <= hull_split;
-      drain_ppn_a_reg[drain_free] <= hull_first_ppn;
-      drain_ppn_b_reg[drain_free] <= hull_last_ppn;
-      drain_a_low_reg[drain_free] <= hull_a_low;
-      drain_a_high_reg[drain_free] <= hull_a_high;
-      drain_b_high_reg[drain_free] <= hull_b_high;
-      drain_elem_reg[drain_free] <= elem_reg;
-      drain_low_reg[drain_free] <= hull_low_reg;
-      drain_high_reg[drain_free] <= hull_high_reg;
-    end
-  end
-
-  assign m_rdone_valid = rdone_valid_reg;
-  assign m_rdone_rob = rdone_rob_reg;
-  assign m_done_valid = done_valid_reg;
-  assign m_done_rob = done_rob_reg;
-
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
-      scan_pos, fifo_ready,
+      scan_pos, head_rob,
       beat_va[33:7], uop_first_pos, sc_busy, sc_el[10], uop_sew[2], el_idx_byte[13:10], next_idx_byte[13:10]};
 
-  assign m_idle = ~front_busy & ~(|drain_valid_reg) & ~done_valid_reg & ~rdone_valid_reg &
+  assign m_idle = ~front_busy & ~drain_busy &
       (inflight_reg == 4'd0);
 
 endmodule

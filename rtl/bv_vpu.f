@@ -46,6 +46,7 @@ ${BV_ROOT}/rtl/bv_load_steer.v
 ${BV_ROOT}/rtl/bv_load_gather.v
 ${BV_ROOT}/rtl/bv_load.v
 ${BV_ROOT}/rtl/bv_store_scatter.v
+${BV_ROOT}/rtl/bv_store_drain.v
 ${BV_ROOT}/rtl/bv_store.v
 ${BV_ROOT}/rtl/bv_tlb.v
 ${BV_ROOT}/rtl/bv_axi.v

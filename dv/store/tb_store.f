@@ -3,6 +3,7 @@ ${BV_ROOT}/rtl/bv_ram_1r1w.v
 ${BV_ROOT}/rtl/bv_fifo.v
 ${BV_ROOT}/rtl/bv_axi.v
 ${BV_ROOT}/rtl/bv_store_scatter.v
+${BV_ROOT}/rtl/bv_store_drain.v
 ${BV_ROOT}/rtl/bv_store.v
 -f ${BV_ROOT}/dv/models/bv_models.f
 ${BV_ROOT}/dv/common/bv_fifo_chk.sv
