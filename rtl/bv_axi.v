@@ -1,4 +1,4 @@
-// AXI4 master with in-order read return and per-beat write ordering.
+// AXI4 master with in-order read return and ordered writes of one beat or one line.
 `include "bv_defs.vh"
 
 module bv_axi #(
@@ -22,8 +22,10 @@ module bv_axi #(
     input wire [255:0] s_wr_data,
     input wire [31:0] s_wr_strb,
     input wire [4:0] s_wr_tag,
+    input wire s_wr_two,
     output wire m_wr_done_valid,
     output wire [4:0] m_wr_done_tag,
+    output wire m_wr_done_two,
     output wire m_axi_arvalid,
     input wire m_axi_arready,
     output wire [5:0] m_axi_arid,
@@ -313,9 +315,13 @@ module bv_axi #(
   end
 
   // WRITE ID TABLE
+  // A write is one beat, or a whole line sent as two beats when s_wr_two marks its first
+  // beat. The second beat of a line follows as the next accepted write and takes no ID.
   reg [WIDS-1:0] wr_busy_reg;
+  reg [WIDS-1:0] wr_two_reg;
   reg [BEAT_W-1:0] wr_beat_reg[0:WIDS-1];
   reg [4:0] wr_tag_reg[0:WIDS-1];
+  reg w_second_reg;  // the next write is the second beat of a line
 
   reg [WID_W-1:0] wr_free_id;
   reg wr_free_any;
@@ -330,7 +336,10 @@ module bv_axi #(
         wr_free_id  = i[WID_W-1:0];
         wr_free_any = 1'b1;
       end
-      if (wr_busy_reg[i] && wr_beat_reg[i] == s_wr_addr[PA_W-1:`BV_BEAT_BITS]) begin
+      if (wr_busy_reg[i] &&
+          wr_beat_reg[i][BEAT_W-1:1] == s_wr_addr[PA_W-1:`BV_LINE_BITS] &&
+          (wr_two_reg[i] || s_wr_two ||
+           wr_beat_reg[i][0] == s_wr_addr[`BV_BEAT_BITS])) begin
         wr_hold = 1'b1;
       end
     end
@@ -338,29 +347,40 @@ module bv_axi #(
 
   // AW AND W REGISTERS
   // AWVALID and WVALID rise in the same cycle for every write, and the next
-  // write waits until both have been taken.
+  // write waits until both have been taken. The second beat of a line needs
+  // only the W register.
   reg aw_valid_reg;
   reg w_valid_reg;
   reg [WID_W-1:0] aw_id_reg;
   reg [PA_W-1:0] aw_addr_reg;
+  reg aw_two_reg;
   reg [255:0] w_data_reg;
   reg [31:0] w_strb_reg;
+  reg w_last_reg;
 
   wire aw_free = ~aw_valid_reg | m_axi_awready;
   wire w_free = ~w_valid_reg | m_axi_wready;
-  assign s_wr_ready = run_reg & ~rst & wr_free_any & ~wr_hold & aw_free & w_free;
-  wire wr_accept = s_wr_valid & s_wr_ready;
+  wire wr_first_ready = ~w_second_reg & wr_free_any & ~wr_hold & aw_free & w_free;
+  assign s_wr_ready = run_reg & ~rst & (wr_first_ready | (w_second_reg & w_free));
+  wire wr_accept = s_wr_valid & s_wr_ready & ~w_second_reg;
+  wire wr_second = s_wr_valid & s_wr_ready & w_second_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       aw_valid_reg <= 1'b0;
       w_valid_reg  <= 1'b0;
+      w_second_reg <= 1'b0;
     end else begin
       if (aw_free) begin
         aw_valid_reg <= wr_accept;
       end
       if (w_free) begin
-        w_valid_reg <= wr_accept;
+        w_valid_reg <= wr_accept | wr_second;
+      end
+      if (wr_accept & s_wr_two) begin
+        w_second_reg <= 1'b1;
+      end else if (wr_second) begin
+        w_second_reg <= 1'b0;
       end
     end
   end
@@ -368,16 +388,22 @@ module bv_axi #(
   always @(posedge clk) begin
     if (wr_accept) begin
       aw_id_reg   <= wr_free_id;
-      aw_addr_reg <= {s_wr_addr[PA_W-1:`BV_BEAT_BITS], {`BV_BEAT_BITS{1'b0}}};
-      w_data_reg  <= s_wr_data;
-      w_strb_reg  <= s_wr_strb;
+      aw_two_reg  <= s_wr_two;
+      aw_addr_reg <= s_wr_two ?
+          {s_wr_addr[PA_W-1:`BV_LINE_BITS], {`BV_LINE_BITS{1'b0}}} :
+          {s_wr_addr[PA_W-1:`BV_BEAT_BITS], {`BV_BEAT_BITS{1'b0}}};
+    end
+    if (wr_accept | wr_second) begin
+      w_data_reg <= s_wr_data;
+      w_strb_reg <= s_wr_strb;
+      w_last_reg <= ~(wr_accept & s_wr_two);
     end
   end
 
   assign m_axi_awvalid = aw_valid_reg & ~rst;
   assign m_axi_awid    = aw_id_reg;
   assign m_axi_awaddr  = aw_addr_reg;
-  assign m_axi_awlen   = 8'd0;
+  assign m_axi_awlen   = {7'd0, aw_two_reg};
   assign m_axi_awsize  = 3'd5;
   assign m_axi_awburst = 2'b01;
   assign m_axi_awlock  = 1'b0;
@@ -387,7 +413,7 @@ module bv_axi #(
   assign m_axi_wvalid  = w_valid_reg & ~rst;
   assign m_axi_wdata   = w_data_reg;
   assign m_axi_wstrb   = w_strb_reg;
-  assign m_axi_wlast   = 1'b1;
+  assign m_axi_wlast   = w_last_reg;
 
   // B CHANNEL
   // BRESP is ignored for the same reason as RRESP.
@@ -396,6 +422,7 @@ module bv_axi #(
 
   reg done_valid_reg;
   reg [4:0] done_tag_reg;
+  reg done_two_reg;
 
   wire [WIDS-1:0] one_wid = {{(WIDS - 1) {1'b0}}, 1'b1};
   wire [WIDS-1:0] wr_alloc_hot = wr_accept ? (one_wid << wr_free_id) : {WIDS{1'b0}};
@@ -421,19 +448,22 @@ module bv_axi #(
     if (wr_accept) begin
       wr_beat_reg[wr_free_id] <= s_wr_addr[PA_W-1:`BV_BEAT_BITS];
       wr_tag_reg[wr_free_id]  <= s_wr_tag;
+      wr_two_reg[wr_free_id]  <= s_wr_two;
     end
     if (b_fire) begin
       done_tag_reg <= wr_tag_reg[m_axi_bid];
+      done_two_reg <= wr_two_reg[m_axi_bid];
     end
   end
 
   assign m_wr_done_valid = done_valid_reg;
   assign m_wr_done_tag   = done_tag_reg;
+  assign m_wr_done_two   = done_two_reg;
 
   wire unused_inputs = ^{m_axi_rresp, m_axi_rlast, m_axi_bresp, order_count, s_rd_addr[4:0], s_wr_addr[4:0]};
 
   // IDLE
   assign m_idle = ~(|rd_busy_reg) & ~(|wr_busy_reg) & ~ar_valid_reg & ~aw_valid_reg &
-      ~w_valid_reg & ~done_valid_reg;
+      ~w_valid_reg & ~w_second_reg & ~done_valid_reg;
 
 endmodule

@@ -36,8 +36,10 @@ module tb_axi;
   reg              [   255:0] wr_data;
   reg              [    31:0] wr_strb;
   reg              [     4:0] wr_tag;
+  reg                         wr_two;
   wire                        wr_done_valid;
   wire             [     4:0] wr_done_tag;
+  wire                        wr_done_two;
   wire                        idle;
 
   // AXI
@@ -100,8 +102,10 @@ module tb_axi;
       .s_wr_data      (wr_data),
       .s_wr_strb      (wr_strb),
       .s_wr_tag       (wr_tag),
+      .s_wr_two       (wr_two),
       .m_wr_done_valid(wr_done_valid),
       .m_wr_done_tag  (wr_done_tag),
+      .m_wr_done_two  (wr_done_two),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
       .m_axi_arid     (m_axi_arid),
@@ -214,6 +218,11 @@ module tb_axi;
   int          stat_done = 0;
   int          stat_held = 0;
   int          stat_pair = 0;  // accepted beside the other beat of its line
+  int          stat_lines = 0;  // two-beat line writes
+  bit          second_due = 1'b0;  // the next write is the second beat of a line
+  reg [PA_W-1:0] line_first;
+  int          stat_line_gaps = 0;  // second beat of a line offered late
+  int          stat_line_held = 0;  // held by an overlap with a line write
   int          stat_late_beats = 0;
   int          stat_beat_at_kill = 0;
   int          stat_reuse = 0;
@@ -242,10 +251,17 @@ module tb_axi;
     return BASE + 64'h10000 * (which + 1);
   endfunction
 
+  // A line write holds both beats of its line.
   function automatic bit beat_pending(longint unsigned beat);
     for (int i = 0; i < 16; i++)
-    if (dut.wr_busy_reg[i] && dut.wr_beat_reg[i] == beat[PA_W-6:0]) return 1'b1;
+    if (dut.wr_busy_reg[i] && (dut.wr_beat_reg[i] == beat[PA_W-6:0] ||
+        dut.wr_two_reg[i] && dut.wr_beat_reg[i][PA_W-6:1] == beat[PA_W-6:1]))
+      return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic bit line_pending(longint unsigned beat);
+    return beat_pending(beat & ~64'd1) || beat_pending(beat | 64'd1);
   endfunction
 
   task automatic fail(string text);
@@ -349,13 +365,23 @@ module tb_axi;
       end
 
       // write accepted
-      if (wr_valid && !wr_ready && beat_pending(wr_addr >> 5)) stat_held++;
+      if (wr_valid && !wr_ready && !second_due && beat_pending(wr_addr >> 5)) stat_held++;
+      if (wr_valid && !wr_ready && !second_due && wr_two && line_pending(wr_addr >> 5))
+        stat_line_held++;
       if (wr_valid && wr_ready) begin
         longint unsigned addr;
         addr = {wr_addr[PA_W-1:5], 5'd0};
-        if (beat_pending(wr_addr >> 5))
-          fail($sformatf("write to %h accepted while its beat waits for B", addr));
-        if (beat_pending((wr_addr >> 5) ^ 1)) stat_pair++;
+        if (second_due) begin
+          if (wr_addr[5] != 1'b1 || wr_addr[PA_W-1:6] != line_first[PA_W-1:6])
+            fail($sformatf("second beat %h does not follow line %h", addr, line_first));
+        end else begin
+          if (beat_pending(wr_addr >> 5))
+            fail($sformatf("write to %h accepted while its beat waits for B", addr));
+          if (wr_two && line_pending(wr_addr >> 5))
+            fail($sformatf("line write to %h accepted while part of its line waits for B", addr));
+          if (wr_two) stat_lines++;
+        end
+        if (!second_due && beat_pending((wr_addr >> 5) ^ 1)) stat_pair++;
         for (int i = 0; i < 32; i++) if (wr_strb[i]) ref_image[addr+i] = wr_data[8*i+:8];
         tag_pending[wr_tag]++;
         writes_pending++;
@@ -364,11 +390,11 @@ module tb_axi;
 
       // B accounting
       if (wr_done_valid) begin
-        if (tag_pending[wr_done_tag] == 0)
+        if (tag_pending[wr_done_tag] < (wr_done_two ? 2 : 1))
           fail($sformatf("done for tag %0d with no write", wr_done_tag));
         else begin
-          tag_pending[wr_done_tag]--;
-          writes_pending--;
+          tag_pending[wr_done_tag] -= wr_done_two ? 2 : 1;
+          writes_pending -= wr_done_two ? 2 : 1;
           stat_done++;
         end
       end
@@ -384,6 +410,8 @@ module tb_axi;
     if (rst) begin
       rd_valid      <= 1'b0;
       wr_valid      <= 1'b0;
+      wr_two        <= 1'b0;
+      second_due    <= 1'b0;
       kill          <= 1'b0;
       rd_resp_ready <= 1'b0;
     end else begin
@@ -398,15 +426,28 @@ module tb_axi;
         rd_addr  <= READ_BASE + 32 * $urandom_range(2 * READ_LINES - 1) + $urandom_range(31);
       end
 
-      if (!wr_valid || wr_ready) begin
+      // The second beat of a line write follows its first, now and then a few cycles late.
+      if (wr_valid && wr_ready && !second_due && wr_two) begin
+        second_due <= 1'b1;
+        line_first <= wr_addr;
+        wr_valid <= !chance(20);
+        wr_two <= 1'b0;
+        wr_addr <= {wr_addr[PA_W-1:6], 6'd32} + $urandom_range(31);
+        wr_data <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                    $urandom(), $urandom()};
+        wr_strb <= $urandom() | 32'h1;
+      end else if (second_due && !wr_valid) begin
+        wr_valid <= chance(50);
+        if (!wr_valid) stat_line_gaps++;
+      end else if (!wr_valid || wr_ready) begin
+        automatic bit two = chance(40);
+        automatic longint unsigned addr = write_base(phase) + 32 * $urandom_range(2 * WRITE_LINES - 1) +
+            $urandom_range(31);
+        if (two) addr[5] = 1'b0;
+        second_due <= 1'b0;
         wr_valid <= traffic && chance(40);
-        wr_addr <= write_base(
-            phase
-        ) + 32 * $urandom_range(
-            2 * WRITE_LINES - 1
-        ) + $urandom_range(
-            31
-        );
+        wr_two <= two;
+        wr_addr <= addr[PA_W-1:0];
         wr_data <= {
           $urandom(),
           $urandom(),
@@ -490,7 +531,10 @@ module tb_axi;
     $display("beats of killed reads %0d (%0d in the kill cycle), IDs reused after a kill %0d, head killed %0d",
              stat_late_beats, stat_beat_at_kill, stat_reuse, stat_head_killed);
     l2.report();
-    if (errors == 0 && stat_beats > 1000 && stat_killed > 10 && stat_held > 10 && stat_pair > 10)
+    $display("line writes %0d, second beats offered late %0d, held by an overlap with a line %0d cycles",
+             stat_lines, stat_line_gaps, stat_line_held);
+    if (errors == 0 && stat_beats > 1000 && stat_killed > 10 && stat_held > 10 && stat_pair > 10 &&
+        stat_lines > 100 && stat_line_gaps > 10 && stat_line_held > 10)
       $display("PASS tb_axi seed %0d", seed);
     else begin
       $display("FAIL tb_axi seed %0d: %0d errors", seed, errors);

@@ -23,6 +23,7 @@ module bv_axi_formal_chk #(
     input wire                     m_rd_ready,
     input wire [         PA_W-1:0] s_wr_addr,
     input wire [              4:0] s_wr_tag,
+    input wire                     s_wr_two,
     input wire                     m_wr_done_valid,
     input wire [              4:0] m_wr_done_tag,
     input wire                     m_axi_arvalid,
@@ -48,6 +49,7 @@ module bv_axi_formal_chk #(
     input wire [`BV_AXI_RID_W-1:0] out_id_reg,
     input wire                     out_beat_reg,
     input wire                     wr_accept,
+    input wire                     wr_second,
     input wire [`BV_AXI_WID_W-1:0] wr_free_id,
     input wire [`BV_WRITE_IDS-1:0] wr_busy_reg,
     input wire                     aw_valid_reg,
@@ -150,7 +152,9 @@ module bv_axi_formal_chk #(
   // WRITE SHADOW
   reg [WIDS-1:0] wopen_reg;
   reg [WIDS-1:0] aw_sent_reg;
-  reg [WIDS-1:0] w_sent_reg;
+  reg [WIDS-1:0] w_sent_reg;  // every W beat of the write sent
+  reg [WIDS-1:0] w_half_reg;  // first of two W beats sent
+  reg [WIDS-1:0] line_reg;  // two-beat write
   reg [4:0] tag_reg[0:WIDS-1];
   reg [BEAT_W-1:0] beat_reg[0:WIDS-1];
   reg [WID_W-1:0] last_id_reg;  // write whose data sits in the W register
@@ -159,15 +163,19 @@ module bv_axi_formal_chk #(
   reg aw_last_reg;
   reg w_last_reg;
   reg accepted_reg;
+  reg second_reg;
 
   reg [WIDS-1:0] same_beat;
   reg [WIDS-1:0] w_phase;
   always @(*) begin
     for (int i = 0; i < WIDS; i = i + 1) begin
-      same_beat[i] = wopen_reg[i] && beat_reg[i] == s_wr_addr[PA_W-1:`BV_BEAT_BITS];
+      same_beat[i] = wopen_reg[i] &&
+          beat_reg[i][BEAT_W-1:1] == s_wr_addr[PA_W-1:`BV_LINE_BITS] &&
+          (line_reg[i] || s_wr_two || beat_reg[i][0] == s_wr_addr[`BV_BEAT_BITS]);
       w_phase[i] = !wopen_reg[i] ||
           (({1'b0, aw_valid_reg && aw_id_reg == i[WID_W-1:0]} + {1'b0, aw_sent_reg[i]}) == 2'd1 &&
-           ({1'b0, w_valid_reg && last_id_reg == i[WID_W-1:0]} + {1'b0, w_sent_reg[i]}) == 2'd1);
+           (({1'b0, w_valid_reg && last_id_reg == i[WID_W-1:0]} + {1'b0, w_sent_reg[i]}) == 2'd1 ||
+            (w_half_reg[i] && !w_sent_reg[i] && !(w_valid_reg && last_id_reg == i[WID_W-1:0]))));
     end
   end
 
@@ -180,12 +188,14 @@ module bv_axi_formal_chk #(
       aw_last_reg <= 1'b0;
       w_last_reg <= 1'b0;
       accepted_reg <= 1'b0;
+      second_reg <= 1'b0;
     end else begin
       done_due_reg <= b_fire;
       done_tag_reg <= tag_reg[b_id];
       aw_last_reg  <= m_axi_awvalid;
       w_last_reg   <= m_axi_wvalid;
       accepted_reg <= wr_accept;
+      second_reg   <= wr_second;
       if (wr_accept) begin
         last_id_reg <= wr_free_id;
       end
@@ -194,6 +204,8 @@ module bv_axi_formal_chk #(
           wopen_reg[i] <= 1'b1;
           aw_sent_reg[i] <= 1'b0;
           w_sent_reg[i] <= 1'b0;
+          w_half_reg[i] <= 1'b0;
+          line_reg[i] <= s_wr_two;
           tag_reg[i] <= s_wr_tag;
           beat_reg[i] <= s_wr_addr[PA_W-1:`BV_BEAT_BITS];
         end else begin
@@ -204,7 +216,11 @@ module bv_axi_formal_chk #(
             aw_sent_reg[i] <= 1'b1;
           end
           if (w_fire && last_id_reg == i[WID_W-1:0]) begin
-            w_sent_reg[i] <= 1'b1;
+            if (line_reg[i] && !w_half_reg[i]) begin
+              w_half_reg[i] <= 1'b1;
+            end else begin
+              w_sent_reg[i] <= 1'b1;
+            end
           end
         end
       end
@@ -362,7 +378,7 @@ module bv_axi_formal_chk #(
   a_aw_from_accept :
   assert property (@(posedge clk) rst || !m_axi_awvalid || aw_last_reg || accepted_reg);
   a_w_from_accept :
-  assert property (@(posedge clk) rst || !m_axi_wvalid || w_last_reg || accepted_reg);
+  assert property (@(posedge clk) rst || !m_axi_wvalid || w_last_reg || accepted_reg || second_reg);
   a_done_per_b :
   assert property (@(posedge clk) rst || m_wr_done_valid == done_due_reg);
   a_done_tag :
@@ -383,6 +399,7 @@ bind bv_axi bv_axi_formal_chk #(
     .m_rd_ready     (m_rd_ready),
     .s_wr_addr      (s_wr_addr),
     .s_wr_tag       (s_wr_tag),
+    .s_wr_two       (s_wr_two),
     .m_wr_done_valid(m_wr_done_valid),
     .m_wr_done_tag  (m_wr_done_tag),
     .m_axi_arvalid  (m_axi_arvalid),
@@ -408,6 +425,7 @@ bind bv_axi bv_axi_formal_chk #(
     .out_id_reg     (out_id_reg),
     .out_beat_reg   (out_beat_reg),
     .wr_accept      (wr_accept),
+    .wr_second      (wr_second),
     .wr_free_id     (wr_free_id),
     .wr_busy_reg    (wr_busy_reg),
     .aw_valid_reg   (aw_valid_reg),

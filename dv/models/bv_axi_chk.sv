@@ -1,11 +1,12 @@
 // Protocol checks on the AXI4 master port of the unit.
 //
 // Port names follow bv_vpu, so the checker can be bound to the top with (.*).
-// WRITE_BEATS_MAX and UNIQUE_READ_IDS relax the unit's own rules for
-// testbenches that drive other masters through bv_l2_model.
+// UNIQUE_READ_IDS relaxes the unit's own rule for testbenches that drive
+// other masters through bv_l2_model, and WRITE_BEATS_MAX = 1 holds a master
+// to single-beat writes.
 module bv_axi_chk #(
     parameter PA_W            = 48,
-    parameter WRITE_BEATS_MAX = 1,
+    parameter WRITE_BEATS_MAX = 2,
     parameter UNIQUE_READ_IDS = 1
 ) (
     input wire clk,

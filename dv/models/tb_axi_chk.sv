@@ -91,7 +91,7 @@ module tb_axi_chk;
       m_axi_wvalid = 1;
       m_axi_wready = 1;
       m_axi_wstrb  = '1;
-      m_axi_wlast  = 1;
+      m_axi_wlast  = len == 0;
     end
     step();
   endtask
@@ -198,6 +198,16 @@ module tb_axi_chk;
     beat(1);
     expect_pass("legal reads and writes");
 
+    // line writes: AW with the first beat, then the last beat alone
+    write(6, 48'h8000_0200, 1, 1);
+    data();
+    write(7, 48'h8000_0240);
+    response(6);
+    write(6, 48'h8000_0220);
+    response(7);
+    response(6);
+    expect_pass("line writes beside single beats");
+
     // broken traffic
     read(1, 48'h8000_0040, 0);
     expect_fail("AR valid dropped before ready");
@@ -230,8 +240,25 @@ module tb_axi_chk;
     offer_write(2, 48'h8000_0040, 0, 1);
     offer_write(2, 48'h8000_0040, 0, 1);
     expect_fail("next W while the last AW is still owed");
+    write(2, 48'h8000_0040, 1, 2);
+    expect_fail("three-beat write");
+    write(2, 48'h8000_0020, 1, 1);
+    expect_fail("two-beat write off its line");
+    m_axi_awvalid = 1;
+    m_axi_awready = 1;
+    m_axi_awid    = 2;
+    m_axi_awaddr  = 48'h8000_0040;
+    m_axi_awlen   = 1;
+    m_axi_wvalid  = 1;
+    m_axi_wready  = 1;
+    m_axi_wstrb   = '1;
+    m_axi_wlast   = 1;
+    step();
+    expect_fail("WLAST on the first of two beats");
     write(2, 48'h8000_0040, 1, 1);
-    expect_fail("two-beat write");
+    data();
+    write(3, 48'h8000_0060);
+    expect_fail("single beat into a line awaiting B");
     write(2, 48'h8000_0040);
     write(3, 48'h8000_0040);
     expect_fail("second write to a beat awaiting B");
