@@ -39,8 +39,10 @@ module bv_store #(
     output wire [255:0] m_wr_data,
     output wire [31:0] m_wr_strb,
     output wire [4:0] m_wr_tag,
+    output wire m_wr_two,
     input wire s_wr_done_valid,
     input wire [4:0] s_wr_done_tag,
+    input wire s_wr_done_two,
     output wire m_status_valid,
     output wire [4:0] m_status_rob,
     output wire m_status_trap,
@@ -70,12 +72,12 @@ module bv_store #(
   localparam ST_XLATE = 4'd2;
   localparam ST_SCAN = 4'd3;
   localparam ST_RETIRE = 4'd4;
-  localparam ST_DATA = 4'd5;
-  localparam ST_TAIL = 4'd6;
-  localparam ST_LEAVE = 4'd7;
   localparam ST_PREP = 4'd8;
-  localparam ST_EDATA = 4'd9;
   localparam ST_ENTER = 4'd10;
+  localparam DATA_IDLE = 2'd0;
+  localparam DATA_READ = 2'd1;
+  localparam DATA_TAIL = 2'd2;
+  localparam DATA_ELEM = 2'd3;
   localparam LINE_W = PA_W - 6;
   localparam COUNT_W = 11;
 
@@ -164,8 +166,8 @@ module bv_store #(
   reg [1:0] priv_reg;
   reg sum_reg;
   reg mxr_reg;
-  reg [47:0] data_pregs_reg;
-  reg [7:0] data_zero_reg;
+  reg [47:0] entry_pregs_reg;
+  reg [7:0] entry_zero_reg;
   reg [5:0] mask_preg_reg;
   reg [1023:0] mask_reg;
   reg retired_reg;
@@ -192,26 +194,46 @@ module bv_store #(
   wire [4:0] last_req = last_pos[10:6];
 
   // READ PORT COUNT
+  // The front (mask and index reads) and the data phase share the read port. Reads of only
+  // one of them are in flight at a time, so that every answer has a known owner. The front
+  // goes first once the data reads in flight have been answered, and a read offered and
+  // not taken is offered again in the next cycle.
   reg [3:0] inflight_reg;
+  reg owner_data_reg;  // the reads in flight are data reads
+  reg data_held_reg;
   wire rf_fire = m_rf_rd_valid & m_rf_rd_ready;
+  wire front_want;
+  wire data_read;
+  wire scatter_read;
+  wire data_reads_ok = (data_held_reg | ~front_want) & ((inflight_reg == 4'd0) | owner_data_reg);
+  wire front_reads_ok = ~data_read & ~scatter_read & ((inflight_reg == 4'd0) | ~owner_data_reg);
+  wire front_rf_valid = s_rf_rd_valid & ~owner_data_reg;
+  wire data_rf_valid = s_rf_rd_valid & owner_data_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       inflight_reg <= 4'd0;
+      owner_data_reg <= 1'b0;
+      data_held_reg <= 1'b0;
     end else begin
       inflight_reg <= inflight_reg + {3'd0, rf_fire} - {3'd0, s_rf_rd_valid};
+      if (rf_fire) begin
+        owner_data_reg <= data_read | scatter_read;
+      end
+      data_held_reg <= (data_read | scatter_read) & ~m_rf_rd_ready;
     end
   end
 
   wire uop_fire = s_uop_valid & s_uop_ready;
   wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
   wire [63:0] take_base = s_uop[`BV_UOP_SCALAR];
-  assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & (inflight_reg == 4'd0);
+  assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & ((inflight_reg == 4'd0) | owner_data_reg);
 
   // MASK READS
   reg [2:0] mask_issue_reg;
   reg [2:0] mask_got_reg;
-  wire mask_read = (state_reg == ST_MASK) & ~mask_issue_reg[2];
+  wire mask_want = (state_reg == ST_MASK) & ~mask_issue_reg[2];
+  wire mask_read = mask_want & front_reads_ok;
 
   // TRANSLATION
   reg [4:0] req_ptr_reg;
@@ -275,13 +297,14 @@ module bv_store #(
 
   wire [63:0] base_full = {base_high_reg, base_reg};
   wire [11:0] el_next = el_reg + 12'd1;
+  reg [4:0] el_next_pos_reg;  // next_idx_byte[4:0], kept in a register for timing
   wire [13:0] el_idx_byte = {2'd0, el_reg} << idx_eew_log_reg;
   wire [13:0] next_idx_byte = {2'd0, el_next} << idx_eew_log_reg;
   wire el_group_loaded = idx_loaded_reg & (idx_group_reg == el_idx_byte[9:5]);
   wire next_group_loaded = idx_loaded_reg & (idx_group_reg == next_idx_byte[9:5]);
   wire [63:0] el_fill_va = base_full + index_at(idx_data_reg, el_idx_byte[4:0], idx_eew_log_reg);
   wire [63:0] el_next_va = indexed_reg ?
-      (base_full + index_at(idx_data_reg, next_idx_byte[4:0], idx_eew_log_reg)) :
+      (base_full + index_at(idx_data_reg, el_next_pos_reg, idx_eew_log_reg)) :
       (el_va_reg + stride_reg);
   wire el_next_valid = ~indexed_reg | next_group_loaded;
   wire [15:0] prep_start = {4'd0, start_reg};
@@ -310,8 +333,10 @@ module bv_store #(
   wire el_pass_end = (state_reg == ST_XLATE) & elem_reg & (el_reg >= end_reg) & ~answer_reg;
 
   // An index read waits for the answer in flight, so that a rewind never moves the request.
-  wire idx_read = (state_reg == ST_XLATE) & indexed_reg & ~el_va_valid_reg & ~idx_pending_reg &
+  wire idx_want = (state_reg == ST_XLATE) & indexed_reg & ~el_va_valid_reg & ~idx_pending_reg &
       ~el_group_loaded & (el_reg < end_reg) & ~answer_reg;
+  wire idx_read = idx_want & front_reads_ok;
+  assign front_want = mask_want | idx_want;
   wire [2:0] idx_reg_index = el_idx_byte[9:7];
 
   wire lookup = (req_open & req_canonical) | el_lookup;
@@ -393,22 +418,43 @@ module bv_store #(
       (base_full + ({53'd0, status_vstart_reg} << eew_log_reg));
   assign m_status_vstart = status_vstart_reg;
 
+  // DATA PHASE
+  // A retired store moves from the front to the data phase with a copy of what its reads
+  // and writes need, so the front can take and translate the next store meanwhile.
+  reg [1:0] data_state_reg;
+  reg [4:0] data_rob_reg;
+  reg [38:0] data_base_reg;
+  reg [1:0] data_eew_log_reg;
+  reg [11:0] data_start_reg;
+  reg [11:0] data_end_reg;
+  reg data_masked_reg;
+  reg [1023:0] data_mask_reg;
+  reg [47:0] data_pregs_reg;
+  reg [7:0] data_zero_reg;
+  reg [PPN_W-1:0] data_ppn_reg[0:REQS-1];
+  reg data_elem_start_reg;
+
+  wire data_idle = (data_state_reg == DATA_IDLE);
+  wire data_elem_busy = (data_state_reg == DATA_ELEM);
+  wire [11:0] data_start_byte = data_start_reg << data_eew_log_reg;
+  wire [11:0] data_end_byte = data_end_reg << data_eew_log_reg;
+
   // DATA READS
   reg [5:0] group_issue_reg;
   reg [5:0] group_resp_reg;
   wire [4:0] group_first = start_byte[9:5];
-  wire [4:0] group_last = end_byte[9:5] - {4'd0, ~|end_byte[4:0]};
+  wire [4:0] group_last = data_end_byte[9:5] - {4'd0, ~|data_end_byte[4:0]};
   wire [2:0] issue_reg_index = group_issue_reg[4:2];
   wire fifo_ready;
   wire [3:0] fifo_count;
   wire [3:0] credit = fifo_count + inflight_reg + 4'd2;
 
-  wire data_read = (state_reg == ST_DATA) & (group_issue_reg <= {1'b0, group_last}) &
-      (credit <= FIFO_DEPTH);
+  assign data_read = (data_state_reg == DATA_READ) & (group_issue_reg <= {1'b0, group_last}) &
+      (credit <= FIFO_DEPTH) & data_reads_ok;
 
   wire sc_rd_valid;
   wire [4:0] sc_rd_group;
-  wire scatter_read = (state_reg == ST_EDATA) & sc_rd_valid;
+  assign scatter_read = data_elem_busy & sc_rd_valid & data_reads_ok;
 
   assign m_rf_rd_valid = mask_read | data_read | idx_read | scatter_read;
   assign m_rf_rd_preg = mask_read ? mask_preg_reg :
@@ -425,21 +471,20 @@ module bv_store #(
   // rotated by the base offset within the beat.
   reg [255:0] prev_data_reg;
   reg [31:0] prev_en_reg;
-  wire data_resp = s_rf_rd_valid & (state_reg == ST_DATA);
-  wire tail_beat = (state_reg == ST_TAIL);
+  wire data_resp = data_rf_valid & (data_state_reg == DATA_READ);
+  wire tail_beat = (data_state_reg == DATA_TAIL);
   wire [255:0] cur_data = tail_beat ? 256'd0 : s_rf_rd_data;
   wire [5:0] beat_index = group_resp_reg;
   // Byte enables are formed a cycle ahead, for the group that answers next.
   reg [31:0] en_reg;
   reg [31:0] en_next;
-  wire [4:0] en_group = (state_reg == ST_RETIRE) ? group_first :
-      (group_resp_reg[4:0] + {4'd0, data_resp});
+  wire [4:0] en_group = group_resp_reg[4:0] + {4'd0, data_resp};
 
   always @(*) begin
     for (i = 0; i < 32; i = i + 1) begin
-      en_next[i] = ({en_group, i[4:0]} >= start_byte[9:0]) &
-          ({1'b0, en_group, i[4:0]} < end_byte[10:0]) &
-          (~masked_reg | mask_reg[{en_group, i[4:0]}>>eew_log_reg]);
+      en_next[i] = ({en_group, i[4:0]} >= data_start_byte[9:0]) &
+          ({1'b0, en_group, i[4:0]} < data_end_byte[10:0]) &
+          (~data_masked_reg | data_mask_reg[{en_group, i[4:0]}>>data_eew_log_reg]);
     end
   end
 
@@ -449,30 +494,32 @@ module bv_store #(
 
   wire [31:0] cur_en = tail_beat ? 32'd0 : en_reg;
 
-  wire [4:0] offset = base_reg[4:0];
+  wire [4:0] offset = data_base_reg[4:0];
   wire [511:0] pair_data = {cur_data, prev_data_reg};
   wire [63:0] pair_en = {cur_en, prev_en_reg};
   wire [255:0] beat_data = pair_data[{6'd32-{1'b0, offset}, 3'd0}+:256];
   wire [31:0] beat_en = pair_en[6'd32-{1'b0, offset}+:32];
 
-  wire [33:0] beat_va = base_reg[38:5] + {28'd0, beat_index};
-  wire [4:0] beat_req = beat_va[5:1] - base_reg[10:6];
+  wire [33:0] beat_va = data_base_reg[38:5] + {28'd0, beat_index};
+  wire [4:0] beat_req = beat_va[5:1] - data_base_reg[10:6];
   reg [PPN_W-1:0] beat_ppn;
 
   always @(*) begin
     beat_ppn = {PPN_W{1'b0}};
     for (i = 0; i < REQS; i = i + 1) begin
       if (beat_req == i[4:0]) begin
-        beat_ppn = ppn_reg[i];
+        beat_ppn = data_ppn_reg[i];
       end
     end
   end
 
   wire beat_push = (data_resp | tail_beat) & (|beat_en);
+  // the other half of an even beat's line may follow from this store
+  wire beat_pair = ~beat_va[0] & data_resp &
+      ((group_resp_reg[4:0] != group_last) | (offset != 5'd0));
 
   // ELEMENT WRITES
-  wire sc_start = (state_reg == ST_RETIRE) & retired_reg & (inflight_reg == 4'd0) & elem_reg &
-      ~body_empty;
+  wire sc_start = data_elem_start_reg;
   wire [10:0] sc_el;
   wire sc_beat_valid;
   wire [BEAT_W-1:0] sc_beat_addr;
@@ -489,9 +536,9 @@ module bv_store #(
       .clk           (clk),
       .rst           (rst),
       .s_start       (sc_start),
-      .s_start_el    (start_reg[10:0]),
-      .s_end_el      (end_reg[10:0]),
-      .s_eew_log     (eew_log_reg),
+      .s_start_el    (data_start_reg[10:0]),
+      .s_end_el      (data_end_reg[10:0]),
+      .s_eew_log     (data_eew_log_reg),
       .s_req_valid   (answer_hit & elem_reg),
       .s_req_el      (answer_el_reg[9:0]),
       .s_req_addr    ({s_tlb_ppn, answer_va_reg[11:0]}),
@@ -499,10 +546,10 @@ module bv_store #(
       .s_rd_fire     (rf_fire & scatter_read),
       .m_rd_group    (sc_rd_group),
       .s_rd_inflight (inflight_reg),
-      .s_rd_resp_valid(s_rf_rd_valid & (state_reg == ST_EDATA)),
+      .s_rd_resp_valid(data_rf_valid & data_elem_busy),
       .s_rd_resp_data(s_rf_rd_data),
       .m_el          (sc_el),
-      .s_el_active   (mask_reg[sc_el[9:0]]),
+      .s_el_active   (data_mask_reg[sc_el[9:0]]),
       .m_beat_valid  (sc_beat_valid),
       .m_beat_addr   (sc_beat_addr),
       .m_beat_data   (sc_beat_data),
@@ -545,16 +592,23 @@ module bv_store #(
   wire [5:0] hull_a_high = hull_split ? 6'd63 : hull_last_line[5:0];
   wire [5:0] hull_b_high = hull_last_line[5:0];
 
+  // HANDOFF
+  wire leave_ready;
+  // An empty store reports its reads done as it leaves, one cycle after any other report.
+  wire leave_open = (state_reg == ST_RETIRE) & retired_reg & data_idle &
+      ~(body_empty & m_rdone_valid);
+  wire leave = leave_open & leave_ready;
+  wire data_last_resp = data_resp & (group_resp_reg[4:0] == group_last);
+  wire seal = (data_last_resp & (offset == 5'd0)) | tail_beat | sc_done;
+
   // READS DONE
-  wire reads_done = (data_resp & (group_resp_reg[4:0] == group_last)) | sc_reads_done |
-      ((state_reg == ST_RETIRE) & retired_reg & (inflight_reg == 4'd0) & body_empty);
+  wire reads_done = data_last_resp | sc_reads_done | (leave & body_empty);
+  wire [4:0] reads_done_rob = (leave & body_empty) ? rob_reg : data_rob_reg;
 
   // DRAIN
-  wire leave_ready;
   wire [4:0] head_rob;
   wire drain_busy;
   wire drain_block;
-  wire leave = (state_reg == ST_LEAVE) & leave_ready;
 
   bv_store_drain #(
       .PA_W      (PA_W),
@@ -564,11 +618,13 @@ module bv_store #(
       .clk            (clk),
       .rst            (rst),
       .s_push_valid   (write_push),
-      .s_push_ready   (fifo_ready),
-      .s_push_rob     (rob_reg),
+      .s_push_rob     (data_rob_reg),
       .s_push_beat    (write_beat),
       .s_push_data    (write_data),
       .s_push_strb    (write_strb),
+      .s_push_pair    (beat_pair & ~sc_beat_valid),
+      .s_push_open    (~data_idle),
+      .m_push_ready   (fifo_ready),
       .m_queue_count  (fifo_count),
       .m_wr_valid     (m_wr_valid),
       .m_wr_ready     (m_wr_ready),
@@ -576,16 +632,17 @@ module bv_store #(
       .m_wr_data      (m_wr_data),
       .m_wr_strb      (m_wr_strb),
       .m_wr_tag       (m_wr_tag),
+      .m_wr_two       (m_wr_two),
       .s_wr_done_valid(s_wr_done_valid),
       .s_wr_done_tag  (s_wr_done_tag),
+      .s_wr_done_two  (s_wr_done_two),
       .m_stchk_line   (m_stchk_line),
       .m_stchk_rob    (m_stchk_rob),
       .s_stchk_block  (s_stchk_block),
-      .s_front_take   (uop_take & (state_reg == ST_IDLE)),
-      .s_front_busy   (front_busy),
-      .s_front_rob    (rob_reg),
-      .s_leave_valid  (state_reg == ST_LEAVE),
+      .s_leave_valid  (leave_open),
       .m_leave_ready  (leave_ready),
+      .s_leave_rob    (rob_reg),
+      .s_leave_sealed (body_empty),
       .s_leave_elem   (elem_reg),
       .s_leave_empty  (hull_empty),
       .s_leave_split  (hull_split),
@@ -596,7 +653,9 @@ module bv_store #(
       .s_leave_b_high (hull_b_high),
       .s_leave_low    (hull_low_reg),
       .s_leave_high   (hull_high_reg),
+      .s_seal         (seal),
       .s_reads_done   (reads_done),
+      .s_reads_done_rob(reads_done_rob),
       .s_rob_head     (s_rob_head),
       .s_ldchk_line   (s_ldchk_line),
       .s_ldchk_rob    (s_ldchk_rob),
@@ -623,6 +682,17 @@ module bv_store #(
   assign m_ldchk_block = (front_older & (~hull_known_reg | front_hit)) | drain_block;
 
   // FRONT CONTROL
+  // byte offset of the index after element e within its register group
+  function [4:0] next_pos;
+    input [4:0] element;
+    input [1:0] width_log;
+    reg [4:0] following;
+    begin
+      following = element + 5'd1;
+      next_pos  = following << width_log;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       state_reg <= ST_IDLE;
@@ -670,11 +740,15 @@ module bv_store #(
         ST_ENTER: begin
           req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
           el_reg <= uop_start;
+          el_next_pos_reg <= next_pos(uop_start[4:0], uop_width_log);
           el_va_reg <= uop_base;
           el_va_valid_reg <= ~uop_indexed;
           el_active_valid_reg <= 1'b0;
           prep_stride_reg <= stride_reg;
-          if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
+          // An element store fills the request RAM, so it waits while an older one reads it.
+          if (uop_elem & data_elem_busy) begin
+            state_reg <= ST_ENTER;
+          end else if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
             state_reg <= ST_PREP;
           end else begin
             state_reg <= (uop_masked & ~mask_zero_reg) ? ST_MASK : ST_XLATE;
@@ -695,10 +769,10 @@ module bv_store #(
         end
 
         ST_MASK: begin
-          if (rf_fire) begin
+          if (rf_fire & mask_read) begin
             mask_issue_reg <= mask_issue_reg + 3'd1;
           end
-          if (s_rf_rd_valid) begin
+          if (front_rf_valid) begin
             mask_got_reg <= mask_got_reg + 3'd1;
             if (mask_got_reg == 3'd3) begin
               state_reg <= ST_XLATE;
@@ -708,7 +782,7 @@ module bv_store #(
 
         ST_XLATE: begin
           if (elem_reg) begin
-            if (s_rf_rd_valid) begin
+            if (front_rf_valid) begin
               idx_data_reg <= s_rf_rd_data;
               idx_group_reg <= idx_want_reg;
               idx_loaded_reg <= 1'b1;
@@ -728,6 +802,7 @@ module bv_store #(
             end
             if (lookup_fire || el_skip) begin
               el_reg <= el_next;
+              el_next_pos_reg <= next_pos(el_next[4:0], idx_eew_log_reg);
               el_va_reg <= el_next_va;
               el_va_valid_reg <= el_next_valid;
               el_active_reg <= mask_reg[el_next[9:0]];
@@ -740,6 +815,7 @@ module bv_store #(
             end
             if (answer_miss) begin
               el_reg <= {1'b0, answer_el_reg};
+              el_next_pos_reg <= next_pos(answer_el_reg[4:0], idx_eew_log_reg);
               el_va_reg <= answer_va_reg;
               el_va_valid_reg <= 1'b1;
               el_active_reg <= 1'b1;
@@ -844,39 +920,6 @@ module bv_store #(
         end
 
         ST_RETIRE: begin
-          if (retired_reg && inflight_reg == 4'd0) begin
-            group_issue_reg <= {1'b0, group_first};
-            group_resp_reg <= {1'b0, group_first};
-            prev_en_reg <= 32'd0;
-            state_reg <= body_empty ? ST_LEAVE : elem_reg ? ST_EDATA : ST_DATA;
-          end
-        end
-
-        ST_EDATA: begin
-          if (sc_done) begin
-            state_reg <= ST_LEAVE;
-          end
-        end
-
-        ST_DATA: begin
-          if (rf_fire) begin
-            group_issue_reg <= group_issue_reg + 6'd1;
-          end
-          if (data_resp) begin
-            group_resp_reg <= group_resp_reg + 6'd1;
-            prev_data_reg <= s_rf_rd_data;
-            prev_en_reg <= cur_en;
-            if (group_resp_reg[4:0] == group_last) begin
-              state_reg <= (offset != 5'd0) ? ST_TAIL : ST_LEAVE;
-            end
-          end
-        end
-
-        ST_TAIL: begin
-          state_reg <= ST_LEAVE;
-        end
-
-        ST_LEAVE: begin
           if (leave) begin
             state_reg <= ST_IDLE;
           end
@@ -892,6 +935,68 @@ module bv_store #(
         answer_reg <= 1'b0;
         squash_reg <= 1'b0;
         status_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // DATA CONTROL
+  always @(posedge clk) begin
+    if (rst) begin
+      data_state_reg <= DATA_IDLE;
+      data_elem_start_reg <= 1'b0;
+    end else begin
+      data_elem_start_reg <= leave & elem_reg & ~body_empty;
+      case (data_state_reg)
+        DATA_IDLE: begin
+          if (leave && !body_empty) begin
+            data_state_reg <= elem_reg ? DATA_ELEM : DATA_READ;
+          end
+        end
+
+        DATA_READ: begin
+          if (data_last_resp) begin
+            data_state_reg <= (offset != 5'd0) ? DATA_TAIL : DATA_IDLE;
+          end
+        end
+
+        DATA_TAIL: begin
+          data_state_reg <= DATA_IDLE;
+        end
+
+        default: begin
+          if (sc_done) begin
+            data_state_reg <= DATA_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (leave) begin
+      group_issue_reg <= {1'b0, group_first};
+      group_resp_reg <= {1'b0, group_first};
+      prev_en_reg <= 32'd0;
+      data_rob_reg <= rob_reg;
+      data_base_reg <= base_reg;
+      data_eew_log_reg <= eew_log_reg;
+      data_start_reg <= start_reg;
+      data_end_reg <= end_reg;
+      data_masked_reg <= masked_reg;
+      data_mask_reg <= mask_reg;
+      data_pregs_reg <= entry_pregs_reg;
+      data_zero_reg <= entry_zero_reg;
+      for (i = 0; i < REQS; i = i + 1) begin
+        data_ppn_reg[i] <= ppn_reg[i];
+      end
+    end else begin
+      if (data_read & rf_fire) begin
+        group_issue_reg <= group_issue_reg + 6'd1;
+      end
+      if (data_resp) begin
+        group_resp_reg <= group_resp_reg + 6'd1;
+        prev_data_reg <= s_rf_rd_data;
+        prev_en_reg <= cur_en;
       end
     end
   end
@@ -913,8 +1018,8 @@ module bv_store #(
       priv_reg <= s_uop[`BV_UOP_PRIV];
       sum_reg <= s_uop[`BV_UOP_SUM];
       mxr_reg <= s_uop[`BV_UOP_MXR];
-      data_pregs_reg <= s_uop[`BV_UOP_P3];
-      data_zero_reg <= s_uop[`BV_UOP_Z3];
+      entry_pregs_reg <= s_uop[`BV_UOP_P3];
+      entry_zero_reg <= s_uop[`BV_UOP_Z3];
       mask_preg_reg <= s_uop[`BV_UOP_PM];
       mask_zero_reg <= s_uop[`BV_UOP_ZM];
       stride_reg <= s_uop[`BV_UOP_RS2];
@@ -932,7 +1037,7 @@ module bv_store #(
       indexed_reg <= uop_indexed;
       idx_eew_log_reg <= uop_width_log;
     end
-    if (state_reg == ST_MASK && s_rf_rd_valid) begin
+    if (state_reg == ST_MASK && front_rf_valid) begin
       mask_reg[{mask_got_reg[1:0], 8'd0}+:256] <= s_rf_rd_data;
     end
     // After a fault nothing at or above the faulting line is written, and a
@@ -952,10 +1057,10 @@ module bv_store #(
   end
 
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
-      scan_pos, head_rob,
-      beat_va[33:7], uop_first_pos, sc_busy, sc_el[10], uop_sew[2], el_idx_byte[13:10], next_idx_byte[13:10]};
+      scan_pos, head_rob, data_start_byte[11:10], data_end_byte[11],
+      beat_va[33:7], uop_first_pos, sc_busy, sc_el[10], uop_sew[2], el_idx_byte[13:10], next_idx_byte[13:10], next_idx_byte[4:0]};
 
-  assign m_idle = ~front_busy & ~drain_busy &
+  assign m_idle = ~front_busy & data_idle & ~drain_busy &
       (inflight_reg == 4'd0);
 
 endmodule

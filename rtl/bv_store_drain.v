@@ -9,11 +9,13 @@ module bv_store_drain #(
     input wire clk,
     input wire rst,
     input wire s_push_valid,
-    output wire s_push_ready,
     input wire [4:0] s_push_rob,
     input wire [PA_W-6:0] s_push_beat,
     input wire [255:0] s_push_data,
     input wire [31:0] s_push_strb,
+    input wire s_push_pair,
+    input wire s_push_open,
+    output wire m_push_ready,
     output wire [3:0] m_queue_count,
     output wire m_wr_valid,
     input wire m_wr_ready,
@@ -21,16 +23,17 @@ module bv_store_drain #(
     output wire [255:0] m_wr_data,
     output wire [31:0] m_wr_strb,
     output wire [4:0] m_wr_tag,
+    output wire m_wr_two,
     input wire s_wr_done_valid,
     input wire [4:0] s_wr_done_tag,
+    input wire s_wr_done_two,
     output wire [PA_W-7:0] m_stchk_line,
     output wire [4:0] m_stchk_rob,
     input wire s_stchk_block,
-    input wire s_front_take,
-    input wire s_front_busy,
-    input wire [4:0] s_front_rob,
     input wire s_leave_valid,
     output wire m_leave_ready,
+    input wire [4:0] s_leave_rob,
+    input wire s_leave_sealed,
     input wire s_leave_elem,
     input wire s_leave_empty,
     input wire s_leave_split,
@@ -41,7 +44,9 @@ module bv_store_drain #(
     input wire [5:0] s_leave_b_high,
     input wire [PA_W-7:0] s_leave_low,
     input wire [PA_W-7:0] s_leave_high,
+    input wire s_seal,
     input wire s_reads_done,
+    input wire [4:0] s_reads_done_rob,
     input wire [4:0] s_rob_head,
     input wire [PA_W-7:0] s_ldchk_line,
     input wire [4:0] s_ldchk_rob,
@@ -58,69 +63,88 @@ module bv_store_drain #(
   localparam DRAINS = 4;
   localparam BEAT_W = PA_W - 5;
   localparam LINE_W = PA_W - 6;
-  localparam FIFO_W = 5 + BEAT_W + 256 + 32;
+  localparam QUEUE_W = 3;
 
   integer i;
 
   // WRITE QUEUE
-  wire [FIFO_W-1:0] fifo_out;
-  wire fifo_valid;
+  // The queue is read at its head and at the entry behind it, so that a beat
+  // can leave together with the other half of its line.
+  reg [4:0] queue_rob_reg[0:FIFO_DEPTH-1];
+  reg [BEAT_W-1:0] queue_beat_reg[0:FIFO_DEPTH-1];
+  reg [255:0] queue_data_reg[0:FIFO_DEPTH-1];
+  reg [31:0] queue_strb_reg[0:FIFO_DEPTH-1];
+  reg [FIFO_DEPTH-1:0] queue_pair_reg;
+  reg [QUEUE_W-1:0] queue_head_reg;
+  reg [QUEUE_W-1:0] queue_tail_reg;
+  reg [QUEUE_W:0] queue_count_reg;
+  reg second_reg;  // the head is the second half of a line already begun
+
+  wire [QUEUE_W-1:0] queue_next = queue_head_reg + 1'b1;
+  wire [4:0] head_rob = queue_rob_reg[queue_head_reg];
+  wire [BEAT_W-1:0] head_beat = queue_beat_reg[queue_head_reg];
+  wire head_pair = queue_pair_reg[queue_head_reg];
+  wire [4:0] next_rob = queue_rob_reg[queue_next];
+  wire [BEAT_W-1:0] next_beat = queue_beat_reg[queue_next];
+  wire queue_valid = (queue_count_reg != 0);
+  wire next_valid = (queue_count_reg > 1);
+
+  // A beat marked as a pair waits while its store may still send the other half of the
+  // line, and leaves alone if the next beat turns out to be another.
+  wire next_partner = next_valid & (next_rob == head_rob) &
+      (next_beat[BEAT_W-1:1] == head_beat[BEAT_W-1:1]) & next_beat[0];
+  wire head_two = ~second_reg & head_pair & ~head_beat[0] & next_partner;
+  wire head_wait = ~second_reg & head_pair & ~head_beat[0] & ~next_valid & s_push_open;
+
   wire write_fire = m_wr_valid & m_wr_ready;
-
-  bv_fifo #(
-      .WIDTH  (FIFO_W),
-      .DEPTH  (FIFO_DEPTH),
-      .DEPTH_W(3)
-  ) u_writes (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_push_valid),
-      .s_ready(s_push_ready),
-      .s_data ({s_push_rob, s_push_beat, s_push_data, s_push_strb}),
-      .m_valid(fifo_valid),
-      .m_ready(write_fire),
-      .m_data (fifo_out),
-      .m_count(m_queue_count)
-  );
-
-  // Beats carry their store's ROB index, because the front takes the next store while the
-  // last beats of the previous one still wait here.
-  wire [4:0] head_rob = fifo_out[FIFO_W-1-:5];
-  wire [BEAT_W-1:0] head_beat = fifo_out[FIFO_W-6-:BEAT_W];
-  assign m_head_rob = head_rob;
-  assign m_stchk_line = head_beat[BEAT_W-1:1];
-  assign m_stchk_rob = head_rob;
-  assign m_wr_valid = fifo_valid & ~s_stchk_block;
-  assign m_wr_addr = {head_beat, 5'd0};
-  assign m_wr_data = fifo_out[32+:256];
-  assign m_wr_strb = fifo_out[31:0];
-  assign m_wr_tag = head_rob;
-
-  // WRITE COUNTS
-  reg [COUNT_W-1:0] sent_reg;
-  reg [COUNT_W-1:0] acked_reg;
-  wire front_ack = s_wr_done_valid & (s_wr_done_tag == s_front_rob) & s_front_busy;
-  wire push = s_push_valid & s_push_ready;
+  wire push = s_push_valid & m_push_ready;
 
   always @(posedge clk) begin
-    if (rst) begin
-      sent_reg  <= {COUNT_W{1'b0}};
-      acked_reg <= {COUNT_W{1'b0}};
-    end else if (s_front_take) begin
-      sent_reg  <= {COUNT_W{1'b0}};
-      acked_reg <= {COUNT_W{1'b0}};
-    end else begin
-      if (push) begin
-        sent_reg <= sent_reg + 1'b1;
-      end
-      if (front_ack) begin
-        acked_reg <= acked_reg + 1'b1;
-      end
+    if (push) begin
+      queue_rob_reg[queue_tail_reg] <= s_push_rob;
+      queue_beat_reg[queue_tail_reg] <= s_push_beat;
+      queue_data_reg[queue_tail_reg] <= s_push_data;
+      queue_strb_reg[queue_tail_reg] <= s_push_strb;
+      queue_pair_reg[queue_tail_reg] <= s_push_pair;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      queue_head_reg <= {QUEUE_W{1'b0}};
+      queue_tail_reg <= {QUEUE_W{1'b0}};
+      queue_count_reg <= {(QUEUE_W + 1) {1'b0}};
+      second_reg <= 1'b0;
+    end else begin
+      if (push) begin
+        queue_tail_reg <= queue_tail_reg + 1'b1;
+      end
+      if (write_fire) begin
+        queue_head_reg <= queue_next;
+        second_reg <= head_two;
+      end
+      queue_count_reg <= queue_count_reg + {{QUEUE_W{1'b0}}, push} -
+          {{QUEUE_W{1'b0}}, write_fire};
+    end
+  end
+
+  assign m_push_ready = (queue_count_reg != FIFO_DEPTH[QUEUE_W:0]);
+  assign m_queue_count = queue_count_reg;
+  assign m_head_rob = head_rob;
+  assign m_stchk_line = head_beat[BEAT_W-1:1];
+  assign m_stchk_rob = head_rob;
+  assign m_wr_valid = queue_valid & ~head_wait & ~s_stchk_block;
+  assign m_wr_addr = {head_beat, 5'd0};
+  assign m_wr_data = queue_data_reg[queue_head_reg];
+  assign m_wr_strb = queue_strb_reg[queue_head_reg];
+  assign m_wr_tag = head_rob;
+  assign m_wr_two = head_two;
+
   // DRAIN TABLE
+  // An entry opens when its store starts its data reads and is sealed once every beat
+  // of it is in the queue. Beats count into the open entry.
   reg [DRAINS-1:0] drain_valid_reg;
+  reg [DRAINS-1:0] drain_open_reg;
   reg [4:0] drain_rob_reg[0:DRAINS-1];
   reg [COUNT_W-1:0] drain_sent_reg[0:DRAINS-1];
   reg [COUNT_W-1:0] drain_acked_reg[0:DRAINS-1];
@@ -134,6 +158,7 @@ module bv_store_drain #(
   reg [5:0] drain_a_low_reg[0:DRAINS-1];
   reg [5:0] drain_a_high_reg[0:DRAINS-1];
   reg [5:0] drain_b_high_reg[0:DRAINS-1];
+  reg [1:0] open_slot_reg;
 
   reg [1:0] drain_free;
   reg drain_free_any;
@@ -150,7 +175,8 @@ module bv_store_drain #(
         drain_free = i[1:0];
         drain_free_any = 1'b1;
       end
-      if (drain_valid_reg[i] && drain_sent_reg[i] == drain_acked_reg[i]) begin
+      if (drain_valid_reg[i] && !drain_open_reg[i] &&
+          drain_sent_reg[i] == drain_acked_reg[i]) begin
         drain_finish = i[1:0];
         drain_finish_any = 1'b1;
       end
@@ -183,6 +209,7 @@ module bv_store_drain #(
 
   // DRAIN CONTROL
   wire [1:0] done_slot = drain_finish;
+  wire [COUNT_W-1:0] ack_step = {{(COUNT_W - 2) {1'b0}}, s_wr_done_two, ~s_wr_done_two};
   reg done_valid_reg;
   reg [4:0] done_rob_reg;
   reg rdone_valid_reg;
@@ -191,6 +218,7 @@ module bv_store_drain #(
   always @(posedge clk) begin
     if (rst) begin
       drain_valid_reg <= {DRAINS{1'b0}};
+      drain_open_reg  <= {DRAINS{1'b0}};
       done_valid_reg  <= 1'b0;
       rdone_valid_reg <= 1'b0;
     end else begin
@@ -198,15 +226,24 @@ module bv_store_drain #(
       rdone_valid_reg <= s_reads_done;
       for (i = 0; i < DRAINS; i = i + 1) begin
         if (drain_valid_reg[i] && s_wr_done_valid && s_wr_done_tag == drain_rob_reg[i]) begin
-          drain_acked_reg[i] <= drain_acked_reg[i] + 1'b1;
+          drain_acked_reg[i] <= drain_acked_reg[i] + ack_step;
         end
+      end
+      if (push) begin
+        drain_sent_reg[open_slot_reg] <= drain_sent_reg[open_slot_reg] + 1'b1;
+      end
+      if (s_seal) begin
+        drain_open_reg[open_slot_reg] <= 1'b0;
       end
       if (drain_finish_any) begin
         drain_valid_reg[done_slot] <= 1'b0;
       end
       if (leave) begin
         drain_valid_reg[drain_free] <= 1'b1;
-        drain_acked_reg[drain_free] <= acked_reg + {{(COUNT_W - 1) {1'b0}}, front_ack};
+        drain_open_reg[drain_free] <= ~s_leave_sealed;
+        drain_sent_reg[drain_free] <= {COUNT_W{1'b0}};
+        drain_acked_reg[drain_free] <= {COUNT_W{1'b0}};
+        open_slot_reg <= drain_free;
       end
     end
   end
@@ -216,11 +253,10 @@ module bv_store_drain #(
       done_rob_reg <= drain_rob_reg[done_slot];
     end
     if (s_reads_done) begin
-      rdone_rob_reg <= s_front_rob;
+      rdone_rob_reg <= s_reads_done_rob;
     end
     if (leave) begin
-      drain_rob_reg[drain_free] <= s_front_rob;
-      drain_sent_reg[drain_free] <= sent_reg;
+      drain_rob_reg[drain_free] <= s_leave_rob;
       drain_empty_reg[drain_free] <= s_leave_empty;
       drain_split_reg[drain_free] <= s_leave_split;
       drain_ppn_a_reg[drain_free] <= s_leave_ppn_a;

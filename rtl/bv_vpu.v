@@ -290,8 +290,10 @@ module bv_vpu #(
   wire [           255:0] mem_wr_data;
   wire [            31:0] mem_wr_strb;
   wire [             4:0] mem_wr_tag;
+  wire                    mem_wr_two;
   wire                    mem_wr_done_valid;
   wire [             4:0] mem_wr_done_tag;
+  wire                    mem_wr_done_two;
 
   // IDLE
   wire                    dispatch_idle;
@@ -649,8 +651,10 @@ module bv_vpu #(
       .m_wr_data       (mem_wr_data),
       .m_wr_strb       (mem_wr_strb),
       .m_wr_tag        (mem_wr_tag),
+      .m_wr_two        (mem_wr_two),
       .s_wr_done_valid (mem_wr_done_valid),
       .s_wr_done_tag   (mem_wr_done_tag),
+      .s_wr_done_two   (mem_wr_done_two),
       .m_status_valid  (st_status_valid),
       .m_status_rob    (st_status_rob),
       .m_status_trap   (st_status_trap),
@@ -741,8 +745,10 @@ module bv_vpu #(
       .s_wr_data      (mem_wr_data),
       .s_wr_strb      (mem_wr_strb),
       .s_wr_tag       (mem_wr_tag),
+      .s_wr_two       (mem_wr_two),
       .m_wr_done_valid(mem_wr_done_valid),
       .m_wr_done_tag  (mem_wr_done_tag),
+      .m_wr_done_two  (mem_wr_done_two),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
       .m_axi_arid     (m_axi_arid),

@@ -58,6 +58,8 @@ module tb_store;
   wire [              4:0] wr_tag;
   wire                     wr_done_valid;
   wire [              4:0] wr_done_tag;
+  wire                     wr_two;
+  wire                     wr_done_two;
   wire                     status_valid;
   wire [              4:0] status_rob;
   wire                     status_trap;
@@ -154,8 +156,10 @@ module tb_store;
       .m_wr_data      (wr_data),
       .m_wr_strb      (wr_strb),
       .m_wr_tag       (wr_tag),
+      .m_wr_two       (wr_two),
       .s_wr_done_valid(wr_done_valid),
       .s_wr_done_tag  (wr_done_tag),
+      .s_wr_done_two  (wr_done_two),
       .m_status_valid (status_valid),
       .m_status_rob   (status_rob),
       .m_status_trap  (status_trap),
@@ -196,8 +200,10 @@ module tb_store;
       .s_wr_data      (wr_data),
       .s_wr_strb      (wr_strb),
       .s_wr_tag       (wr_tag),
+      .s_wr_two       (wr_two),
       .m_wr_done_valid(wr_done_valid),
       .m_wr_done_tag  (wr_done_tag),
+      .m_wr_done_two  (wr_done_two),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
       .m_axi_arid     (m_axi_arid),
@@ -1014,7 +1020,9 @@ module tb_store;
   end
 
   // One run of count stores at one EEW, sent back to back with 20 cycles of memory latency.
-  task automatic measure(int eew_log, int count);
+  // A run checked against the target must write one beat in every cycle from its first
+  // write to its last.
+  task automatic measure(int eew_log, int count, bit checked);
     int waited = 0;
     measure_eew = eew_log;
     measure_beats = 0;
@@ -1031,6 +1039,9 @@ module tb_store;
         real'(measure_beats) / real'(measure_last_write - measure_first_write + 1),
         measure_last_done - measure_first_accept,
         real'(measure_beats) / real'(measure_last_done - measure_first_accept));
+    if (checked && measure_beats != measure_last_write - measure_first_write + 1)
+      fail($sformatf("%0d stores at EEW %0d wrote %0d beats in %0d cycles, below one beat a cycle", count,
+                     8 << eew_log, measure_beats, measure_last_write - measure_first_write + 1));
     repeat (10) @(posedge clk);
   endtask
 
@@ -1100,9 +1111,11 @@ module tb_store;
     end
 
     if (measuring) begin
+      automatic string target = "all";
+      void'($value$plusargs("measure_target=%s", target));
       for (int eew_log = 0; eew_log < 4; eew_log++) begin
-        measure(eew_log, 1);
-        measure(eew_log, 4);
+        measure(eew_log, 1, target != "none");
+        measure(eew_log, 4, target == "all");
       end
     end
 
