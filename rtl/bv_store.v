@@ -76,7 +76,6 @@ module bv_store #(
   localparam ST_ENTER = 4'd10;
   localparam DATA_IDLE = 2'd0;
   localparam DATA_READ = 2'd1;
-  localparam DATA_TAIL = 2'd2;
   localparam DATA_ELEM = 2'd3;
   localparam LINE_W = PA_W - 6;
   localparam COUNT_W = 11;
@@ -423,6 +422,7 @@ module bv_store #(
   // and writes need, so the front can take and translate the next store meanwhile.
   reg [1:0] data_state_reg;
   reg [4:0] data_rob_reg;
+  reg [1:0] data_slot_reg;  // its drain table entry
   reg [38:0] data_base_reg;
   reg [1:0] data_eew_log_reg;
   reg [11:0] data_start_reg;
@@ -432,25 +432,29 @@ module bv_store #(
   reg [47:0] data_pregs_reg;
   reg [7:0] data_zero_reg;
   reg [PPN_W-1:0] data_ppn_reg[0:REQS-1];
+  reg data_first_reg;  // no data read issued yet
   reg data_elem_start_reg;
 
   wire data_idle = (data_state_reg == DATA_IDLE);
   wire data_elem_busy = (data_state_reg == DATA_ELEM);
   wire [11:0] data_start_byte = data_start_reg << data_eew_log_reg;
   wire [11:0] data_end_byte = data_end_reg << data_eew_log_reg;
+  wire [4:0] data_offset = data_base_reg[4:0];
 
   // DATA READS
   reg [5:0] group_issue_reg;
-  reg [5:0] group_resp_reg;
   wire [4:0] group_first = start_byte[9:5];
   wire [4:0] group_last = data_end_byte[9:5] - {4'd0, ~|data_end_byte[4:0]};
   wire [2:0] issue_reg_index = group_issue_reg[4:2];
+  wire issue_last = (group_issue_reg[4:0] == group_last);
   wire fifo_ready;
   wire [3:0] fifo_count;
   wire [3:0] credit = fifo_count + inflight_reg + 4'd2;
+  wire tag_room;
 
-  assign data_read = (data_state_reg == DATA_READ) & (group_issue_reg <= {1'b0, group_last}) &
-      (credit <= FIFO_DEPTH) & data_reads_ok;
+  assign data_read = (data_state_reg == DATA_READ) & (credit <= FIFO_DEPTH) & tag_room &
+      data_reads_ok;
+  wire data_fire = data_read & rf_fire;
 
   wire sc_rd_valid;
   wire [4:0] sc_rd_group;
@@ -466,57 +470,124 @@ module bv_store #(
   assign m_rf_rd_zero = mask_read ? 1'b0 : idx_read ? idx_zero_reg[idx_reg_index] :
       scatter_read ? data_zero_reg[sc_rd_group[4:2]] : data_zero_reg[issue_reg_index];
 
+  // READ TAGS
+  // Every data read queues the byte enables and the address of the memory beat that its
+  // answer completes, so the answers of one store still form beats after the next store
+  // has started its reads.
+  localparam TAG_W = 5 + 2 + 5 + 3 + 32 + BEAT_W;
+
+  reg [31:0] issue_en;
+
+  always @(*) begin
+    for (i = 0; i < 32; i = i + 1) begin
+      issue_en[i] = ({group_issue_reg[4:0], i[4:0]} >= data_start_byte[9:0]) &
+          ({1'b0, group_issue_reg[4:0], i[4:0]} < data_end_byte[10:0]) &
+          (~data_masked_reg | data_mask_reg[{group_issue_reg[4:0], i[4:0]}>>data_eew_log_reg]);
+    end
+  end
+
+  // memory beat j is completed by group j, and the tail beat follows the last group
+  wire [33:0] issue_va = data_base_reg[38:5] + {28'd0, group_issue_reg};
+  wire [33:0] tail_va = issue_va + 34'd1;
+  wire [4:0] issue_req = issue_va[5:1] - data_base_reg[10:6];
+  wire [4:0] tail_req = tail_va[5:1] - data_base_reg[10:6];
+  reg [PPN_W-1:0] issue_ppn;
+  reg [PPN_W-1:0] tail_ppn;
+
+  always @(*) begin
+    issue_ppn = {PPN_W{1'b0}};
+    tail_ppn  = {PPN_W{1'b0}};
+    for (i = 0; i < REQS; i = i + 1) begin
+      if (issue_req == i[4:0]) begin
+        issue_ppn = data_ppn_reg[i];
+      end
+      if (tail_req == i[4:0]) begin
+        tail_ppn = data_ppn_reg[i];
+      end
+    end
+  end
+
+  // the other half of an even beat's line may follow from this store
+  wire issue_pair = ~issue_va[0] & (~issue_last | (data_offset != 5'd0));
+
+  wire tag_valid;
+  wire [TAG_W-1:0] tag_head;
+  wire [3:0] tag_count;
+  wire data_resp = data_rf_valid & ~data_elem_busy;
+
+  bv_fifo #(
+      .WIDTH  (TAG_W),
+      .DEPTH  (FIFO_DEPTH),
+      .DEPTH_W(3)
+  ) u_tags (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(data_fire),
+      .s_ready(tag_room),
+      .s_data ({data_rob_reg, data_slot_reg, data_offset, data_first_reg, issue_last, issue_pair,
+                issue_en, issue_ppn, issue_va[6:0]}),
+      .m_valid(tag_valid),
+      .m_ready(data_resp),
+      .m_data (tag_head),
+      .m_count(tag_count)
+  );
+
+  wire [4:0] tag_rob = tag_head[TAG_W-1-:5];
+  wire [1:0] tag_slot = tag_head[TAG_W-6-:2];
+  wire [4:0] tag_offset = tag_head[TAG_W-8-:5];
+  wire tag_first = tag_head[32+BEAT_W+2];
+  wire tag_last = tag_head[32+BEAT_W+1];
+  wire tag_pair = tag_head[32+BEAT_W];
+  wire [31:0] tag_en = tag_head[BEAT_W+:32];
+  wire [BEAT_W-1:0] tag_beat = tag_head[BEAT_W-1:0];
+
   // BEAT FORMING
   // Memory beat j takes the top of group j-1 and the bottom of group j,
   // rotated by the base offset within the beat.
   reg [255:0] prev_data_reg;
   reg [31:0] prev_en_reg;
-  wire data_resp = data_rf_valid & (data_state_reg == DATA_READ);
-  wire tail_beat = (data_state_reg == DATA_TAIL);
+  reg tail_pending_reg;  // the tail beat of the last answered store goes out now
+  reg [4:0] tail_rob_reg;
+  reg [1:0] tail_slot_reg;
+  reg [4:0] tail_offset_reg;
+  reg [BEAT_W-1:0] tail_addr_reg;
+  wire tail_beat = tail_pending_reg;
   wire [255:0] cur_data = tail_beat ? 256'd0 : s_rf_rd_data;
-  wire [5:0] beat_index = group_resp_reg;
-  // Byte enables are formed a cycle ahead, for the group that answers next.
-  reg [31:0] en_reg;
-  reg [31:0] en_next;
-  wire [4:0] en_group = group_resp_reg[4:0] + {4'd0, data_resp};
+  wire [31:0] cur_en = tail_beat ? 32'd0 : tag_en;
+  wire [31:0] last_en = (tag_first & ~tail_beat) ? 32'd0 : prev_en_reg;
+  wire [4:0] offset = tail_beat ? tail_offset_reg : tag_offset;
+  wire [511:0] pair_data = {cur_data, prev_data_reg};
+  wire [63:0] pair_en = {cur_en, last_en};
+  wire [255:0] beat_data = pair_data[{6'd32-{1'b0, offset}, 3'd0}+:256];
+  wire [31:0] beat_en = pair_en[6'd32-{1'b0, offset}+:32];
+  wire [BEAT_W-1:0] beat_addr = tail_beat ? tail_addr_reg : tag_beat;
+  wire [4:0] beat_rob = tail_beat ? tail_rob_reg : tag_rob;
+  wire [1:0] beat_slot = tail_beat ? tail_slot_reg : tag_slot;
 
-  always @(*) begin
-    for (i = 0; i < 32; i = i + 1) begin
-      en_next[i] = ({en_group, i[4:0]} >= data_start_byte[9:0]) &
-          ({1'b0, en_group, i[4:0]} < data_end_byte[10:0]) &
-          (~data_masked_reg | data_mask_reg[{en_group, i[4:0]}>>data_eew_log_reg]);
+  wire beat_push = (data_resp | tail_beat) & (|beat_en);
+  wire beat_pair = data_resp & tag_pair;
+  wire data_last_resp = data_resp & tag_last;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tail_pending_reg <= 1'b0;
+    end else begin
+      tail_pending_reg <= data_last_resp & (tag_offset != 5'd0);
     end
   end
 
   always @(posedge clk) begin
-    en_reg <= en_next;
-  end
-
-  wire [31:0] cur_en = tail_beat ? 32'd0 : en_reg;
-
-  wire [4:0] offset = data_base_reg[4:0];
-  wire [511:0] pair_data = {cur_data, prev_data_reg};
-  wire [63:0] pair_en = {cur_en, prev_en_reg};
-  wire [255:0] beat_data = pair_data[{6'd32-{1'b0, offset}, 3'd0}+:256];
-  wire [31:0] beat_en = pair_en[6'd32-{1'b0, offset}+:32];
-
-  wire [33:0] beat_va = data_base_reg[38:5] + {28'd0, beat_index};
-  wire [4:0] beat_req = beat_va[5:1] - data_base_reg[10:6];
-  reg [PPN_W-1:0] beat_ppn;
-
-  always @(*) begin
-    beat_ppn = {PPN_W{1'b0}};
-    for (i = 0; i < REQS; i = i + 1) begin
-      if (beat_req == i[4:0]) begin
-        beat_ppn = data_ppn_reg[i];
-      end
+    if (data_resp) begin
+      prev_data_reg <= s_rf_rd_data;
+      prev_en_reg <= cur_en;
+      tail_rob_reg <= tag_rob;
+      tail_slot_reg <= tag_slot;
+      tail_offset_reg <= tag_offset;
+    end
+    if (data_fire && issue_last) begin
+      tail_addr_reg <= {tail_ppn, tail_va[6:0]};
     end
   end
-
-  wire beat_push = (data_resp | tail_beat) & (|beat_en);
-  // the other half of an even beat's line may follow from this store
-  wire beat_pair = ~beat_va[0] & data_resp &
-      ((group_resp_reg[4:0] != group_last) | (offset != 5'd0));
 
   // ELEMENT WRITES
   wire sc_start = data_elem_start_reg;
@@ -562,7 +633,9 @@ module bv_store #(
   );
 
   wire write_push = beat_push | sc_beat_valid;
-  wire [BEAT_W-1:0] write_beat = sc_beat_valid ? sc_beat_addr : {beat_ppn, beat_va[6:0]};
+  wire [4:0] write_rob = sc_beat_valid ? data_rob_reg : beat_rob;
+  wire [1:0] write_slot = sc_beat_valid ? data_slot_reg : beat_slot;
+  wire [BEAT_W-1:0] write_beat = sc_beat_valid ? sc_beat_addr : beat_addr;
   wire [255:0] write_data = sc_beat_valid ? sc_beat_data : beat_data;
   wire [31:0] write_strb = sc_beat_valid ? sc_beat_strb : beat_en;
 
@@ -593,17 +666,25 @@ module bv_store #(
   wire [5:0] hull_b_high = hull_last_line[5:0];
 
   // HANDOFF
+  // A unit-stride store may start its reads while the answers of older ones are on their
+  // way, unless one of those has a tail beat, because the tail takes a cycle of its own.
+  // Element and empty stores wait until every answer is in.
+  reg resp_tail_reg;  // a store with a tail beat has data reads in flight
+  wire resp_busy = tag_valid | tail_pending_reg;
+  wire overlap_ok = ~elem_reg & ~body_empty & ~resp_tail_reg;
   wire leave_ready;
-  // An empty store reports its reads done as it leaves, one cycle after any other report.
-  wire leave_open = (state_reg == ST_RETIRE) & retired_reg & data_idle &
-      ~(body_empty & m_rdone_valid);
+  wire [1:0] leave_slot;
+  wire leave_open = (state_reg == ST_RETIRE) & retired_reg &
+      ((data_idle & (~resp_busy | overlap_ok)) |
+       ((data_state_reg == DATA_READ) & data_fire & issue_last & overlap_ok));
   wire leave = leave_open & leave_ready;
-  wire data_last_resp = data_resp & (group_resp_reg[4:0] == group_last);
-  wire seal = (data_last_resp & (offset == 5'd0)) | tail_beat | sc_done;
+  wire seal = (data_last_resp & (tag_offset == 5'd0)) | tail_beat | sc_done;
+  wire [1:0] seal_slot = sc_done ? data_slot_reg : beat_slot;
 
   // READS DONE
   wire reads_done = data_last_resp | sc_reads_done | (leave & body_empty);
-  wire [4:0] reads_done_rob = (leave & body_empty) ? rob_reg : data_rob_reg;
+  wire [4:0] reads_done_rob = data_last_resp ? tag_rob : (leave & body_empty) ? rob_reg :
+      data_rob_reg;
 
   // DRAIN
   wire [4:0] head_rob;
@@ -618,12 +699,13 @@ module bv_store #(
       .clk            (clk),
       .rst            (rst),
       .s_push_valid   (write_push),
-      .s_push_rob     (data_rob_reg),
+      .s_push_rob     (write_rob),
+      .s_push_slot    (write_slot),
       .s_push_beat    (write_beat),
       .s_push_data    (write_data),
       .s_push_strb    (write_strb),
       .s_push_pair    (beat_pair & ~sc_beat_valid),
-      .s_push_open    (~data_idle),
+      .s_push_open    (~data_idle | resp_busy),
       .m_push_ready   (fifo_ready),
       .m_queue_count  (fifo_count),
       .m_wr_valid     (m_wr_valid),
@@ -641,6 +723,7 @@ module bv_store #(
       .s_stchk_block  (s_stchk_block),
       .s_leave_valid  (leave_open),
       .m_leave_ready  (leave_ready),
+      .m_leave_slot   (leave_slot),
       .s_leave_rob    (rob_reg),
       .s_leave_sealed (body_empty),
       .s_leave_elem   (elem_reg),
@@ -654,6 +737,7 @@ module bv_store #(
       .s_leave_low    (hull_low_reg),
       .s_leave_high   (hull_high_reg),
       .s_seal         (seal),
+      .s_seal_slot    (seal_slot),
       .s_reads_done   (reads_done),
       .s_reads_done_rob(reads_done_rob),
       .s_rob_head     (s_rob_head),
@@ -944,40 +1028,26 @@ module bv_store #(
     if (rst) begin
       data_state_reg <= DATA_IDLE;
       data_elem_start_reg <= 1'b0;
+      resp_tail_reg <= 1'b0;
     end else begin
       data_elem_start_reg <= leave & elem_reg & ~body_empty;
-      case (data_state_reg)
-        DATA_IDLE: begin
-          if (leave && !body_empty) begin
-            data_state_reg <= elem_reg ? DATA_ELEM : DATA_READ;
-          end
-        end
-
-        DATA_READ: begin
-          if (data_last_resp) begin
-            data_state_reg <= (offset != 5'd0) ? DATA_TAIL : DATA_IDLE;
-          end
-        end
-
-        DATA_TAIL: begin
-          data_state_reg <= DATA_IDLE;
-        end
-
-        default: begin
-          if (sc_done) begin
-            data_state_reg <= DATA_IDLE;
-          end
-        end
-      endcase
+      if (leave) begin
+        data_state_reg <= body_empty ? DATA_IDLE : elem_reg ? DATA_ELEM : DATA_READ;
+        resp_tail_reg <= ~elem_reg & ~body_empty & (base_reg[4:0] != 5'd0);
+      end else if (data_fire && issue_last) begin
+        data_state_reg <= DATA_IDLE;
+      end else if (sc_done) begin
+        data_state_reg <= DATA_IDLE;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (leave) begin
       group_issue_reg <= {1'b0, group_first};
-      group_resp_reg <= {1'b0, group_first};
-      prev_en_reg <= 32'd0;
+      data_first_reg <= 1'b1;
       data_rob_reg <= rob_reg;
+      data_slot_reg <= leave_slot;
       data_base_reg <= base_reg;
       data_eew_log_reg <= eew_log_reg;
       data_start_reg <= start_reg;
@@ -989,15 +1059,9 @@ module bv_store #(
       for (i = 0; i < REQS; i = i + 1) begin
         data_ppn_reg[i] <= ppn_reg[i];
       end
-    end else begin
-      if (data_read & rf_fire) begin
-        group_issue_reg <= group_issue_reg + 6'd1;
-      end
-      if (data_resp) begin
-        group_resp_reg <= group_resp_reg + 6'd1;
-        prev_data_reg <= s_rf_rd_data;
-        prev_en_reg <= cur_en;
-      end
+    end else if (data_fire) begin
+      group_issue_reg <= group_issue_reg + 6'd1;
+      data_first_reg <= 1'b0;
     end
   end
 
@@ -1058,7 +1122,7 @@ module bv_store #(
 
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
       scan_pos, head_rob, data_start_byte[11:10], data_end_byte[11],
-      beat_va[33:7], uop_first_pos, sc_busy, sc_el[10], uop_sew[2], el_idx_byte[13:10], next_idx_byte[13:10], next_idx_byte[4:0]};
+      issue_va[33:7], tail_va[33:7], tag_count, uop_first_pos, sc_busy, sc_el[10], uop_sew[2], el_idx_byte[13:10], next_idx_byte[13:10], next_idx_byte[4:0]};
 
   assign m_idle = ~front_busy & data_idle & ~drain_busy &
       (inflight_reg == 4'd0);

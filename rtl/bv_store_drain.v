@@ -10,6 +10,7 @@ module bv_store_drain #(
     input wire rst,
     input wire s_push_valid,
     input wire [4:0] s_push_rob,
+    input wire [1:0] s_push_slot,
     input wire [PA_W-6:0] s_push_beat,
     input wire [255:0] s_push_data,
     input wire [31:0] s_push_strb,
@@ -32,6 +33,7 @@ module bv_store_drain #(
     input wire s_stchk_block,
     input wire s_leave_valid,
     output wire m_leave_ready,
+    output wire [1:0] m_leave_slot,
     input wire [4:0] s_leave_rob,
     input wire s_leave_sealed,
     input wire s_leave_elem,
@@ -45,6 +47,7 @@ module bv_store_drain #(
     input wire [PA_W-7:0] s_leave_low,
     input wire [PA_W-7:0] s_leave_high,
     input wire s_seal,
+    input wire [1:0] s_seal_slot,
     input wire s_reads_done,
     input wire [4:0] s_reads_done_rob,
     input wire [4:0] s_rob_head,
@@ -142,7 +145,7 @@ module bv_store_drain #(
 
   // DRAIN TABLE
   // An entry opens when its store starts its data reads and is sealed once every beat
-  // of it is in the queue. Beats count into the open entry.
+  // of it is in the queue. Each beat counts into the entry of its store.
   reg [DRAINS-1:0] drain_valid_reg;
   reg [DRAINS-1:0] drain_open_reg;
   reg [4:0] drain_rob_reg[0:DRAINS-1];
@@ -158,7 +161,6 @@ module bv_store_drain #(
   reg [5:0] drain_a_low_reg[0:DRAINS-1];
   reg [5:0] drain_a_high_reg[0:DRAINS-1];
   reg [5:0] drain_b_high_reg[0:DRAINS-1];
-  reg [1:0] open_slot_reg;
 
   reg [1:0] drain_free;
   reg drain_free_any;
@@ -184,6 +186,7 @@ module bv_store_drain #(
   end
 
   assign m_leave_ready = drain_free_any;
+  assign m_leave_slot = drain_free;
   wire leave = s_leave_valid & drain_free_any;
 
   // LOAD CHECK
@@ -230,10 +233,10 @@ module bv_store_drain #(
         end
       end
       if (push) begin
-        drain_sent_reg[open_slot_reg] <= drain_sent_reg[open_slot_reg] + 1'b1;
+        drain_sent_reg[s_push_slot] <= drain_sent_reg[s_push_slot] + 1'b1;
       end
       if (s_seal) begin
-        drain_open_reg[open_slot_reg] <= 1'b0;
+        drain_open_reg[s_seal_slot] <= 1'b0;
       end
       if (drain_finish_any) begin
         drain_valid_reg[done_slot] <= 1'b0;
@@ -243,7 +246,6 @@ module bv_store_drain #(
         drain_open_reg[drain_free] <= ~s_leave_sealed;
         drain_sent_reg[drain_free] <= {COUNT_W{1'b0}};
         drain_acked_reg[drain_free] <= {COUNT_W{1'b0}};
-        open_slot_reg <= drain_free;
       end
     end
   end

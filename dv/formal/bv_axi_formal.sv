@@ -17,6 +17,7 @@ module bv_axi_formal #(
     input wire [   255:0] s_wr_data,
     input wire [    31:0] s_wr_strb,
     input wire [     4:0] s_wr_tag,
+    input wire            s_wr_two,
     input wire            m_axi_arready,
     input wire            m_axi_rvalid,
     input wire [     5:0] m_axi_rid,
@@ -47,6 +48,7 @@ module bv_axi_formal #(
   wire            s_wr_ready;
   wire            m_wr_done_valid;
   wire [     4:0] m_wr_done_tag;
+  wire            m_wr_done_two;
   wire            m_axi_arvalid;
   wire [     5:0] m_axi_arid;
   wire [PA_W-1:0] m_axi_araddr;
@@ -96,10 +98,10 @@ module bv_axi_formal #(
       .s_wr_data      (s_wr_data),
       .s_wr_strb      (s_wr_strb),
       .s_wr_tag       (s_wr_tag),
-      .s_wr_two       (1'b0),
+      .s_wr_two       (s_wr_two),
       .m_wr_done_valid(m_wr_done_valid),
       .m_wr_done_tag  (m_wr_done_tag),
-      .m_wr_done_two  (),
+      .m_wr_done_two  (m_wr_done_two),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
       .m_axi_arid     (m_axi_arid),
@@ -153,6 +155,8 @@ module bv_axi_formal #(
   cover property (@(posedge clk) !unit_rst && taken_last_reg && m_rd_valid && m_rd_ready);
   c_write_done :
   cover property (@(posedge clk) !unit_rst && m_wr_done_valid);
+  c_line_done :
+  cover property (@(posedge clk) !unit_rst && m_wr_done_valid && m_wr_done_two);
   c_killed_beat :
   cover property (@(posedge clk) !unit_rst && s_kill && m_axi_rvalid && m_axi_rready);
   c_reads_full :

@@ -50,6 +50,8 @@ module bv_axi_formal_chk #(
     input wire                     out_beat_reg,
     input wire                     wr_accept,
     input wire                     wr_second,
+    input wire                     w_second_reg,
+    input wire                     s_wr_valid,
     input wire [`BV_AXI_WID_W-1:0] wr_free_id,
     input wire [`BV_WRITE_IDS-1:0] wr_busy_reg,
     input wire                     aw_valid_reg,
@@ -268,6 +270,37 @@ module bv_axi_formal_chk #(
     end
   endgenerate
 
+  // LINE WRITES
+  // A line write starts at an even beat, and its second beat is the next write offered, with
+  // the same tag. Under the formal tools this constrains the store side, in simulation it
+  // checks the testbench.
+  reg [PA_W-7:0] pair_line_reg;
+  reg [4:0] pair_tag_reg;
+
+  always @(posedge clk) begin
+    if (wr_accept && s_wr_two) begin
+      pair_line_reg <= s_wr_addr[PA_W-1:`BV_LINE_BITS];
+      pair_tag_reg  <= s_wr_tag;
+    end
+  end
+
+  wire second_legal = !w_second_reg || !s_wr_valid ||
+      (s_wr_addr[PA_W-1:`BV_LINE_BITS] == pair_line_reg && s_wr_addr[`BV_BEAT_BITS] &&
+       s_wr_tag == pair_tag_reg);
+  wire first_legal = w_second_reg || !s_wr_valid || !s_wr_two || !s_wr_addr[`BV_BEAT_BITS];
+
+`ifdef FORMAL
+  m_second_beat :
+  assume property (@(posedge clk) rst || second_legal);
+  m_first_beat :
+  assume property (@(posedge clk) rst || first_legal);
+`else
+  a_second_beat :
+  assert property (@(posedge clk) rst || second_legal);
+  a_first_beat :
+  assert property (@(posedge clk) rst || first_legal);
+`endif
+
   // L2 BEHAVIOUR
   // Under the formal tools these constrain the L2, in simulation they check its model.
 `ifdef FORMAL
@@ -284,6 +317,7 @@ module bv_axi_formal_chk #(
   reg [3:0] ar_stall_reg;
   reg [3:0] aw_stall_reg;
   reg [3:0] w_stall_reg;
+  reg [3:0] second_wait_reg;
   reg [3:0] r_wait_reg[0:RIDS-1];
   reg [3:0] b_wait_reg[0:WIDS-1];
   reg [RIDS-1:0] r_due;
@@ -293,6 +327,7 @@ module bv_axi_formal_chk #(
     ar_stall_reg <= (m_axi_arvalid && !m_axi_arready) ? ar_stall_reg + 4'd1 : 4'd0;
     aw_stall_reg <= (m_axi_awvalid && !m_axi_awready) ? aw_stall_reg + 4'd1 : 4'd0;
     w_stall_reg  <= (m_axi_wvalid && !m_axi_wready) ? w_stall_reg + 4'd1 : 4'd0;
+    second_wait_reg <= (w_second_reg && !s_wr_valid) ? second_wait_reg + 4'd1 : 4'd0;
     for (int i = 0; i < RIDS; i = i + 1) begin
       if (rst || !(live[i] && sent_reg[i] && !complete[i]) || (r_fire && r_id == i[RID_W-1:0])) begin
         r_wait_reg[i] <= 4'd0;
@@ -328,6 +363,9 @@ module bv_axi_formal_chk #(
   assume property (@(posedge clk) rst || !m_axi_awvalid || m_axi_awready || aw_stall_reg < LATENCY);
   m_w_bounded :
   assume property (@(posedge clk) rst || !m_axi_wvalid || m_axi_wready || w_stall_reg < LATENCY);
+  // the store side offers the second beat of a line within the latency
+  m_second_bounded :
+  assume property (@(posedge clk) rst || !w_second_reg || s_wr_valid || second_wait_reg < LATENCY);
   // the L2 sends the next beat of every taken read within the latency
   m_r_bounded :
   assume property (@(posedge clk) rst || &r_due);
@@ -426,6 +464,8 @@ bind bv_axi bv_axi_formal_chk #(
     .out_beat_reg   (out_beat_reg),
     .wr_accept      (wr_accept),
     .wr_second      (wr_second),
+    .w_second_reg   (w_second_reg),
+    .s_wr_valid     (s_wr_valid),
     .wr_free_id     (wr_free_id),
     .wr_busy_reg    (wr_busy_reg),
     .aw_valid_reg   (aw_valid_reg),

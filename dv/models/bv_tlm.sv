@@ -102,6 +102,7 @@ package bv_tlm_pkg;
   class write_record;
     bit              [3:0] id;
     longint unsigned       addr;
+    bit                    second;  // second beat of a line write
     insn_record            insn;
     longint unsigned       bytes[$];
   endclass
@@ -181,6 +182,7 @@ module bv_tlm
     input wire            m_axi_awready,
     input wire [     3:0] m_axi_awid,
     input wire [PA_W-1:0] m_axi_awaddr,
+    input wire [     7:0] m_axi_awlen,
     input wire            m_axi_wvalid,
     input wire            m_axi_wready,
     input wire [    31:0] m_axi_wstrb,
@@ -831,7 +833,8 @@ module bv_tlm
 
   // WRITES
   // The L2 may take W ahead of its AW. Addresses and data are paired in
-  // arrival order, and the write is judged once it has both.
+  // arrival order, and the write is judged once it has both. A line write is
+  // judged beat by beat and answered by one B response.
   task automatic pair_writes();
     while (aw_waiting.size() != 0 && w_waiting.size() != 0)
       accept_write(aw_waiting.pop_front(), w_waiting.pop_front());
@@ -896,8 +899,15 @@ module bv_tlm
       check_order_against_older(store, write);
     end
     write.insn = store;
-    writes[write.id] = write;
-    write_busy[write.id] = 1'b1;
+    if (write.second && write_busy[write.id]) begin
+      foreach (write.bytes[k]) writes[write.id].bytes.push_back(write.bytes[k]);
+      if (writes[write.id].insn == null) writes[write.id].insn = store;
+      else if (store != null && writes[write.id].insn != store)
+        violation($sformatf("line write to %h serves two stores", write.addr));
+    end else begin
+      writes[write.id] = write;
+      write_busy[write.id] = 1'b1;
+    end
   endtask
 
   function automatic bit order_free(insn_record store);
@@ -1103,12 +1113,15 @@ module bv_tlm
       if (m_axi_arvalid && m_axi_arready) accept_read();
       if (m_axi_rvalid && m_axi_rready) accept_read_beat();
       if (m_axi_awvalid && m_axi_awready) begin
-        write_record write;
-        write      = new;
-        write.id   = m_axi_awid;
-        write.addr = 64'(m_axi_awaddr);
-        write.insn = null;
-        aw_waiting.push_back(write);
+        for (int b = 0; b <= int'(m_axi_awlen); b++) begin
+          write_record write;
+          write        = new;
+          write.id     = m_axi_awid;
+          write.addr   = 64'(m_axi_awaddr) + 64'(32 * b);
+          write.second = b != 0;
+          write.insn   = null;
+          aw_waiting.push_back(write);
+        end
       end
       if (m_axi_wvalid && m_axi_wready) begin
         if (w_waiting.size() != 0)

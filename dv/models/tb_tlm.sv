@@ -66,6 +66,7 @@ module tb_tlm;
   reg                 m_axi_awready = 0;
   reg     [      3:0] m_axi_awid = 0;
   reg     [ PA_W-1:0] m_axi_awaddr = 0;
+  reg     [      7:0] m_axi_awlen = 0;
   reg                 m_axi_wvalid = 0;
   reg                 m_axi_wready = 0;
   reg     [     31:0] m_axi_wstrb = 0;

@@ -16,6 +16,7 @@ module bv_store_chk #(
     input wire            m_status_valid,
     input wire            m_done_valid,
     input wire            m_rdone_valid,
+    input wire [     4:0] m_rdone_rob,
     input wire [PA_W-7:0] m_stchk_line,
     input wire            s_stchk_block,
     input wire            m_idle,
@@ -40,8 +41,10 @@ module bv_store_chk #(
   // ONE REPORT EACH
   a_status_pulse :
   assert property (@(posedge clk) disable iff (rst) m_status_valid |=> !m_status_valid);
+  // Stores in the data phase and the front can report in consecutive cycles.
   a_rdone_pulse :
-  assert property (@(posedge clk) disable iff (rst) m_rdone_valid |=> !m_rdone_valid);
+  assert property (@(posedge clk) disable iff (rst) m_rdone_valid |=>
+      !m_rdone_valid || m_rdone_rob != $past(m_rdone_rob));
   a_status_hull :
   assert property (@(posedge clk) disable iff (rst) m_status_valid |-> hull_known_reg);
 
