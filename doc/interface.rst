@@ -464,7 +464,8 @@ The master uses the usual AXI4 signal set with 256-bit data, 6-bit read IDs,
    * - ``arburst``, ``awburst``
      - INCR
    * - ``awlen``
-     - 0, every write is one beat
+     - 0 (one 32-byte beat, address aligned to 32 bytes) or 1 (a whole
+       64-byte line, address aligned to 64 bytes)
    * - ``arcache``, ``awcache``
      - 4'b0011
    * - ``arprot``, ``awprot``
@@ -484,8 +485,12 @@ Rules:
   ``m_axi_awvalid`` and ``m_axi_wvalid`` of a write are asserted in the same
   cycle, and ``m_axi_wvalid`` is never asserted first. The L2 may accept the
   two in either order, as AXI4 allows.
-* A write is never issued while an earlier write to the same 32-byte beat is
+* A write is never issued while an earlier write that overlaps it is
   awaiting its B response, so overlapping writes reach memory in issue order.
+  A line write overlaps every write to either beat of its line.
+* A unit-stride, whole-register or mask store sends the two beats of a line
+  as one two-beat write when both belong to it, and single beats otherwise.
+  Strided and indexed stores write single beats.
 * Every channel honours backpressure. RRESP and BRESP are not checked, and
   the L2 must answer every request with data or a response. Access faults are
   reported by the walker only.

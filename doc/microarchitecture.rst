@@ -298,10 +298,12 @@ Memory port requests
 The load unit sends reads of one 32-byte beat or of a whole 64-byte line
 (``rd``: address, ``two``, ROB index, valid/ready) and takes the returned
 beats in request order (valid/ready). Beats of killed requests are dropped by
-the memory port. The store unit sends single-beat writes (address, 32 data
-bytes, strobes, tag, valid/ready) and gets one ``wr_done`` pulse with the tag
-for each B response. The memory port holds a write while an earlier write to
-the same line waits for its B response.
+the memory port. The store unit sends writes of one beat (address, 32 data
+bytes, strobes, tag, valid/ready). ``two`` on a beat at an even beat address
+marks a line write, whose second beat is the next write taken. The store unit
+gets one ``wr_done`` pulse with the tag and ``two`` for each B response. The
+memory port holds a write while an earlier write to an overlapping beat or
+line waits for its B response.
 
 Load-store ordering
 ~~~~~~~~~~~~~~~~~~~
@@ -1135,8 +1137,19 @@ memory) and 0.813 over a run of four, in ``top_load_gather_rate``.
 Store unit
 ~~~~~~~~~~
 
-The store unit translates one store at a time and sends writes in program
-order after retirement. It registers each micro-op as it is taken and decodes
+The store unit sends writes in program order after retirement. Its front
+takes, translates and reports one store at a time. A retired store then
+moves to the data phase with a copy of its page numbers, mask, registers and
+byte span, and the front takes the next store while the data phase reads
+and writes. Each data read queues the byte enables and beat address of the
+memory beat its answer completes, so the next unit-stride store starts its
+reads in the cycle after the last read of the one before. Element and empty
+stores, and any store behind one with a tail beat (a base not aligned to
+32 bytes), wait until all answers are in, and an element store also waits
+before translating while an older one reads the request RAM. The write queue
+holds eight beats and is read at its head and the entry behind it. It sends
+the two halves of a line of one store as a two-beat write, and a pair-marked
+beat waits while its store may still send the other half. It registers each micro-op as it is taken and decodes
 it in the next cycle, because the micro-op arrives late from the scheduler's
 select. A fault scan result is registered before it is acted on. Unit-stride, whole-register and mask stores are
 translated by line, and the physical page of each of their up to 17 lines is
@@ -1165,6 +1178,7 @@ The line range of an element-mode store is the span from its lowest to its
 highest translated physical line, so its load check is two compares.
 
 The memory port gives each read a free ID, which is also its read-buffer
-slot. A write waits only while an earlier write to the same 32-byte beat
-awaits its B response. Beats leave in request order. A killed read keeps its ID until its last
+slot. A write waits only while an earlier write to the same 32-byte beat, or
+a line write to its line, awaits its B response. A line write takes one
+write ID for its two beats. Beats leave in request order. A killed read keeps its ID until its last
 beat has arrived and the delivery order has passed it.
