@@ -186,6 +186,7 @@ module bv_tlm
     input wire            m_axi_wvalid,
     input wire            m_axi_wready,
     input wire [    31:0] m_axi_wstrb,
+    input wire            m_axi_wlast,
     input wire            m_axi_bvalid,
     input wire            m_axi_bready,
     input wire [     3:0] m_axi_bid
@@ -223,6 +224,7 @@ module bv_tlm
   bit [63:0] read_busy;
   write_record aw_waiting[$];
   bit [31:0] w_waiting[$];  // strobes taken ahead of their AW
+  bit w_last_waiting[$];  // WLAST of each of them
   write_record writes[16];
   bit [15:0] write_busy;
   translation_t pages[bit [26:0]];
@@ -836,8 +838,10 @@ module bv_tlm
   // arrival order, and the write is judged once it has both. A line write is
   // judged beat by beat and answered by one B response.
   task automatic pair_writes();
-    while (aw_waiting.size() != 0 && w_waiting.size() != 0)
+    while (aw_waiting.size() != 0 && w_waiting.size() != 0) begin
+      void'(w_last_waiting.pop_front());
       accept_write(aw_waiting.pop_front(), w_waiting.pop_front());
+    end
   endtask
 
   task automatic accept_write(write_record write, bit [31:0] strobes);
@@ -1040,6 +1044,7 @@ module bv_tlm
     ghosts.delete();
     aw_waiting.delete();
     w_waiting.delete();
+    w_last_waiting.delete();
     pages.delete();
     mega_pages.delete();
     page_faults.delete();
@@ -1123,11 +1128,15 @@ module bv_tlm
           aw_waiting.push_back(write);
         end
       end
+      // The second beat of a line may be taken while its AW still waits, but no data of a
+      // later write.
       if (m_axi_wvalid && m_axi_wready) begin
-        if (w_waiting.size() != 0)
-          violation("write data taken while earlier data still waits for its address");
+        foreach (w_last_waiting[k])
+          if (w_last_waiting[k])
+            violation("write data taken while earlier data still waits for its address");
         if (aw_waiting.size() == 0 && !(m_axi_awvalid && m_axi_awready)) stat_w_first++;
         w_waiting.push_back(m_axi_wstrb);
+        w_last_waiting.push_back(m_axi_wlast);
       end
       pair_writes();
       if (m_axi_bvalid && m_axi_bready) accept_write_response();

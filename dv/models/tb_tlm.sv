@@ -70,6 +70,7 @@ module tb_tlm;
   reg                 m_axi_wvalid = 0;
   reg                 m_axi_wready = 0;
   reg     [     31:0] m_axi_wstrb = 0;
+  reg                 m_axi_wlast = 1;
   reg                 m_axi_bvalid = 0;
   reg                 m_axi_bready = 0;
   reg     [      3:0] m_axi_bid = 0;

@@ -367,8 +367,13 @@ module tb_store;
   int stat_skipped_lines = 0;
   int stat_misaligned = 0;
   int stat_tail_beats = 0;
+  int stat_line_writes = 0;  // two-beat writes
+  int stat_reads_overlap = 0;  // stores that began reading while an older one still did
+  int stat_front_overlap = 0;  // cycles with a store in the front and another in the data phase
   int stat_outside = 0;  // traps at the end of the Sv39 range
   bit only_elements = 1'b0;
+  bit streaming = 1'b0;  // send every cycle and retire at once
+  bit aligned_bases = 1'b0;  // most unit-stride bases on a 32-byte boundary
   int idx_preg_base[4] = '{32, 40, 48, 24};
 
   function automatic int find_store(bit [4:0] rob);
@@ -555,6 +560,7 @@ module tb_store;
       if (s.base < VIRT_BASE || s.base > VIRT_BASE + PAGES * 4096 - 2048) s.base = VIRT_BASE + 64'd4096;
     end
     s.base = s.base & ~64'(bytes - 1);
+    if (aligned_bases && $urandom_range(3) != 0) s.base = s.base & ~64'd31;
     // now and then near the end of the Sv39 range, so that the store runs out of it
     if ($urandom_range(24) == 0) s.base = TOP_VA + 64'(4096 - $urandom_range(1, 1024)) & ~64'(bytes - 1);
     if ($urandom_range(19) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
@@ -570,7 +576,7 @@ module tb_store;
     s.rdone_seen = 0;
     s.done_seen = 0;
     s.accepted = 0;
-    s.retire_delay = $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
+    s.retire_delay = streaming ? 0 : $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
     predict(s);
     mark_lines(s);
     return s;
@@ -583,7 +589,7 @@ module tb_store;
     s.rdone_seen = 0;
     s.done_seen = 0;
     s.accepted = 0;
-    s.retire_delay = $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
+    s.retire_delay = streaming ? 0 : $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
   endfunction
 
   function automatic bit in_range(longint unsigned va);
@@ -892,7 +898,7 @@ module tb_store;
 
       // next entry
       if ((!uop_valid || uop_ready || (kill && kill_mask[uop[`BV_UOP_ROB]])) && stores_sent() < stores_total && !kill &&
-          (measuring || $urandom_range(2) == 0) && stores_in_flight() < 8) begin
+          (measuring || streaming || $urandom_range(2) == 0) && stores_in_flight() < 8) begin
         automatic store_t s = measuring ? measured_store() : random_store();
         stores.push_back(s);
         uop <= encode(s);
@@ -998,6 +1004,9 @@ module tb_store;
       if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_hit_reg && !dut.scan_in_line) stat_skipped_lines++;
       if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_misaligned_reg && dut.scan_hit_reg) stat_misaligned++;
       if (dut.tail_beat && dut.beat_push) stat_tail_beats++;
+      if (wr_valid && wr_ready && wr_two) stat_line_writes++;
+      if (dut.leave && (dut.tag_valid || !dut.data_idle)) stat_reads_overlap++;
+      if (dut.front_busy && !dut.data_idle) stat_front_overlap++;
 
       // A store that got MISS must not wait while no walk is in flight.
       if (oldest_waiting() >= 0 && walk_page < 0 && !walk_done && !tlb_valid &&
@@ -1053,6 +1062,8 @@ module tb_store;
     void'($value$plusargs("stores=%d", stores_total));
     if ($test$plusargs("no_kill")) kill_enable = 1'b0;
     only_elements = $test$plusargs("elements");
+    streaming = $test$plusargs("stream");
+    aligned_bases = $test$plusargs("aligned");
     measuring = $test$plusargs("measure");
     void'($value$plusargs("kill_odds=%d", kill_odds));
     void'($value$plusargs("walk_min=%d", walk_min));
@@ -1095,6 +1106,8 @@ module tb_store;
     if ($value$plusargs("reset_at=%d", reset_at)) begin
       repeat (reset_at) @(posedge clk);
       rst <= 1'b1;
+      // the checks of this edge still see the stores in flight
+      @(negedge clk);
       foreach (stores[i])
         if (!stores[i].killed && !stores[i].done_seen) begin
           mark_unknown(stores[i]);
@@ -1151,6 +1164,8 @@ module tb_store;
              stores.size(), stat_traps, stat_killed, stat_writes, stat_blocks, stat_line_blocks, stat_walk_race,
              stat_background, stat_resets, stat_skipped_lines, stat_misaligned, stat_tail_beats,
              stat_outside);
+    $display("line writes %0d, stores reading behind an older one %0d, cycles translating beside a data phase %0d",
+             stat_line_writes, stat_reads_overlap, stat_front_overlap);
     if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
     if (errors == 0) $display("PASS tb_store seed %0d", seed);
     else begin
