@@ -42,15 +42,17 @@ Units
      - address generation, translation requests, reads, byte steering,
        old-destination merges, load-store checks
    * - Store unit
-     - ``bv_store``, ``bv_store_scatter``
+     - ``bv_store``, ``bv_store_scatter``, ``bv_store_drain``
      - address generation, translation and status, release after
-       retirement, write data, B accounting, element-mode request RAM
+       retirement, write data, write queue and line pairing, B accounting,
+       element-mode request RAM
    * - Translation
      - ``bv_tlb``
      - 32-entry TLB, four walk slots, permission checks, flush
    * - Memory port
      - ``bv_axi``
-     - AXI4 master, 64 read IDs, read buffer, 16 write IDs, overlap hold
+     - AXI4 master, 64 read IDs, read buffer, 16 write IDs, line writes,
+       overlap hold
 
 Data layout
 -----------
