@@ -489,8 +489,8 @@ Rules:
   awaiting its B response, so overlapping writes reach memory in issue order.
   A line write overlaps every write to either beat of its line.
 * A unit-stride, whole-register or mask store sends the two beats of a line
-  as one two-beat write when both belong to it, and single beats otherwise.
-  Strided and indexed stores write single beats.
+  as one two-beat write when it writes bytes in both, and a single beat
+  otherwise. Strided and indexed stores write single beats.
 * Every channel honours backpressure. RRESP and BRESP are not checked, and
   the L2 must answer every request with data or a response. Access faults are
   reported by the walker only.
