@@ -484,7 +484,10 @@ Rules:
 * A write ID is not reused until its B response has been received.
   ``m_axi_awvalid`` and ``m_axi_wvalid`` of a write are asserted in the same
   cycle, and ``m_axi_wvalid`` is never asserted first. The L2 may accept the
-  two in either order, as AXI4 allows.
+  two in either order, as AXI4 allows. The second beat of a line write
+  follows its first on W, and may be offered before the AW has been taken
+  or a few cycles after the first beat. No other write is offered in
+  between.
 * A write is never issued while an earlier write that overlaps it is
   awaiting its B response, so overlapping writes reach memory in issue order.
   A line write overlaps every write to either beat of its line.
