@@ -1140,18 +1140,7 @@ Store unit
 ~~~~~~~~~~
 
 The store unit sends writes in program order after retirement. Its front
-takes, translates and reports one store at a time. A retired store then
-moves to the data phase with a copy of its page numbers, mask, registers and
-byte span, and the front takes the next store while the data phase reads
-and writes. Each data read queues the byte enables and beat address of the
-memory beat its answer completes, so the next unit-stride store starts its
-reads in the cycle after the last read of the one before. Element and empty
-stores, and any store behind one with a tail beat (a base not aligned to
-32 bytes), wait until all answers are in, and an element store also waits
-before translating while an older one reads the request RAM. The write queue
-holds eight beats and is read at its head and the entry behind it. It sends
-the two halves of a line of one store as a two-beat write, and a pair-marked
-beat waits while its store may still send the other half. It registers each micro-op as it is taken and decodes
+takes, translates and reports one store at a time. It registers each micro-op as it is taken and decodes
 it in the next cycle, because the micro-op arrives late from the scheduler's
 select. A fault scan result is registered before it is acted on. Unit-stride, whole-register and mask stores are
 translated by line, and the physical page of each of their up to 17 lines is
@@ -1178,6 +1167,19 @@ kept in registers. Strided and indexed stores run in element mode:
 
 The line range of an element-mode store is the span from its lowest to its
 highest translated physical line, so its load check is two compares.
+
+A retired store moves from the front to the data phase with a copy of its
+page numbers, mask, registers and byte span, and the front takes the next
+store while the data phase reads and writes. Each data read queues the byte
+enables and beat address of the memory beat its answer completes, so the
+next unit-stride store starts its reads in the cycle after the last read of
+the one before. Element and empty stores, and any store behind one with a
+tail beat (a base not aligned to 32 bytes), wait until all answers are in.
+An element store also waits before translating while an older one reads the
+request RAM. The write queue (``bv_store_drain``) holds eight beats and is
+read at its head and at the entry behind it. It sends the two halves of a
+line of one store as a two-beat write, and a beat marked as the first half
+waits while its store may still send the second.
 
 The memory port gives each read a free ID, which is also its read-buffer
 slot. A write waits only while an earlier write to the same 32-byte beat, or
