@@ -24,7 +24,10 @@ module bv_store_chk #(
     input wire [     4:0] rob_reg,
     input wire [     4:0] head_rob,
     input wire            hull_known_reg,
-    input wire [     3:0] state_reg
+    input wire [     3:0] state_reg,
+    input wire            tail_beat,
+    input wire            data_resp,
+    input wire            tag_valid
 );
 
   // RESET
@@ -54,6 +57,13 @@ module bv_store_chk #(
       m_rf_rd_valid && $stable(
       {m_rf_rd_preg, m_rf_rd_group}
   ));
+
+  // DATA PHASE
+  // Every answer to a data read finds its tag, and none arrives while a tail beat goes out.
+  a_answer_tagged :
+  assert property (@(posedge clk) disable iff (rst) data_resp |-> tag_valid);
+  a_tail_alone :
+  assert property (@(posedge clk) disable iff (rst) tail_beat |-> !data_resp);
 
   // IDLE
   a_idle_front :
