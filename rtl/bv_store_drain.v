@@ -66,7 +66,7 @@ module bv_store_drain #(
   localparam DRAINS = 4;
   localparam BEAT_W = PA_W - 5;
   localparam LINE_W = PA_W - 6;
-  localparam QUEUE_W = 3;
+  localparam QUEUE_W = 3;  // pointer width, for the depth of 8
 
   integer i;
 
