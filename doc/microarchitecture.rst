@@ -42,15 +42,18 @@ Units
      - address generation, translation requests, reads, byte steering,
        old-destination merges, load-store checks
    * - Store unit
-     - ``bv_store``, ``bv_store_element``, ``bv_store_scatter``
+     - ``bv_store``, ``bv_store_element``, ``bv_store_scatter``,
+       ``bv_store_drain``
      - address generation, translation and status, release after
-       retirement, write data, B accounting, element-mode request RAM
+       retirement, write data, write queue and line pairing, B accounting,
+       element-mode request RAM
    * - Translation
      - ``bv_tlb``
      - 32-entry TLB, four walk slots, permission checks, flush
    * - Memory port
      - ``bv_axi``
-     - AXI4 master, 64 read IDs, read buffer, 16 write IDs, overlap hold
+     - AXI4 master, 64 read IDs, read buffer, 16 write IDs, line writes,
+       overlap hold
 
 Data layout
 -----------
@@ -311,10 +314,12 @@ Memory port requests
 The load unit sends reads of one 32-byte beat or of a whole 64-byte line
 (``rd``: address, ``two``, ROB index, valid/ready) and takes the returned
 beats in request order (valid/ready). Beats of killed requests are dropped by
-the memory port. The store unit sends single-beat writes (address, 32 data
-bytes, strobes, tag, valid/ready) and gets one ``wr_done`` pulse with the tag
-for each B response. The memory port holds a write while an earlier write to
-the same line waits for its B response.
+the memory port. The store unit sends writes of one beat (address, 32 data
+bytes, strobes, tag, valid/ready). ``two`` on a beat at an even beat address
+marks a line write, whose second beat is the next write taken. The store unit
+gets one ``wr_done`` pulse with the tag and ``two`` for each B response. The
+memory port holds a write while an earlier write to an overlapping beat or
+line waits for its B response.
 
 Load-store ordering
 ~~~~~~~~~~~~~~~~~~~
@@ -1256,8 +1261,8 @@ memory) and 0.813 over a run of four, in ``top_load_gather_rate``.
 Store unit
 ~~~~~~~~~~
 
-The store unit translates one store at a time and sends writes in program
-order after retirement. It registers each micro-op as it is taken and decodes
+The store unit sends writes in program order after retirement. Its front
+takes, translates and reports one store at a time. It registers each micro-op as it is taken and decodes
 it in the next cycle, because the micro-op arrives late from the scheduler's
 select. A fault scan result is registered before it is acted on. Unit-stride, whole-register and mask stores are
 translated by line, and the physical page of each of their up to 17 lines is
@@ -1300,7 +1305,24 @@ in ``bv_store_element``:
 The line range of an element-mode store is the span from its lowest to its
 highest translated physical line, so its load check is two compares.
 
+A retired store moves from the front to the data phase with a copy of its
+page numbers, mask, registers and byte span, and the front takes the next
+store while the data phase reads and writes. An element store also copies
+its pair range, field count and registers per field, and the write side of
+``bv_store_element`` works only from these copies, because the cursor is
+loaded again as soon as the next store enters. Each data read queues the byte
+enables and beat address of the memory beat its answer completes, so the
+next unit-stride store starts its reads in the cycle after the last read of
+the one before. Element and empty stores, and any store behind one with a
+tail beat (a base not aligned to 32 bytes), wait until all answers are in.
+An element store also waits before translating while an older one reads the
+request RAM. The write queue (``bv_store_drain``) holds eight beats and is
+read at its head and at the entry behind it. It sends the two halves of a
+line of one store as a two-beat write, and a beat marked as the first half
+waits while its store may still send the second.
+
 The memory port gives each read a free ID, which is also its read-buffer
-slot. A write waits only while an earlier write to the same 32-byte beat
-awaits its B response. Beats leave in request order. A killed read keeps its ID until its last
+slot. A write waits only while an earlier write to the same 32-byte beat, or
+a line write to its line, awaits its B response. A line write takes one
+write ID for its two beats. Beats leave in request order. A killed read keeps its ID until its last
 beat has arrived and the delivery order has passed it.

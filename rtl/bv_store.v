@@ -39,8 +39,10 @@ module bv_store #(
     output wire [255:0] m_wr_data,
     output wire [31:0] m_wr_strb,
     output wire [4:0] m_wr_tag,
+    output wire m_wr_two,
     input wire s_wr_done_valid,
     input wire [4:0] s_wr_done_tag,
+    input wire s_wr_done_two,
     output wire m_status_valid,
     output wire [4:0] m_status_rob,
     output wire m_status_trap,
@@ -62,9 +64,7 @@ module bv_store #(
 
   localparam PPN_W = PA_W - 12;
   localparam REQS = 17;  // lines touched by 1024 bytes at any offset
-  localparam DRAINS = 4;
   localparam BEAT_W = PA_W - 5;
-  localparam FIFO_W = 5 + BEAT_W + 256 + 32;
   localparam FIFO_DEPTH = 8;
 
   localparam ST_IDLE = 4'd0;
@@ -72,12 +72,11 @@ module bv_store #(
   localparam ST_XLATE = 4'd2;
   localparam ST_SCAN = 4'd3;
   localparam ST_RETIRE = 4'd4;
-  localparam ST_DATA = 4'd5;
-  localparam ST_TAIL = 4'd6;
-  localparam ST_LEAVE = 4'd7;
   localparam ST_PREP = 4'd8;
-  localparam ST_EDATA = 4'd9;
   localparam ST_ENTER = 4'd10;
+  localparam DATA_IDLE = 2'd0;
+  localparam DATA_READ = 2'd1;
+  localparam DATA_ELEM = 2'd3;
   localparam LINE_W = PA_W - 6;
   localparam COUNT_W = 11;
 
@@ -176,8 +175,8 @@ module bv_store #(
   reg [1:0] priv_reg;
   reg sum_reg;
   reg mxr_reg;
-  reg [47:0] data_pregs_reg;
-  reg [7:0] data_zero_reg;
+  reg [47:0] entry_pregs_reg;
+  reg [7:0] entry_zero_reg;
   reg [5:0] mask_preg_reg;
   reg [1023:0] mask_reg;
   reg retired_reg;
@@ -202,26 +201,46 @@ module bv_store #(
   wire [4:0] last_req = last_pos[10:6];
 
   // READ PORT COUNT
+  // The front (mask and index reads) and the data phase share the read port. Reads of only
+  // one of them are in flight at a time, so that every answer has a known owner. The front
+  // goes first once the data reads in flight have been answered, and a read offered and
+  // not taken is offered again in the next cycle.
   reg [3:0] inflight_reg;
+  reg owner_data_reg;  // the reads in flight are data reads
+  reg data_held_reg;
   wire rf_fire = m_rf_rd_valid & m_rf_rd_ready;
+  wire front_want;
+  wire data_read;
+  wire scatter_read;
+  wire data_reads_ok = (data_held_reg | ~front_want) & ((inflight_reg == 4'd0) | owner_data_reg);
+  wire front_reads_ok = ~data_read & ~scatter_read & ((inflight_reg == 4'd0) | ~owner_data_reg);
+  wire front_rf_valid = s_rf_rd_valid & ~owner_data_reg;
+  wire data_rf_valid = s_rf_rd_valid & owner_data_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       inflight_reg <= 4'd0;
+      owner_data_reg <= 1'b0;
+      data_held_reg <= 1'b0;
     end else begin
       inflight_reg <= inflight_reg + {3'd0, rf_fire} - {3'd0, s_rf_rd_valid};
+      if (rf_fire) begin
+        owner_data_reg <= data_read | scatter_read;
+      end
+      data_held_reg <= (data_read | scatter_read) & ~m_rf_rd_ready;
     end
   end
 
   wire uop_fire = s_uop_valid & s_uop_ready;
   wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
   wire [63:0] take_base = s_uop[`BV_UOP_SCALAR];
-  assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & (inflight_reg == 4'd0);
+  assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & ((inflight_reg == 4'd0) | owner_data_reg);
 
   // MASK READS
   reg [2:0] mask_issue_reg;
   reg [2:0] mask_got_reg;
-  wire mask_read = (state_reg == ST_MASK) & ~mask_issue_reg[2];
+  wire mask_want = (state_reg == ST_MASK) & ~mask_issue_reg[2];
+  wire mask_read = mask_want & front_reads_ok;
 
   // TRANSLATION
   reg [4:0] req_ptr_reg;
@@ -250,7 +269,7 @@ module bv_store #(
   wire el_prep_last;
   wire el_lookup;
   wire [26:0] el_vpn;
-  wire idx_read;
+  wire idx_want;
   wire [2:0] idx_reg_index;
   wire [1:0] idx_group;
   wire el_trap;
@@ -259,8 +278,13 @@ module bv_store #(
   wire [63:0] el_trap_tval;
   wire [11:0] el_trap_end;
   wire el_pass_end;
+  wire [10:0] el_pair_start;
+  wire [10:0] el_pair_end;
   wire [LINE_W-1:0] hull_low;
   wire [LINE_W-1:0] hull_high;
+
+  wire idx_read = idx_want & front_reads_ok;
+  assign front_want = mask_want | idx_want;
 
   wire lookup = (req_open & req_canonical) | el_lookup;
 
@@ -341,24 +365,53 @@ module bv_store #(
       (uop_base + ({53'd0, status_vstart_reg} << eew_log_reg));
   assign m_status_vstart = status_vstart_reg;
 
+  // DATA PHASE
+  // A retired store moves from the front to the data phase with a copy of what its reads
+  // and writes need, so the front can take and translate the next store meanwhile.
+  reg [1:0] data_state_reg;
+  reg [4:0] data_rob_reg;
+  reg [1:0] data_slot_reg;  // its drain table entry
+  reg [38:0] data_base_reg;
+  reg [1:0] data_eew_log_reg;
+  reg [11:0] data_start_reg;
+  reg [11:0] data_end_reg;
+  reg data_masked_reg;
+  reg [1023:0] data_mask_reg;
+  reg [47:0] data_pregs_reg;
+  reg [7:0] data_zero_reg;
+  reg [2:0] data_fields_reg;
+  reg [1:0] data_field_log_reg;
+  reg [10:0] data_pair_start_reg;
+  reg [10:0] data_pair_end_reg;
+  reg [PPN_W-1:0] data_ppn_reg[0:REQS-1];
+  reg data_first_reg;  // no data read issued yet
+  reg data_elem_start_reg;
+
+  wire data_idle = (data_state_reg == DATA_IDLE);
+  wire data_elem_busy = (data_state_reg == DATA_ELEM);
+  wire [11:0] data_start_byte = data_start_reg << data_eew_log_reg;
+  wire [11:0] data_end_byte = data_end_reg << data_eew_log_reg;
+  wire [4:0] data_offset = data_base_reg[4:0];
+
   // DATA READS
   reg [5:0] group_issue_reg;
-  reg [5:0] group_resp_reg;
   wire [4:0] group_first = start_byte[9:5];
-  wire [4:0] group_last = end_byte[9:5] - {4'd0, ~|end_byte[4:0]};
+  wire [4:0] group_last = data_end_byte[9:5] - {4'd0, ~|data_end_byte[4:0]};
   wire [2:0] issue_reg_index = group_issue_reg[4:2];
+  wire issue_last = (group_issue_reg[4:0] == group_last);
   wire fifo_ready;
-  wire fifo_valid;
   wire [3:0] fifo_count;
   wire [3:0] credit = fifo_count + inflight_reg + 4'd2;
+  wire tag_room;
 
-  wire data_read = (state_reg == ST_DATA) & (group_issue_reg <= {1'b0, group_last}) &
-      (credit <= FIFO_DEPTH);
+  assign data_read = (data_state_reg == DATA_READ) & (credit <= FIFO_DEPTH) & tag_room &
+      data_reads_ok;
+  wire data_fire = data_read & rf_fire;
 
   wire sc_rd_valid;
   wire [2:0] sc_rd_reg;
   wire [1:0] sc_rd_group;
-  wire scatter_read = (state_reg == ST_EDATA) & sc_rd_valid;
+  assign scatter_read = data_elem_busy & sc_rd_valid & data_reads_ok;
 
   assign m_rf_rd_valid = mask_read | data_read | idx_read | scatter_read;
   assign m_rf_rd_preg = mask_read ? mask_preg_reg :
@@ -370,59 +423,127 @@ module bv_store #(
   assign m_rf_rd_zero = mask_read ? 1'b0 : idx_read ? idx_zero_reg[idx_reg_index] :
       scatter_read ? data_zero_reg[sc_rd_reg] : data_zero_reg[issue_reg_index];
 
+  // READ TAGS
+  // Every data read queues the byte enables and the address of the memory beat that its
+  // answer completes, so the answers of one store still form beats after the next store
+  // has started its reads.
+  localparam TAG_W = 5 + 2 + 5 + 3 + 32 + BEAT_W;
+
+  reg [31:0] issue_en;
+
+  always @(*) begin
+    for (i = 0; i < 32; i = i + 1) begin
+      issue_en[i] = ({group_issue_reg[4:0], i[4:0]} >= data_start_byte[9:0]) &
+          ({1'b0, group_issue_reg[4:0], i[4:0]} < data_end_byte[10:0]) &
+          (~data_masked_reg | data_mask_reg[{group_issue_reg[4:0], i[4:0]}>>data_eew_log_reg]);
+    end
+  end
+
+  // memory beat j is completed by group j, and the tail beat follows the last group
+  wire [33:0] issue_va = data_base_reg[38:5] + {28'd0, group_issue_reg};
+  wire [33:0] tail_va = issue_va + 34'd1;
+  wire [4:0] issue_req = issue_va[5:1] - data_base_reg[10:6];
+  wire [4:0] tail_req = tail_va[5:1] - data_base_reg[10:6];
+  reg [PPN_W-1:0] issue_ppn;
+  reg [PPN_W-1:0] tail_ppn;
+
+  always @(*) begin
+    issue_ppn = {PPN_W{1'b0}};
+    tail_ppn  = {PPN_W{1'b0}};
+    for (i = 0; i < REQS; i = i + 1) begin
+      if (issue_req == i[4:0]) begin
+        issue_ppn = data_ppn_reg[i];
+      end
+      if (tail_req == i[4:0]) begin
+        tail_ppn = data_ppn_reg[i];
+      end
+    end
+  end
+
+  // the other half of an even beat's line may follow from this store
+  wire issue_pair = ~issue_va[0] & (~issue_last | (data_offset != 5'd0));
+
+  wire tag_valid;
+  wire [TAG_W-1:0] tag_head;
+  wire [3:0] tag_count;
+  wire data_resp = data_rf_valid & ~data_elem_busy;
+
+  bv_fifo #(
+      .WIDTH  (TAG_W),
+      .DEPTH  (FIFO_DEPTH),
+      .DEPTH_W(3)
+  ) u_tags (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(data_fire),
+      .s_ready(tag_room),
+      .s_data ({data_rob_reg, data_slot_reg, data_offset, data_first_reg, issue_last, issue_pair,
+                issue_en, issue_ppn, issue_va[6:0]}),
+      .m_valid(tag_valid),
+      .m_ready(data_resp),
+      .m_data (tag_head),
+      .m_count(tag_count)
+  );
+
+  wire [4:0] tag_rob = tag_head[TAG_W-1-:5];
+  wire [1:0] tag_slot = tag_head[TAG_W-6-:2];
+  wire [4:0] tag_offset = tag_head[TAG_W-8-:5];
+  wire tag_first = tag_head[32+BEAT_W+2];
+  wire tag_last = tag_head[32+BEAT_W+1];
+  wire tag_pair = tag_head[32+BEAT_W];
+  wire [31:0] tag_en = tag_head[BEAT_W+:32];
+  wire [BEAT_W-1:0] tag_beat = tag_head[BEAT_W-1:0];
+
   // BEAT FORMING
   // Memory beat j takes the top of group j-1 and the bottom of group j,
   // rotated by the base offset within the beat.
   reg [255:0] prev_data_reg;
   reg [31:0] prev_en_reg;
-  wire data_resp = s_rf_rd_valid & (state_reg == ST_DATA);
-  wire tail_beat = (state_reg == ST_TAIL);
+  reg tail_pending_reg;  // the tail beat of the last answered store goes out now
+  reg [4:0] tail_rob_reg;
+  reg [1:0] tail_slot_reg;
+  reg [4:0] tail_offset_reg;
+  reg [BEAT_W-1:0] tail_addr_reg;
+  wire tail_beat = tail_pending_reg;
   wire [255:0] cur_data = tail_beat ? 256'd0 : s_rf_rd_data;
-  wire [5:0] beat_index = group_resp_reg;
-  // Byte enables are formed a cycle ahead, for the group that answers next.
-  reg [31:0] en_reg;
-  reg [31:0] en_next;
-  wire [4:0] en_group = (state_reg == ST_RETIRE) ? group_first :
-      (group_resp_reg[4:0] + {4'd0, data_resp});
+  wire [31:0] cur_en = tail_beat ? 32'd0 : tag_en;
+  wire [31:0] last_en = (tag_first & ~tail_beat) ? 32'd0 : prev_en_reg;
+  wire [4:0] offset = tail_beat ? tail_offset_reg : tag_offset;
+  wire [511:0] pair_data = {cur_data, prev_data_reg};
+  wire [63:0] pair_en = {cur_en, last_en};
+  wire [255:0] beat_data = pair_data[{6'd32-{1'b0, offset}, 3'd0}+:256];
+  wire [31:0] beat_en = pair_en[6'd32-{1'b0, offset}+:32];
+  wire [BEAT_W-1:0] beat_addr = tail_beat ? tail_addr_reg : tag_beat;
+  wire [4:0] beat_rob = tail_beat ? tail_rob_reg : tag_rob;
+  wire [1:0] beat_slot = tail_beat ? tail_slot_reg : tag_slot;
 
-  always @(*) begin
-    for (i = 0; i < 32; i = i + 1) begin
-      en_next[i] = ({en_group, i[4:0]} >= start_byte[9:0]) &
-          ({1'b0, en_group, i[4:0]} < end_byte[10:0]) &
-          (~masked_reg | mask_reg[{en_group, i[4:0]}>>eew_log_reg]);
+  wire beat_push = (data_resp | tail_beat) & (|beat_en);
+  wire beat_pair = data_resp & tag_pair;
+  wire data_last_resp = data_resp & tag_last;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tail_pending_reg <= 1'b0;
+    end else begin
+      tail_pending_reg <= data_last_resp & (tag_offset != 5'd0);
     end
   end
 
   always @(posedge clk) begin
-    en_reg <= en_next;
-  end
-
-  wire [31:0] cur_en = tail_beat ? 32'd0 : en_reg;
-
-  wire [4:0] offset = base_reg[4:0];
-  wire [511:0] pair_data = {cur_data, prev_data_reg};
-  wire [63:0] pair_en = {cur_en, prev_en_reg};
-  wire [255:0] beat_data = pair_data[{6'd32-{1'b0, offset}, 3'd0}+:256];
-  wire [31:0] beat_en = pair_en[6'd32-{1'b0, offset}+:32];
-
-  wire [33:0] beat_va = base_reg[38:5] + {28'd0, beat_index};
-  wire [4:0] beat_req = beat_va[5:1] - base_reg[10:6];
-  reg [PPN_W-1:0] beat_ppn;
-
-  always @(*) begin
-    beat_ppn = {PPN_W{1'b0}};
-    for (i = 0; i < REQS; i = i + 1) begin
-      if (beat_req == i[4:0]) begin
-        beat_ppn = ppn_reg[i];
-      end
+    if (data_resp) begin
+      prev_data_reg <= s_rf_rd_data;
+      prev_en_reg <= cur_en;
+      tail_rob_reg <= tag_rob;
+      tail_slot_reg <= tag_slot;
+      tail_offset_reg <= tag_offset;
+    end
+    if (data_fire && issue_last) begin
+      tail_addr_reg <= {tail_ppn, tail_va[6:0]};
     end
   end
 
-  wire beat_push = (data_resp | tail_beat) & (|beat_en);
-
   // ELEMENT WRITES
-  wire sc_start = (state_reg == ST_RETIRE) & retired_reg & (inflight_reg == 4'd0) & elem_reg &
-      ~body_empty;
+  wire sc_start = data_elem_start_reg;
   wire sc_beat_valid;
   wire [BEAT_W-1:0] sc_beat_addr;
   wire [255:0] sc_beat_data;
@@ -442,7 +563,6 @@ module bv_store #(
       .s_enter_start      (uop_start),
       .s_enter_stride     (uop_stride),
       .s_enter_fields     (uop_seg ? entry_nf_reg : 3'd0),
-      .s_enter_field_log  (uop_field_log),
       .s_enter_eew_log    (uop_eew_log),
       .s_enter_idx_eew_log(uop_width_log),
       .s_enter_indexed    (uop_indexed),
@@ -463,11 +583,11 @@ module bv_store #(
       .s_answer_fault     (answer_fault),
       .s_answer_access    (s_tlb_access),
       .s_answer_ppn       (s_tlb_ppn),
-      .m_idx_read         (idx_read),
+      .m_idx_want         (idx_want),
       .m_idx_reg          (idx_reg_index),
       .m_idx_group        (idx_group),
-      .s_idx_fire         (rf_fire),
-      .s_idx_resp_valid   (s_rf_rd_valid),
+      .s_idx_fire         (rf_fire & idx_read),
+      .s_idx_resp_valid   (front_rf_valid),
       .s_resp_data        (s_rf_rd_data),
       .m_trap             (el_trap),
       .m_trap_cause       (el_trap_cause),
@@ -475,14 +595,24 @@ module bv_store #(
       .m_trap_tval        (el_trap_tval),
       .m_trap_end         (el_trap_end),
       .m_pass_end         (el_pass_end),
+      .m_pair_start       (el_pair_start),
+      .m_pair_end         (el_pair_end),
       .m_hull_low         (hull_low),
       .m_hull_high        (hull_high),
       .s_write_start      (sc_start),
+      .s_write_start_el   (data_start_reg[10:0]),
+      .s_write_end_el     (data_end_reg[10:0]),
+      .s_write_start_pair (data_pair_start_reg),
+      .s_write_end_pair   (data_pair_end_reg),
+      .s_write_fields     (data_fields_reg),
+      .s_write_field_log  (data_field_log_reg),
+      .s_write_eew_log    (data_eew_log_reg),
+      .s_write_mask       (data_mask_reg),
       .m_data_read        (sc_rd_valid),
       .m_data_reg         (sc_rd_reg),
       .m_data_group       (sc_rd_group),
       .s_data_fire        (rf_fire & scatter_read),
-      .s_data_resp_valid  (s_rf_rd_valid & (state_reg == ST_EDATA)),
+      .s_data_resp_valid  (data_rf_valid & data_elem_busy),
       .m_beat_valid       (sc_beat_valid),
       .m_beat_addr        (sc_beat_addr),
       .m_beat_data        (sc_beat_data),
@@ -495,46 +625,11 @@ module bv_store #(
   );
 
   wire write_push = beat_push | sc_beat_valid;
-  wire [FIFO_W-1:0] write_entry = sc_beat_valid ?
-      {rob_reg, sc_beat_addr, sc_beat_data, sc_beat_strb} :
-      {rob_reg, beat_ppn, beat_va[6:0], beat_data, beat_en};
-
-  // WRITE QUEUE
-  wire [FIFO_W-1:0] fifo_out;
-  wire write_fire = m_wr_valid & m_wr_ready;
-
-  bv_fifo #(
-      .WIDTH  (FIFO_W),
-      .DEPTH  (FIFO_DEPTH),
-      .DEPTH_W(3)
-  ) u_writes (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(write_push),
-      .s_ready(fifo_ready),
-      .s_data (write_entry),
-      .m_valid(fifo_valid),
-      .m_ready(write_fire),
-      .m_data (fifo_out),
-      .m_count(fifo_count)
-  );
-
-  // Beats carry their store's ROB index, because the front takes the next store while the
-  // last beats of the previous one still wait here.
-  wire [4:0] head_rob = fifo_out[FIFO_W-1-:5];
-  wire [BEAT_W-1:0] head_beat = fifo_out[FIFO_W-6-:BEAT_W];
-  assign m_stchk_line = head_beat[BEAT_W-1:1];
-  assign m_stchk_rob = head_rob;
-  assign m_wr_valid = fifo_valid & ~s_stchk_block;
-  assign m_wr_addr = {head_beat, 5'd0};
-  assign m_wr_data = fifo_out[32+:256];
-  assign m_wr_strb = fifo_out[31:0];
-  assign m_wr_tag = head_rob;
-
-  // WRITE COUNTS
-  reg [COUNT_W-1:0] sent_reg;
-  reg [COUNT_W-1:0] acked_reg;
-  wire front_ack = s_wr_done_valid & (s_wr_done_tag == rob_reg) & front_busy;
+  wire [4:0] write_rob = sc_beat_valid ? data_rob_reg : beat_rob;
+  wire [1:0] write_slot = sc_beat_valid ? data_slot_reg : beat_slot;
+  wire [BEAT_W-1:0] write_beat = sc_beat_valid ? sc_beat_addr : beat_addr;
+  wire [255:0] write_data = sc_beat_valid ? sc_beat_data : beat_data;
+  wire [31:0] write_strb = sc_beat_valid ? sc_beat_strb : beat_en;
 
   // HULL
   // The hull is the span of lines the store may write, in up to two pages.
@@ -562,45 +657,92 @@ module bv_store #(
   wire [5:0] hull_a_high = hull_split ? 6'd63 : hull_last_line[5:0];
   wire [5:0] hull_b_high = hull_last_line[5:0];
 
-  // DRAIN TABLE
-  reg [DRAINS-1:0] drain_valid_reg;
-  reg [4:0] drain_rob_reg[0:DRAINS-1];
-  reg [COUNT_W-1:0] drain_sent_reg[0:DRAINS-1];
-  reg [COUNT_W-1:0] drain_acked_reg[0:DRAINS-1];
-  reg [DRAINS-1:0] drain_elem_reg;
-  reg [LINE_W-1:0] drain_low_reg[0:DRAINS-1];
-  reg [LINE_W-1:0] drain_high_reg[0:DRAINS-1];
-  reg [DRAINS-1:0] drain_empty_reg;
-  reg [DRAINS-1:0] drain_split_reg;
-  reg [PPN_W-1:0] drain_ppn_a_reg[0:DRAINS-1];
-  reg [PPN_W-1:0] drain_ppn_b_reg[0:DRAINS-1];
-  reg [5:0] drain_a_low_reg[0:DRAINS-1];
-  reg [5:0] drain_a_high_reg[0:DRAINS-1];
-  reg [5:0] drain_b_high_reg[0:DRAINS-1];
+  // HANDOFF
+  // A unit-stride store may start its reads while the answers of older ones are on their
+  // way, unless one of those has a tail beat, because the tail takes a cycle of its own.
+  // Element and empty stores wait until every answer is in.
+  reg resp_tail_reg;  // a store with a tail beat has data reads in flight
+  wire resp_busy = tag_valid | tail_pending_reg;
+  wire overlap_ok = ~elem_reg & ~body_empty & ~resp_tail_reg;
+  wire leave_ready;
+  wire [1:0] leave_slot;
+  wire leave_open = (state_reg == ST_RETIRE) & retired_reg &
+      ((data_idle & (~resp_busy | overlap_ok)) |
+       ((data_state_reg == DATA_READ) & data_fire & issue_last & overlap_ok));
+  wire leave = leave_open & leave_ready;
+  wire seal = (data_last_resp & (tag_offset == 5'd0)) | tail_beat | sc_done;
+  wire [1:0] seal_slot = sc_done ? data_slot_reg : beat_slot;
 
-  reg [1:0] drain_free;
-  reg drain_free_any;
-  reg [1:0] drain_finish;
-  reg drain_finish_any;
+  // READS DONE
+  wire reads_done = data_last_resp | sc_reads_done | (leave & body_empty);
+  wire [4:0] reads_done_rob = data_last_resp ? tag_rob : (leave & body_empty) ? rob_reg :
+      data_rob_reg;
 
-  always @(*) begin
-    drain_free = 2'd0;
-    drain_free_any = 1'b0;
-    drain_finish = 2'd0;
-    drain_finish_any = 1'b0;
-    for (i = DRAINS - 1; i >= 0; i = i - 1) begin
-      if (!drain_valid_reg[i]) begin
-        drain_free = i[1:0];
-        drain_free_any = 1'b1;
-      end
-      if (drain_valid_reg[i] && drain_sent_reg[i] == drain_acked_reg[i]) begin
-        drain_finish = i[1:0];
-        drain_finish_any = 1'b1;
-      end
-    end
-  end
+  // DRAIN
+  wire [4:0] head_rob;
+  wire drain_busy;
+  wire drain_block;
 
-  wire leave = (state_reg == ST_LEAVE) & drain_free_any;
+  bv_store_drain #(
+      .PA_W      (PA_W),
+      .FIFO_DEPTH(FIFO_DEPTH),
+      .COUNT_W   (COUNT_W)
+  ) u_drain (
+      .clk            (clk),
+      .rst            (rst),
+      .s_push_valid   (write_push),
+      .s_push_rob     (write_rob),
+      .s_push_slot    (write_slot),
+      .s_push_beat    (write_beat),
+      .s_push_data    (write_data),
+      .s_push_strb    (write_strb),
+      .s_push_pair    (beat_pair & ~sc_beat_valid),
+      .s_push_open    (~data_idle | resp_busy),
+      .m_push_ready   (fifo_ready),
+      .m_queue_count  (fifo_count),
+      .m_wr_valid     (m_wr_valid),
+      .m_wr_ready     (m_wr_ready),
+      .m_wr_addr      (m_wr_addr),
+      .m_wr_data      (m_wr_data),
+      .m_wr_strb      (m_wr_strb),
+      .m_wr_tag       (m_wr_tag),
+      .m_wr_two       (m_wr_two),
+      .s_wr_done_valid(s_wr_done_valid),
+      .s_wr_done_tag  (s_wr_done_tag),
+      .s_wr_done_two  (s_wr_done_two),
+      .m_stchk_line   (m_stchk_line),
+      .m_stchk_rob    (m_stchk_rob),
+      .s_stchk_block  (s_stchk_block),
+      .s_leave_valid  (leave_open),
+      .m_leave_ready  (leave_ready),
+      .m_leave_slot   (leave_slot),
+      .s_leave_rob    (rob_reg),
+      .s_leave_sealed (body_empty),
+      .s_leave_elem   (elem_reg),
+      .s_leave_empty  (hull_empty),
+      .s_leave_split  (hull_split),
+      .s_leave_ppn_a  (hull_first_ppn),
+      .s_leave_ppn_b  (hull_last_ppn),
+      .s_leave_a_low  (hull_a_low),
+      .s_leave_a_high (hull_a_high),
+      .s_leave_b_high (hull_b_high),
+      .s_leave_low    (hull_low),
+      .s_leave_high   (hull_high),
+      .s_seal         (seal),
+      .s_seal_slot    (seal_slot),
+      .s_reads_done   (reads_done),
+      .s_reads_done_rob(reads_done_rob),
+      .s_rob_head     (s_rob_head),
+      .s_ldchk_line   (s_ldchk_line),
+      .s_ldchk_rob    (s_ldchk_rob),
+      .m_ldchk_block  (drain_block),
+      .m_rdone_valid  (m_rdone_valid),
+      .m_rdone_rob    (m_rdone_rob),
+      .m_done_valid   (m_done_valid),
+      .m_done_rob     (m_done_rob),
+      .m_head_rob     (head_rob),
+      .m_busy         (drain_busy)
+  );
 
   // LOAD CHECK
   wire [4:0] load_age = s_ldchk_rob - s_rob_head;
@@ -613,24 +755,6 @@ module bv_store #(
       (hull_split & (check_ppn == hull_last_ppn) & (check_index <= hull_b_high));
   wire elem_hit = (s_ldchk_line >= hull_low) & (s_ldchk_line <= hull_high);
   wire front_hit = ~hull_empty & (elem_reg ? elem_hit : unit_hit);
-  reg drain_block;
-
-  always @(*) begin
-    drain_block = 1'b0;
-    for (i = 0; i < DRAINS; i = i + 1) begin
-      if (drain_valid_reg[i] && !drain_empty_reg[i] &&
-          ((drain_rob_reg[i] - s_rob_head) < load_age) &&
-          (drain_elem_reg[i] ?
-           ((s_ldchk_line >= drain_low_reg[i]) && (s_ldchk_line <= drain_high_reg[i])) :
-           (((check_ppn == drain_ppn_a_reg[i]) && (check_index >= drain_a_low_reg[i]) &&
-             (check_index <= drain_a_high_reg[i])) ||
-            (drain_split_reg[i] && (check_ppn == drain_ppn_b_reg[i]) &&
-             (check_index <= drain_b_high_reg[i]))))) begin
-        drain_block = 1'b1;
-      end
-    end
-  end
-
   assign m_ldchk_block = (front_older & (~hull_known_reg | front_hit)) | drain_block;
 
   // FRONT CONTROL
@@ -647,8 +771,6 @@ module bv_store #(
       status_valid_reg <= 1'b0;
       mask_issue_reg <= 3'd0;
       mask_got_reg <= 3'd0;
-      sent_reg <= {COUNT_W{1'b0}};
-      acked_reg <= {COUNT_W{1'b0}};
     end else begin
       walk_prev_reg <= s_tlb_walk_done;
       status_valid_reg <= 1'b0;
@@ -657,12 +779,6 @@ module bv_store #(
       if (retire_now) begin
         retired_reg <= 1'b1;
       end
-      if (write_push) begin
-        sent_reg <= sent_reg + 1'b1;
-      end
-      if (front_ack) begin
-        acked_reg <= acked_reg + 1'b1;
-      end
 
       case (state_reg)
         ST_IDLE: begin
@@ -670,8 +786,6 @@ module bv_store #(
             retired_reg <= 1'b0;
             hull_known_reg <= 1'b0;
             walk_wait_reg <= 1'b0;
-            sent_reg <= {COUNT_W{1'b0}};
-            acked_reg <= {COUNT_W{1'b0}};
             mask_issue_reg <= 3'd0;
             mask_got_reg <= 3'd0;
             scan_done_reg <= 1'b0;
@@ -681,7 +795,10 @@ module bv_store #(
 
         ST_ENTER: begin
           req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
-          if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
+          // An element store fills the request RAM, so it waits while an older one reads it.
+          if (uop_elem & data_elem_busy) begin
+            state_reg <= ST_ENTER;
+          end else if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
             state_reg <= ST_PREP;
           end else begin
             state_reg <= (uop_masked & ~mask_zero_reg) ? ST_MASK : ST_XLATE;
@@ -695,10 +812,10 @@ module bv_store #(
         end
 
         ST_MASK: begin
-          if (rf_fire) begin
+          if (rf_fire & mask_read) begin
             mask_issue_reg <= mask_issue_reg + 3'd1;
           end
-          if (s_rf_rd_valid) begin
+          if (front_rf_valid) begin
             mask_got_reg <= mask_got_reg + 3'd1;
             if (mask_got_reg == 3'd3) begin
               state_reg <= ST_XLATE;
@@ -803,39 +920,6 @@ module bv_store #(
         end
 
         ST_RETIRE: begin
-          if (retired_reg && inflight_reg == 4'd0) begin
-            group_issue_reg <= {1'b0, group_first};
-            group_resp_reg <= {1'b0, group_first};
-            prev_en_reg <= 32'd0;
-            state_reg <= body_empty ? ST_LEAVE : elem_reg ? ST_EDATA : ST_DATA;
-          end
-        end
-
-        ST_EDATA: begin
-          if (sc_done) begin
-            state_reg <= ST_LEAVE;
-          end
-        end
-
-        ST_DATA: begin
-          if (rf_fire) begin
-            group_issue_reg <= group_issue_reg + 6'd1;
-          end
-          if (data_resp) begin
-            group_resp_reg <= group_resp_reg + 6'd1;
-            prev_data_reg <= s_rf_rd_data;
-            prev_en_reg <= cur_en;
-            if (group_resp_reg[4:0] == group_last) begin
-              state_reg <= (offset != 5'd0) ? ST_TAIL : ST_LEAVE;
-            end
-          end
-        end
-
-        ST_TAIL: begin
-          state_reg <= ST_LEAVE;
-        end
-
-        ST_LEAVE: begin
           if (leave) begin
             state_reg <= ST_IDLE;
           end
@@ -852,6 +936,52 @@ module bv_store #(
         squash_reg <= 1'b0;
         status_valid_reg <= 1'b0;
       end
+    end
+  end
+
+  // DATA CONTROL
+  always @(posedge clk) begin
+    if (rst) begin
+      data_state_reg <= DATA_IDLE;
+      data_elem_start_reg <= 1'b0;
+      resp_tail_reg <= 1'b0;
+    end else begin
+      data_elem_start_reg <= leave & elem_reg & ~body_empty;
+      if (leave) begin
+        data_state_reg <= body_empty ? DATA_IDLE : elem_reg ? DATA_ELEM : DATA_READ;
+        resp_tail_reg <= ~elem_reg & ~body_empty & (base_reg[4:0] != 5'd0);
+      end else if (data_fire && issue_last) begin
+        data_state_reg <= DATA_IDLE;
+      end else if (sc_done) begin
+        data_state_reg <= DATA_IDLE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (leave) begin
+      group_issue_reg <= {1'b0, group_first};
+      data_first_reg <= 1'b1;
+      data_rob_reg <= rob_reg;
+      data_slot_reg <= leave_slot;
+      data_base_reg <= base_reg;
+      data_eew_log_reg <= eew_log_reg;
+      data_start_reg <= start_reg;
+      data_end_reg <= end_reg;
+      data_masked_reg <= masked_reg;
+      data_mask_reg <= mask_reg;
+      data_pregs_reg <= entry_pregs_reg;
+      data_zero_reg <= entry_zero_reg;
+      data_fields_reg <= uop_seg ? entry_nf_reg : 3'd0;
+      data_field_log_reg <= uop_field_log;
+      data_pair_start_reg <= el_pair_start;
+      data_pair_end_reg <= el_pair_end;
+      for (i = 0; i < REQS; i = i + 1) begin
+        data_ppn_reg[i] <= ppn_reg[i];
+      end
+    end else if (data_fire) begin
+      group_issue_reg <= group_issue_reg + 6'd1;
+      data_first_reg <= 1'b0;
     end
   end
 
@@ -873,8 +1003,8 @@ module bv_store #(
       priv_reg <= s_uop[`BV_UOP_PRIV];
       sum_reg <= s_uop[`BV_UOP_SUM];
       mxr_reg <= s_uop[`BV_UOP_MXR];
-      data_pregs_reg <= s_uop[`BV_UOP_P3];
-      data_zero_reg <= s_uop[`BV_UOP_Z3];
+      entry_pregs_reg <= s_uop[`BV_UOP_P3];
+      entry_zero_reg <= s_uop[`BV_UOP_Z3];
       mask_preg_reg <= s_uop[`BV_UOP_PM];
       mask_zero_reg <= s_uop[`BV_UOP_ZM];
       stride_reg <= s_uop[`BV_UOP_RS2];
@@ -890,7 +1020,7 @@ module bv_store #(
       mask_reg <= {1024{~uop_masked}};
       elem_reg <= uop_elem;
     end
-    if (state_reg == ST_MASK && s_rf_rd_valid) begin
+    if (state_reg == ST_MASK && front_rf_valid) begin
       mask_reg[{mask_got_reg[1:0], 8'd0}+:256] <= s_rf_rd_data;
     end
     // After a fault nothing at or above the faulting line is written, and a
@@ -909,72 +1039,11 @@ module bv_store #(
     end
   end
 
-  // DRAIN CONTROL
-  wire reads_done = (data_resp & (group_resp_reg[4:0] == group_last)) | sc_reads_done |
-      ((state_reg == ST_RETIRE) & retired_reg & (inflight_reg == 4'd0) & body_empty);
-
-  wire [1:0] done_slot = drain_finish;
-  reg done_valid_reg;
-  reg [4:0] done_rob_reg;
-  reg rdone_valid_reg;
-  reg [4:0] rdone_rob_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      drain_valid_reg <= {DRAINS{1'b0}};
-      done_valid_reg  <= 1'b0;
-      rdone_valid_reg <= 1'b0;
-    end else begin
-      done_valid_reg  <= drain_finish_any;
-      rdone_valid_reg <= reads_done;
-      for (i = 0; i < DRAINS; i = i + 1) begin
-        if (drain_valid_reg[i] && s_wr_done_valid && s_wr_done_tag == drain_rob_reg[i]) begin
-          drain_acked_reg[i] <= drain_acked_reg[i] + 1'b1;
-        end
-      end
-      if (drain_finish_any) begin
-        drain_valid_reg[done_slot] <= 1'b0;
-      end
-      if (leave) begin
-        drain_valid_reg[drain_free] <= 1'b1;
-        drain_acked_reg[drain_free] <= acked_reg + {{(COUNT_W - 1) {1'b0}}, front_ack};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (drain_finish_any) begin
-      done_rob_reg <= drain_rob_reg[done_slot];
-    end
-    if (reads_done) begin
-      rdone_rob_reg <= rob_reg;
-    end
-    if (leave) begin
-      drain_rob_reg[drain_free] <= rob_reg;
-      drain_sent_reg[drain_free] <= sent_reg;
-      drain_empty_reg[drain_free] <= hull_empty;
-      drain_split_reg[drain_free] <= hull_split;
-      drain_ppn_a_reg[drain_free] <= hull_first_ppn;
-      drain_ppn_b_reg[drain_free] <= hull_last_ppn;
-      drain_a_low_reg[drain_free] <= hull_a_low;
-      drain_a_high_reg[drain_free] <= hull_a_high;
-      drain_b_high_reg[drain_free] <= hull_b_high;
-      drain_elem_reg[drain_free] <= elem_reg;
-      drain_low_reg[drain_free] <= hull_low;
-      drain_high_reg[drain_free] <= hull_high;
-    end
-  end
-
-  assign m_rdone_valid = rdone_valid_reg;
-  assign m_rdone_rob = rdone_rob_reg;
-  assign m_done_valid = done_valid_reg;
-  assign m_done_rob = done_rob_reg;
-
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
-      scan_pos, fifo_ready,
-      beat_va[33:7], uop_first_pos, sc_busy, uop_sew[2]};
+      scan_pos, head_rob, data_start_byte[11:10], data_end_byte[11],
+      issue_va[33:7], tail_va[33:7], tag_count, uop_first_pos, sc_busy, uop_sew[2]};
 
-  assign m_idle = ~front_busy & ~(|drain_valid_reg) & ~done_valid_reg & ~rdone_valid_reg &
+  assign m_idle = ~front_busy & data_idle & ~drain_busy &
       (inflight_reg == 4'd0);
 
 endmodule

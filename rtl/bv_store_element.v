@@ -12,7 +12,6 @@ module bv_store_element #(
     input wire [11:0] s_enter_start,
     input wire [63:0] s_enter_stride,
     input wire [2:0] s_enter_fields,  // fields per segment, less one
-    input wire [1:0] s_enter_field_log,
     input wire [1:0] s_enter_eew_log,
     input wire [1:0] s_enter_idx_eew_log,
     input wire s_enter_indexed,
@@ -33,7 +32,7 @@ module bv_store_element #(
     input wire s_answer_fault,
     input wire s_answer_access,
     input wire [PA_W-13:0] s_answer_ppn,
-    output wire m_idx_read,
+    output wire m_idx_want,
     output wire [2:0] m_idx_reg,
     output wire [1:0] m_idx_group,
     input wire s_idx_fire,
@@ -45,9 +44,19 @@ module bv_store_element #(
     output wire [63:0] m_trap_tval,
     output wire [11:0] m_trap_end,
     output wire m_pass_end,
+    output wire [10:0] m_pair_start,
+    output wire [10:0] m_pair_end,
     output wire [PA_W-7:0] m_hull_low,
     output wire [PA_W-7:0] m_hull_high,
     input wire s_write_start,
+    input wire [10:0] s_write_start_el,
+    input wire [10:0] s_write_end_el,
+    input wire [10:0] s_write_start_pair,
+    input wire [10:0] s_write_end_pair,
+    input wire [2:0] s_write_fields,
+    input wire [1:0] s_write_field_log,
+    input wire [1:0] s_write_eew_log,
+    input wire [1023:0] s_write_mask,
     output wire m_data_read,
     output wire [2:0] m_data_reg,
     output wire [1:0] m_data_group,
@@ -82,7 +91,6 @@ module bv_store_element #(
   reg [63:0] step_last_reg;  // from the last field to the next segment
   reg entered_reg;
   reg [2:0] fields_reg;
-  reg [1:0] field_log_reg;
   reg [10:0] pair_start_reg;
   reg [10:0] pair_end_reg;
   reg [10:0] answer_el_reg;
@@ -91,6 +99,7 @@ module bv_store_element #(
   reg [63:0] answer_va_reg;
   reg [3:0] prep_bit_reg;
   reg [63:0] prep_stride_reg;
+  reg [4:0] el_next_pos_reg;  // next_idx_byte[4:0], kept in a register for timing
   reg [4:0] idx_group_reg;
   reg [4:0] idx_want_reg;
   reg idx_loaded_reg;
@@ -155,7 +164,7 @@ module bv_store_element #(
   wire el_last_field = (el_field_reg == fields_reg);
   wire [63:0] el_field_size = 64'd1 << eew_log_reg;
   wire [63:0] el_next_va = (indexed_reg & (el_last_field | el_skip)) ?
-      (s_base + index_at(idx_data_reg, next_idx_byte[4:0], idx_eew_log_reg)) :
+      (s_base + index_at(idx_data_reg, el_next_pos_reg, idx_eew_log_reg)) :
       (el_va_reg + (el_skip ? stride_reg : el_last_field ? step_last_reg : el_field_size));
   wire el_next_valid = ~indexed_reg | next_group_loaded | ~(el_last_field | el_skip);
   wire [10:0] el_next_pair = el_pair_reg + (el_skip ? ({8'd0, fields_reg} + 11'd1) : 11'd1);
@@ -167,10 +176,12 @@ module bv_store_element #(
   assign m_prep_last = (prep_bit_reg == 4'd10);
   assign m_lookup = el_lookup;
   assign m_vpn = el_va_reg[38:12];
-  assign m_idx_read = idx_read;
+  assign m_idx_want = idx_read;
   assign m_idx_reg = el_idx_byte[9:7];
   assign m_idx_group = el_idx_byte[6:5];
   assign m_pass_end = el_pass_end;
+  assign m_pair_start = pair_start_reg;
+  assign m_pair_end = pair_end_reg;
   assign m_hull_low = hull_low_reg;
   assign m_hull_high = hull_high_reg;
 
@@ -187,6 +198,17 @@ module bv_store_element #(
   assign m_trap_vstart = trap_el;
   assign m_trap_tval = el_fault ? el_va_reg : answer_va_reg;
   assign m_trap_end = {1'b0, trap_el} + {11'd0, trap_field != 3'd0};
+
+  // byte offset of the index after element e within its register group
+  function [4:0] next_pos;
+    input [4:0] element;
+    input [1:0] width_log;
+    reg [4:0] following;
+    begin
+      following = element + 5'd1;
+      next_pos  = following << width_log;
+    end
+  endfunction
 
   // CURSOR CONTROL
   always @(posedge clk) begin
@@ -209,6 +231,7 @@ module bv_store_element #(
 
       if (s_enter) begin
         el_reg <= s_enter_start;
+        el_next_pos_reg <= next_pos(s_enter_start[4:0], s_enter_idx_eew_log);
         el_field_reg <= 3'd0;
         el_pair_reg <= s_enter_start[10:0] * ({8'd0, s_enter_fields} + 11'd1);
         el_va_reg <= s_base;
@@ -220,7 +243,6 @@ module bv_store_element #(
         stride_reg <= s_enter_stride;
         prep_stride_reg <= s_enter_stride;
         fields_reg <= s_enter_fields;
-        field_log_reg <= s_enter_field_log;
         pair_start_reg <= s_enter_start[10:0] * ({8'd0, s_enter_fields} + 11'd1);
       end
 
@@ -267,6 +289,7 @@ module bv_store_element #(
           el_va_valid_reg <= el_next_valid;
           if (el_last_field || el_skip) begin
             el_reg <= el_next;
+            el_next_pos_reg <= next_pos(el_next[4:0], idx_eew_log_reg);
             el_field_reg <= 3'd0;
             el_active_reg <= s_mask[el_next[9:0]];
           end else begin
@@ -278,6 +301,7 @@ module bv_store_element #(
         end
         if (s_answer_miss) begin
           el_reg <= {1'b0, answer_el_reg};
+          el_next_pos_reg <= next_pos(answer_el_reg[4:0], idx_eew_log_reg);
           el_field_reg <= answer_field_reg;
           el_pair_reg <= answer_pair_reg;
           el_va_reg <= answer_va_reg;
@@ -312,13 +336,13 @@ module bv_store_element #(
       .clk            (clk),
       .rst            (rst),
       .s_start        (s_write_start),
-      .s_start_el     (s_start[10:0]),
-      .s_end_el       (s_end[10:0]),
-      .s_start_pair   (pair_start_reg),
-      .s_end_pair     (pair_end_reg),
-      .s_fields       (fields_reg),
-      .s_field_log    (field_log_reg),
-      .s_eew_log      (eew_log_reg),
+      .s_start_el     (s_write_start_el),
+      .s_end_el       (s_write_end_el),
+      .s_start_pair   (s_write_start_pair),
+      .s_end_pair     (s_write_end_pair),
+      .s_fields       (s_write_fields),
+      .s_field_log    (s_write_field_log),
+      .s_eew_log      (s_write_eew_log),
       .s_req_valid    (s_answer_hit & s_active),
       .s_req_el       (answer_pair_reg[9:0]),
       .s_req_addr     ({s_answer_ppn, answer_va_reg[11:0]}),
@@ -329,7 +353,7 @@ module bv_store_element #(
       .s_rd_resp_valid(s_data_resp_valid),
       .s_rd_resp_data (s_resp_data),
       .m_el           (write_el),
-      .s_el_active    (s_mask[write_el[9:0]]),
+      .s_el_active    (s_write_mask[write_el[9:0]]),
       .m_beat_valid   (m_beat_valid),
       .m_beat_addr    (m_beat_addr),
       .m_beat_data    (m_beat_data),
@@ -341,6 +365,6 @@ module bv_store_element #(
       .m_reads_done   (m_reads_done)
   );
 
-  wire unused = ^{el_idx_byte[13:10], next_idx_byte[13:10], write_el[10]};
+  wire unused = ^{el_idx_byte[13:10], next_idx_byte[13:10], next_idx_byte[4:0], write_el[10]};
 
 endmodule

@@ -102,6 +102,7 @@ package bv_tlm_pkg;
   class write_record;
     bit              [3:0] id;
     longint unsigned       addr;
+    bit                    second;  // second beat of a line write
     insn_record            insn;
     longint unsigned       bytes[$];
   endclass
@@ -181,9 +182,11 @@ module bv_tlm
     input wire            m_axi_awready,
     input wire [     3:0] m_axi_awid,
     input wire [PA_W-1:0] m_axi_awaddr,
+    input wire [     7:0] m_axi_awlen,
     input wire            m_axi_wvalid,
     input wire            m_axi_wready,
     input wire [    31:0] m_axi_wstrb,
+    input wire            m_axi_wlast,
     input wire            m_axi_bvalid,
     input wire            m_axi_bready,
     input wire [     3:0] m_axi_bid
@@ -222,6 +225,7 @@ module bv_tlm
   bit [63:0] read_busy;
   write_record aw_waiting[$];
   bit [31:0] w_waiting[$];  // strobes taken ahead of their AW
+  bit w_last_waiting[$];  // WLAST of each of them
   write_record writes[16];
   bit [15:0] write_busy;
   translation_t pages[bit [26:0]];
@@ -835,10 +839,13 @@ module bv_tlm
 
   // WRITES
   // The L2 may take W ahead of its AW. Addresses and data are paired in
-  // arrival order, and the write is judged once it has both.
+  // arrival order, and the write is judged once it has both. A line write is
+  // judged beat by beat and answered by one B response.
   task automatic pair_writes();
-    while (aw_waiting.size() != 0 && w_waiting.size() != 0)
+    while (aw_waiting.size() != 0 && w_waiting.size() != 0) begin
+      void'(w_last_waiting.pop_front());
       accept_write(aw_waiting.pop_front(), w_waiting.pop_front());
+    end
   endtask
 
   task automatic accept_write(write_record write, bit [31:0] strobes);
@@ -900,8 +907,15 @@ module bv_tlm
       check_order_against_older(store, write);
     end
     write.insn = store;
-    writes[write.id] = write;
-    write_busy[write.id] = 1'b1;
+    if (write.second && write_busy[write.id]) begin
+      foreach (write.bytes[k]) writes[write.id].bytes.push_back(write.bytes[k]);
+      if (writes[write.id].insn == null) writes[write.id].insn = store;
+      else if (store != null && writes[write.id].insn != store)
+        violation($sformatf("line write to %h serves two stores", write.addr));
+    end else begin
+      writes[write.id] = write;
+      write_busy[write.id] = 1'b1;
+    end
   endtask
 
   function automatic bit order_free(insn_record store);
@@ -1034,6 +1048,7 @@ module bv_tlm
     ghosts.delete();
     aw_waiting.delete();
     w_waiting.delete();
+    w_last_waiting.delete();
     pages.delete();
     mega_pages.delete();
     page_faults.delete();
@@ -1111,18 +1126,25 @@ module bv_tlm
       ar_matched = m_axi_arvalid && !m_axi_arready;
       if (m_axi_rvalid && m_axi_rready) accept_read_beat();
       if (m_axi_awvalid && m_axi_awready) begin
-        write_record write;
-        write      = new;
-        write.id   = m_axi_awid;
-        write.addr = 64'(m_axi_awaddr);
-        write.insn = null;
-        aw_waiting.push_back(write);
+        for (int b = 0; b <= int'(m_axi_awlen); b++) begin
+          write_record write;
+          write        = new;
+          write.id     = m_axi_awid;
+          write.addr   = 64'(m_axi_awaddr) + 64'(32 * b);
+          write.second = b != 0;
+          write.insn   = null;
+          aw_waiting.push_back(write);
+        end
       end
+      // The second beat of a line may be taken while its AW still waits, but no data of a
+      // later write.
       if (m_axi_wvalid && m_axi_wready) begin
-        if (w_waiting.size() != 0)
-          violation("write data taken while earlier data still waits for its address");
+        foreach (w_last_waiting[k])
+          if (w_last_waiting[k])
+            violation("write data taken while earlier data still waits for its address");
         if (aw_waiting.size() == 0 && !(m_axi_awvalid && m_axi_awready)) stat_w_first++;
         w_waiting.push_back(m_axi_wstrb);
+        w_last_waiting.push_back(m_axi_wlast);
       end
       pair_writes();
       if (m_axi_bvalid && m_axi_bready) accept_write_response();

@@ -16,6 +16,7 @@ module bv_store_chk #(
     input wire            m_status_valid,
     input wire            m_done_valid,
     input wire            m_rdone_valid,
+    input wire [     4:0] m_rdone_rob,
     input wire [PA_W-7:0] m_stchk_line,
     input wire            s_stchk_block,
     input wire            m_idle,
@@ -23,7 +24,10 @@ module bv_store_chk #(
     input wire [     4:0] rob_reg,
     input wire [     4:0] head_rob,
     input wire            hull_known_reg,
-    input wire [     3:0] state_reg
+    input wire [     3:0] state_reg,
+    input wire            tail_beat,
+    input wire            data_resp,
+    input wire            tag_valid
 );
 
   // RESET
@@ -40,8 +44,10 @@ module bv_store_chk #(
   // ONE REPORT EACH
   a_status_pulse :
   assert property (@(posedge clk) disable iff (rst) m_status_valid |=> !m_status_valid);
+  // Stores in the data phase and the front can report in consecutive cycles.
   a_rdone_pulse :
-  assert property (@(posedge clk) disable iff (rst) m_rdone_valid |=> !m_rdone_valid);
+  assert property (@(posedge clk) disable iff (rst) m_rdone_valid |=>
+      !m_rdone_valid || m_rdone_rob != $past(m_rdone_rob));
   a_status_hull :
   assert property (@(posedge clk) disable iff (rst) m_status_valid |-> hull_known_reg);
 
@@ -51,6 +57,13 @@ module bv_store_chk #(
       m_rf_rd_valid && $stable(
       {m_rf_rd_preg, m_rf_rd_group}
   ));
+
+  // DATA PHASE
+  // Every answer to a data read finds its tag, and none arrives while a tail beat goes out.
+  a_answer_tagged :
+  assert property (@(posedge clk) disable iff (rst) data_resp |-> tag_valid);
+  a_tail_alone :
+  assert property (@(posedge clk) disable iff (rst) tail_beat |-> !data_resp);
 
   // IDLE
   a_idle_front :

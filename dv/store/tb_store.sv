@@ -58,6 +58,8 @@ module tb_store;
   wire [              4:0] wr_tag;
   wire                     wr_done_valid;
   wire [              4:0] wr_done_tag;
+  wire                     wr_two;
+  wire                     wr_done_two;
   wire                     status_valid;
   wire [              4:0] status_rob;
   wire                     status_trap;
@@ -154,8 +156,10 @@ module tb_store;
       .m_wr_data      (wr_data),
       .m_wr_strb      (wr_strb),
       .m_wr_tag       (wr_tag),
+      .m_wr_two       (wr_two),
       .s_wr_done_valid(wr_done_valid),
       .s_wr_done_tag  (wr_done_tag),
+      .s_wr_done_two  (wr_done_two),
       .m_status_valid (status_valid),
       .m_status_rob   (status_rob),
       .m_status_trap  (status_trap),
@@ -196,8 +200,10 @@ module tb_store;
       .s_wr_data      (wr_data),
       .s_wr_strb      (wr_strb),
       .s_wr_tag       (wr_tag),
+      .s_wr_two       (wr_two),
       .m_wr_done_valid(wr_done_valid),
       .m_wr_done_tag  (wr_done_tag),
+      .m_wr_done_two  (wr_done_two),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
       .m_axi_arid     (m_axi_arid),
@@ -363,12 +369,17 @@ module tb_store;
   int stat_skipped_lines = 0;
   int stat_misaligned = 0;
   int stat_tail_beats = 0;
+  int stat_line_writes = 0;  // two-beat writes
+  int stat_reads_overlap = 0;  // stores that began reading while an older one still did
+  int stat_front_overlap = 0;  // cycles with a store in the front and another in the data phase
   int stat_outside = 0;  // traps at the end of the Sv39 range
   bit only_elements = 1'b0;
   bit only_segments = 1'b0;
   int segment_odds = 0;  // segment stores per 20 stores of the unit-stride, strided and indexed kinds
   int stat_segments = 0;
   int stat_field_traps = 0;  // traps at a field above the first
+  bit streaming = 1'b0;  // send every cycle and retire at once
+  bit aligned_bases = 1'b0;  // most unit-stride bases on a 32-byte boundary
   int idx_preg_base[4] = '{32, 40, 48, 24};
 
   function automatic int find_store(bit [4:0] rob);
@@ -587,6 +598,7 @@ module tb_store;
       if (s.base < VIRT_BASE || s.base > VIRT_BASE + PAGES * 4096 - 2048) s.base = VIRT_BASE + 64'd4096;
     end
     s.base = s.base & ~64'(bytes - 1);
+    if (aligned_bases && $urandom_range(3) != 0) s.base = s.base & ~64'd31;
     // now and then near the end of the Sv39 range, so that the store runs out of it
     if ($urandom_range(24) == 0) s.base = TOP_VA + 64'(4096 - $urandom_range(1, 1024)) & ~64'(bytes - 1);
     if ($urandom_range(19) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
@@ -602,7 +614,7 @@ module tb_store;
     s.rdone_seen = 0;
     s.done_seen = 0;
     s.accepted = 0;
-    s.retire_delay = $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
+    s.retire_delay = streaming ? 0 : $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
     predict(s);
     mark_lines(s);
     return s;
@@ -615,7 +627,7 @@ module tb_store;
     s.rdone_seen = 0;
     s.done_seen = 0;
     s.accepted = 0;
-    s.retire_delay = $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
+    s.retire_delay = streaming ? 0 : $urandom_range(3) == 0 ? $urandom_range(40) : $urandom_range(3);
   endfunction
 
   function automatic bit in_range(longint unsigned va);
@@ -954,7 +966,7 @@ module tb_store;
 
       // next entry
       if ((!uop_valid || uop_ready || (kill && kill_mask[uop[`BV_UOP_ROB]])) && stores_sent() < stores_total && !kill &&
-          (measuring || $urandom_range(2) == 0) && stores_in_flight() < 8) begin
+          (measuring || streaming || $urandom_range(2) == 0) && stores_in_flight() < 8) begin
         automatic store_t s = measuring ? measured_store() : random_store();
         stores.push_back(s);
         uop <= encode(s);
@@ -1060,6 +1072,9 @@ module tb_store;
       if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_hit_reg && !dut.scan_in_line) stat_skipped_lines++;
       if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_misaligned_reg && dut.scan_hit_reg) stat_misaligned++;
       if (dut.tail_beat && dut.beat_push) stat_tail_beats++;
+      if (wr_valid && wr_ready && wr_two) stat_line_writes++;
+      if (dut.leave && (dut.tag_valid || !dut.data_idle)) stat_reads_overlap++;
+      if (dut.front_busy && !dut.data_idle) stat_front_overlap++;
 
       // A store that got MISS must not wait while no walk is in flight.
       if (oldest_waiting() >= 0 && walk_page < 0 && !walk_done && !tlb_valid &&
@@ -1082,7 +1097,9 @@ module tb_store;
   end
 
   // One run of count stores at one EEW, sent back to back with 20 cycles of memory latency.
-  task automatic measure(int eew_log, int count);
+  // A run checked against the target must write one beat in every cycle from its first
+  // write to its last.
+  task automatic measure(int eew_log, int count, bit checked);
     int waited = 0;
     measure_eew = eew_log;
     measure_beats = 0;
@@ -1099,6 +1116,9 @@ module tb_store;
         real'(measure_beats) / real'(measure_last_write - measure_first_write + 1),
         measure_last_done - measure_first_accept,
         real'(measure_beats) / real'(measure_last_done - measure_first_accept));
+    if (checked && measure_beats != measure_last_write - measure_first_write + 1)
+      fail($sformatf("%0d stores at EEW %0d wrote %0d beats in %0d cycles, below one beat a cycle", count,
+                     8 << eew_log, measure_beats, measure_last_write - measure_first_write + 1));
     repeat (10) @(posedge clk);
   endtask
 
@@ -1115,6 +1135,8 @@ module tb_store;
       segment_odds = 20;
     end
     void'($value$plusargs("segment_odds=%d", segment_odds));
+    streaming = $test$plusargs("stream");
+    aligned_bases = $test$plusargs("aligned");
     measuring = $test$plusargs("measure");
     void'($value$plusargs("kill_odds=%d", kill_odds));
     void'($value$plusargs("walk_min=%d", walk_min));
@@ -1157,6 +1179,8 @@ module tb_store;
     if ($value$plusargs("reset_at=%d", reset_at)) begin
       repeat (reset_at) @(posedge clk);
       rst <= 1'b1;
+      // the checks of this edge still see the stores in flight
+      @(negedge clk);
       foreach (stores[i])
         if (!stores[i].killed && !stores[i].done_seen) begin
           mark_unknown(stores[i]);
@@ -1173,9 +1197,11 @@ module tb_store;
     end
 
     if (measuring) begin
+      automatic string target = "all";
+      void'($value$plusargs("measure_target=%s", target));
       for (int eew_log = 0; eew_log < 4; eew_log++) begin
-        measure(eew_log, 1);
-        measure(eew_log, 4);
+        measure(eew_log, 1, target != "none");
+        measure(eew_log, 4, target == "all");
       end
     end
 
@@ -1212,6 +1238,8 @@ module tb_store;
              stores.size(), stat_traps, stat_killed, stat_writes, stat_blocks, stat_line_blocks, stat_walk_race,
              stat_background, stat_resets, stat_skipped_lines, stat_misaligned, stat_tail_beats,
              stat_outside);
+    $display("line writes %0d, stores reading behind an older one %0d, cycles translating beside a data phase %0d",
+             stat_line_writes, stat_reads_overlap, stat_front_overlap);
     if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
     if (only_segments && stat_field_traps == 0) fail("no trap at a field above the first");
     if (errors == 0) $display("PASS tb_store seed %0d", seed);
