@@ -49,7 +49,7 @@ module bv_store_element #(
     output wire [PA_W-7:0] m_hull_low,
     output wire [PA_W-7:0] m_hull_high,
     input wire s_write_start,
-    input wire [10:0] s_write_start_el,
+    input wire [10:0] s_write_start_el,  // data-phase copies from here to s_write_mask
     input wire [10:0] s_write_end_el,
     input wire [10:0] s_write_start_pair,
     input wire [10:0] s_write_end_pair,
@@ -170,13 +170,13 @@ module bv_store_element #(
   wire [10:0] el_next_pair = el_pair_reg + (el_skip ? ({8'd0, fields_reg} + 11'd1) : 11'd1);
 
   // An index read waits for the answer in flight, so that a rewind never moves the request.
-  wire idx_read = s_active & indexed_reg & ~el_va_valid_reg & ~idx_pending_reg &
+  wire idx_want = s_active & indexed_reg & ~el_va_valid_reg & ~idx_pending_reg &
       ~el_group_loaded & (el_reg < s_end) & ~s_answer_pending;
 
   assign m_prep_last = (prep_bit_reg == 4'd10);
   assign m_lookup = el_lookup;
   assign m_vpn = el_va_reg[38:12];
-  assign m_idx_want = idx_read;
+  assign m_idx_want = idx_want;
   assign m_idx_reg = el_idx_byte[9:7];
   assign m_idx_group = el_idx_byte[6:5];
   assign m_pass_end = el_pass_end;
@@ -269,7 +269,7 @@ module bv_store_element #(
           idx_loaded_reg <= 1'b1;
           idx_pending_reg <= 1'b0;
         end
-        if (idx_read && s_idx_fire) begin
+        if (idx_want && s_idx_fire) begin
           idx_pending_reg <= 1'b1;
           idx_want_reg <= el_idx_byte[9:5];
         end
