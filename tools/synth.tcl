@@ -1,8 +1,9 @@
 # Synthesis of the full-size design for ASAP7 at the slow corner, with the units kept apart.
-# Arguments: output folder, SDC file, design file list.
+# Arguments: output folder, SDC file, design file list, and a unit to synthesize alone instead.
 set out [lindex $argv 0]
 set sdc [lindex $argv 1]
 set file_list [lindex $argv 2]
+set top [expr {[llength $argv] > 3 ? [lindex $argv 3] : "bv_vpu"}]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 file mkdir $out
 
@@ -29,9 +30,11 @@ foreach line [split [read $fh] "\n"] {
 }
 close $fh
 set units {bv_dispatch bv_sched bv_lane_seq bv_lane bv_perm bv_load bv_store bv_tlb bv_axi}
-set_keep_hierarchy -ports {*}$units
-read_rtl -top bv_vpu -include $::env(BV_ROOT)/rtl -define BV_ASAP7=1 {*}$sources
-link_design bv_vpu
+if {$top eq "bv_vpu"} {
+  set_keep_hierarchy -ports {*}$units
+}
+read_rtl -top $top -include $::env(BV_ROOT)/rtl -define BV_ASAP7=1 {*}$sources
+link_design $top
 read_sdc $sdc
 synthesize
 
@@ -40,4 +43,4 @@ report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_checks -group_count 1000000 -format end > $out/endpoints.rpt
 report_checks -path_count 5 > $out/worst_paths.rpt
-write_netlist $out/bv_vpu.v
+write_netlist $out/$top.v
