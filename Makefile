@@ -6,7 +6,7 @@ TESTS ?=
 export TESTS
 UNITS ?=
 
-.PHONY: all lint test elab model synth pnr mutants formal coverage clean
+.PHONY: all lint test elab model synth synth_unit pnr mutants formal coverage clean
 
 all: lint test elab
 
@@ -26,6 +26,13 @@ synth:
 	mkdir -p build/synth
 	$(SYNTH_SCRIPT) build/synth syn/bv_vpu.sdc rtl/bv_vpu.f > build/synth/synth.log 2>&1 || (tail -40 build/synth/synth.log; exit 1)
 	python3 syn/synth_summary.py build/synth
+
+# One unit synthesized alone with the same constraints: make synth_unit UNIT=bv_store
+synth_unit:
+	@test -n "$(UNIT)" || (echo "synth_unit: set UNIT to a module name"; exit 1)
+	mkdir -p build/synth_$(UNIT)
+	$(SYNTH_SCRIPT) build/synth_$(UNIT) syn/bv_vpu.sdc rtl/bv_vpu.f $(UNIT) > build/synth_$(UNIT)/synth.log 2>&1 || (tail -40 build/synth_$(UNIT)/synth.log; exit 1)
+	python3 syn/synth_summary.py build/synth_$(UNIT) $(UNIT)
 
 # Place and route is not set up yet; the target fails rather than pass unrun.
 pnr:

@@ -4,6 +4,7 @@ import re
 import sys
 
 folder = sys.argv[1]
+top = sys.argv[2] if len(sys.argv) > 2 else "bv_vpu"
 INSTANCES = {
     "u_dispatch": "bv_dispatch", "u_sched": "bv_sched", "u_lane_seq": "bv_lane_seq",
     "g_lane": "bv_lane", "u_perm": "bv_perm", "u_load": "bv_load", "u_store": "bv_store",
@@ -31,7 +32,7 @@ for line in open(f"{folder}/endpoints.rpt"):
     if not match:
         continue
     end, slack, start = match.group(1), float(match.group(2)), match.group(3)
-    unit = INSTANCES.get(end.split("/")[0].split(".")[0].split("[")[0], "bv_vpu")
+    unit = INSTANCES.get(end.split("/")[0].split(".")[0].split("[")[0], top) if top == "bv_vpu" else top
     if unit not in worst or slack < worst[unit][0]:
         worst[unit] = (slack, start, end)
 
