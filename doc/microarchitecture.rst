@@ -1158,12 +1158,11 @@ Limits of this release:
   with the crossbar or the writes of another, so it does not reach one group
   a cycle. vrgather.vv reads every source register again for each
   destination register.
-* Timing is not met in either engine. ``make synth`` gives -713 ps into the
-  shuffle engine's route stage (the viota count and its carried base) and
-  -770 ps in the FP64 adder, from the product register into the alignment
-  stage. ``bv_perm`` as a whole is 142,599 cells. These figures predate the
-  whole-register reduction, which adds some 55,000 cells, and ``make synth``
-  has not been run since.
+* Timing is not met. Synthesized alone (``make synth_unit UNIT=bv_perm``),
+  the unit is 212,714 cells and misses 2.5 ns by 312 ps in the shuffle
+  engine's route stage. The reduction paths and the FP adder shared with
+  the FMA are the next worst. ``make synth`` gives -626 ps for the unit in
+  the whole design.
 
 Memory units
 ------------
