@@ -1160,8 +1160,9 @@ Limits of this release:
   destination register.
 * Timing is not met. Synthesized alone (``make synth_unit UNIT=bv_perm``),
   the unit is 212,714 cells and misses 2.5 ns by 312 ps in the shuffle
-  engine's route stage. The reduction paths and the FP adder shared with
-  the FMA are the next worst. ``make synth`` gives -626 ps for the unit in
+  engine's route stage. Of the failing endpoints, 275 are in the shuffle
+  engine, one in the integer reduction and one in the FP adder shared with
+  the FMA. ``make synth`` gives -626 ps for the unit in
   the whole design.
 
 Memory units
