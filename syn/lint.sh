@@ -4,20 +4,30 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 export BV_ROOT=$root
 cd "$root"
-status=0
+logs=$root/build/lint
+mkdir -p "$logs"
 
-run() {
-  echo "== $*"
-  if ! "$@"; then
+# The four runs are independent, so they run side by side and report in order.
+commands=(
+  "verilator --lint-only -Wall --top-module bv_vpu syn/lint_waivers.vlt -f rtl/bv_vpu.f"
+  "verilator --lint-only -Wall --top-module bv_vpu syn/lint_waivers.vlt syn/asap7_macros.v -f rtl/bv_vpu_asap7.f"
+  "slang --std 1364-2005 -Werror -Wextra --top bv_vpu -f rtl/bv_vpu.f"
+  "slang --std 1364-2005 -Werror -Wextra --top bv_vpu syn/asap7_macros.v -f rtl/bv_vpu_asap7.f"
+)
+pids=()
+for index in "${!commands[@]}"; do
+  $(echo "${commands[$index]}") >"$logs/run$index.log" 2>&1 &
+  pids+=($!)
+done
+
+status=0
+for index in "${!commands[@]}"; do
+  echo "== ${commands[$index]}"
+  if ! wait "${pids[$index]}"; then
     status=1
   fi
-}
-
-run verilator --lint-only -Wall --top-module bv_vpu syn/lint_waivers.vlt -f rtl/bv_vpu.f
-run verilator --lint-only -Wall --top-module bv_vpu syn/lint_waivers.vlt syn/asap7_macros.v \
-  -f rtl/bv_vpu_asap7.f
-run slang --std 1364-2005 -Werror -Wextra --top bv_vpu -f rtl/bv_vpu.f
-run slang --std 1364-2005 -Werror -Wextra --top bv_vpu syn/asap7_macros.v -f rtl/bv_vpu_asap7.f
+  cat "$logs/run$index.log"
+done
 
 if [ $status -ne 0 ]; then
   echo "lint: FAILED"
