@@ -25,10 +25,11 @@ fi
 # Random start state is a simulator option, so those tests are left out and counted.
 selected=()
 left_out=0
+wanted=" $(echo ${COVERAGE_TESTS:-}) "
 while read -r name flist top seed status rest; do
   case "$name" in '' | '#'*) continue ;; esac
   [ "$status" = gate ] || continue
-  if [ -n "${COVERAGE_TESTS:-}" ] && ! [[ " $COVERAGE_TESTS " == *" $name "* ]]; then continue; fi
+  if [ "$wanted" != "  " ] && ! [[ "$wanted" == *" $name "* ]]; then continue; fi
   case " $rest " in *" random_start="* | *" build=verilator "*) left_out=$((left_out + 1)); continue ;; esac
   selected+=("$name $seed $rest")
 done <"$root/dv/top/tests.txt"
