@@ -5,6 +5,7 @@ ${BV_ROOT}/dv/models/bv_tlm.sv
 ${BV_ROOT}/dv/top/bv_probe.sv
 ${BV_ROOT}/dv/top/bv_measure.sv
 ${BV_ROOT}/dv/top/bv_timing.sv
+${BV_ROOT}/dv/top/bv_perm_rate.sv
 ${BV_ROOT}/dv/top/bv_issue_latency.sv
 ${BV_ROOT}/dv/top/bv_core_model.sv
 ${BV_ROOT}/dv/top/tb_top.sv

@@ -368,6 +368,12 @@ module tb_top;
       .cycle(cycle)
   );
 
+  bv_perm_rate perm_rate (
+      .clk  (clk),
+      .rst  (rst),
+      .cycle(cycle)
+  );
+
   bv_issue_latency issue_latency (
       .clk         (clk),
       .rst         (rst),
@@ -636,7 +642,7 @@ module tb_top;
     walker.report();
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
-    measures_missing = measure.report() + issue_latency.report();
+    measures_missing = measure.report() + issue_latency.report() + perm_rate.report();
     timing_errors = timing.report();
     walk_errors = check_walks();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
