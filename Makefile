@@ -71,8 +71,9 @@ PROGRAM_NAMES  = $(basename $(notdir $(wildcard dv/tests/cases/*.S)))
 
 # Random programs: randall_N draws from every class the unit implements except
 # segment stores and slides, gathers, compress and iota above LMUL 1 (randlong_N
-# with 500 steps), randx_N adds those two, and rand_N keeps the first, smaller
-# mix of the older CI seeds. Each mix keeps its programs as they were when its
+# with 500 steps), randx_N adds those two, randp_N draws mostly permutes, mask
+# logic and reductions, and rand_N keeps the first, smaller mix of the older CI
+# seeds. Each mix keeps its programs as they were when its
 # tests were added. The tests name the CI seeds, and RANDOM_SEEDS picks further
 # ones for make random.
 RANDOM_DIR     = build/random
@@ -81,7 +82,7 @@ RANDOM_SEEDS  ?= 101 102 103 104 105 106 107 108
 RANDOM_ARGS   ?= +kill_permille=15 +wrong_path=4 +l2_lat_min=1 +l2_lat_max=60 +l2_stall=25
 RANDOM_KIND   ?= randall
 RANDOM_JOBS   ?= 1
-RANDOM_TESTED  = $(sort $(filter rand_% randall_% randlong_% randx_%,$(notdir $(shell sed -n 's/.*+program=\([^ ]*\).*/\1/p' dv/*/tests.txt))))
+RANDOM_TESTED  = $(sort $(filter rand_% randall_% randlong_% randx_% randp_%,$(notdir $(shell sed -n 's/.*+program=\([^ ]*\).*/\1/p' dv/*/tests.txt))))
 
 .PHONY: programs random
 .SECONDARY:
@@ -113,6 +114,10 @@ $(RANDOM_DIR)/randlong_%.S: dv/scripts/gen_random.py
 $(RANDOM_DIR)/randx_%.S: dv/scripts/gen_random.py
 	@mkdir -p $(RANDOM_DIR)
 	python3 dv/scripts/gen_random.py --seed $* --length $(RANDOM_LENGTH) --future -o $@
+
+$(RANDOM_DIR)/randp_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(RANDOM_DIR)
+	python3 dv/scripts/gen_random.py --seed $* --length $(RANDOM_LENGTH) --perm-heavy -o $@
 
 random: $(RANDOM_SEEDS:%=$(PROGRAM_DIR)/$(RANDOM_KIND)_%.trace)
 	SEEDS="$(RANDOM_SEEDS)" ARGS="$(RANDOM_ARGS)" KIND="$(RANDOM_KIND)" JOBS="$(RANDOM_JOBS)" bash dv/scripts/run_seeds.sh

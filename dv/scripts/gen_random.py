@@ -1331,6 +1331,124 @@ class Generator(BasicGenerator):
         return lines
 
 
+# PERMUTE-HEAVY MIX
+# Class weights of --perm-heavy, which also offers every class the default mix leaves out
+PERMUTE_CLASSES = (
+    ("vtype", 8), ("permute", 30), ("whole_move", 5), ("mask", 9), ("reduction", 8),
+    ("fp_reduction", 6), ("moves", 5), ("fp_move", 3), ("fp_special", 6), ("unit_stride", 9),
+    ("whole_mask", 3), ("strided", 2), ("indexed", 2), ("integer", 2), ("fp", 2), ("csr", 2),
+    ("scalar", 2),
+)
+CHAIN_PERCENT = 60
+
+
+class PermuteGenerator(Generator):
+    """Mostly permutes, mask logic, reductions and scalar moves, each often reading
+    the register group that the instruction before it wrote."""
+
+    def __init__(self, seed, length):
+        super().__init__(seed, length, {name: True for name in FEATURES})
+        self.chained = None
+        self.written = None
+
+    # CHAINING
+    def destination(self, emul, eew, sources, masked, overlap=30, exclusive=()):
+        base = super().destination(emul, eew, sources, masked, overlap, exclusive)
+        self.written = base
+        return base
+
+    def any_group(self, emul):
+        if (self.chained is not None and self.chained % registers(emul) == 0
+                and self.chance(CHAIN_PERCENT)):
+            return self.chained
+        return super().any_group(emul)
+
+    def single(self):
+        """One register, the chained one more often than not."""
+        return self.any_group(1)
+
+    # CLASSES
+    def mask(self):
+        choice = self.rng.randrange(7)
+        masked = self.chance(30)
+        if choice < 3:
+            vd = self.rng.randrange(32)
+            self.written = vd
+            self.emit("%s.mm v%d, v%d, v%d" % (self.rng.choice(MASK_LOGIC), vd, self.single(),
+                                              self.single()))
+        elif choice == 3:
+            self.emit("vcpop.m    %s, v%d%s" % (self.scalar(), self.single(),
+                                                self.mask_suffix(masked)))
+        elif choice == 4:
+            self.emit("vfirst.m   %s, v%d%s" % (self.scalar(), self.single(),
+                                                self.mask_suffix(masked)))
+        else:
+            vs2 = self.single()
+            vd = self.destination(1, 1, [], False,
+                                  exclusive=[(vs2, 1)] + ([(0, 1)] if masked else []))
+            self.emit("%s.m v%d, v%d%s" % (self.rng.choice(["vmsbf", "vmsif", "vmsof"]), vd, vs2,
+                                           self.mask_suffix(masked)))
+        return True
+
+    def reduction(self):
+        masked = self.chance(30)
+        if self.sew <= 32 and self.chance(25):
+            name = self.rng.choice(WIDE_REDUCTIONS)
+        else:
+            name = self.rng.choice(REDUCTIONS)
+        vd = self.rng.randrange(32)
+        self.emit("%s.vs v%d, v%d, v%d%s" % (name, vd, self.any_group(self.lmul_value()),
+                                             self.single(), self.mask_suffix(masked)))
+        self.written = vd
+        return True
+
+    def fp_reduction(self):
+        """An FP reduction, often over special values loaded just before it."""
+        if self.sew < 16:
+            return False
+        if self.chance(50):
+            self.fp_special()
+            self.chained = self.written
+        masked = self.chance(30)
+        if self.sew <= 32 and self.chance(30):
+            name = self.rng.choice(FP_WIDE_REDUCTION_OPS)
+        else:
+            name = self.rng.choice(FP_REDUCTION_OPS)
+        vd = self.rng.randrange(32)
+        self.emit("%s.vs v%d, v%d, v%d%s" % (name, vd, self.any_group(self.lmul_value()),
+                                             self.single(), self.mask_suffix(masked)))
+        self.written = vd
+        return True
+
+    def whole_move(self):
+        count = self.rng.choice([1, 2, 4, 8])
+        vd = self.rng.randrange(0, 32, count)
+        self.emit("vmv%dr.v    v%d, v%d" % (count, vd, self.any_group(count)))
+        self.written = vd
+        return True
+
+    # PROGRAM
+    def body(self):
+        emitters = {
+            "vtype": self.set_vtype, "integer": self.integer, "mask": self.mask,
+            "reduction": self.reduction, "moves": self.moves, "fp": self.fp,
+            "fp_move": self.fp_move, "fp_reduction": self.fp_reduction,
+            "fp_special": self.fp_special, "unit_stride": self.unit_stride,
+            "whole_mask": self.whole_mask, "strided": self.strided, "indexed": self.indexed,
+            "permute": self.permute, "whole_move": self.whole_move, "csr": self.csr,
+            "scalar": self.scalar_side,
+        }
+        names = [name for name, _ in PERMUTE_CLASSES]
+        weights = [weight for _, weight in PERMUTE_CLASSES]
+        self.set_vtype()
+        for _ in range(self.length):
+            self.written = None
+            while not emitters[self.rng.choices(names, weights)[0]]():
+                self.written = None
+            if self.written is not None:
+                self.chained = self.written
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True)
@@ -1340,11 +1458,16 @@ def main():
                         choices=sorted(FEATURES), help="offer one class that the default mix leaves out")
     parser.add_argument("--future", action="store_true",
                         help="offer every class that the default mix leaves out")
+    parser.add_argument("--perm-heavy", action="store_true",
+                        help="draw mostly permutes, mask logic, reductions and scalar moves, chained")
     parser.add_argument("--length", type=int, default=300)
     parser.add_argument("-o", "--output", required=True)
     arguments = parser.parse_args()
     options = "--seed %d" % arguments.seed
-    if arguments.mix == "basic":
+    if arguments.perm_heavy:
+        options += " --perm-heavy"
+        generator = PermuteGenerator(arguments.seed, arguments.length)
+    elif arguments.mix == "basic":
         options += " --mix basic"
         generator = BasicGenerator(arguments.seed, arguments.future, arguments.length)
     else:
