@@ -8,7 +8,8 @@ module bv_fpu_fma_path #(
     // source format of the widening forms
     parameter NARROW_EXP_W = 8,
     parameter NARROW_SIG_W = 24,
-    parameter NARROW_W     = NARROW_EXP_W + NARROW_SIG_W
+    parameter NARROW_W     = NARROW_EXP_W + NARROW_SIG_W,
+    parameter PREFIX_ADD   = 0                               // 1: stage 3 sums in a prefix network
 ) (
     input  wire                clk,
     input  wire [         2:0] s_frm,
@@ -278,8 +279,43 @@ module bv_fpu_fma_path #(
 
   // The addend comes complemented for a subtraction. P + ~A carries out when P > A, and the
   // difference is then that sum plus one; otherwise A - P is the complement of the sum.
-  wire [WIN:0] total = {1'b0, product} + {1'b0, addend2_reg};
-  wire [WIN-1:0] total_plus = product + addend2_reg + {{(WIN - 1) {1'b0}}, 1'b1};
+  wire [WIN:0] total;
+  wire [WIN-1:0] total_plus;
+  generate
+    if (PREFIX_ADD != 0) begin : g_prefix
+      // The FP reduction adder's product is a shifted significand, and synthesis built the plain
+      // operators below as a ripple chain for it. Both sums share one Kogge-Stone carry network
+      // written out in gates instead. The lanes keep the operators, because with the network the
+      // synthesized lane had more failing paths.
+      reg [WIN-1:0] generate_all;
+      reg [WIN-1:0] propagate_all;
+      reg [WIN-1:0] generate_next;
+      reg [WIN-1:0] propagate_next;
+      integer span;
+      integer position;
+      always @(*) begin
+        generate_all  = product & addend2_reg;
+        propagate_all = product ^ addend2_reg;
+        for (span = 1; span < WIN; span = span * 2) begin
+          generate_next  = generate_all;
+          propagate_next = propagate_all;
+          for (position = span; position < WIN; position = position + 1) begin
+            generate_next[position] = generate_all[position] |
+                                      (propagate_all[position] & generate_all[position-span]);
+            propagate_next[position] = propagate_all[position] & propagate_all[position-span];
+          end
+          generate_all  = generate_next;
+          propagate_all = propagate_next;
+        end
+      end
+      wire [WIN-1:0] half_sum = product ^ addend2_reg;
+      assign total = {generate_all[WIN-1], half_sum ^ {generate_all[WIN-2:0], 1'b0}};
+      assign total_plus = half_sum ^ {generate_all[WIN-2:0] | propagate_all[WIN-2:0], 1'b1};
+    end else begin : g_plain
+      assign total = {1'b0, product} + {1'b0, addend2_reg};
+      assign total_plus = product + addend2_reg + {{(WIN - 1) {1'b0}}, 1'b1};
+    end
+  endgenerate
   wire negative = subtract2_reg & !total[WIN];
   wire [WIN-1:0] magnitude = !subtract2_reg ? total[WIN-1:0] : negative ? ~total[WIN-1:0] : total_plus;
   wire sign_sum = negative ? sign_addend2_reg : sign_product2_reg;

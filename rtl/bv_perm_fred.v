@@ -201,7 +201,8 @@ module bv_perm_fred (
       .EXP_W       (11),
       .SIG_W       (SIG64),
       .NARROW_EXP_W(8),
-      .NARROW_SIG_W(SIG32)
+      .NARROW_SIG_W(SIG32),
+      .PREFIX_ADD  (1)
   ) u_add64 (
       .clk             (clk),
       .s_frm           (frm),
@@ -227,7 +228,8 @@ module bv_perm_fred (
       .EXP_W       (8),
       .SIG_W       (SIG32),
       .NARROW_EXP_W(5),
-      .NARROW_SIG_W(SIG16)
+      .NARROW_SIG_W(SIG16),
+      .PREFIX_ADD  (1)
   ) u_add32 (
       .clk             (clk),
       .s_frm           (frm),
@@ -253,7 +255,8 @@ module bv_perm_fred (
       .EXP_W       (5),
       .SIG_W       (SIG16),
       .NARROW_EXP_W(5),
-      .NARROW_SIG_W(SIG16)
+      .NARROW_SIG_W(SIG16),
+      .PREFIX_ADD  (1)
   ) u_add16 (
       .clk             (clk),
       .s_frm           (frm),
@@ -295,6 +298,10 @@ module bv_perm_fred (
   end
 
   // MIN AND MAX
+  // The format is decoded into a register at acceptance, because the SEW field fans out widely
+  // and sat in front of the 64-bit compare.
+  reg [1:0] format_reg;  // FP32, FP16, or neither for FP64
+
   // NaNs give way to numbers, two NaNs give the canonical NaN, a signaling NaN raises NV, and
   // -0 orders below +0.
   reg [63:0] top_mask;
@@ -309,8 +316,8 @@ module bv_perm_fred (
   reg op_less;
   reg [63:0] chosen;
   always @(*) begin
-    case (sew)
-      `BV_SEW_16: begin
+    case (format_reg)
+      2'b01: begin
         top_mask = 64'h7fff;
         canonical = 64'h7e00;
         acc_sign = accumulator_reg[15];
@@ -319,7 +326,7 @@ module bv_perm_fred (
         op_nan = (operand_reg[14:10] == 5'h1f) & |operand_reg[9:0];
         any_signaling = (acc_nan & ~accumulator_reg[9]) | (op_nan & ~operand_reg[9]);
       end
-      `BV_SEW_32: begin
+      2'b10: begin
         top_mask = 64'h7fffffff;
         canonical = 64'h7fc00000;
         acc_sign = accumulator_reg[31];
@@ -482,7 +489,10 @@ module bv_perm_fred (
 
   // DATAPATH REGISTERS
   always @(posedge clk) begin
-    if (accept) uop_reg <= s_uop;
+    if (accept) begin
+      uop_reg <= s_uop;
+      format_reg <= {s_uop[`BV_UOP_SEW] == `BV_SEW_32, s_uop[`BV_UOP_SEW] == `BV_SEW_16};
+    end
     if ((state_reg == STATE_SRC1_WAIT) & s_rd_valid) begin
       case (dest_sew)
         `BV_SEW_16: accumulator_reg <= {48'd0, s_rd_data[15:0]};
