@@ -108,8 +108,8 @@ module bv_perm (
   wire in_widen = (in_funct3 == `BV_OPIVV);
 
   // ENGINE ROUTING
-  // Slides, gathers, vcompress and viota run in one engine and FP reductions in another. Only
-  // one engine holds a micro-op at a time, so the ports are shared by a plain mux.
+  // Slides, gathers, vcompress and viota run in one engine, FP reductions in another and mask
+  // logic in a third. Only one engine is busy at a time, so the ports are shared by a plain mux.
   wire in_opi = (in_funct3 == `BV_OPIVV) | (in_funct3 == `BV_OPIVX) | (in_funct3 == `BV_OPIVI);
   wire in_slide = (in_funct6[5:1] == 5'b00111) &
                   (in_opi | (in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF));
@@ -119,10 +119,12 @@ module bv_perm (
   wire in_shuffle = in_slide | in_gather | in_compress | in_iota;
   wire in_fred = (in_funct3 == `BV_OPFVV) & in_funct6[0] &
                  ((in_funct6[5:3] == 3'b000) | (in_funct6[5:2] == 4'b1100));
+  wire in_mask_logic = in_opm & (in_funct6[5:3] == 3'b011);
   wire shuffle_busy;
   wire fred_busy;
-  wire engine_busy = shuffle_busy | fred_busy;
-  wire core_uop_valid = s_uop_valid & ~in_shuffle & ~in_fred & ~engine_busy;
+  wire mask_busy;
+  wire engine_busy = shuffle_busy | fred_busy | mask_busy;
+  wire core_uop_valid = s_uop_valid & ~in_shuffle & ~in_fred & ~in_mask_logic & ~engine_busy;
   wire core_resp_valid = s_rd_valid & ~engine_busy;
   wire [2:0] in_red = in_widen ? RED_SUM : in_funct6[2:0];
 
@@ -740,7 +742,7 @@ module bv_perm (
   end
 
   // SHUFFLE ENGINE
-  wire shuffle_uop_valid = s_uop_valid & in_shuffle & ~busy_reg & ~fred_busy;
+  wire shuffle_uop_valid = s_uop_valid & in_shuffle & ~busy_reg & ~fred_busy & ~mask_busy;
   wire shuffle_resp_valid = s_rd_valid & shuffle_busy;
   wire shuffle_ready;
   wire shuffle_rd_valid;
@@ -783,7 +785,7 @@ module bv_perm (
   );
 
   // FP REDUCTION ENGINE
-  wire fred_uop_valid = s_uop_valid & in_fred & ~busy_reg & ~shuffle_busy;
+  wire fred_uop_valid = s_uop_valid & in_fred & ~busy_reg & ~shuffle_busy & ~mask_busy;
   wire fred_resp_valid = s_rd_valid & fred_busy;
   wire fred_ready;
   wire fred_rd_valid;
@@ -827,17 +829,73 @@ module bv_perm (
       .m_busy       (fred_busy)
   );
 
+  // MASK-LOGIC ENGINE
+  wire mask_uop_valid = s_uop_valid & in_mask_logic & ~busy_reg & ~shuffle_busy & ~fred_busy;
+  wire mask_resp_valid = s_rd_valid & mask_busy;
+  wire mask_ready;
+  wire mask_rd_valid;
+  wire [5:0] mask_rd_preg;
+  wire [1:0] mask_rd_group;
+  wire mask_rd_zero;
+  wire mask_rd_whole;
+  wire mask_wr_valid;
+  wire [5:0] mask_wr_preg;
+  wire [1:0] mask_wr_group;
+  wire [255:0] mask_wr_data;
+  wire mask_rdone_valid;
+  wire [4:0] mask_rdone_rob;
+  wire mask_done_valid;
+  wire [4:0] mask_done_rob;
+  bv_perm_mask u_mask (
+      .clk          (clk),
+      .rst          (rst),
+      .s_uop_valid  (mask_uop_valid),
+      .s_uop_ready  (mask_ready),
+      .s_uop        (s_uop),
+      .s_kill       (s_kill),
+      .s_kill_mask  (s_kill_mask),
+      .m_rd_valid   (mask_rd_valid),
+      .m_rd_ready   (m_rd_ready),
+      .m_rd_preg    (mask_rd_preg),
+      .m_rd_group   (mask_rd_group),
+      .m_rd_zero    (mask_rd_zero),
+      .m_rd_whole   (mask_rd_whole),
+      .s_rd_valid   (mask_resp_valid),
+      .s_rd_data    (s_rd_data),
+      .s_rd_upper   (s_rd_upper),
+      .m_wr_valid   (mask_wr_valid),
+      .m_wr_ready   (m_wr_ready),
+      .m_wr_preg    (mask_wr_preg),
+      .m_wr_group   (mask_wr_group),
+      .m_wr_data    (mask_wr_data),
+      .m_rdone_valid(mask_rdone_valid),
+      .m_rdone_rob  (mask_rdone_rob),
+      .m_done_valid (mask_done_valid),
+      .m_done_rob   (mask_done_rob),
+      .m_busy       (mask_busy)
+  );
+
   // PORT MUX
-  assign s_uop_ready = ~busy_reg & shuffle_ready & fred_ready;
-  assign m_rd_valid = shuffle_busy ? shuffle_rd_valid : fred_busy ? fred_rd_valid : core_rd_valid;
-  assign m_rd_preg = shuffle_busy ? shuffle_rd_preg : fred_busy ? fred_rd_preg : rd_preg;
-  assign m_rd_group = shuffle_busy ? shuffle_rd_group : fred_busy ? fred_rd_group : rd_group;
-  assign m_rd_zero = shuffle_busy ? shuffle_rd_zero : fred_busy ? fred_rd_zero : rd_zero;
-  assign m_rd_whole = ~shuffle_busy & ~fred_busy & core_rd_whole;
-  assign m_wr_valid = shuffle_busy ? shuffle_wr_valid : fred_busy ? fred_wr_valid : core_wr_valid;
-  assign m_wr_preg = shuffle_busy ? shuffle_wr_preg : fred_busy ? fred_wr_preg : core_wr_preg;
-  assign m_wr_group = shuffle_busy ? shuffle_wr_group : fred_busy ? fred_wr_group : core_wr_group;
-  assign m_wr_data = shuffle_busy ? shuffle_wr_data : fred_busy ? fred_wr_data : core_wr_data;
+  // A mask-logic micro-op may follow another one into its engine; any other waits for it.
+  assign s_uop_ready = ~busy_reg & shuffle_ready & fred_ready &
+                       (in_mask_logic ? mask_ready : ~mask_busy);
+  assign m_rd_valid = shuffle_busy ? shuffle_rd_valid : fred_busy ? fred_rd_valid :
+                      mask_busy ? mask_rd_valid : core_rd_valid;
+  assign m_rd_preg = shuffle_busy ? shuffle_rd_preg : fred_busy ? fred_rd_preg :
+                     mask_busy ? mask_rd_preg : rd_preg;
+  assign m_rd_group = shuffle_busy ? shuffle_rd_group : fred_busy ? fred_rd_group :
+                      mask_busy ? mask_rd_group : rd_group;
+  assign m_rd_zero = shuffle_busy ? shuffle_rd_zero : fred_busy ? fred_rd_zero :
+                     mask_busy ? mask_rd_zero : rd_zero;
+  assign m_rd_whole = mask_busy ? mask_rd_whole : ~shuffle_busy & ~fred_busy & core_rd_whole;
+  assign m_wr_valid = shuffle_busy ? shuffle_wr_valid : fred_busy ? fred_wr_valid :
+                      mask_busy ? mask_wr_valid : core_wr_valid;
+  assign m_wr_preg = shuffle_busy ? shuffle_wr_preg : fred_busy ? fred_wr_preg :
+                     mask_busy ? mask_wr_preg : core_wr_preg;
+  assign m_wr_group = shuffle_busy ? shuffle_wr_group : fred_busy ? fred_wr_group :
+                      mask_busy ? mask_wr_group : core_wr_group;
+  assign m_wr_data = shuffle_busy ? shuffle_wr_data : fred_busy ? fred_wr_data :
+                     mask_busy ? mask_wr_data : core_wr_data;
   assign m_wr_strb = {32{1'b1}};
   assign m_wr_final = 1'b1;
   assign m_result_valid = result_valid_reg & ~cur_killed;
@@ -845,10 +903,13 @@ module bv_perm (
   assign m_result_fp = (funct3 == `BV_OPFVV);
   assign m_result_data = result_reg;
   assign m_rdone_valid = shuffle_busy ? shuffle_rdone_valid :
-                         fred_busy ? fred_rdone_valid : rdone_now;
-  assign m_rdone_rob = shuffle_busy ? shuffle_rdone_rob : fred_busy ? fred_rdone_rob : rob;
-  wire done_any = shuffle_busy ? shuffle_done_valid : fred_busy ? fred_done_valid : done_now;
-  wire [4:0] done_any_rob = shuffle_busy ? shuffle_done_rob : fred_busy ? fred_done_rob : rob;
+                         fred_busy ? fred_rdone_valid : mask_busy ? mask_rdone_valid : rdone_now;
+  assign m_rdone_rob = shuffle_busy ? shuffle_rdone_rob : fred_busy ? fred_rdone_rob :
+                       mask_busy ? mask_rdone_rob : rob;
+  wire done_any = shuffle_busy ? shuffle_done_valid : fred_busy ? fred_done_valid :
+                  mask_busy ? mask_done_valid : done_now;
+  wire [4:0] done_any_rob = shuffle_busy ? shuffle_done_rob : fred_busy ? fred_done_rob :
+                            mask_busy ? mask_done_rob : rob;
   wire [4:0] done_any_fflags = fred_busy ? fred_done_fflags : 5'd0;
 
   // DONE DELAY

@@ -821,9 +821,10 @@ module tb_perm;
 
   // PORT MONITORS
   bit active = 0;
+  bit stream_on = 0;  // the stream monitor checks the ports instead
 
   always @(posedge clk) begin
-    if (!rst) begin
+    if (!rst && !stream_on) begin
       if (m_wr_valid && m_wr_ready) begin
         if (!active || killed) begin
           fail($sformatf("write of preg %0d with no live micro-op", m_wr_preg));
@@ -1017,13 +1018,310 @@ module tb_perm;
     count++;
   endtask
 
+  // MASK-LOGIC STREAMS
+  // Up to 16 mask-logic micro-ops go in back to back, each with its own destination, and the
+  // monitor matches writes by register and events by ROB index. Registers stay fixed for the
+  // whole stream. A kill takes one micro-op and every later one, as the core's kills do, or
+  // only instructions outside the stream.
+  localparam int STREAM_MAX = 16;
+  int stream_n;
+  logic [`BV_UOP_W-1:0] stream_uop[STREAM_MAX];
+  logic [1023:0] stream_expect[STREAM_MAX];
+  int stream_rob[STREAM_MAX];
+  int stream_pd[STREAM_MAX];
+  int stream_vl[STREAM_MAX];
+  int stream_vstart[STREAM_MAX];
+  int stream_func[STREAM_MAX];
+  bit stream_accepted[STREAM_MAX];
+  bit stream_killed[STREAM_MAX];
+  int stream_writes[STREAM_MAX][4];
+  logic [1023:0] stream_seen[STREAM_MAX];
+  int stream_rdone[STREAM_MAX];
+  int stream_done[STREAM_MAX];
+  int stream_rdone_next;
+  int stream_done_next;
+  int stream_first_accept;
+  int stream_first_write;
+  int stream_last_write;
+  int stream_last_done;
+  int stream_kills = 0;
+  int stream_count = 0;
+  int stream_classes[5];  // vl 0, 1, part of a word, part of a group, 1024
+
+  function automatic bit mask_logic(int f, bit vs2, bit vs1);
+    case (f)
+      0: return vs2 & !vs1;
+      1: return vs2 & vs1;
+      2: return vs2 | vs1;
+      3: return vs2 ^ vs1;
+      4: return vs2 | !vs1;
+      5: return !(vs2 & vs1);
+      6: return !(vs2 | vs1);
+      default: return !(vs2 ^ vs1);
+    endcase
+  endfunction
+
+  function automatic int stream_index(int r);
+    for (int k = 0; k < stream_n; k++) if (stream_rob[k] == r) return k;
+    return -1;
+  endfunction
+
+  // The next event in order must belong to k, with only killed micro-ops skipped.
+  function automatic bit stream_in_order(int k, int next);
+    if (k < next) return 0;
+    for (int j = next; j < k; j++) if (!stream_killed[j]) return 0;
+    return 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst && stream_on) begin
+      if (s_uop_valid && s_uop_ready && stream_first_accept < 0) stream_first_accept = cycle;
+      if (m_wr_valid && m_wr_ready) begin
+        automatic int k = -1;
+        for (int j = 0; j < stream_n; j++)
+        if (stream_accepted[j] && stream_pd[j] == m_wr_preg) k = j;
+        if (k < 0) fail($sformatf("stream: write of preg %0d owned by no micro-op", m_wr_preg));
+        else if (stream_killed[k]) fail($sformatf("stream: write for killed micro-op %0d", k));
+        else begin
+          if (stream_writes[k][m_wr_group] != 0)
+            fail($sformatf("stream: micro-op %0d group %0d written twice", k, m_wr_group));
+          stream_writes[k][m_wr_group]++;
+          stream_seen[k][256*m_wr_group+:256] = m_wr_data;
+          if (!m_wr_final || m_wr_strb !== '1) fail("stream: partial or non-final group write");
+          if (stream_first_write < 0) stream_first_write = cycle;
+          stream_last_write = cycle;
+        end
+      end
+      if (m_rdone_valid) begin
+        automatic int k = stream_index(m_rdone_rob);
+        if (k < 0 || !stream_accepted[k] || stream_killed[k] ||
+            !stream_in_order(k, stream_rdone_next))
+          fail($sformatf("stream: rdone for ROB %0d out of order", m_rdone_rob));
+        else begin
+          stream_rdone[k]++;
+          stream_rdone_next = k + 1;
+        end
+      end
+      if (m_done_valid) begin
+        automatic int k = stream_index(m_done_rob);
+        if (k < 0 || !stream_accepted[k] || stream_killed[k] ||
+            !stream_in_order(k, stream_done_next))
+          fail($sformatf("stream: done for ROB %0d out of order", m_done_rob));
+        else begin
+          if (stream_rdone[k] == 0) fail("stream: done before rdone");
+          for (int g = 0; g < 4; g++)
+          if (stream_writes[k][g] != 1) fail($sformatf("stream: done of %0d before its writes", k));
+          if (m_done_fflags !== 0 || m_done_vxsat !== 0) fail("stream: flags on a mask-logic done");
+          stream_done[k]++;
+          stream_done_next = k + 1;
+          stream_last_done = cycle;
+        end
+      end
+      if (m_result_valid) fail("stream: scalar result from mask logic");
+    end
+  end
+
+  // vl of one of the five classes
+  function automatic int pick_mask_vl(int kind);
+    int v;
+    case (kind)
+      0: return 0;
+      1: return 1;
+      2: return 2 + $urandom % 62;
+      3: begin
+        do v = 2 + $urandom % 1022; while (v % 256 == 0);
+        return v;
+      end
+      default: return 1024;
+    endcase
+  endfunction
+
+  task automatic make_stream(int n, int force_vl, int force_vstart, int force_func, int force_sew,
+                             int force_lmul);
+    int used[64];
+    int kind;
+    foreach (used[i]) used[i] = 0;
+    for (int p = 0; p < 64; p++) for (int w = 0; w < 32; w++) regs[p][32*w+:32] = $urandom;
+    stream_n = n;
+    for (int k = 0; k < n; k++) begin
+      int p2k, p1k, poldk;
+      bit z2k, z1k, zoldk;
+      logic [1023:0] vs2, vs1, old;
+      int sewk, lmulk;
+      kind = $urandom % 5;
+      stream_vl[k] = (force_vl >= 0) ? force_vl : pick_mask_vl(kind);
+      if (force_vl < 0) stream_classes[kind]++;
+      if (force_vstart >= 0) stream_vstart[k] = force_vstart;
+      else begin
+        case ($urandom % 6)
+          0: stream_vstart[k] = (stream_vl[k] > 0) ? $urandom % stream_vl[k] : 0;
+          1: stream_vstart[k] = stream_vl[k] + $urandom % 4;
+          2: stream_vstart[k] = 256 * ($urandom % 4) + $urandom % 3;
+          default: stream_vstart[k] = 0;
+        endcase
+        if (stream_vstart[k] > 1023) stream_vstart[k] = 1023;
+      end
+      stream_func[k] = (force_func >= 0) ? force_func : $urandom % 8;
+      sewk = (force_sew >= 0) ? force_sew : $urandom % 4;
+      lmulk = (force_lmul >= 0) ? force_lmul : 3;
+      if (vlmax(sewk, lmulk) < stream_vl[k]) sewk = 0;
+      stream_pd[k] = pick_free(used);
+      p2k = $urandom % 64;
+      p1k = $urandom % 64;
+      poldk = $urandom % 64;
+      z2k = ($urandom % 8 == 0);
+      z1k = ($urandom % 8 == 0);
+      zoldk = ($urandom % 8 == 0);
+      vs2 = read_reg(p2k, z2k);
+      vs1 = read_reg(p1k, z1k);
+      old = read_reg(poldk, zoldk);
+      stream_expect[k] = old;
+      for (int i = stream_vstart[k]; i < stream_vl[k]; i++)
+        stream_expect[k][i] = mask_logic(stream_func[k], vs2[i], vs1[i]);
+      stream_rob[k] = (rob + k) % 32;
+      stream_uop[k] = '0;
+      stream_uop[k][6:0] = `BV_OP_V;
+      stream_uop[k][11:7] = $urandom;
+      stream_uop[k][`BV_FUNCT3] = `BV_OPMVV;
+      stream_uop[k][`BV_VS1] = $urandom;
+      stream_uop[k][`BV_VS2] = $urandom;
+      stream_uop[k][`BV_VM] = 1'b1;
+      stream_uop[k][`BV_FUNCT6] = {3'b011, 3'(stream_func[k])};
+      stream_uop[k][`BV_UOP_ROB] = stream_rob[k];
+      stream_uop[k][`BV_UOP_CLS] = `BV_CLS_PERM;
+      stream_uop[k][`BV_UOP_SHAPE] = `BV_SHAPE_WHOLE;
+      stream_uop[k][`BV_UOP_SEW] = sewk;
+      stream_uop[k][`BV_UOP_EEW] = sewk;
+      stream_uop[k][`BV_UOP_LMUL] = lmulk;
+      stream_uop[k][`BV_UOP_VL] = stream_vl[k];
+      stream_uop[k][`BV_UOP_VSTART] = stream_vstart[k];
+      stream_uop[k][`BV_UOP_NREG] = 1;
+      stream_uop[k][`BV_UOP_SCALAR] = {$urandom, $urandom};
+      // list entries and tags above entry 0 are noise that the unit must not use
+      stream_uop[k][`BV_UOP_PD] = {{7{6'($urandom)}}, 6'(stream_pd[k])};
+      stream_uop[k][`BV_UOP_POLD] = {{7{6'($urandom)}}, 6'(poldk)};
+      stream_uop[k][`BV_UOP_P1] = {{7{6'($urandom)}}, 6'(p1k)};
+      stream_uop[k][`BV_UOP_P2] = {{7{6'($urandom)}}, 6'(p2k)};
+      stream_uop[k][`BV_UOP_PM] = $urandom;
+      stream_uop[k][`BV_UOP_ZOLD] = {7'($urandom), zoldk};
+      stream_uop[k][`BV_UOP_Z1] = {7'($urandom), z1k};
+      stream_uop[k][`BV_UOP_Z2] = {7'($urandom), z2k};
+      stream_accepted[k] = 0;
+      stream_killed[k] = 0;
+      stream_rdone[k] = 0;
+      stream_done[k] = 0;
+      stream_seen[k] = 'x;
+      for (int g = 0; g < 4; g++) stream_writes[k][g] = 0;
+    end
+  endtask
+
+  function automatic bit stream_done_pending();
+    for (int j = 0; j < stream_n; j++) if (!stream_killed[j] && stream_done[j] == 0) return 1;
+    return 0;
+  endfunction
+
+  task automatic run_stream(bit allow_kill);
+    int k = 0;
+    int wait_cycles;
+    stream_rdone_next = 0;
+    stream_done_next = 0;
+    stream_first_accept = -1;
+    stream_first_write = -1;
+    stream_last_write = -1;
+    stream_last_done = -1;
+    stream_on = 1;
+    while (k < stream_n) begin
+      @(negedge clk);
+      s_kill = 0;
+      s_kill_mask = 0;
+      if (allow_kill && ($urandom % 30 == 0)) begin
+        s_kill = 1;
+        if ($urandom % 3 == 0) begin
+          // instructions outside the stream only
+          s_kill_mask = $urandom;
+          for (int j = 0; j < stream_n; j++) s_kill_mask[stream_rob[j]] = 1'b0;
+        end else begin
+          int from = $urandom % (k + 1);
+          for (int j = from; j < stream_n; j++) begin
+            s_kill_mask[stream_rob[j]] = 1'b1;
+            stream_killed[j] = 1;
+          end
+          stream_kills++;
+        end
+      end
+      if (stream_killed[k]) begin
+        // the queue drops a killed micro-op, also one killed in the cycle it is taken
+        s_uop_valid = s_kill & s_kill_mask[stream_rob[k]];
+        s_uop = stream_uop[k];
+        @(posedge clk);
+        k++;
+      end else begin
+        s_uop_valid = 1;
+        s_uop = stream_uop[k];
+        @(posedge clk);
+        if (s_uop_ready) begin
+          stream_accepted[k] = 1;
+          k++;
+        end
+      end
+    end
+    @(negedge clk);
+    s_uop_valid = 0;
+    s_uop = {$urandom, $urandom};
+    s_kill = 0;
+    s_kill_mask = 0;
+
+    wait_cycles = 0;
+    while (wait_cycles < 3000 && (!m_idle || stream_done_pending())) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    repeat (rd_latency + 2) @(negedge clk);
+    if (!m_idle) fail("stream: not idle at the end");
+    stream_on = 0;
+    for (int j = 0; j < stream_n; j++) begin
+      if (stream_killed[j]) continue;
+      if (stream_done[j] != 1 || stream_rdone[j] != 1)
+        fail($sformatf("stream: micro-op %0d done %0d rdone %0d", j, stream_done[j],
+                       stream_rdone[j]));
+      for (int g = 0; g < 4; g++)
+      if (stream_writes[j][g] != 1)
+        fail($sformatf("stream: micro-op %0d group %0d written %0d times", j, g,
+                       stream_writes[j][g]));
+      if (stream_seen[j] !== stream_expect[j])
+        fail($sformatf(
+             "stream: micro-op %0d func %0d vl %0d vstart %0d differs\n seen     %h\n expected %h",
+             j, stream_func[j], stream_vl[j], stream_vstart[j], stream_seen[j],
+             stream_expect[j]));
+      op_runs[MLOGIC]++;
+    end
+    rob = (rob + stream_n) % 32;
+    count += stream_n;
+    stream_count++;
+  endtask
+
+  // Rate of a stream of 16 independent vmand.mm with free ports
+  task automatic measure_stream(int sew_code, int lmul_code, int stream_vl_value, string label);
+    real per_insn;
+    real per_cycle;
+    ready_bias = 100;
+    make_stream(16, stream_vl_value, 0, 1, sew_code, lmul_code);
+    run_stream(0);
+    per_insn = real'(stream_last_write - stream_first_accept + 1) / 16.0;
+    per_cycle = 64.0 / real'(stream_last_write - stream_first_write + 1);
+    $display("MEASURE perm vmand.mm stream %s (read latency %0d): %0.2f cycles per instruction, %0.2f groups written per cycle",
+             label, rd_latency, per_insn, per_cycle);
+  endtask
+
   // RUN
   int uops;
+  int streams;
   string fred_path;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("uops=%d", uops)) uops = 3000;
     if (!$value$plusargs("rd_latency=%d", rd_latency)) rd_latency = 3;
+    if (!$value$plusargs("streams=%d", streams)) streams = 40;
     void'($urandom(seed));
     count = 0;
     s_uop_valid = 0;
@@ -1066,6 +1364,19 @@ module tb_perm;
     end
 
     if ($value$plusargs("fred_vectors=%s", fred_path)) run_fred_file(fred_path);
+
+    // mask-logic streams with backpressure and kills, then the stream rate with free ports
+    for (int i = 0; i < streams; i++) begin
+      ready_bias = (i % 4 == 0) ? 100 : 30 + $urandom % 71;
+      make_stream(1 + $urandom % STREAM_MAX, -1, -1, -1, -1, -1);
+      run_stream(i % 3 == 1);
+    end
+    $display("COVER MLOGIC streams %0d kills %0d vl classes %0d %0d %0d %0d %0d", stream_count,
+             stream_kills, stream_classes[0], stream_classes[1], stream_classes[2],
+             stream_classes[3], stream_classes[4]);
+    if (streams >= 12 && stream_kills == 0) fail("no stream saw a kill");
+    measure_stream(0, 3, 1024, "e8 m8 vl 1024");
+    measure_stream(2, 0, 32, "e32 m1 vl 32");
 
     // permute cycles per register group, SEW 8, full vl, free ports
     ready_bias = 100;
