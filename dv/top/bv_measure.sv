@@ -314,12 +314,62 @@ module bv_measure (
     return failures;
   endfunction
 
+  // MASK-LOGIC RATE
+  // Each run of consecutive mask-logic instructions is timed from its first group write to its
+  // last, and every instruction writes the four groups of its destination.
+  function automatic bit is_mask_logic(int index);
+    bit [31:0] bits = bits_of(index);
+    return bits[6:0] == 7'h57 && bits[14:12] == 3'd2 && bits[31:29] == 3'b011;
+  endfunction
+
+  function automatic int report_mask_rate();
+    int runs = 0;
+    int index = 0;
+    while (index < retired.size()) begin
+      int     first = index;
+      int     count = 0;
+      longint from = -1;
+      longint to = -1;
+      if (!is_mask_logic(index)) begin
+        index++;
+        continue;
+      end
+      while (index < retired.size() && is_mask_logic(index)) begin
+        int vd = bits_of(index)[11:7];
+        for (int group = 0; group < 4; group++) begin
+          longint early = write_cycle(retired[index].preg[vd], group, retired[index].sent,
+                                      retired[index].done + SETTLE, 1'b0);
+          longint late = write_cycle(retired[index].preg[vd], group, retired[index].sent,
+                                     retired[index].done + SETTLE, 1'b1);
+          if (early >= 0 && (from < 0 || early < from)) from = early;
+          if (late > to) to = late;
+        end
+        count++;
+        index++;
+      end
+      if (from < 0 || to < from) continue;
+      runs++;
+      $display("MEASURE %s_mask_logic_run%0d_cycles_per_insn %0.2f", prefix, runs,
+               real'(to - from + 1) / count);
+      $display("MEASURE %s_mask_logic_run%0d_groups_per_cycle %0.2f 1.0", prefix, runs,
+               4.0 * count / real'(to - from + 1));
+      $display("measure: mask-logic run %0d: %0d instructions, first sent at %0d, writes %0d to %0d",
+               runs, count, retired[first].sent, from, to);
+    end
+    if (runs == 0) begin
+      $error("measure: no mask-logic run was written, the mask-logic measure did not run");
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic int report();
     int failures = 0;
     if (!enabled) return 0;
     if ($test$plusargs("measure_chain")) failures += report_chain();
     if ($test$plusargs("measure_slots")) failures += report_slots(consumer_latency + 2);
     if ($test$plusargs("measure_rate")) failures += report_rate();
+    if ($test$plusargs("measure_mask")) failures += report_mask_rate();
     return failures;
   endfunction
 
