@@ -45,7 +45,6 @@ module bv_perm (
   localparam [2:0] OP_COUNT = 3'd2;  // vcpop.m
   localparam [2:0] OP_FIRST = 3'd3;  // vfirst.m
   localparam [2:0] OP_SET = 3'd4;  // vmsbf, vmsif, vmsof
-  localparam [2:0] OP_LOGIC = 3'd5;  // vmand to vmxnor
   localparam [2:0] OP_REDUCE = 3'd6;
 
   // read kinds
@@ -99,8 +98,6 @@ module bv_perm (
       in_op = OP_MOVE_OUT;
     end else if (in_opm & (in_funct6 == `BV_F6_VMUNARY0)) begin
       in_op = OP_SET;
-    end else if (in_opm & (in_funct6[5:3] == 3'b011)) begin
-      in_op = OP_LOGIC;
     end else begin
       in_op = OP_REDUCE;
     end
@@ -205,7 +202,6 @@ module bv_perm (
       OP_MOVE_OUT: body_kinds = 4'b0100;
       OP_COUNT, OP_FIRST: body_kinds = {2'b01, 1'b0, view_masked};
       OP_SET: body_kinds = {2'b11, 1'b0, view_masked};
-      OP_LOGIC: body_kinds = 4'b1110;
       OP_REDUCE: body_kinds = {2'b01, 1'b0, red_need_mask};
       default: body_kinds = 4'b0000;
     endcase
@@ -369,11 +365,9 @@ module bv_perm (
 
   // SOURCE LATCHES
   reg [255:0] mask_reg;
-  reg [255:0] src1_reg;
   reg [4:0] resp_index_reg;  // body group of the next vs2 response
   always @(posedge clk) begin
     if (resp_mask) mask_reg <= s_rd_data;
-    if (resp_src1) src1_reg <= s_rd_data;
   end
 
   // BODY BITS OF A MASK GROUP
@@ -424,26 +418,9 @@ module bv_perm (
     end
   end
 
-  // MASK LOGIC
-  reg [255:0] logic_result;
-  always @(*) begin
-    case (funct6_low)
-      3'd0: logic_result = s_rd_data & ~src1_reg;
-      3'd1: logic_result = s_rd_data & src1_reg;
-      3'd2: logic_result = s_rd_data | src1_reg;
-      3'd3: logic_result = s_rd_data ^ src1_reg;
-      3'd4: logic_result = s_rd_data | ~src1_reg;
-      3'd5: logic_result = ~(s_rd_data & src1_reg);
-      3'd6: logic_result = ~(s_rd_data | src1_reg);
-      default: logic_result = ~(s_rd_data ^ src1_reg);
-    endcase
-  end
-
   // Mask results wait here for the matching old group.
   wire         combine;
-  wire         push_new = resp_src2 & ((op_reg == OP_SET) | (op_reg == OP_LOGIC));
-  wire [255:0] new_bits = (op_reg == OP_SET) ? set_result : logic_result;
-  wire [255:0] new_enable = (op_reg == OP_SET) ? active_bits : body_bits;
+  wire         push_new = resp_src2 & (op_reg == OP_SET);
   bv_fifo #(
       .WIDTH  (512),
       .DEPTH  (8),
@@ -453,9 +430,9 @@ module bv_perm (
       .rst    (rst),
       .s_valid(push_new),
       .s_ready(new_ready),
-      .s_data ({new_enable, new_bits}),
+      .s_data ({active_bits, set_result}),
       .m_valid(new_valid),
-      .m_ready(combine & ((op_reg == OP_SET) | (op_reg == OP_LOGIC)) | (killed_reg & new_valid)),
+      .m_ready(combine & (op_reg == OP_SET) | (killed_reg & new_valid)),
       .m_data (new_data),
       .m_count(new_count)
   );
@@ -558,12 +535,12 @@ module bv_perm (
   reg [255:0] merged;
   always @(*) begin
     case (op_reg)
-      OP_SET, OP_LOGIC: combine_ready = new_valid;
+      OP_SET: combine_ready = new_valid;
       OP_REDUCE: combine_ready = folded | (write_group_reg != 2'd0);
       default: combine_ready = 1'b1;
     endcase
     merged = old_group;
-    if ((op_reg == OP_SET) | (op_reg == OP_LOGIC)) begin
+    if (op_reg == OP_SET) begin
       merged = (new_data[255:0] & new_data[511:256]) | (old_group & ~new_data[511:256]);
     end else if (element0_write) begin
       merged[63:0] = (element0_value & element0_enable) | (old_group[63:0] & ~element0_enable);
