@@ -1001,10 +1001,11 @@ cycle, which is how the lane drops a killed divide (``fpu_div_kills_s6``).
 Permute unit
 ------------
 
-The permute unit takes one micro-op at a time. It reads its sources through
-the central read port, computes, and writes every group of the destination
-once, merged with the old value. Three engines sit behind the two central
-ports, and only the one holding the micro-op drives them:
+The permute unit takes one micro-op at a time, except that mask-logic
+micro-ops can follow each other into their own engine. It reads its sources
+through the central read port, computes, and writes every group of the
+destination once, merged with the old value. Four engines sit behind the two
+central ports, and only the busy one drives them:
 
 .. list-table::
    :header-rows: 1
@@ -1014,8 +1015,8 @@ ports, and only the one holding the micro-op drives them:
      - Instructions
    * - Core
      - ``bv_perm``, ``bv_perm_reduce``
-     - scalar moves, vcpop, vfirst, vmsbf/sif/sof, mask logic, integer
-       reductions (vwredsum and vwredsumu included)
+     - scalar moves, vcpop, vfirst, vmsbf/sif/sof, integer reductions
+       (vwredsum and vwredsumu included)
    * - Shuffle
      - ``bv_perm_shuffle``
      - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
@@ -1023,6 +1024,9 @@ ports, and only the one holding the micro-op drives them:
    * - FP reduction
      - ``bv_perm_fred``
      - vfredusum, vfredosum, vfwredusum, vfwredosum, vfredmin, vfredmax
+   * - Mask logic
+     - ``bv_perm_mask``
+     - vmand, vmnand, vmandn, vmxor, vmor, vmnor, vmorn, vmxnor (all .mm)
 
 Integer reductions fold in the core engine (``bv_perm_reduce``) instead of
 in the lanes, which keeps the lane slots free. The engine reads v0 (when
@@ -1146,7 +1150,60 @@ included. The widening forms pass the element as the path's narrow operand.
 Its product port is fed from the significand shifted up, registered twice,
 in place of a multiplier. A sum takes six cycles per active element and one
 per inactive element, and vfredmin and vfredmax take two per active element.
-The flags of every step are ORed onto ``m_done_fflags``.
+The flags of every step are ORed onto ``m_done_fflags``. The engine's
+adders set ``PREFIX_ADD`` on the FMA element path, which then builds its
+stage 3 sums from a written-out carry network. Synthesis had built the
+plain operators as a ripple chain for the shifted significand. The lanes
+keep the operators, because with the network the synthesized lane had more
+failing paths.
+
+The mask-logic engine holds up to four micro-ops, each in a slot with a
+1024-bit register, and takes a new one whenever a slot is free. It reads
+only what a micro-op needs, in the order vs2, vs1, old destination:
+
+* vs2 and vs1 for the groups that hold a body bit (at or above vstart and
+  below vl),
+* the old destination for the groups that hold a tail or prestart bit.
+
+A source needed in one group is read as that group, and one needed in two
+or more is read whole in one cycle. Each response is merged into its slot
+as it arrives: vs2 is stored, vs1 is combined with it by the instruction's
+function, and the old value replaces every bit outside the body, as Spike
+does. A slot writes its four groups in order, one a cycle, once its last
+response is in, and is then free. Slots are used in order, and reads leave
+from one slot while another writes, so the reads of later micro-ops overlap
+the writes of earlier ones. Four slots cover a read latency of six with
+three reads a micro-op. A read is issued only while its tag FIFO has room,
+and the slot it fills is held from acceptance. Reads-done goes out with the
+last response and done one cycle after the last write grant, both in
+acceptance order. A kill stops the reads and writes of the slots it hits at
+once, and each of them is freed when its responses are back.
+
+With free ports, a stream of 16 independent vmand.mm writes one group a
+cycle. The figures run from the first acceptance to the last write:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream of 16 vmand.mm
+     - Read latency 3 (``perm_mask_stream_1``)
+     - Read latency 5 (``perm_mask_read5_3``)
+     - Read latency 6 (``perm_mask_read6_2``)
+   * - vl 1024 (e8, m8)
+     - 4.38 cycles per instruction
+     - 4.50
+     - 4.56
+   * - vl 32 (e32, m1)
+     - 4.44
+     - 4.56
+     - 4.62
+
+In the whole unit, ``top_perf_mask_logic`` runs the same two streams and
+measures 0.97 and 0.98 groups written a cycle from the first write to the
+last (4.12 and 4.06 cycles per instruction). Synthesized alone, the engine
+is 36,717 cells with 690 ps of slack at 2.5 ns (``make synth_unit
+UNIT=bv_perm_mask``), and the FP reduction engine has 116 ps (``make
+synth_unit UNIT=bv_perm_fred``).
 
 Every engine sees its last write grant one cycle before its done event, and
 the unit holds the event for six more cycles, so that the report follows the
@@ -1159,11 +1216,10 @@ Limits of this release:
   a cycle. vrgather.vv reads every source register again for each
   destination register.
 * Timing is not met. Synthesized alone (``make synth_unit UNIT=bv_perm``),
-  the unit is 212,714 cells and misses 2.5 ns by 312 ps in the shuffle
-  engine's route stage. Of the failing endpoints, 275 are in the shuffle
-  engine, one in the integer reduction and one in the FP adder shared with
-  the FMA. ``make synth`` gives -626 ps for the unit in
-  the whole design.
+  the unit is 248,264 cells and misses 2.5 ns by 313 ps in the shuffle
+  engine's route stage. Of the failing endpoints, 190 are in the shuffle
+  engine and 14 in the integer reduction. ``make synth`` gave -626 ps for
+  the unit in the whole design before the mask-logic engine was added.
 
 Memory units
 ------------
