@@ -108,21 +108,25 @@ module bv_perm (
   wire in_widen = (in_funct3 == `BV_OPIVV);
 
   // ENGINE ROUTING
-  // Slides, gathers, vcompress and viota run in one engine and FP reductions in another. Only
-  // one engine holds a micro-op at a time, so the ports are shared by a plain mux.
+  // Slides run in their own engine, gathers, vcompress and viota in the shuffle engine and FP
+  // reductions in a third. Only one engine holds micro-ops at a time, so the ports are shared
+  // by a plain mux.
   wire in_opi = (in_funct3 == `BV_OPIVV) | (in_funct3 == `BV_OPIVX) | (in_funct3 == `BV_OPIVI);
   wire in_slide = (in_funct6[5:1] == 5'b00111) &
-                  (in_opi | (in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF));
+                  ((in_funct3 == `BV_OPIVX) | (in_funct3 == `BV_OPIVI) |
+                   (in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF));
+  wire in_gather16 = (in_funct6 == `BV_F6_VRGATHEREI16) & (in_funct3 == `BV_OPIVV);
   wire in_gather = (in_funct6 == `BV_F6_VRGATHER) & in_opi;
   wire in_compress = in_opm & (in_funct6 == `BV_F6_VCOMPRESS);
   wire in_iota = in_opm & (in_funct6 == `BV_F6_VMUNARY0) & (in_vs1 == `BV_VMUNARY0_VIOTA);
-  wire in_shuffle = in_slide | in_gather | in_compress | in_iota;
+  wire in_shuffle = in_gather | in_gather16 | in_compress | in_iota;
   wire in_fred = (in_funct3 == `BV_OPFVV) & in_funct6[0] &
                  ((in_funct6[5:3] == 3'b000) | (in_funct6[5:2] == 4'b1100));
   wire shuffle_busy;
   wire fred_busy;
-  wire engine_busy = shuffle_busy | fred_busy;
-  wire core_uop_valid = s_uop_valid & ~in_shuffle & ~in_fred & ~engine_busy;
+  wire slide_busy;
+  wire engine_busy = shuffle_busy | fred_busy | slide_busy;
+  wire core_uop_valid = s_uop_valid & ~in_shuffle & ~in_fred & ~in_slide & ~engine_busy;
   wire core_resp_valid = s_rd_valid & ~engine_busy;
   wire [2:0] in_red = in_widen ? RED_SUM : in_funct6[2:0];
 
@@ -740,7 +744,7 @@ module bv_perm (
   end
 
   // SHUFFLE ENGINE
-  wire shuffle_uop_valid = s_uop_valid & in_shuffle & ~busy_reg & ~fred_busy;
+  wire shuffle_uop_valid = s_uop_valid & in_shuffle & ~busy_reg & ~fred_busy & ~slide_busy;
   wire shuffle_resp_valid = s_rd_valid & shuffle_busy;
   wire shuffle_ready;
   wire shuffle_rd_valid;
@@ -783,7 +787,7 @@ module bv_perm (
   );
 
   // FP REDUCTION ENGINE
-  wire fred_uop_valid = s_uop_valid & in_fred & ~busy_reg & ~shuffle_busy;
+  wire fred_uop_valid = s_uop_valid & in_fred & ~busy_reg & ~shuffle_busy & ~slide_busy;
   wire fred_resp_valid = s_rd_valid & fred_busy;
   wire fred_ready;
   wire fred_rd_valid;
@@ -827,28 +831,88 @@ module bv_perm (
       .m_busy       (fred_busy)
   );
 
+  // SLIDE ENGINE
+  // The slide engine takes a new slide while it still finishes earlier ones, but only when no
+  // other engine holds a micro-op.
+  wire slide_uop_valid = s_uop_valid & in_slide & ~busy_reg & ~shuffle_busy & ~fred_busy;
+  wire slide_resp_valid = s_rd_valid & slide_busy;
+  wire slide_ready;
+  wire slide_rd_valid;
+  wire [5:0] slide_rd_preg;
+  wire [1:0] slide_rd_group;
+  wire slide_rd_zero;
+  wire slide_rd_whole;
+  wire slide_wr_valid;
+  wire [5:0] slide_wr_preg;
+  wire [1:0] slide_wr_group;
+  wire [255:0] slide_wr_data;
+  wire slide_rdone_valid;
+  wire [4:0] slide_rdone_rob;
+  wire slide_done_valid;
+  wire [4:0] slide_done_rob;
+  bv_perm_slide u_slide (
+      .clk          (clk),
+      .rst          (rst),
+      .s_uop_valid  (slide_uop_valid),
+      .s_uop_ready  (slide_ready),
+      .s_uop        (s_uop),
+      .s_kill       (s_kill),
+      .s_kill_mask  (s_kill_mask),
+      .m_rd_valid   (slide_rd_valid),
+      .m_rd_ready   (m_rd_ready),
+      .m_rd_preg    (slide_rd_preg),
+      .m_rd_group   (slide_rd_group),
+      .m_rd_zero    (slide_rd_zero),
+      .m_rd_whole   (slide_rd_whole),
+      .s_rd_valid   (slide_resp_valid),
+      .s_rd_data    (s_rd_data),
+      .s_rd_upper   (s_rd_upper),
+      .m_wr_valid   (slide_wr_valid),
+      .m_wr_ready   (m_wr_ready),
+      .m_wr_preg    (slide_wr_preg),
+      .m_wr_group   (slide_wr_group),
+      .m_wr_data    (slide_wr_data),
+      .m_rdone_valid(slide_rdone_valid),
+      .m_rdone_rob  (slide_rdone_rob),
+      .m_done_valid (slide_done_valid),
+      .m_done_rob   (slide_done_rob),
+      .m_busy       (slide_busy)
+  );
+
   // PORT MUX
-  assign s_uop_ready = ~busy_reg & shuffle_ready & fred_ready;
-  assign m_rd_valid = shuffle_busy ? shuffle_rd_valid : fred_busy ? fred_rd_valid : core_rd_valid;
-  assign m_rd_preg = shuffle_busy ? shuffle_rd_preg : fred_busy ? fred_rd_preg : rd_preg;
-  assign m_rd_group = shuffle_busy ? shuffle_rd_group : fred_busy ? fred_rd_group : rd_group;
-  assign m_rd_zero = shuffle_busy ? shuffle_rd_zero : fred_busy ? fred_rd_zero : rd_zero;
-  assign m_rd_whole = ~shuffle_busy & ~fred_busy & core_rd_whole;
-  assign m_wr_valid = shuffle_busy ? shuffle_wr_valid : fred_busy ? fred_wr_valid : core_wr_valid;
-  assign m_wr_preg = shuffle_busy ? shuffle_wr_preg : fred_busy ? fred_wr_preg : core_wr_preg;
-  assign m_wr_group = shuffle_busy ? shuffle_wr_group : fred_busy ? fred_wr_group : core_wr_group;
-  assign m_wr_data = shuffle_busy ? shuffle_wr_data : fred_busy ? fred_wr_data : core_wr_data;
+  assign s_uop_ready = ~busy_reg & shuffle_ready & fred_ready &
+                       (in_slide ? slide_ready : ~slide_busy);
+  assign m_rd_valid = slide_busy ? slide_rd_valid :
+                      shuffle_busy ? shuffle_rd_valid : fred_busy ? fred_rd_valid : core_rd_valid;
+  assign m_rd_preg = slide_busy ? slide_rd_preg :
+                     shuffle_busy ? shuffle_rd_preg : fred_busy ? fred_rd_preg : rd_preg;
+  assign m_rd_group = slide_busy ? slide_rd_group :
+                      shuffle_busy ? shuffle_rd_group : fred_busy ? fred_rd_group : rd_group;
+  assign m_rd_zero = slide_busy ? slide_rd_zero :
+                     shuffle_busy ? shuffle_rd_zero : fred_busy ? fred_rd_zero : rd_zero;
+  assign m_rd_whole = slide_busy ? slide_rd_whole : ~shuffle_busy & ~fred_busy & core_rd_whole;
+  assign m_wr_valid = slide_busy ? slide_wr_valid :
+                      shuffle_busy ? shuffle_wr_valid : fred_busy ? fred_wr_valid : core_wr_valid;
+  assign m_wr_preg = slide_busy ? slide_wr_preg :
+                     shuffle_busy ? shuffle_wr_preg : fred_busy ? fred_wr_preg : core_wr_preg;
+  assign m_wr_group = slide_busy ? slide_wr_group :
+                      shuffle_busy ? shuffle_wr_group : fred_busy ? fred_wr_group : core_wr_group;
+  assign m_wr_data = slide_busy ? slide_wr_data :
+                     shuffle_busy ? shuffle_wr_data : fred_busy ? fred_wr_data : core_wr_data;
   assign m_wr_strb = {32{1'b1}};
   assign m_wr_final = 1'b1;
   assign m_result_valid = result_valid_reg & ~cur_killed;
   assign m_result_rob = rob;
   assign m_result_fp = (funct3 == `BV_OPFVV);
   assign m_result_data = result_reg;
-  assign m_rdone_valid = shuffle_busy ? shuffle_rdone_valid :
+  assign m_rdone_valid = slide_busy ? slide_rdone_valid : shuffle_busy ? shuffle_rdone_valid :
                          fred_busy ? fred_rdone_valid : rdone_now;
-  assign m_rdone_rob = shuffle_busy ? shuffle_rdone_rob : fred_busy ? fred_rdone_rob : rob;
-  wire done_any = shuffle_busy ? shuffle_done_valid : fred_busy ? fred_done_valid : done_now;
-  wire [4:0] done_any_rob = shuffle_busy ? shuffle_done_rob : fred_busy ? fred_done_rob : rob;
+  assign m_rdone_rob = slide_busy ? slide_rdone_rob :
+                       shuffle_busy ? shuffle_rdone_rob : fred_busy ? fred_rdone_rob : rob;
+  wire done_any = slide_busy ? slide_done_valid :
+                  shuffle_busy ? shuffle_done_valid : fred_busy ? fred_done_valid : done_now;
+  wire [4:0] done_any_rob = slide_busy ? slide_done_rob :
+                            shuffle_busy ? shuffle_done_rob : fred_busy ? fred_done_rob : rob;
   wire [4:0] done_any_fflags = fred_busy ? fred_done_fflags : 5'd0;
 
   // DONE DELAY

@@ -1,0 +1,725 @@
+// Slide engine of the permute unit, one destination group a cycle.
+`include "bv_defs.vh"
+
+module bv_perm_slide (
+    input wire clk,
+    input wire rst,
+    input wire s_uop_valid,
+    output wire s_uop_ready,
+    input wire [`BV_UOP_W-1:0] s_uop,
+    input wire s_kill,
+    input wire [31:0] s_kill_mask,
+    output wire m_rd_valid,
+    input wire m_rd_ready,
+    output wire [5:0] m_rd_preg,
+    output wire [1:0] m_rd_group,
+    output wire m_rd_zero,
+    output wire m_rd_whole,
+    input wire s_rd_valid,
+    input wire [255:0] s_rd_data,
+    input wire [767:0] s_rd_upper,
+    output wire m_wr_valid,
+    input wire m_wr_ready,
+    output wire [5:0] m_wr_preg,
+    output wire [1:0] m_wr_group,
+    output wire [255:0] m_wr_data,
+    output wire m_rdone_valid,
+    output wire [4:0] m_rdone_rob,
+    output wire m_done_valid,
+    output wire [4:0] m_done_rob,
+    output wire m_busy
+);
+
+  localparam SOURCE_DEPTH = 8;
+  localparam OLD_SLOTS = 3;
+  localparam WRITE_DEPTH = 4;
+
+  // read kinds
+  localparam [1:0] KIND_SOURCE = 2'd0;
+  localparam [1:0] KIND_OLD = 2'd1;
+  localparam [1:0] KIND_MASK = 2'd2;
+
+  function [5:0] list_entry;
+    input [`BV_PLIST_W-1:0] list;
+    input [2:0] index;
+    begin
+      list_entry = list[6*index+:6];
+    end
+  endfunction
+
+  integer i;
+  integer b;
+
+  // DECODE STAGE
+  // An accepted micro-op waits here one cycle while its read plan is worked out.
+  reg dec_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`BV_UOP_W-1:0] dec_uop;  // memory and unused rename fields
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] d_sew = dec_uop[`BV_UOP_SEW];
+  wire [2:0] d_lmul = dec_uop[`BV_UOP_LMUL];
+  wire [10:0] d_vl = dec_uop[`BV_UOP_VL];
+  wire [10:0] d_vstart = dec_uop[`BV_UOP_VSTART];
+  wire d_masked = ~dec_uop[`BV_VM];
+  wire [2:0] d_funct3 = dec_uop[`BV_FUNCT3];
+  wire [63:0] d_scalar = dec_uop[`BV_UOP_SCALAR];
+  wire [4:0] d_rob = dec_uop[`BV_UOP_ROB];
+  wire d_one = (d_funct3 == `BV_OPMVX) | (d_funct3 == `BV_OPFVF);
+  wire d_up = ~dec_uop[26];  // funct6 bit 0
+  wire d_killed = s_kill & s_kill_mask[d_rob];
+
+  // group shape: register count, VLMAX in bytes, last source group below VLMAX
+  reg [4:0] d_last_group;
+  reg [10:0] d_vlmax_bytes;
+  reg [4:0] d_source_top;
+  always @(*) begin
+    case (d_lmul)
+      `BV_LMUL_2: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd7, 11'd256, 5'd7};
+      `BV_LMUL_4: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd15, 11'd512, 5'd15};
+      `BV_LMUL_8: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd31, 11'd1024, 5'd31};
+      `BV_LMUL_F2: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd3, 11'd64, 5'd1};
+      `BV_LMUL_F4: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd3, 11'd32, 5'd0};
+      `BV_LMUL_F8: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd3, 11'd16, 5'd0};
+      default: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd3, 11'd128, 5'd3};
+    endcase
+  end
+
+  // OFFSET
+  // An offset at or past VLMAX (far) slides nothing up and only zeros down.
+  wire [10:0] d_offset = d_one ? 11'd1 : d_scalar[10:0];
+  wire [13:0] d_offset_bytes = {3'd0, d_offset} << d_sew;
+  wire d_far = ~d_one & ((|d_scalar[63:11]) | (d_offset_bytes >= {3'd0, d_vlmax_bytes}));
+  wire [9:0] d_distance = d_far ? 10'd0 : d_offset_bytes[9:0];
+  wire [10:0] d_slide = d_up ? (11'd0 - {1'b0, d_distance}) : {1'b0, d_distance};
+  wire [5:0] d_base = d_slide[10:5];  // signed source group of destination group 0
+  wire [4:0] d_shift = d_slide[4:0];
+
+  // BODY
+  wire [10:0] d_up_low = (d_vstart > d_offset) ? d_vstart : d_offset;
+  wire [10:0] d_low = (d_up & ~d_one) ? d_up_low : d_vstart;
+  wire d_body = (d_low < d_vl) & ~(d_far & d_up);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [13:0] d_low_wide = {3'd0, d_low} << d_sew;
+  wire [13:0] d_high_wide = {3'd0, d_vl} << d_sew;
+  wire [10:0] d_high_last = d_high_wide[10:0] - 11'd1;
+  wire [10:0] d_low_round = {1'b0, d_low_wide[9:0]} + 11'd31;
+  wire [13:0] d_insert_wide;
+  wire [511:0] shifted_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [9:0] d_low_bytes = d_low_wide[9:0];  // below 1024 whenever there is a body
+  wire [10:0] d_high_bytes = d_high_wide[10:0];
+  wire [4:0] d_first_body = d_low_bytes[9:5];
+  wire [4:0] d_last_body = d_high_last[9:5];
+  wire [5:0] d_low_ceil = d_low_round[10:5];
+  wire [5:0] d_high_floor = d_high_bytes[10:5];
+
+  // SOURCE GROUPS
+  wire [6:0] d_base_wide = {d_base[5], d_base};
+  wire [6:0] d_source_first_wide = {2'd0, d_first_body} + d_base_wide;
+  wire [6:0] d_source_last_wide = {2'd0, d_last_body} + d_base_wide + {6'd0, |d_shift};
+  wire d_source_none = ~d_body | (d_far & ~d_up) | ($signed(d_source_first_wide) > $signed({2'd0, d_source_top})) |
+                       d_source_last_wide[6];
+  wire [4:0] d_source_first = d_source_first_wide[6] ? 5'd0 : d_source_first_wide[4:0];
+  wire [4:0] d_source_last = ($signed(d_source_last_wide) > $signed({2'd0, d_source_top})) ?
+                             d_source_top : d_source_last_wide[4:0];
+
+  // OLD GROUPS
+  // A group needs the old destination unless every byte of it is written from the body. A
+  // micro-op that would read nothing reads old group 0, so that its reads-done has a response
+  // to follow.
+  reg [31:0] d_need_plain;
+  always @(*) begin
+    for (i = 0; i < 32; i = i + 1) begin
+      d_need_plain[i] = (i[4:0] <= d_last_group) &
+                        (d_masked | ~d_body | ({1'b0, i[4:0]} < d_low_ceil) |
+                         ({1'b0, i[4:0]} >= d_high_floor));
+    end
+  end
+  wire [31:0] d_need_old = d_need_plain | {31'd0, d_source_none & ~|d_need_plain};
+  reg [7:0] d_old_registers;
+  always @(*) begin
+    for (i = 0; i < 8; i = i + 1) d_old_registers[i] = |d_need_old[4*i+:4];
+  end
+
+  // MASK AND INSERTED ELEMENT
+  wire d_has_mask = d_masked & d_body;
+  wire [10:0] d_vl_last = d_vl - 11'd1;
+  wire d_mask_whole = (d_low[9:8] != d_vl_last[9:8]);
+  wire [10:0] d_insert_element = d_up ? 11'd0 : d_vl_last;
+  assign d_insert_wide = {3'd0, d_insert_element} << d_sew;
+  reg [63:0] d_insert_value;
+  always @(*) begin
+    d_insert_value = d_scalar;
+    if ((d_funct3 == `BV_OPFVF) & (d_sew == `BV_SEW_32) & ~&d_scalar[63:32]) d_insert_value = 64'h7fc00000;
+    if ((d_funct3 == `BV_OPFVF) & (d_sew == `BV_SEW_16) & ~&d_scalar[63:16]) d_insert_value = 64'h7e00;
+  end
+
+  // CONTEXTS
+  // Each micro-op past the decode stage holds one of four contexts until its last write leaves.
+  reg [3:0] ctx_valid;
+  reg [3:0] ctx_killed;
+  reg [4:0] ctx_rob[0:3];
+  reg [2:0] ctx_sew[0:3];
+  reg [3:0] ctx_masked;
+  reg [3:0] ctx_narrow;  // LMUL 1/8, whose VLMAX ends inside group 0
+  reg [3:0] ctx_body;
+  reg [3:0] ctx_has_mask;
+  reg [3:0] ctx_insert;
+  reg [3:0] ctx_source_none;
+  reg [4:0] ctx_last_group[0:3];
+  reg [9:0] ctx_low_bytes[0:3];
+  reg [10:0] ctx_high_bytes[0:3];
+  reg [4:0] ctx_first_body[0:3];
+  reg [4:0] ctx_last_body[0:3];
+  reg [5:0] ctx_base[0:3];
+  reg [4:0] ctx_shift[0:3];
+  reg [4:0] ctx_source_first[0:3];
+  reg [4:0] ctx_source_last[0:3];
+  reg [31:0] ctx_need_old[0:3];
+  reg [9:0] ctx_insert_byte[0:3];
+  reg [63:0] ctx_insert_value[0:3];
+  reg [`BV_PLIST_W-1:0] ctx_pd[0:3];
+  reg [1:0] ctx_tail;  // next context to fill
+  reg [1:0] ctx_retire;  // oldest live context
+  reg [2:0] ctx_count;
+
+  reg [3:0] killed_now;
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) killed_now[i] = ctx_killed[i] | (s_kill & s_kill_mask[ctx_rob[i]]);
+  end
+
+  // READER
+  reg read_busy;
+  reg [1:0] read_ctx;
+  reg [`BV_PLIST_W-1:0] read_pold;
+  reg [`BV_PLIST_W-1:0] read_p2;
+  reg [7:0] read_zold;
+  reg [7:0] read_z2;
+  reg [5:0] read_pm;
+  reg read_zm;
+  reg read_mask_left;
+  reg read_mask_whole;
+  reg [1:0] read_mask_group;
+  reg [31:0] read_need_old;
+  reg [7:0] read_old_left;
+  reg read_source_left;
+  reg [4:0] read_source_next;
+  reg [4:0] read_source_last;
+  reg [5:0] read_base;
+  reg read_shift_nonzero;
+  reg [4:0] read_first_body;
+
+  wire ctx_full = (ctx_count == 3'd4);
+  wire read_killed = killed_now[read_ctx];
+  wire read_finish;
+  wire load = dec_valid & ~d_killed & ~ctx_full & (~read_busy | read_finish | read_killed);
+  wire accept = s_uop_valid & s_uop_ready;
+  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+
+  // next old register and the group it first serves
+  reg [2:0] old_register;
+  always @(*) begin
+    old_register = 3'd0;
+    for (i = 7; i >= 0; i = i - 1) if (read_old_left[i]) old_register = i[2:0];
+  end
+  wire [3:0] old_slice = read_need_old[4*old_register+:4];
+  wire [1:0] old_first = old_slice[0] ? 2'd0 : old_slice[1] ? 2'd1 : old_slice[2] ? 2'd2 : 2'd3;
+  wire old_whole = |(old_slice & (old_slice - 4'd1));
+  wire [6:0] old_serve = {2'd0, old_register, old_first};
+
+  // first destination group served by the next source group
+  wire [6:0] source_serve_raw = {2'd0, read_source_next} - {read_base[5], read_base} -
+                                {6'd0, read_shift_nonzero};
+  wire [6:0] source_serve = ($signed(source_serve_raw) < $signed({2'd0, read_first_body})) ?
+                            {2'd0, read_first_body} : source_serve_raw;
+  wire old_left = |read_old_left;
+  wire pick_old = old_left & (~read_source_left | ($signed(old_serve) <= $signed(source_serve)));
+  wire [1:0] read_kind = read_mask_left ? KIND_MASK : pick_old ? KIND_OLD : KIND_SOURCE;
+
+  // credits
+  reg [3:0] source_used;  // responses in flight and entries held
+  reg [1:0] old_used;
+  reg [1:0] mask_used;
+  wire tag_ready;
+  reg credit;
+  always @(*) begin
+    case (read_kind)
+      KIND_MASK: credit = (mask_used != 2'd2);
+      KIND_OLD: credit = (old_used != OLD_SLOTS[1:0]);
+      default: credit = (source_used != SOURCE_DEPTH[3:0]);
+    endcase
+  end
+
+  reg [5:0] rd_preg;
+  reg [1:0] rd_group;
+  reg rd_zero;
+  reg rd_whole;
+  always @(*) begin
+    case (read_kind)
+      KIND_MASK: begin
+        rd_preg = read_pm;
+        rd_group = read_mask_whole ? 2'd0 : read_mask_group;
+        rd_zero = read_zm;
+        rd_whole = read_mask_whole;
+      end
+      KIND_OLD: begin
+        rd_preg = list_entry(read_pold, old_register);
+        rd_group = old_whole ? 2'd0 : old_first;
+        rd_zero = read_zold[old_register];
+        rd_whole = old_whole;
+      end
+      default: begin
+        rd_preg = list_entry(read_p2, read_source_next[4:2]);
+        rd_group = read_source_next[1:0];
+        rd_zero = read_z2[read_source_next[4:2]];
+        rd_whole = 1'b0;
+      end
+    endcase
+  end
+
+  wire [7:0] old_left_after = read_old_left & ~(8'd1 << old_register);
+  reg read_last;
+  always @(*) begin
+    case (read_kind)
+      KIND_MASK: read_last = ~old_left & ~read_source_left;
+      KIND_OLD: read_last = ~|old_left_after & ~read_source_left;
+      default: read_last = ~old_left & (read_source_next == read_source_last);
+    endcase
+  end
+
+  assign m_rd_valid = read_busy & ~read_killed & credit & tag_ready;
+  assign m_rd_preg = rd_preg;
+  assign m_rd_group = rd_group;
+  assign m_rd_zero = rd_zero;
+  assign m_rd_whole = rd_whole;
+  wire rd_fire = m_rd_valid & m_rd_ready;
+  assign read_finish = rd_fire & read_last;
+
+  // RESPONSE TAGS
+  reg [1:0] old_alloc;
+  reg [1:0] old_free;
+  reg mask_alloc;
+  reg mask_free;
+  wire [9:0] tag_in = {read_ctx, read_kind, rd_whole, rd_group,
+                       (read_kind == KIND_MASK) ? {1'b0, mask_alloc} : old_alloc, read_last};
+  wire tag_valid;
+  wire [9:0] tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bv_fifo #(
+      .WIDTH  (10),
+      .DEPTH  (16),
+      .DEPTH_W(4)
+  ) u_tags (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rd_fire),
+      .s_ready(tag_ready),
+      .s_data (tag_in),
+      .m_valid(tag_valid),
+      .m_ready(s_rd_valid),
+      .m_data (tag),
+      .m_count(tag_count)
+  );
+  wire [1:0] tag_ctx = tag[9:8];
+  wire [1:0] tag_kind = tag[7:6];
+  wire tag_whole = tag[5];
+  wire [1:0] tag_group = tag[4:3];
+  wire [1:0] tag_slot = tag[2:1];
+  wire tag_last = tag[0];
+  wire arrive_live = s_rd_valid & ~killed_now[tag_ctx];
+  wire arrive_source = arrive_live & (tag_kind == KIND_SOURCE);
+  wire arrive_old = arrive_live & (tag_kind == KIND_OLD);
+  wire arrive_mask = arrive_live & (tag_kind == KIND_MASK);
+  wire drop_source = s_rd_valid & killed_now[tag_ctx] & (tag_kind == KIND_SOURCE);
+
+  // SOURCE QUEUE
+  reg [255:0] source_data[0:SOURCE_DEPTH-1];
+  reg [1:0] source_ctx[0:SOURCE_DEPTH-1];
+  reg [2:0] source_head;
+  reg [2:0] source_tail;
+  reg [3:0] source_count;
+  wire [2:0] source_next_head = source_head + 3'd1;
+  wire [255:0] source_first = source_data[source_head];
+  wire [255:0] source_second = source_data[source_next_head];
+  always @(posedge clk) begin
+    if (arrive_source) begin
+      source_data[source_tail] <= s_rd_data;
+      source_ctx[source_tail]  <= tag_ctx;
+    end
+  end
+
+  // OLD AND MASK REGISTERS
+  // Each holds one register, filled by a whole read or by a single group.
+  reg [1023:0] old_data[0:OLD_SLOTS-1];
+  reg [3:0] old_have[0:OLD_SLOTS-1];
+  reg [1:0] old_ctx[0:OLD_SLOTS-1];
+  reg [1023:0] mask_data[0:1];
+  reg [1:0] mask_have;
+  reg [1:0] mask_ctx[0:1];
+  always @(posedge clk) begin
+    if (arrive_old & tag_whole) old_data[tag_slot] <= {s_rd_upper, s_rd_data};
+    if (arrive_old & ~tag_whole) old_data[tag_slot][256*tag_group+:256] <= s_rd_data;
+    if (arrive_mask & tag_whole) mask_data[tag_slot[0]] <= {s_rd_upper, s_rd_data};
+    if (arrive_mask & ~tag_whole) mask_data[tag_slot[0]][256*tag_group+:256] <= s_rd_data;
+  end
+
+  // COMBINE
+  // Destination group j of the oldest uncombined context takes source groups j + base and
+  // j + base + 1 (when the shift is not zero), which sit at the head of the source queue.
+  reg [1:0] comb_ctx;
+  reg [2:0] comb_count;  // loaded contexts not yet combined
+  reg [4:0] comb_group;
+  wire comb_active = (comb_count != 3'd0);
+  wire comb_killed = killed_now[comb_ctx];
+  wire [2:0] c_sew = ctx_sew[comb_ctx];
+  wire [5:0] c_base = ctx_base[comb_ctx];
+  wire [4:0] c_shift = ctx_shift[comb_ctx];
+  wire [4:0] c_source_first = ctx_source_first[comb_ctx];
+  wire [4:0] c_source_last = ctx_source_last[comb_ctx];
+  wire c_source_none = ctx_source_none[comb_ctx];
+  wire [31:0] c_need_old = ctx_need_old[comb_ctx];
+  wire [9:0] c_low_bytes = ctx_low_bytes[comb_ctx];
+  wire [10:0] c_high_bytes = ctx_high_bytes[comb_ctx];
+  wire [9:0] c_insert_byte = ctx_insert_byte[comb_ctx];
+  wire [4:0] c_last_group = ctx_last_group[comb_ctx];
+
+  wire [6:0] low_index = {2'd0, comb_group} + {c_base[5], c_base};
+  wire [6:0] high_index = low_index + 7'd1;
+  wire low_use = ~c_source_none & ($signed(low_index) >= $signed({2'd0, c_source_first})) &
+                 ($signed(low_index) <= $signed({2'd0, c_source_last}));
+  wire high_use = ~c_source_none & (c_shift != 5'd0) &
+                  ($signed(high_index) >= $signed({2'd0, c_source_first})) &
+                  ($signed(high_index) <= $signed({2'd0, c_source_last}));
+  wire [3:0] source_needed = {3'd0, low_use} + {3'd0, high_use};
+  wire group_last = (comb_group == c_last_group);
+  wire group_body = ctx_body[comb_ctx] & (comb_group >= ctx_first_body[comb_ctx]) &
+                    (comb_group <= ctx_last_body[comb_ctx]);
+  wire need_old = c_need_old[comb_group];
+  wire register_old = |c_need_old[{comb_group[4:2], 2'b00}+:4];
+  wire need_mask = ctx_masked[comb_ctx] & group_body;
+
+  reg c_valid;
+  wire [2:0] write_count;
+  wire room = ({1'b0, write_count} + {3'd0, c_valid}) < WRITE_DEPTH[3:0];
+  wire source_ok = (source_count >= source_needed);
+  wire old_ok = ~need_old | old_have[old_free][comb_group[1:0]];
+  wire mask_ok = ~need_mask | mask_have[mask_free];
+  wire comb_fire = comb_active & ~comb_killed & source_ok & old_ok & mask_ok & room;
+
+  // A killed context gives back its queue entries and registers before the next one starts.
+  wire drain_source = comb_active & comb_killed & (source_count != 4'd0) &
+                      (source_ctx[source_head] == comb_ctx);
+  wire drain_old = comb_active & comb_killed & (old_used != 2'd0) & (old_ctx[old_free] == comb_ctx);
+  wire drain_mask = comb_active & comb_killed & (mask_used != 2'd0) &
+                    (mask_ctx[mask_free] == comb_ctx);
+  wire drain_end = comb_active & comb_killed & ~drain_source & ~drain_old & ~drain_mask &
+                   ~(read_busy & (read_ctx == comb_ctx)) & ~(tag_valid & (tag_ctx == comb_ctx)) &
+                   room;
+  wire comb_next = (comb_fire & group_last) | drain_end;
+
+  wire [3:0] source_pop = comb_fire ? ({3'd0, low_use} + {3'd0, group_last & high_use}) :
+                          {3'd0, drain_source};
+  wire old_release = (comb_fire & (comb_group[1:0] == 2'd3) & register_old) | drain_old;
+  wire mask_release = (comb_fire & group_last & ctx_has_mask[comb_ctx]) | drain_mask;
+
+  // SHIFT
+  wire [255:0] low_group = low_use ? source_first : 256'd0;
+  wire [255:0] high_group = high_use ? (low_use ? source_second : source_first) : 256'd0;
+  wire [127:0] narrow_cut = ctx_narrow[comb_ctx] ? 128'd0 : {128{1'b1}};
+  wire [511:0] pair = {narrow_cut & high_group[255:128], high_group[127:0],
+                       narrow_cut & low_group[255:128], low_group[127:0]};
+  assign shifted_wide = pair >> {c_shift, 3'b000};
+
+  // BYTE ENABLES
+  // body: at or past the low bound (vstart, or the offset of vslideup), below vl, and active
+  reg [1023:0] mask_bits_all;
+  reg [31:0] mask_bits;
+  always @(*) begin
+    mask_bits_all = mask_data[mask_free];
+    case (c_sew)
+      `BV_SEW_8: mask_bits = mask_bits_all[{comb_group, 5'd0}+:32];
+      `BV_SEW_16: mask_bits = {16'd0, mask_bits_all[{1'b0, comb_group, 4'd0}+:16]};
+      `BV_SEW_32: mask_bits = {24'd0, mask_bits_all[{2'b0, comb_group, 3'd0}+:8]};
+      default: mask_bits = {28'd0, mask_bits_all[{3'b0, comb_group, 2'd0}+:4]};
+    endcase
+  end
+  reg [31:0] body_bytes;
+  reg [31:0] insert_bytes;
+  reg [4:0] byte_element;
+  reg [4:0] insert_element;
+  always @(*) begin
+    insert_element = c_insert_byte[4:0] >> c_sew;
+    for (b = 0; b < 32; b = b + 1) begin
+      byte_element = b[4:0] >> c_sew;
+      body_bytes[b] = ctx_body[comb_ctx] &
+                      ((comb_group > c_low_bytes[9:5]) |
+                       ((comb_group == c_low_bytes[9:5]) & (b[4:0] >= c_low_bytes[4:0]))) &
+                      (({1'b0, comb_group} < c_high_bytes[10:5]) |
+                       (({1'b0, comb_group} == c_high_bytes[10:5]) & (b[4:0] < c_high_bytes[4:0]))) &
+                      (~ctx_masked[comb_ctx] | mask_bits[byte_element]);
+      insert_bytes[b] = ctx_insert[comb_ctx] & (comb_group == c_insert_byte[9:5]) &
+                        (byte_element == insert_element);
+    end
+  end
+
+  // COMBINE REGISTER
+  reg c_write;
+  reg c_last;
+  reg [1:0] c_ctx;
+  reg [4:0] c_rob;
+  reg [5:0] c_preg;
+  reg [1:0] c_group;
+  reg [1:0] c_old_slot;
+  reg [2:0] c_sew_reg;
+  reg [255:0] c_shifted;
+  reg [31:0] c_body;
+  reg [31:0] c_insert;
+  reg [63:0] c_insert_value;
+  always @(posedge clk) begin
+    if (comb_fire | drain_end) begin
+      c_write <= comb_fire;
+      c_last <= comb_next;
+      c_ctx <= comb_ctx;
+      c_rob <= ctx_rob[comb_ctx];
+      c_preg <= list_entry(ctx_pd[comb_ctx], comb_group[4:2]);
+      c_group <= comb_group[1:0];
+      c_old_slot <= old_free;
+      c_sew_reg <= c_sew;
+      c_shifted <= shifted_wide[255:0];
+      c_body <= body_bytes;
+      c_insert <= insert_bytes;
+      c_insert_value <= ctx_insert_value[comb_ctx];
+    end
+  end
+
+  // MERGE
+  reg [255:0] insert_repeat;
+  always @(*) begin
+    case (c_sew_reg)
+      `BV_SEW_8: insert_repeat = {32{c_insert_value[7:0]}};
+      `BV_SEW_16: insert_repeat = {16{c_insert_value[15:0]}};
+      `BV_SEW_32: insert_repeat = {8{c_insert_value[31:0]}};
+      default: insert_repeat = {4{c_insert_value}};
+    endcase
+  end
+  wire [1023:0] old_register_data = old_data[c_old_slot];
+  wire [255:0] old_group = old_register_data[256*c_group+:256];
+  reg [255:0] merged;
+  always @(*) begin
+    for (b = 0; b < 32; b = b + 1) begin
+      merged[8*b+:8] = ~c_body[b] ? old_group[8*b+:8] :
+                       c_insert[b] ? insert_repeat[8*b+:8] : c_shifted[8*b+:8];
+    end
+  end
+
+  // WRITE PORT
+  wire write_valid;
+  wire [272:0] write_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire write_ready;  // the combine stage counts entries instead
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] w_ctx = write_entry[272:271];
+  wire w_write = write_entry[270];
+  wire w_last = write_entry[269];
+  wire [4:0] w_rob = write_entry[268:264];
+  wire w_killed = killed_now[w_ctx];
+  assign m_wr_valid = write_valid & w_write & ~w_killed;
+  assign m_wr_preg = write_entry[263:258];
+  assign m_wr_group = write_entry[257:256];
+  assign m_wr_data = write_entry[255:0];
+  wire write_pop = write_valid & (m_wr_ready | ~w_write | w_killed);
+  bv_fifo #(
+      .WIDTH  (273),
+      .DEPTH  (WRITE_DEPTH),
+      .DEPTH_W(2)
+  ) u_writes (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(c_valid),
+      .s_ready(write_ready),
+      .s_data ({c_ctx, c_write, c_last, c_rob, c_preg, c_group, merged}),
+      .m_valid(write_valid),
+      .m_ready(write_pop),
+      .m_data (write_entry),
+      .m_count(write_count)
+  );
+  wire retire = write_pop & w_last;
+
+  // EVENTS
+  reg rdone_reg;
+  reg [4:0] rdone_rob_reg;
+  reg done_reg;
+  reg [4:0] done_rob_reg;
+  assign m_rdone_valid = rdone_reg & ~(s_kill & s_kill_mask[rdone_rob_reg]);
+  assign m_rdone_rob = rdone_rob_reg;
+  assign m_done_valid = done_reg;
+  assign m_done_rob = done_rob_reg;
+
+  // CONTROL
+  wire [2:0] old_last_slot = OLD_SLOTS[2:0] - 3'd1;
+  always @(posedge clk) begin
+    if (rst) begin
+      dec_valid <= 1'b0;
+      read_busy <= 1'b0;
+      ctx_valid <= 4'd0;
+      ctx_killed <= 4'd0;
+      ctx_tail <= 2'd0;
+      ctx_retire <= 2'd0;
+      ctx_count <= 3'd0;
+      comb_ctx <= 2'd0;
+      comb_count <= 3'd0;
+      comb_group <= 5'd0;
+      source_head <= 3'd0;
+      source_tail <= 3'd0;
+      source_count <= 4'd0;
+      source_used <= 4'd0;
+      old_alloc <= 2'd0;
+      old_free <= 2'd0;
+      old_used <= 2'd0;
+      mask_alloc <= 1'b0;
+      mask_free <= 1'b0;
+      mask_used <= 2'd0;
+      mask_have <= 2'd0;
+      for (i = 0; i < OLD_SLOTS; i = i + 1) old_have[i] <= 4'd0;
+      c_valid <= 1'b0;
+      rdone_reg <= 1'b0;
+      done_reg <= 1'b0;
+    end else begin
+      // decode stage
+      if (accept_live) dec_valid <= 1'b1;
+      else if (load | (dec_valid & d_killed)) dec_valid <= 1'b0;
+
+      // contexts
+      for (i = 0; i < 4; i = i + 1) begin
+        if (ctx_valid[i] & s_kill & s_kill_mask[ctx_rob[i]]) ctx_killed[i] <= 1'b1;
+      end
+      if (load) begin
+        ctx_valid[ctx_tail] <= 1'b1;
+        ctx_killed[ctx_tail] <= 1'b0;
+        ctx_tail <= ctx_tail + 2'd1;
+      end
+      if (retire) begin
+        ctx_valid[ctx_retire] <= 1'b0;
+        ctx_retire <= ctx_retire + 2'd1;
+      end
+      ctx_count <= ctx_count + {2'd0, load} - {2'd0, retire};
+
+      // reader
+      if (load) begin
+        read_busy <= 1'b1;
+      end else if (read_finish | (read_busy & read_killed)) begin
+        read_busy <= 1'b0;
+      end
+      if (load) begin
+        read_mask_left <= d_has_mask;
+        read_old_left <= d_old_registers;
+        read_source_left <= ~d_source_none;
+        read_source_next <= d_source_first;
+      end else if (rd_fire) begin
+        if (read_kind == KIND_MASK) read_mask_left <= 1'b0;
+        if (read_kind == KIND_OLD) read_old_left <= old_left_after;
+        if (read_kind == KIND_SOURCE) begin
+          read_source_next <= read_source_next + 5'd1;
+          read_source_left <= (read_source_next != read_source_last);
+        end
+      end
+
+      // source queue and credits
+      if (arrive_source) source_tail <= source_tail + 3'd1;
+      source_head  <= source_head + source_pop[2:0];
+      source_count <= source_count + {3'd0, arrive_source} - source_pop;
+      source_used  <= source_used + {3'd0, rd_fire & (read_kind == KIND_SOURCE)} - source_pop -
+                      {3'd0, drop_source};
+
+      // old registers
+      if (rd_fire & (read_kind == KIND_OLD)) begin
+        old_alloc <= ({1'b0, old_alloc} == old_last_slot) ? 2'd0 : old_alloc + 2'd1;
+        old_ctx[old_alloc] <= read_ctx;
+      end
+      if (old_release) old_free <= ({1'b0, old_free} == old_last_slot) ? 2'd0 : old_free + 2'd1;
+      old_used <= old_used + {1'b0, rd_fire & (read_kind == KIND_OLD)} - {1'b0, old_release};
+      for (i = 0; i < OLD_SLOTS; i = i + 1) begin
+        if (old_release & (old_free == i[1:0])) old_have[i] <= 4'd0;
+        if (arrive_old & (tag_slot == i[1:0])) begin
+          old_have[i] <= tag_whole ? 4'hf : (old_have[i] | (4'd1 << tag_group));
+        end
+      end
+
+      // mask registers
+      if (rd_fire & (read_kind == KIND_MASK)) begin
+        mask_alloc <= ~mask_alloc;
+        mask_ctx[mask_alloc] <= read_ctx;
+      end
+      if (mask_release) begin
+        mask_free <= ~mask_free;
+        mask_have[mask_free] <= 1'b0;
+      end
+      if (arrive_mask) mask_have[tag_slot[0]] <= 1'b1;
+      mask_used <= mask_used + {1'b0, rd_fire & (read_kind == KIND_MASK)} - {1'b0, mask_release};
+
+      // combine
+      if (comb_next) begin
+        comb_ctx <= comb_ctx + 2'd1;
+        comb_group <= 5'd0;
+      end else if (comb_fire) begin
+        comb_group <= comb_group + 5'd1;
+      end
+      comb_count <= comb_count + {2'd0, load} - {2'd0, comb_next};
+      c_valid <= comb_fire | drain_end;
+
+      // events
+      rdone_reg <= s_rd_valid & tag_last & ~killed_now[tag_ctx];
+      done_reg <= write_pop & w_last & w_write & ~w_killed;
+    end
+  end
+
+  // READER AND CONTEXT FIELDS
+  always @(posedge clk) begin
+    if (accept) dec_uop <= s_uop;
+    if (s_rd_valid) rdone_rob_reg <= ctx_rob[tag_ctx];
+    if (write_pop) done_rob_reg <= w_rob;
+    if (load) begin
+      read_ctx <= ctx_tail;
+      read_pold <= dec_uop[`BV_UOP_POLD];
+      read_p2 <= dec_uop[`BV_UOP_P2];
+      read_zold <= dec_uop[`BV_UOP_ZOLD];
+      read_z2 <= dec_uop[`BV_UOP_Z2];
+      read_pm <= dec_uop[`BV_UOP_PM];
+      read_zm <= dec_uop[`BV_UOP_ZM];
+      read_mask_whole <= d_mask_whole;
+      read_mask_group <= d_low[9:8];
+      read_need_old <= d_need_old;
+      read_source_last <= d_source_last;
+      read_base <= d_base;
+      read_shift_nonzero <= |d_shift;
+      read_first_body <= d_first_body;
+      ctx_rob[ctx_tail] <= d_rob;
+      ctx_sew[ctx_tail] <= d_sew;
+      ctx_masked[ctx_tail] <= d_masked;
+      ctx_narrow[ctx_tail] <= (d_lmul == `BV_LMUL_F8);
+      ctx_body[ctx_tail] <= d_body;
+      ctx_has_mask[ctx_tail] <= d_has_mask;
+      ctx_insert[ctx_tail] <= d_one;
+      ctx_source_none[ctx_tail] <= d_source_none;
+      ctx_last_group[ctx_tail] <= d_last_group;
+      ctx_low_bytes[ctx_tail] <= d_low_bytes;
+      ctx_high_bytes[ctx_tail] <= d_high_bytes;
+      ctx_first_body[ctx_tail] <= d_first_body;
+      ctx_last_body[ctx_tail] <= d_last_body;
+      ctx_base[ctx_tail] <= d_base;
+      ctx_shift[ctx_tail] <= d_shift;
+      ctx_source_first[ctx_tail] <= d_source_first;
+      ctx_source_last[ctx_tail] <= d_source_last;
+      ctx_need_old[ctx_tail] <= d_need_old;
+      ctx_insert_byte[ctx_tail] <= d_insert_wide[9:0];
+      ctx_insert_value[ctx_tail] <= d_insert_value;
+      ctx_pd[ctx_tail] <= dec_uop[`BV_UOP_PD];
+    end
+  end
+
+  assign s_uop_ready = ~dec_valid;
+  assign m_busy = dec_valid | (ctx_count != 3'd0) | tag_valid | rdone_reg | done_reg;
+
+endmodule
