@@ -30,14 +30,34 @@ module bv_perm_slide (
     output wire m_busy
 );
 
-  localparam SOURCE_DEPTH = 8;
+  // The source queue holds the read latency plus three groups for one group a cycle.
+  localparam SOURCE_DEPTH = 10;
   localparam OLD_SLOTS = 3;
+  localparam MASK_SLOTS = 3;
   localparam WRITE_DEPTH = 4;
 
   // read kinds
   localparam [1:0] KIND_SOURCE = 2'd0;
   localparam [1:0] KIND_OLD = 2'd1;
   localparam [1:0] KIND_MASK = 2'd2;
+
+  function [3:0] source_step;
+    input [3:0] position;
+    input [1:0] count;
+    reg [4:0] sum;
+    begin
+      sum = {1'b0, position} + {3'd0, count};
+      source_step = (sum >= SOURCE_DEPTH) ? sum[3:0] - SOURCE_DEPTH[3:0] : sum[3:0];
+    end
+  endfunction
+
+  function [1:0] slot_step;
+    input [1:0] slot;
+    input [1:0] slots;
+    begin
+      slot_step = (slot == slots - 2'd1) ? 2'd0 : slot + 2'd1;
+    end
+  endfunction
 
   function [5:0] list_entry;
     input [`BV_PLIST_W-1:0] list;
@@ -244,7 +264,7 @@ module bv_perm_slide (
   reg credit;
   always @(*) begin
     case (read_kind)
-      KIND_MASK: credit = (mask_used != 2'd2);
+      KIND_MASK: credit = (mask_used != MASK_SLOTS[1:0]);
       KIND_OLD: credit = (old_used != OLD_SLOTS[1:0]);
       default: credit = (source_used != SOURCE_DEPTH[3:0]);
     endcase
@@ -298,10 +318,10 @@ module bv_perm_slide (
   // RESPONSE TAGS
   reg [1:0] old_alloc;
   reg [1:0] old_free;
-  reg mask_alloc;
-  reg mask_free;
+  reg [1:0] mask_alloc;
+  reg [1:0] mask_free;
   wire [9:0] tag_in = {read_ctx, read_kind, rd_whole, rd_group,
-                       (read_kind == KIND_MASK) ? {1'b0, mask_alloc} : old_alloc, read_last};
+                       (read_kind == KIND_MASK) ? mask_alloc : old_alloc, read_last};
   wire tag_valid;
   wire [9:0] tag;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -337,10 +357,10 @@ module bv_perm_slide (
   // SOURCE QUEUE
   reg [255:0] source_data[0:SOURCE_DEPTH-1];
   reg [1:0] source_ctx[0:SOURCE_DEPTH-1];
-  reg [2:0] source_head;
-  reg [2:0] source_tail;
+  reg [3:0] source_head;
+  reg [3:0] source_tail;
   reg [3:0] source_count;
-  wire [2:0] source_next_head = source_head + 3'd1;
+  wire [3:0] source_next_head = source_step(source_head, 2'd1);
   wire [255:0] source_first = source_data[source_head];
   wire [255:0] source_second = source_data[source_next_head];
   always @(posedge clk) begin
@@ -355,14 +375,14 @@ module bv_perm_slide (
   reg [1023:0] old_data[0:OLD_SLOTS-1];
   reg [3:0] old_have[0:OLD_SLOTS-1];
   reg [1:0] old_ctx[0:OLD_SLOTS-1];
-  reg [1023:0] mask_data[0:1];
-  reg [1:0] mask_have;
-  reg [1:0] mask_ctx[0:1];
+  reg [1023:0] mask_data[0:MASK_SLOTS-1];
+  reg [MASK_SLOTS-1:0] mask_have;
+  reg [1:0] mask_ctx[0:MASK_SLOTS-1];
   always @(posedge clk) begin
     if (arrive_old & tag_whole) old_data[tag_slot] <= {s_rd_upper, s_rd_data};
     if (arrive_old & ~tag_whole) old_data[tag_slot][256*tag_group+:256] <= s_rd_data;
-    if (arrive_mask & tag_whole) mask_data[tag_slot[0]] <= {s_rd_upper, s_rd_data};
-    if (arrive_mask & ~tag_whole) mask_data[tag_slot[0]][256*tag_group+:256] <= s_rd_data;
+    if (arrive_mask & tag_whole) mask_data[tag_slot] <= {s_rd_upper, s_rd_data};
+    if (arrive_mask & ~tag_whole) mask_data[tag_slot][256*tag_group+:256] <= s_rd_data;
   end
 
   // COMBINE
@@ -558,7 +578,6 @@ module bv_perm_slide (
   assign m_done_rob = done_rob_reg;
 
   // CONTROL
-  wire [2:0] old_last_slot = OLD_SLOTS[2:0] - 3'd1;
   always @(posedge clk) begin
     if (rst) begin
       dec_valid <= 1'b0;
@@ -571,17 +590,17 @@ module bv_perm_slide (
       comb_ctx <= 2'd0;
       comb_count <= 3'd0;
       comb_group <= 5'd0;
-      source_head <= 3'd0;
-      source_tail <= 3'd0;
+      source_head <= 4'd0;
+      source_tail <= 4'd0;
       source_count <= 4'd0;
       source_used <= 4'd0;
       old_alloc <= 2'd0;
       old_free <= 2'd0;
       old_used <= 2'd0;
-      mask_alloc <= 1'b0;
-      mask_free <= 1'b0;
+      mask_alloc <= 2'd0;
+      mask_free <= 2'd0;
       mask_used <= 2'd0;
-      mask_have <= 2'd0;
+      mask_have <= {MASK_SLOTS{1'b0}};
       for (i = 0; i < OLD_SLOTS; i = i + 1) old_have[i] <= 4'd0;
       c_valid <= 1'b0;
       rdone_reg <= 1'b0;
@@ -627,18 +646,18 @@ module bv_perm_slide (
       end
 
       // source queue and credits
-      if (arrive_source) source_tail <= source_tail + 3'd1;
-      source_head  <= source_head + source_pop[2:0];
+      if (arrive_source) source_tail <= source_step(source_tail, 2'd1);
+      source_head  <= source_step(source_head, source_pop[1:0]);
       source_count <= source_count + {3'd0, arrive_source} - source_pop;
       source_used  <= source_used + {3'd0, rd_fire & (read_kind == KIND_SOURCE)} - source_pop -
                       {3'd0, drop_source};
 
       // old registers
       if (rd_fire & (read_kind == KIND_OLD)) begin
-        old_alloc <= ({1'b0, old_alloc} == old_last_slot) ? 2'd0 : old_alloc + 2'd1;
+        old_alloc <= slot_step(old_alloc, OLD_SLOTS[1:0]);
         old_ctx[old_alloc] <= read_ctx;
       end
-      if (old_release) old_free <= ({1'b0, old_free} == old_last_slot) ? 2'd0 : old_free + 2'd1;
+      if (old_release) old_free <= slot_step(old_free, OLD_SLOTS[1:0]);
       old_used <= old_used + {1'b0, rd_fire & (read_kind == KIND_OLD)} - {1'b0, old_release};
       for (i = 0; i < OLD_SLOTS; i = i + 1) begin
         if (old_release & (old_free == i[1:0])) old_have[i] <= 4'd0;
@@ -649,14 +668,14 @@ module bv_perm_slide (
 
       // mask registers
       if (rd_fire & (read_kind == KIND_MASK)) begin
-        mask_alloc <= ~mask_alloc;
+        mask_alloc <= slot_step(mask_alloc, MASK_SLOTS[1:0]);
         mask_ctx[mask_alloc] <= read_ctx;
       end
       if (mask_release) begin
-        mask_free <= ~mask_free;
+        mask_free <= slot_step(mask_free, MASK_SLOTS[1:0]);
         mask_have[mask_free] <= 1'b0;
       end
-      if (arrive_mask) mask_have[tag_slot[0]] <= 1'b1;
+      if (arrive_mask) mask_have[tag_slot] <= 1'b1;
       mask_used <= mask_used + {1'b0, rd_fire & (read_kind == KIND_MASK)} - {1'b0, mask_release};
 
       // combine
