@@ -480,6 +480,18 @@ module tb_perm;
 
   // RANDOM MICRO-OP
   bit full_vl = 0;
+  // Directed slide fields: a forced vl, mask setting, vstart class and offset, and a register
+  // file kept across the micro-ops of a stream. Negative means random.
+  int force_vl = -1;
+  int force_vm = -1;
+  int force_vstart = -1;
+  bit force_offset = 0;
+  logic [63:0] forced_offset;
+  bit keep_regs = 0;
+
+  function automatic bit is_slide(op_t o);
+    return o >= SLIDEUP && o <= FSLIDE1DOWN;
+  endfunction
 
   function automatic int pick_vl(int max);
     if (full_vl) return max;
@@ -491,6 +503,16 @@ module tb_perm;
       default: return $urandom % (max + 1);
     endcase
   endfunction
+
+  task automatic fill_regs();
+    for (int p = 0; p < 64; p++)
+      regs[p] = {32{$urandom}} ^ {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                  $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                  $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                  $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                  $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                  $urandom, $urandom};
+  endtask
 
   task automatic make_uop(int force_op, int force_sew, int force_lmul);
     int used[64];
@@ -512,8 +534,10 @@ module tb_perm;
     vm = (op == MV_X_S || op == FMV_F_S || op == MV_S_X || op == FMV_S_F || op == MLOGIC ||
           op == COMPRESS) ? 1 :
         $urandom % 2;
+    if (force_vm >= 0 && is_slide(op)) vm = force_vm;
     max = vlmax(sew, lmul);
     vl = pick_vl(max);
+    if (force_vl >= 0) vl = (force_vl > max) ? max : force_vl;
     case (op)
       MV_S_X, FMV_S_F, MLOGIC, MV_X_S, FMV_F_S: begin
         case ($urandom % 5)
@@ -527,6 +551,15 @@ module tb_perm;
       end
       default: vstart = 0;
     endcase
+    if (is_slide(op) && force_vstart >= 0) begin
+      case (force_vstart)
+        0: vstart = 0;
+        1: vstart = (vl > 1) ? 1 + $urandom % (vl - 1) : 0;
+        2: vstart = (vl > 0) ? vl - 1 : 0;
+        3: vstart = vl;
+        default: vstart = vl + 1 + $urandom % 8;
+      endcase
+    end
     func = $urandom % 8;
     nreg = 1;
     case (op)
@@ -648,19 +681,16 @@ module tb_perm;
     z2   = ($urandom % 8 == 0);
     zold = zold_group[0];
     zm   = ($urandom % 8 == 0);
-    for (int p = 0; p < 64; p++)
-      regs[p] = {32{$urandom}} ^ {$urandom, $urandom, $urandom, $urandom,
-                                                                $urandom, $urandom, $urandom, $urandom,
-                                                                $urandom, $urandom, $urandom, $urandom,
-                                                                $urandom, $urandom, $urandom, $urandom,
-                                                                $urandom, $urandom, $urandom, $urandom,
-                                                                $urandom, $urandom, $urandom, $urandom,
-                                                                $urandom, $urandom, $urandom, $urandom,
-                                                                $urandom, $urandom, $urandom, $urandom};
+    if (!keep_regs) fill_regs();
     scalar = {$urandom, $urandom};
     if (op == SLIDEUP || op == SLIDEDOWN || op == GATHER_VX || op == GATHER_VI) begin
       // the immediate form carries its zero-extended uimm in the scalar field
       scalar = (f3 == `BV_OPIVI) ? 64'(vs1f) : pick_offset(max);
+    end
+    if ((op == SLIDEUP || op == SLIDEDOWN) && force_offset) begin
+      scalar = forced_offset;
+      f3 = (forced_offset < 32 && $urandom % 2) ? `BV_OPIVI : `BV_OPIVX;
+      if (f3 == `BV_OPIVI) vs1f = forced_offset[4:0];
     end
     // gather indices mostly inside VLMAX, with some just past it
     if ((op == GATHER_VV || op == GATHER_EI16) && ($urandom % 4 != 0)) begin
@@ -819,11 +849,89 @@ module tb_perm;
     if (cases == 0) fail("no FP reduction vectors read");
   endtask
 
+  // STREAM STATE
+  // Back-to-back slides, each with its own ROB index and destination registers. Events must
+  // come in stream order, and a killed micro-op may write only before its kill.
+  localparam int STREAM_MAX = 16;
+  bit stream_mode = 0;
+  int stream_count;
+  int stream_accepted;
+  logic [`BV_UOP_W-1:0] stream_uop[STREAM_MAX];
+  logic [8191:0] stream_expect[STREAM_MAX];
+  logic [8191:0] stream_seen[STREAM_MAX];
+  string stream_what[STREAM_MAX];
+  int stream_dests[STREAM_MAX];
+  int stream_pd[STREAM_MAX][8];
+  int stream_rob[STREAM_MAX];
+  int stream_writes[STREAM_MAX][8][4];
+  bit stream_killed[STREAM_MAX];
+  int stream_rdone[STREAM_MAX];
+  int stream_done[STREAM_MAX];
+  int stream_rdone_next;
+  int stream_done_next;
+  int stream_first_write;
+  int stream_last_write;
+  int stream_group_writes;
+
+  function automatic int stream_find_rob(int r, int from);
+    for (int k = from; k < stream_accepted; k++) if (stream_rob[k] == r) return k;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst && stream_mode) begin
+      if (m_wr_valid && m_wr_ready) begin
+        automatic int k = -1;
+        automatic int r = -1;
+        for (int u = 0; u < stream_accepted; u++)
+        for (int j = 0; j < stream_dests[u]; j++)
+        if (stream_pd[u][j] == m_wr_preg) begin
+          k = u;
+          r = j;
+        end
+        if (k < 0) begin
+          fail($sformatf("stream: write of preg %0d with no live micro-op", m_wr_preg));
+        end else begin
+          if (stream_killed[k]) fail($sformatf("stream: write for micro-op %0d after its kill", k));
+          if (stream_writes[k][r][m_wr_group] != 0)
+            fail($sformatf("stream: micro-op %0d register %0d group %0d written twice", k, r,
+                           m_wr_group));
+          stream_writes[k][r][m_wr_group]++;
+          stream_seen[k][1024*r+256*m_wr_group+:256] = m_wr_data;
+          if (stream_first_write < 0) stream_first_write = cycle;
+          stream_last_write = cycle;
+          stream_group_writes++;
+        end
+      end
+      if (m_rdone_valid) begin
+        automatic int k = stream_find_rob(m_rdone_rob, stream_rdone_next);
+        if (k < 0 || stream_killed[k]) fail($sformatf("stream: stray rdone for ROB %0d", m_rdone_rob));
+        else begin
+          for (int u = stream_rdone_next; u < k; u++)
+          if (!stream_killed[u]) fail($sformatf("stream: rdone of micro-op %0d out of order", k));
+          stream_rdone[k]++;
+          stream_rdone_next = k + 1;
+        end
+      end
+      if (m_done_valid) begin
+        automatic int k = stream_find_rob(m_done_rob, stream_done_next);
+        if (k < 0 || stream_killed[k]) fail($sformatf("stream: stray done for ROB %0d", m_done_rob));
+        else begin
+          for (int u = stream_done_next; u < k; u++)
+          if (!stream_killed[u]) fail($sformatf("stream: done of micro-op %0d out of order", k));
+          if (stream_rdone[k] == 0) fail($sformatf("stream: done before rdone for micro-op %0d", k));
+          stream_done[k]++;
+          stream_done_next = k + 1;
+        end
+      end
+    end
+  end
+
   // PORT MONITORS
   bit active = 0;
 
   always @(posedge clk) begin
-    if (!rst) begin
+    if (!rst && !stream_mode) begin
       if (m_wr_valid && m_wr_ready) begin
         if (!active || killed) begin
           fail($sformatf("write of preg %0d with no live micro-op", m_wr_preg));
@@ -1017,13 +1125,202 @@ module tb_perm;
     count++;
   endtask
 
+  // BACK-TO-BACK SLIDES
+  // Builds a stream on one register file. Sources may overlap other micro-ops' destinations,
+  // because the register model is never written.
+  task automatic make_stream(int n, int force_op, int force_sew, int force_lmul);
+    int next_pd = 0;
+    fill_regs();
+    keep_regs = 1;
+    stream_count = 0;
+    for (int k = 0; k < n; k++) begin
+      int o = (force_op >= 0) ? force_op : int'(SLIDEUP) + $urandom % 6;
+      make_uop(o, force_sew, force_lmul);
+      if (next_pd + dests > 64) break;
+      for (int j = 0; j < 8; j++) pd_group[j] = (j < dests) ? next_pd + j : 0;
+      next_pd += dests;
+      uop[`BV_UOP_PD] = '0;
+      for (int j = 0; j < 8; j++) uop[`BV_UOP_PD] = uop[`BV_UOP_PD] | (48'(pd_group[j]) << (6 * j));
+      stream_uop[k] = uop;
+      stream_expect[k] = expect_group;
+      stream_dests[k] = dests;
+      stream_rob[k] = rob;
+      for (int j = 0; j < 8; j++) stream_pd[k][j] = pd_group[j];
+      stream_what[k] = $sformatf("%s sew %0d lmul %0d vl %0d vstart %0d vm %0d scalar %h", op.name(),
+                                 sew, lmul, vl, vstart, vm, scalar);
+      rob = (rob + 1) % 32;
+      stream_count++;
+    end
+    keep_regs = 0;
+  endtask
+
+  int stream_kills = 0;
+  int streams_run = 0;
+
+  task automatic run_stream(bit allow_kill);
+    int kill_at = (allow_kill && ($urandom % 3 == 0)) ? $urandom % (stream_count * 10) : -1;
+    int offer_limit = stream_count;
+    int wait_cycles = 0;
+    int live_done;
+    stream_accepted = 0;
+    stream_rdone_next = 0;
+    stream_done_next = 0;
+    stream_first_write = -1;
+    stream_last_write = -1;
+    stream_group_writes = 0;
+    for (int k = 0; k < stream_count; k++) begin
+      stream_seen[k] = 'x;
+      stream_killed[k] = 0;
+      stream_rdone[k] = 0;
+      stream_done[k] = 0;
+      for (int r = 0; r < 8; r++) for (int g = 0; g < 4; g++) stream_writes[k][r][g] = 0;
+    end
+    stream_mode = 1;
+    @(negedge clk);
+    forever begin
+      live_done = 1;
+      for (int k = 0; k < stream_count; k++) if (!stream_killed[k] && stream_done[k] == 0) live_done = 0;
+      if (live_done || wait_cycles > 4000) break;
+      s_uop_valid = (stream_accepted < offer_limit);
+      s_uop = (stream_accepted < offer_limit) ? stream_uop[stream_accepted] : {$urandom, $urandom};
+      if (wait_cycles == kill_at) begin
+        // the target and every younger micro-op, as a real kill does
+        int target = 0;
+        while (target < stream_accepted && stream_done[target] != 0) target++;
+        if (target < stream_accepted) target = target + $urandom % (stream_accepted - target + 1);
+        s_kill = 1;
+        s_kill_mask = $urandom;
+        for (int k = 0; k < stream_count; k++) s_kill_mask[stream_rob[k]] = (k >= target);
+        offer_limit = target;
+        if (stream_accepted >= target) s_uop_valid = 0;
+      end else if (allow_kill && ($urandom % 40 == 0)) begin
+        s_kill = 1;
+        s_kill_mask = $urandom;
+        for (int k = 0; k < stream_count; k++) s_kill_mask[stream_rob[k]] = 0;
+      end
+      #0.5;
+      if (s_uop_valid && s_uop_ready) stream_accepted++;
+      @(posedge clk);
+      if (s_kill) begin
+        for (int k = 0; k < stream_count; k++)
+        if (s_kill_mask[stream_rob[k]]) begin
+          stream_killed[k] = 1;
+          if (stream_done[k] != 0) fail($sformatf("stream: kill of finished micro-op %0d", k));
+        end
+      end
+      @(negedge clk);
+      s_kill = 0;
+      s_kill_mask = 0;
+      s_uop_valid = 0;
+      wait_cycles++;
+    end
+    if (offer_limit < stream_count) stream_kills++;
+
+    // quiet and idle again
+    wait_cycles = 0;
+    while (!m_idle && wait_cycles < 300) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    repeat (rd_latency + 2) @(negedge clk);
+    if (!m_idle) fail("stream: not idle at the end");
+    stream_mode = 0;
+
+    for (int k = 0; k < stream_count; k++) begin
+      if (stream_killed[k]) begin
+        if (stream_done[k] != 0) fail($sformatf("stream: done for killed micro-op %0d", k));
+        continue;
+      end
+      if (k >= stream_accepted) fail($sformatf("stream: micro-op %0d never accepted", k));
+      if (stream_done[k] != 1 || stream_rdone[k] != 1)
+        fail($sformatf("stream: micro-op %0d (%s): done %0d rdone %0d", k, stream_what[k],
+                       stream_done[k], stream_rdone[k]));
+      for (int r = 0; r < stream_dests[k]; r++) begin
+        for (int g = 0; g < 4; g++)
+        if (stream_writes[k][r][g] != 1)
+          fail($sformatf("stream: micro-op %0d register %0d group %0d written %0d times", k, r, g,
+                         stream_writes[k][r][g]));
+        if (stream_seen[k][1024*r+:1024] !== stream_expect[k][1024*r+:1024])
+          fail($sformatf("stream: micro-op %0d (%s): register %0d differs\n seen     %h\n expected %h",
+                         k, stream_what[k], r, stream_seen[k][1024*r+:1024],
+                         stream_expect[k][1024*r+:1024]));
+      end
+    end
+    streams_run++;
+    count += stream_accepted;
+  endtask
+
+  // Cycles from acceptance to the last write and from the first write to the last, LMUL 8,
+  // SEW 8, vl = VLMAX, unmasked, free ports.
+  task automatic measure_lmul8(int o, logic [63:0] offset, bit immediate, output int to_last,
+                               output int first_to_last);
+    force_vm = 1;
+    force_vstart = 0;
+    force_offset = 1;
+    forced_offset = offset;
+    full_vl = 1;
+    make_uop(o, 0, 3);
+    uop[`BV_FUNCT3] = immediate ? `BV_OPIVI : `BV_OPIVX;
+    if (immediate) uop[`BV_VS1] = offset[4:0];
+    run_uop(0, -1);
+    to_last = last_write_cycle;
+    first_to_last = last_write_cycle - group0_cycle;
+    full_vl = 0;
+    force_vm = -1;
+    force_vstart = -1;
+    force_offset = 0;
+  endtask
+
+  // Groups written per cycle over a stream of 16 vslidedown.vi at LMUL 1, SEW 8, vl = VLMAX.
+  task automatic measure_stream(int mask_setting, output real rate);
+    force_vm = mask_setting;
+    force_vstart = 0;
+    force_offset = 1;
+    forced_offset = 1 + $urandom % 31;
+    full_vl = 1;
+    make_stream(16, SLIDEDOWN, 0, 0);
+    for (int k = 0; k < stream_count; k++) begin
+      // every micro-op takes the immediate form
+      stream_uop[k][`BV_FUNCT3] = `BV_OPIVI;
+      stream_uop[k][`BV_VS1] = forced_offset[4:0];
+    end
+    run_stream(0);
+    rate = real'(stream_group_writes) / real'(stream_last_write - stream_first_write + 1);
+    full_vl = 0;
+    force_vm = -1;
+    force_vstart = -1;
+    force_offset = 0;
+  endtask
+
+  // Slide offsets by class: zero, one, across a group, random, VLMAX - 1, VLMAX, past VLMAX,
+  // past 2^63, all ones, and a large value whose low bits are small.
+  function automatic logic [63:0] class_offset(int class_index, int max, int s);
+    case (class_index)
+      0: return 0;
+      1: return 1;
+      2: return (32 >> s) + 1;
+      3: return (max > 0) ? $urandom % max : 0;
+      4: return (max > 0) ? max - 1 : 0;
+      5: return max;
+      6: return max + 1 + $urandom % 300;
+      7: return {1'b1, 31'd0, 32'($urandom % 4)};
+      8: return '1;
+      default: return {32'd1, 32'($urandom % 8)};
+    endcase
+  endfunction
+  localparam int OFFSET_CLASSES = 10;
+
   // RUN
   int uops;
   string fred_path;
+  bit slide_sweep;
+  int slide_streams;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("uops=%d", uops)) uops = 3000;
     if (!$value$plusargs("rd_latency=%d", rd_latency)) rd_latency = 3;
+    slide_sweep = $test$plusargs("slide_sweep");
+    if (!$value$plusargs("slide_streams=%d", slide_streams)) slide_streams = 150;
     void'($urandom(seed));
     count = 0;
     s_uop_valid = 0;
@@ -1066,6 +1363,70 @@ module tb_perm;
     end
 
     if ($value$plusargs("fred_vectors=%s", fred_path)) run_fred_file(fred_path);
+
+    // slides at every SEW, LMUL and offset class, with random masks, vl and vstart
+    if (slide_sweep) begin
+      int lmuls[7] = '{5, 6, 7, 0, 1, 2, 3};
+      int sweep_runs = 0;
+      for (int sw = 0; sw < 4; sw++) begin
+        foreach (lmuls[l]) begin
+          for (int o = SLIDEUP; o <= FSLIDE1DOWN; o++) begin
+            if ((o == FSLIDE1UP || o == FSLIDE1DOWN) && sw == 0) continue;
+            for (int c = 0; c < ((o <= SLIDEDOWN) ? OFFSET_CLASSES : 3); c++) begin
+              ready_bias = ($urandom % 2) ? 100 : 30 + $urandom % 71;
+              force_vstart = ($urandom % 2) ? 0 : $urandom % 5;
+              force_offset = (o <= SLIDEDOWN);
+              forced_offset = class_offset(c, vlmax(sw, lmuls[l]), sw);
+              make_uop(o, sw, lmuls[l]);
+              run_uop(1, -1);
+              sweep_runs++;
+            end
+          end
+        end
+      end
+      force_vstart = -1;
+      force_offset = 0;
+      $display("COVER SLIDE_SWEEP %0d", sweep_runs);
+
+      // back-to-back slides with backpressure and kills
+      for (int i = 0; i < slide_streams; i++) begin
+        ready_bias = ($urandom % 3 == 0) ? 100 : 30 + $urandom % 71;
+        force_vstart = ($urandom % 2) ? 0 : $urandom % 5;
+        make_stream(2 + $urandom % 15, -1, -1, ($urandom % 2) ? 0 : -1);
+        force_vstart = -1;
+        run_stream(1);
+      end
+      $display("COVER SLIDE_STREAMS %0d killed %0d", streams_run, stream_kills);
+
+      // rate with free ports
+      begin
+        int to_last;
+        int first_to_last;
+        int worst_to_last[2] = '{0, 0};
+        int worst_span[2] = '{0, 0};
+        logic [63:0] down_offsets[4] = '{1, 5, 17, 31};
+        logic [63:0] up_offsets[4] = '{1, 40, 100, 500};
+        real rate_plain;
+        real rate_masked;
+        ready_bias = 100;
+        for (int i = 0; i < 4; i++) begin
+          measure_lmul8(SLIDEDOWN, down_offsets[i], 1, to_last, first_to_last);
+          if (to_last > worst_to_last[0]) worst_to_last[0] = to_last;
+          if (first_to_last > worst_span[0]) worst_span[0] = first_to_last;
+          measure_lmul8(SLIDEUP, up_offsets[i], 0, to_last, first_to_last);
+          if (to_last > worst_to_last[1]) worst_to_last[1] = to_last;
+          if (first_to_last > worst_span[1]) worst_span[1] = first_to_last;
+        end
+        $display("MEASURE slide LMUL 8 SEW 8 (read latency %0d): vslidedown.vi %0d cycles to last write, %0d first to last; vslideup.vx %0d, %0d",
+                 rd_latency, worst_to_last[0], worst_span[0], worst_to_last[1], worst_span[1]);
+        if (worst_span[0] != 31 || worst_span[1] != 31)
+          fail("LMUL 8 slide writes do not follow one a cycle");
+        measure_stream(1, rate_plain);
+        measure_stream(0, rate_masked);
+        $display("MEASURE slide stream of 16 vslidedown.vi LMUL 1 SEW 8 (read latency %0d): %0.3f groups a cycle, masked %0.3f",
+                 rd_latency, rate_plain, rate_masked);
+      end
+    end
 
     // permute cycles per register group, SEW 8, full vl, free ports
     ready_bias = 100;
