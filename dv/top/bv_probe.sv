@@ -49,6 +49,16 @@ module bv_probe;
     return tb_top.dut.pmq_uop[`BV_UOP_PD] & 6'h3f;
   endfunction
 
+  function automatic bit [`BV_UOP_W-1:0] perm_issue_uop();
+    return tb_top.dut.pmq_uop;
+  endfunction
+
+  // the permute unit's granted register write in this cycle, as {enable, group, preg}
+  function automatic bit [8:0] perm_write();
+    return {tb_top.dut.pm_rf_wr_valid && tb_top.dut.pm_rf_wr_ready, tb_top.dut.pm_rf_wr_group,
+            tb_top.dut.pm_rf_wr_preg};
+  endfunction
+
   // lane 0's bank write in this cycle, as {enable, word}
   function automatic bit [6:0] lane0_write(int bank);
     bit [23:0] addr = tb_top.dut.g_lane[0].u_lane.wr_addr;

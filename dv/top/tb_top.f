@@ -6,6 +6,7 @@ ${BV_ROOT}/dv/top/bv_probe.sv
 ${BV_ROOT}/dv/top/bv_measure.sv
 ${BV_ROOT}/dv/top/bv_timing.sv
 ${BV_ROOT}/dv/top/bv_issue_latency.sv
+${BV_ROOT}/dv/top/bv_slide_rate.sv
 ${BV_ROOT}/dv/top/bv_core_model.sv
 ${BV_ROOT}/dv/top/tb_top.sv
 -f ${BV_ROOT}/dv/top/checkers.f

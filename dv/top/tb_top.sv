@@ -375,6 +375,12 @@ module tb_top;
       .result_valid(m_result_valid)
   );
 
+  bv_slide_rate slide_rate (
+      .clk  (clk),
+      .rst  (rst),
+      .cycle(cycle)
+  );
+
   always @(satp) walker.set_satp(satp);
 
   // The reference model takes v0 while the instruction is still on offer
@@ -636,7 +642,7 @@ module tb_top;
     walker.report();
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
-    measures_missing = measure.report() + issue_latency.report();
+    measures_missing = measure.report() + issue_latency.report() + slide_rate.report();
     timing_errors = timing.report();
     walk_errors = check_walks();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
