@@ -1001,10 +1001,13 @@ cycle, which is how the lane drops a killed divide (``fpu_div_kills_s6``).
 Permute unit
 ------------
 
-The permute unit takes one micro-op at a time. It reads its sources through
-the central read port, computes, and writes every group of the destination
-once, merged with the old value. Three engines sit behind the two central
-ports, and only the one holding the micro-op drives them:
+The permute unit takes one micro-op at a time, except that the slide engine
+takes a new slide while it still finishes earlier ones. The unit reads its
+sources through the central read port, computes, and writes every group of
+the destination once, merged with the old value. Four engines sit behind the
+two central ports, and only the one holding micro-ops drives them. A slide
+enters while the slide engine is busy, but any other micro-op waits until no
+engine is busy.
 
 .. list-table::
    :header-rows: 1
@@ -1016,10 +1019,13 @@ ports, and only the one holding the micro-op drives them:
      - ``bv_perm``, ``bv_perm_reduce``
      - scalar moves, vcpop, vfirst, vmsbf/sif/sof, mask logic, integer
        reductions (vwredsum and vwredsumu included)
+   * - Slide
+     - ``bv_perm_slide``
+     - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
+       vfslide1down
    * - Shuffle
      - ``bv_perm_shuffle``
-     - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
-       vfslide1down, vrgather, vrgatherei16, vcompress, viota
+     - vrgather, vrgatherei16, vcompress, viota
    * - FP reduction
      - ``bv_perm_fred``
      - vfredusum, vfredosum, vfwredusum, vfwredosum, vfredmin, vfredmax
@@ -1058,6 +1064,84 @@ is granted in the issue cycle, its words arrive 5 cycles later, the four
 stages take 4 cycles and the write reaches lane 0 3 cycles after its grant.
 A masked reduction reads v0 first and takes one cycle more.
 
+The slide engine streams. A slide by a fixed offset of d bytes (the offset
+in elements times the element size) builds destination group j from at most
+two consecutive source groups in the group's linear byte order: groups j + b
+and j + b + 1, where b is d / 32 rounded down for vslidedown and -d / 32
+rounded down for vslideup. A byte shift by the offset modulo 32 takes the 32
+bytes of the destination group from the pair, so there is no byte crossbar.
+The engine reads the source groups in order, one a cycle, and the combine
+stage takes the two at the head of its source queue. Each micro-op passes
+through three stages:
+
+#. decode, one cycle: the body in bytes (from vstart, or the offset of
+   vslideup when that is larger, up to vl), the source groups to read, the
+   destination groups that need the old value and the v0 read are worked out
+   and registered;
+#. read: v0 first, then the old destination registers and the source groups,
+   merged in the order of the first destination group each serves, one read a
+   cycle;
+#. combine and write: the shift of the source pair into a register, then the
+   merge with the old group, the inserted scalar and zeros into a 4-entry
+   write queue, which drives the write port.
+
+A group needs the old value when any of its bytes is prestart, tail, below
+the offset of vslideup or masked off, so every group of a masked slide needs
+it. Groups that hold no body byte read no source. A register with two or
+more such groups is read whole in one cycle, and a register with one reads
+that group. The old registers land in three 1024-bit slots and v0 in three
+more, read whole when the body's mask bits span two v0 groups. An offset at
+or past VLMAX, past 2^63 included, writes no body for vslideup and zeros
+without a source read for vslidedown. Source bytes at or past VLMAX read as
+zero. vslide1up and vslide1down insert the scalar at element 0 and vl - 1,
+NaN-boxed as for vfmv.s.f in the FP forms. A slide that would read nothing
+(a far vslidedown over the whole group) reads old group 0, so that its
+reads-done follows a response.
+
+A read leaves only when its slot or queue entry is free, counting the
+responses in flight, because the port's responses must be taken. For one
+group a cycle the source queue needs the read latency plus three entries, so
+its 10 entries cover a latency up to 7. Each micro-op holds one of four
+contexts from its first read until its last write leaves the queue. The
+next micro-op waits in the decode stage and starts reading in the cycle
+after the previous one's last read, so consecutive slides overlap. Reads-done
+follows the last response by a cycle and done the last write grant by a
+cycle, both in micro-op order. A kill marks the micro-op's context: its
+reads stop, its responses and queued writes are dropped, and the combine
+stage frees its queue entries and slots once no response of it is in flight.
+
+With free ports the engine writes one group a cycle (SEW 8, vl = VLMAX,
+unmasked):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``perm_slide_1`` (read latency 3)
+     - ``top_perm_slide_rate``
+   * - vslidedown.vi, LMUL 8: acceptance to last write
+     - 40
+     - 42
+   * - vslideup.vx, LMUL 8: acceptance to last write
+     - 40
+     - 41
+   * - both, LMUL 8: first write to last
+     - 31
+     - 31
+   * - 16 vslidedown.vi, LMUL 1: groups a cycle
+     - 1.000
+     - 1.000
+   * - the same, masked
+     - 0.681
+     - 0.681
+
+A masked slide at LMUL 1 reads v0, the whole old register and four source
+groups for four group writes, so the read port holds the masked stream to
+about two thirds of a group a cycle. ``perm_slide_read6_3`` reaches 43
+cycles to the last write at LMUL 8 with a read latency of six.
+``top_perm_slide_rate`` times from the permute queue's issue, with the read
+latency of five.
+
 The shuffle engine builds one destination register at a time, in register
 order, in a 1024-bit assembly buffer. Dispatch renames every register of the
 destination group for one permute micro-op, one allocation a cycle as for a
@@ -1076,15 +1160,12 @@ then reads
 * and writes the buffer's four groups, each as soon as the crossbar of the
   last pass has filled it.
 
-A slide passes over the two source registers that its destination register
-draws from, clamped to the group. vrgather.vx and vrgather.vi pass over the
+vrgather.vx and vrgather.vi pass over the
 one register that holds the indexed element, and vrgather.vv and
 vrgatherei16 over every source register. Each destination byte gets a route
 in a registered stage (a source byte address, the scalar, or zero) and a
-128-to-1 byte crossbar over the pass register writes it. Zeros and scalars
-are written in every pass. The slide offset saturates at 2047 elements, so
-offsets past VLMAX and past 2^63 give zero or leave the element alone, as the
-specification says, and gathers give zero for an index at or past VLMAX.
+128-to-1 byte crossbar over the pass register writes it. Zeros
+are written in every pass. Gathers give zero for an index at or past VLMAX.
 Tail and masked-off bytes keep the old value. viota runs no pass and writes a
 parallel prefix count of each group's mask bits on top of a count carried
 from the groups before it. vcompress keeps a cursor over the source
@@ -1110,11 +1191,6 @@ instruction:
      - LMUL 2
      - LMUL 4
      - LMUL 8
-   * - vslideup.vx, vslidedown.vx
-     - 20
-     - 52
-     - 117
-     - 247
    * - vrgather.vx
      - 20
      - 38
@@ -1158,6 +1234,8 @@ Limits of this release:
   with the crossbar or the writes of another, so it does not reach one group
   a cycle. vrgather.vv reads every source register again for each
   destination register.
+* The slide engine synthesized alone (``make synth_unit UNIT=bv_perm_slide``)
+  is 48,225 cells and meets 2.5 ns with 221 ps of slack.
 * Timing is not met. Synthesized alone (``make synth_unit UNIT=bv_perm``),
   the unit is 212,714 cells and misses 2.5 ns by 312 ps in the shuffle
   engine's route stage. Of the failing endpoints, 275 are in the shuffle
