@@ -78,101 +78,49 @@ module bv_perm_slide (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0] d_sew = dec_uop[`BV_UOP_SEW];
   wire [2:0] d_lmul = dec_uop[`BV_UOP_LMUL];
-  wire [10:0] d_vl = dec_uop[`BV_UOP_VL];
-  wire [10:0] d_vstart = dec_uop[`BV_UOP_VSTART];
   wire d_masked = ~dec_uop[`BV_VM];
-  wire [2:0] d_funct3 = dec_uop[`BV_FUNCT3];
-  wire [63:0] d_scalar = dec_uop[`BV_UOP_SCALAR];
   wire [4:0] d_rob = dec_uop[`BV_UOP_ROB];
-  wire d_one = (d_funct3 == `BV_OPMVX) | (d_funct3 == `BV_OPFVF);
-  wire d_up = ~dec_uop[26];  // funct6 bit 0
   wire d_killed = s_kill & s_kill_mask[d_rob];
-
-  // group shape: register count, VLMAX in bytes, last source group below VLMAX
-  reg [4:0] d_last_group;
-  reg [10:0] d_vlmax_bytes;
-  reg [4:0] d_source_top;
-  always @(*) begin
-    case (d_lmul)
-      `BV_LMUL_2: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd7, 11'd256, 5'd7};
-      `BV_LMUL_4: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd15, 11'd512, 5'd15};
-      `BV_LMUL_8: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd31, 11'd1024, 5'd31};
-      `BV_LMUL_F2: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd3, 11'd64, 5'd1};
-      `BV_LMUL_F4: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd3, 11'd32, 5'd0};
-      `BV_LMUL_F8: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd3, 11'd16, 5'd0};
-      default: {d_last_group, d_vlmax_bytes, d_source_top} = {5'd3, 11'd128, 5'd3};
-    endcase
-  end
-
-  // OFFSET
-  // An offset at or past VLMAX (far) slides nothing up and only zeros down.
-  wire [10:0] d_offset = d_one ? 11'd1 : d_scalar[10:0];
-  wire [13:0] d_offset_bytes = {3'd0, d_offset} << d_sew;
-  wire d_far = ~d_one & ((|d_scalar[63:11]) | (d_offset_bytes >= {3'd0, d_vlmax_bytes}));
-  wire [9:0] d_distance = d_far ? 10'd0 : d_offset_bytes[9:0];
-  wire [10:0] d_slide = d_up ? (11'd0 - {1'b0, d_distance}) : {1'b0, d_distance};
-  wire [5:0] d_base = d_slide[10:5];  // signed source group of destination group 0
-  wire [4:0] d_shift = d_slide[4:0];
-
-  // BODY
-  wire [10:0] d_up_low = (d_vstart > d_offset) ? d_vstart : d_offset;
-  wire [10:0] d_low = (d_up & ~d_one) ? d_up_low : d_vstart;
-  wire d_body = (d_low < d_vl) & ~(d_far & d_up);
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [13:0] d_low_wide = {3'd0, d_low} << d_sew;
-  wire [13:0] d_high_wide = {3'd0, d_vl} << d_sew;
-  wire [10:0] d_high_last = d_high_wide[10:0] - 11'd1;
-  wire [10:0] d_low_round = {1'b0, d_low_wide[9:0]} + 11'd31;
-  wire [13:0] d_insert_wide;
-  wire [511:0] shifted_wide;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [9:0] d_low_bytes = d_low_wide[9:0];  // below 1024 whenever there is a body
-  wire [10:0] d_high_bytes = d_high_wide[10:0];
-  wire [4:0] d_first_body = d_low_bytes[9:5];
-  wire [4:0] d_last_body = d_high_last[9:5];
-  wire [5:0] d_low_ceil = d_low_round[10:5];
-  wire [5:0] d_high_floor = d_high_bytes[10:5];
-
-  // SOURCE GROUPS
-  wire [6:0] d_base_wide = {d_base[5], d_base};
-  wire [6:0] d_source_first_wide = {2'd0, d_first_body} + d_base_wide;
-  wire [6:0] d_source_last_wide = {2'd0, d_last_body} + d_base_wide + {6'd0, |d_shift};
-  wire d_source_none = ~d_body | (d_far & ~d_up) | ($signed(d_source_first_wide) > $signed({2'd0, d_source_top})) |
-                       d_source_last_wide[6];
-  wire [4:0] d_source_first = d_source_first_wide[6] ? 5'd0 : d_source_first_wide[4:0];
-  wire [4:0] d_source_last = ($signed(d_source_last_wide) > $signed({2'd0, d_source_top})) ?
-                             d_source_top : d_source_last_wide[4:0];
-
-  // OLD GROUPS
-  // A group needs the old destination unless every byte of it is written from the body. A
-  // micro-op that would read nothing reads old group 0, so that its reads-done has a response
-  // to follow.
-  reg [31:0] d_need_plain;
-  always @(*) begin
-    for (i = 0; i < 32; i = i + 1) begin
-      d_need_plain[i] = (i[4:0] <= d_last_group) &
-                        (d_masked | ~d_body | ({1'b0, i[4:0]} < d_low_ceil) |
-                         ({1'b0, i[4:0]} >= d_high_floor));
-    end
-  end
-  wire [31:0] d_need_old = d_need_plain | {31'd0, d_source_none & ~|d_need_plain};
-  reg [7:0] d_old_registers;
-  always @(*) begin
-    for (i = 0; i < 8; i = i + 1) d_old_registers[i] = |d_need_old[4*i+:4];
-  end
-
-  // MASK AND INSERTED ELEMENT
-  wire d_has_mask = d_masked & d_body;
-  wire [10:0] d_vl_last = d_vl - 11'd1;
-  wire d_mask_whole = (d_low[9:8] != d_vl_last[9:8]);
-  wire [10:0] d_insert_element = d_up ? 11'd0 : d_vl_last;
-  assign d_insert_wide = {3'd0, d_insert_element} << d_sew;
-  reg [63:0] d_insert_value;
-  always @(*) begin
-    d_insert_value = d_scalar;
-    if ((d_funct3 == `BV_OPFVF) & (d_sew == `BV_SEW_32) & ~&d_scalar[63:32]) d_insert_value = 64'h7fc00000;
-    if ((d_funct3 == `BV_OPFVF) & (d_sew == `BV_SEW_16) & ~&d_scalar[63:16]) d_insert_value = 64'h7e00;
-  end
+  wire [4:0] d_last_group;
+  wire [5:0] d_base;
+  wire [4:0] d_shift;
+  wire d_body;
+  wire [9:0] d_low_bytes;
+  wire [10:0] d_high_bytes;
+  wire [4:0] d_first_body;
+  wire [4:0] d_last_body;
+  wire d_source_none;
+  wire [4:0] d_source_first;
+  wire [4:0] d_source_last;
+  wire [31:0] d_need_old;
+  wire [7:0] d_old_registers;
+  wire d_has_mask;
+  wire d_mask_whole;
+  wire [1:0] d_mask_group;
+  wire [9:0] d_insert_byte;
+  wire [63:0] d_insert_value;
+  bv_perm_slide_plan u_plan (
+      .s_uop          (dec_uop),
+      .m_last_group   (d_last_group),
+      .m_base         (d_base),
+      .m_shift        (d_shift),
+      .m_body         (d_body),
+      .m_low_bytes    (d_low_bytes),
+      .m_high_bytes   (d_high_bytes),
+      .m_first_body   (d_first_body),
+      .m_last_body    (d_last_body),
+      .m_source_none  (d_source_none),
+      .m_source_first (d_source_first),
+      .m_source_last  (d_source_last),
+      .m_need_old     (d_need_old),
+      .m_old_registers(d_old_registers),
+      .m_has_mask     (d_has_mask),
+      .m_mask_whole   (d_mask_whole),
+      .m_mask_group   (d_mask_group),
+      .m_insert_byte  (d_insert_byte),
+      .m_insert_value (d_insert_value)
+  );
+  wire d_one = (dec_uop[`BV_FUNCT3] == `BV_OPMVX) | (dec_uop[`BV_FUNCT3] == `BV_OPFVF);
 
   // CONTEXTS
   // Each micro-op past the decode stage holds one of four contexts until its last write leaves.
@@ -205,7 +153,9 @@ module bv_perm_slide (
 
   reg [3:0] killed_now;
   always @(*) begin
-    for (i = 0; i < 4; i = i + 1) killed_now[i] = ctx_killed[i] | (s_kill & s_kill_mask[ctx_rob[i]]);
+    for (i = 0; i < 4; i = i + 1) begin
+      killed_now[i] = ctx_killed[i] | (s_kill & s_kill_mask[ctx_rob[i]]);
+    end
   end
 
   // READER
@@ -450,7 +400,9 @@ module bv_perm_slide (
   wire [127:0] narrow_cut = ctx_narrow[comb_ctx] ? 128'd0 : {128{1'b1}};
   wire [511:0] pair = {narrow_cut & high_group[255:128], high_group[127:0],
                        narrow_cut & low_group[255:128], low_group[127:0]};
-  assign shifted_wide = pair >> {c_shift, 3'b000};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [511:0] shifted_wide = pair >> {c_shift, 3'b000};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BYTE ENABLES
   // body: at or past the low bound (vstart, or the offset of vslideup), below vl, and active
@@ -477,7 +429,8 @@ module bv_perm_slide (
                       ((comb_group > c_low_bytes[9:5]) |
                        ((comb_group == c_low_bytes[9:5]) & (b[4:0] >= c_low_bytes[4:0]))) &
                       (({1'b0, comb_group} < c_high_bytes[10:5]) |
-                       (({1'b0, comb_group} == c_high_bytes[10:5]) & (b[4:0] < c_high_bytes[4:0]))) &
+                       (({1'b0, comb_group} == c_high_bytes[10:5]) &
+                        (b[4:0] < c_high_bytes[4:0]))) &
                       (~ctx_masked[comb_ctx] | mask_bits[byte_element]);
       insert_bytes[b] = ctx_insert[comb_ctx] & (comb_group == c_insert_byte[9:5]) &
                         (byte_element == insert_element);
@@ -708,7 +661,7 @@ module bv_perm_slide (
       read_pm <= dec_uop[`BV_UOP_PM];
       read_zm <= dec_uop[`BV_UOP_ZM];
       read_mask_whole <= d_mask_whole;
-      read_mask_group <= d_low[9:8];
+      read_mask_group <= d_mask_group;
       read_need_old <= d_need_old;
       read_source_last <= d_source_last;
       read_base <= d_base;
@@ -732,7 +685,7 @@ module bv_perm_slide (
       ctx_source_first[ctx_tail] <= d_source_first;
       ctx_source_last[ctx_tail] <= d_source_last;
       ctx_need_old[ctx_tail] <= d_need_old;
-      ctx_insert_byte[ctx_tail] <= d_insert_wide[9:0];
+      ctx_insert_byte[ctx_tail] <= d_insert_byte;
       ctx_insert_value[ctx_tail] <= d_insert_value;
       ctx_pd[ctx_tail] <= dec_uop[`BV_UOP_PD];
     end
