@@ -1237,11 +1237,11 @@ Limits of this release:
 * The slide engine synthesized alone (``make synth_unit UNIT=bv_perm_slide``)
   is 48,225 cells and meets 2.5 ns with 221 ps of slack.
 * Timing is not met. Synthesized alone (``make synth_unit UNIT=bv_perm``),
-  the unit is 212,714 cells and misses 2.5 ns by 312 ps in the shuffle
-  engine's route stage. Of the failing endpoints, 275 are in the shuffle
-  engine, one in the integer reduction and one in the FP adder shared with
-  the FMA. ``make synth`` gives -626 ps for the unit in
-  the whole design.
+  the unit is 262,156 cells and misses 2.5 ns by 201 ps in the shuffle
+  engine's route stage. Of the failing endpoints, 142 are in the shuffle
+  engine and 28 in the FP adder shared with the FMA, and the slide engine
+  keeps 171 ps of slack. ``make synth`` gave -626 ps for the unit in the
+  whole design before the slide engine was added.
 
 Memory units
 ------------
