@@ -852,21 +852,21 @@ module tb_perm;
   // STREAM STATE
   // Back-to-back slides, each with its own ROB index and destination registers. Events must
   // come in stream order, and a killed micro-op may write only before its kill.
-  localparam int STREAM_MAX = 16;
+  localparam int SLIDE_STREAM_MAX = 16;
   bit slide_stream_mode = 0;
   int slide_stream_count;
   int slide_stream_accepted;
-  logic [`BV_UOP_W-1:0] slide_stream_uop[STREAM_MAX];
-  logic [8191:0] slide_stream_expect[STREAM_MAX];
-  logic [8191:0] slide_stream_seen[STREAM_MAX];
-  string slide_stream_what[STREAM_MAX];
-  int slide_stream_dests[STREAM_MAX];
-  int slide_stream_pd[STREAM_MAX][8];
-  int slide_stream_rob[STREAM_MAX];
-  int slide_stream_writes[STREAM_MAX][8][4];
-  bit slide_stream_killed[STREAM_MAX];
-  int slide_stream_rdone[STREAM_MAX];
-  int slide_stream_done[STREAM_MAX];
+  logic [`BV_UOP_W-1:0] slide_stream_uop[SLIDE_STREAM_MAX];
+  logic [8191:0] slide_stream_expect[SLIDE_STREAM_MAX];
+  logic [8191:0] slide_stream_seen[SLIDE_STREAM_MAX];
+  string slide_stream_what[SLIDE_STREAM_MAX];
+  int slide_stream_dests[SLIDE_STREAM_MAX];
+  int slide_stream_pd[SLIDE_STREAM_MAX][8];
+  int slide_stream_rob[SLIDE_STREAM_MAX];
+  int slide_stream_writes[SLIDE_STREAM_MAX][8][4];
+  bit slide_stream_killed[SLIDE_STREAM_MAX];
+  int slide_stream_rdone[SLIDE_STREAM_MAX];
+  int slide_stream_done[SLIDE_STREAM_MAX];
   int slide_stream_rdone_next;
   int slide_stream_done_next;
   int slide_stream_first_write;
