@@ -1225,7 +1225,10 @@ included. The widening forms pass the element as the path's narrow operand.
 Its product port is fed from the significand shifted up, registered twice,
 in place of a multiplier. A sum takes six cycles per active element and one
 per inactive element, and vfredmin and vfredmax take two per active element.
-The flags of every step are ORed onto ``m_done_fflags``. The engine's
+The flags of every step are ORed onto ``m_done_fflags``. An unordered sum
+with no active element returns vs1's element 0, except that a NaN there
+becomes the canonical NaN, with NV when it signals, as Spike does
+(``top_fp_reduction_none_active``). The engine's
 adders set ``PREFIX_ADD`` on the FMA element path, which then builds its
 stage 3 sums from a written-out carry network. Synthesis had built the
 plain operators as a ripple chain for the shifted significand. The lanes

@@ -64,6 +64,7 @@ module bv_perm_fred (
   reg in_flight_reg;  // one read at a time
   reg [4:0] flags_reg;
   reg rdone_sent_reg;
+  reg any_active_reg;  // an element has been added
 
   wire [2:0] sew = uop_reg[`BV_UOP_SEW];
   wire [10:0] vl = uop_reg[`BV_UOP_VL];
@@ -75,6 +76,7 @@ module bv_perm_fred (
   wire [2:0] frm = uop_reg[`BV_UOP_FRM];
   wire widen = funct6[5];
   wire minmax = ~widen & funct6[2];
+  wire unordered = ~funct6[2] & ~funct6[1];
   wire maximum = funct6[1];
   wire [2:0] dest_sew = widen ? sew + 3'd1 : sew;
   wire cur_killed = s_kill & s_kill_mask[rob];
@@ -365,6 +367,34 @@ module bv_perm_fred (
     end
   end
 
+  // SUM WITH NO ACTIVE ELEMENT
+  // An unordered sum over no active element returns vs1[0], but a NaN there comes back as the
+  // canonical NaN, with NV for a signaling one, as Spike does.
+  reg [63:0] dest_canonical;
+  reg dest_nan;
+  reg dest_signaling;
+  always @(*) begin
+    case (dest_sew)
+      `BV_SEW_16: begin
+        dest_canonical = 64'h7e00;
+        dest_nan = (accumulator_reg[14:10] == 5'h1f) & |accumulator_reg[9:0];
+        dest_signaling = ~accumulator_reg[9];
+      end
+      `BV_SEW_32: begin
+        dest_canonical = 64'h7fc00000;
+        dest_nan = (accumulator_reg[30:23] == 8'hff) & |accumulator_reg[22:0];
+        dest_signaling = ~accumulator_reg[22];
+      end
+      default: begin
+        dest_canonical = 64'h7ff8000000000000;
+        dest_nan = (accumulator_reg[62:52] == 11'h7ff) & |accumulator_reg[51:0];
+        dest_signaling = ~accumulator_reg[51];
+      end
+    endcase
+  end
+  wire quiet_empty = (state_reg == STATE_OLD_READ) & (old_group_reg == 2'd0) & unordered &
+                     ~minmax & ~any_active_reg & (vl != 11'd0) & dest_nan;
+
   // WRITE
   reg [63:0] element0_enable;
   always @(*) begin
@@ -406,6 +436,7 @@ module bv_perm_fred (
       wait_reg <= 3'd0;
       flags_reg <= 5'd0;
       rdone_sent_reg <= 1'b0;
+      any_active_reg <= 1'b0;
     end else begin
       if (rd_fire) in_flight_reg <= 1'b1;
       if (s_rd_valid) in_flight_reg <= 1'b0;
@@ -419,9 +450,10 @@ module bv_perm_fred (
             old_group_reg <= 2'd0;
             flags_reg <= 5'd0;
             rdone_sent_reg <= 1'b0;
+            any_active_reg <= 1'b0;
           end
         end
-        STATE_SRC1_READ, STATE_MASK_READ, STATE_SRC2_READ, STATE_OLD_READ: begin
+        STATE_SRC1_READ, STATE_MASK_READ, STATE_SRC2_READ: begin
           if (rd_fire) state_reg <= state_reg + 4'd1;
         end
         STATE_SRC1_WAIT: begin
@@ -438,6 +470,7 @@ module bv_perm_fred (
         end
         STATE_ELEMENT: begin
           if (active) begin
+            any_active_reg <= 1'b1;
             state_reg <= STATE_ADD;
             wait_reg  <= 3'd0;
           end else begin
@@ -467,6 +500,10 @@ module bv_perm_fred (
         end
         STATE_OLD_WAIT: begin
           if (s_rd_valid) state_reg <= STATE_WRITE;
+        end
+        STATE_OLD_READ: begin
+          if (rd_fire) state_reg <= STATE_OLD_WAIT;
+          if (quiet_empty) flags_reg <= flags_reg | {dest_signaling, 4'd0};
         end
         STATE_WRITE: begin
           if (wr_fire) begin
@@ -503,6 +540,7 @@ module bv_perm_fred (
     if (state_reg == STATE_ELEMENT) operand_reg <= operand;
     if ((state_reg == STATE_ADD) & ~minmax & (wait_reg == ADD_LATENCY)) accumulator_reg <= sum;
     if ((state_reg == STATE_ADD) & minmax & (wait_reg == 3'd0)) accumulator_reg <= chosen;
+    if (quiet_empty) accumulator_reg <= dest_canonical;
   end
 
   assign s_uop_ready = (state_reg == STATE_IDLE);

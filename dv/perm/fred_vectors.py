@@ -25,10 +25,28 @@ def vlmax(sew, lmul):
     return elements << lmul if lmul <= 3 else elements >> (8 - lmul)
 
 
+EXPONENT_BITS = {16: 5, 32: 8, 64: 11}
+
+
+def quiet_empty(width, value):
+    """An unordered sum with no active element: a NaN in vs1[0] becomes the
+    canonical NaN, and a signaling one raises NV, as Spike does."""
+    exponent = EXPONENT_BITS[width]
+    fraction = width - 1 - exponent
+    is_nan = (value >> fraction) & ((1 << exponent) - 1) == (1 << exponent) - 1 and value & ((1 << fraction) - 1)
+    if not is_nan:
+        return value, 0
+    signaling = not (value >> (fraction - 1)) & 1
+    canonical = ((1 << (exponent + 1)) - 1) << (fraction - 1)
+    return canonical, 0x10 if signaling else 0
+
+
 def reduce(op, sew, rm, vs1, elements, active):
     wide = op >= 4
     width = 2 * sew if wide else sew
     acc, flags = vs1, 0
+    if op in (0, 4) and elements and not any(active):
+        return quiet_empty(width, vs1)
     for value, on in zip(elements, active):
         if not on:
             continue
