@@ -329,6 +329,12 @@ module bv_lane #(
       end else if (src == `BV_WSRC_PM) begin
         wr_data[wb*64+:64] = pmw_cmd[`BV_LCW_DATA];
         wr_mask[wb*64+:64] = expand_bytes(pmw_cmd[`BV_LCW_STRB]);
+        // a permute write over the old register keeps its bytes outside the strobes
+        if (wr_old_en[wb]) begin
+          wr_data[wb*64+:64] = (pmw_cmd[`BV_LCW_DATA] & expand_bytes(pmw_cmd[`BV_LCW_STRB])) |
+                               (late_old & ~expand_bytes(pmw_cmd[`BV_LCW_STRB]));
+          wr_mask[wb*64+:64] = {64{1'b1}};
+        end
       end else if (src == `BV_WSRC_DIV) begin
         wr_data[wb*64+:64] = div_data;
       end else if (src == `BV_WSRC_FDIV) begin

@@ -49,6 +49,9 @@ module bv_lane_seq (
     input  wire [                         255:0] s_pm_wr_data,
     input  wire [                          31:0] s_pm_wr_strb,
     input  wire                                  s_pm_wr_final,
+    input  wire                                  s_pm_wr_old,
+    input  wire [                           5:0] s_pm_wr_old_preg,
+    input  wire                                  s_pm_wr_late,
     output wire [          `BV_LANE_CLASSES-1:0] m_rdone_valid,
     output wire [        `BV_LANE_CLASSES*5-1:0] m_rdone_rob,
     output wire [          `BV_LANE_CLASSES-1:0] m_done_valid,
@@ -117,8 +120,17 @@ module bv_lane_seq (
   wire [3:0] rd_taken1 = rd_busy_reg[4+:4] | (stage_rd_any & ~rd_guard_reg[4+:4]);
   wire [3:0] wr_taken3 = wr_busy_reg[CW_LAT*4+:4] | (stage_wr_banks & ~wr_hold_reg);
 
+  // A write with old set keeps the old register's bytes where its strobes are clear. The lanes
+  // read the old word one cycle before the write, so that read is reserved at offset 2 beside
+  // the write at offset 3.
+  wire [1:0] pm_old_bank = s_pm_wr_old_preg[1:0] + s_pm_wr_group;
+  wire [3:0] rd_taken2 = rd_busy_reg[8+:4] | (stage_rd_any & ~rd_guard_reg[8+:4]);
+  wire pm_old_free = ~s_pm_wr_old | (~rd_taken2[pm_old_bank] &
+      ~stale(wr_busy_reg[8+:4], wr_addr_reg[8*6+:24], pm_old_bank, s_pm_wr_old_preg));
+
   wire ld_wr_free = ~wr_taken3[ld_wr_bank];
-  wire pm_wr_free = ~wr_taken3[pm_wr_bank] & ~(s_ld_wr_valid & (ld_wr_bank == pm_wr_bank));
+  wire pm_wr_free = ~wr_taken3[pm_wr_bank] & ~(s_ld_wr_valid & (ld_wr_bank == pm_wr_bank)) &
+                    pm_old_free;
   wire ld_wr_go = s_ld_wr_valid & ld_wr_free & ~rst;
   wire pm_wr_go = s_pm_wr_valid & pm_wr_free & ~rst;
 
@@ -145,15 +157,18 @@ module bv_lane_seq (
       (pm_rd_banks[2] & stale(wr_next_en, wr_next_addr, 2'd2, s_pm_rd_preg)) |
       (pm_rd_banks[3] & stale(wr_next_en, wr_next_addr, 2'd3, s_pm_rd_preg)));
 
+  // The permute port is served first. Its reads are few and sit on the path of the scalar
+  // results, while the load and store streams recover a refused read within a few cycles.
   wire [3:0] rd_busy1 = rd_taken1;
-  wire ld_rd_free = s_ld_rd_zero | ~rd_busy1[ld_rd_bank];
-  wire ld_rd_go = s_ld_rd_valid & ld_rd_free & ld_rd_clear & ~rst;
-  wire [3:0] rd_busy2 = rd_busy1 | ((ld_rd_go & ~s_ld_rd_zero) ? (4'd1 << ld_rd_bank) : 4'd0);
-  wire st_rd_free = s_st_rd_zero | ~rd_busy2[st_rd_bank];
-  wire st_rd_go = s_st_rd_valid & st_rd_free & st_rd_clear & ~rst;
-  wire [3:0] rd_busy3 = rd_busy2 | ((st_rd_go & ~s_st_rd_zero) ? (4'd1 << st_rd_bank) : 4'd0);
-  wire pm_rd_free = s_pm_rd_zero | ~|(rd_busy3 & pm_rd_banks);
+  wire pm_rd_free = s_pm_rd_zero | ~|(rd_busy1 & pm_rd_banks);
   wire pm_rd_go = s_pm_rd_valid & pm_rd_free & pm_rd_clear & ~rst;
+  wire [3:0] rd_busy2 = rd_busy1 | ((pm_rd_go & ~s_pm_rd_zero) ? pm_rd_banks : 4'd0);
+  wire ld_rd_free = s_ld_rd_zero | ~rd_busy2[ld_rd_bank];
+  wire ld_rd_go = s_ld_rd_valid & ld_rd_free & ld_rd_clear & ~rst;
+  wire [3:0] rd_busy3 = rd_busy2 | ((ld_rd_go & ~s_ld_rd_zero) ? (4'd1 << ld_rd_bank) : 4'd0);
+  wire st_rd_free = s_st_rd_zero | ~rd_busy3[st_rd_bank];
+  wire st_rd_go = s_st_rd_valid & st_rd_free & st_rd_clear & ~rst;
+  wire [3:0] rd_busy4 = rd_busy3 | ((st_rd_go & ~s_st_rd_zero) ? (4'd1 << st_rd_bank) : 4'd0);
 
   assign s_ld_wr_ready = ld_wr_free & ~rst;
   assign s_pm_wr_ready = pm_wr_free & ~rst;
@@ -169,7 +184,8 @@ module bv_lane_seq (
                                   (s_pm_wr_valid ? (4'd1 << pm_wr_bank) : 4'd0);
   wire [3:0] rd_refused = ((s_ld_rd_valid & ~s_ld_rd_zero & ~ld_rd_go) ? (4'd1 << ld_rd_bank) : 4'd0) |
                           ((s_st_rd_valid & ~s_st_rd_zero & ~st_rd_go) ? (4'd1 << st_rd_bank) : 4'd0) |
-                          ((s_pm_rd_valid & ~s_pm_rd_zero & ~pm_rd_go) ? pm_rd_banks : 4'd0);
+                          ((s_pm_rd_valid & ~s_pm_rd_zero & ~pm_rd_go) ? pm_rd_banks : 4'd0) |
+                          ((s_pm_wr_valid & s_pm_wr_old & ~pm_wr_go) ? (4'd1 << pm_old_bank) : 4'd0);
   wire [3:0] wr_refused = ((s_ld_wr_valid & ~ld_wr_go) ? (4'd1 << ld_wr_bank) : 4'd0) |
                           ((s_pm_wr_valid & ~pm_wr_go) ? (4'd1 << pm_wr_bank) : 4'd0);
 
@@ -713,6 +729,12 @@ module bv_lane_seq (
       add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_pm_wr_preg;
       add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_PM;
       add_wr_wake[entry] = add_wr_wake[entry] | s_pm_wr_final;
+      add_wr_old_en[entry] = s_pm_wr_old;
+      add_wr_old_bank[entry*2+:2] = s_pm_wr_old ? pm_old_bank : 2'd0;
+    end
+    if (pm_wr_go && s_pm_wr_old) begin
+      add_rd_en[8+pm_old_bank] = 1'b1;
+      add_rd_addr[(8+pm_old_bank)*6+:6] = add_rd_addr[(8+pm_old_bank)*6+:6] | s_pm_wr_old_preg;
     end
     if (ld_rd_go && !s_ld_rd_zero) begin
       add_rd_en[4+ld_rd_bank] = 1'b1;
@@ -776,9 +798,11 @@ module bv_lane_seq (
   // checker reads them.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0] ahead_next_banks = ahead_taken & ~ahead_blocked;
-  wire [3:0] central_next_banks = rd_busy3 & ~rd_busy1 |
-                                  ((pm_rd_go & ~s_pm_rd_zero) ? pm_rd_banks : 4'd0);
+  wire [3:0] central_next_banks = rd_busy4 & ~rd_busy1;
   wire [3:0] placed_next_banks = take_rd_en[4+:4] | take_rd_en[H*4+4+:4] | take_rd_en[2*H*4+4+:4];
+  wire [3:0] central_second_banks = (pm_wr_go & s_pm_wr_old) ? (4'd1 << pm_old_bank) : 4'd0;
+  wire [3:0] placed_second_banks = take_rd_en[8+:4] | take_rd_en[H*4+8+:4] |
+                                   take_rd_en[2*H*4+8+:4];
   wire [3:0] central_write_banks = (ld_wr_go ? (4'd1 << ld_wr_bank) : 4'd0) |
                                    (pm_wr_go ? (4'd1 << pm_wr_bank) : 4'd0);
   wire [3:0] divider_write_banks = (divider_grant[0] ? (4'd1 << divider_request_bank[1:0]) : 4'd0) |
@@ -1125,9 +1149,20 @@ module bv_lane_seq (
   assign m_pm_rd_data  = crd_data[512+:256];
 
   // CENTRAL WRITE DATA
+  // A late write brings its data and strobes one cycle after the grant, straight into the last
+  // stage, so that a result computed in that cycle still meets its slot.
   reg [287:0] ld_wr_reg[0:CW_LAT-2];
   reg [287:0] pm_wr_reg[0:CW_LAT-2];
+  reg pm_wr_late_reg;
   integer cw;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pm_wr_late_reg <= 1'b0;
+    end else begin
+      pm_wr_late_reg <= pm_wr_go & s_pm_wr_late;
+    end
+  end
 
   always @(posedge clk) begin
     ld_wr_reg[0] <= {s_ld_wr_strb, s_ld_wr_data};
@@ -1136,6 +1171,7 @@ module bv_lane_seq (
       ld_wr_reg[cw] <= ld_wr_reg[cw-1];
       pm_wr_reg[cw] <= pm_wr_reg[cw-1];
     end
+    if (pm_wr_late_reg) pm_wr_reg[CW_LAT-2] <= {s_pm_wr_strb, s_pm_wr_data};
   end
 
   // SKEW CHAIN

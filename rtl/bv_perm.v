@@ -25,6 +25,9 @@ module bv_perm (
     output wire [255:0] m_wr_data,
     output wire [31:0] m_wr_strb,
     output wire m_wr_final,
+    output wire m_wr_old,  // keep the old register's bytes outside the strobes
+    output wire [5:0] m_wr_old_preg,
+    output wire m_wr_late,  // data and strobes follow one cycle after the grant
     output wire m_result_valid,
     input wire m_result_ready,
     output wire [4:0] m_result_rob,
@@ -57,7 +60,6 @@ module bv_perm (
   // read phases
   localparam [1:0] PHASE_SRC1 = 2'd0;
   localparam [1:0] PHASE_BODY = 2'd1;
-  localparam [1:0] PHASE_OLD = 2'd2;
   localparam [1:0] PHASE_DONE = 2'd3;
 
   // reduction functions
@@ -130,12 +132,11 @@ module bv_perm (
   wire [10:0] in_vl = s_uop[`BV_UOP_VL];
   wire [2:0] in_groups = (in_vl == 11'd0) ? 3'd0 : {1'b0, in_vl[9:8]} + {2'b00, |in_vl[7:0]} +
                          {in_vl[10], 2'b00};
-  wire in_has_dest = (s_uop[`BV_UOP_NREG] != 4'd0);
   reg [1:0] in_phase;
   always @(*) begin
     case (in_op)
       OP_REDUCE: in_phase = PHASE_BODY;
-      OP_MOVE_IN: in_phase = in_has_dest ? PHASE_OLD : PHASE_DONE;
+      OP_MOVE_IN: in_phase = PHASE_DONE;
       OP_COUNT, OP_FIRST: in_phase = (in_groups == 3'd0) ? PHASE_DONE : PHASE_BODY;
       default: in_phase = PHASE_BODY;
     endcase
@@ -188,12 +189,11 @@ module bv_perm (
   wire view_mask_loaded = ~fresh & mask_loaded_reg;
   wire [2:0] view_lmul = view_uop[`BV_UOP_LMUL];
   wire view_masked = ~view_uop[`BV_VM];
-  wire view_has_dest = (view_uop[`BV_UOP_NREG] != 4'd0);
   wire view_killed = s_kill & s_kill_mask[view_uop[`BV_UOP_ROB]];
   wire [4:0] view_last_src2 = (view_lmul == `BV_LMUL_2) ? 5'd1 : (view_lmul == `BV_LMUL_4) ? 5'd3 :
                               (view_lmul == `BV_LMUL_8) ? 5'd7 : 5'd0;
 
-  // A reduction reads v0 and each vs2 register whole.
+  // A reduction reads each vs2 register whole, and v0 whole only where its mask bits pass group 0.
   wire red_need_mask = view_masked & ~view_mask_loaded;
 
   // Kinds used in a body group of each operation.
@@ -213,8 +213,6 @@ module bv_perm (
   always @(*) begin
     if (view_phase == PHASE_SRC1) begin
       kind = KIND_SRC1;
-    end else if (view_phase == PHASE_OLD) begin
-      kind = KIND_OLD;
     end else if ((view_sub == KIND_MASK) & ~body_kinds[0]) begin
       kind = body_kinds[1] ? KIND_SRC1 : body_kinds[2] ? KIND_SRC2 : KIND_OLD;
     end else if ((view_sub == KIND_SRC1) & ~body_kinds[1]) begin
@@ -252,7 +250,7 @@ module bv_perm (
       end
       default: begin
         rd_preg  = pold;
-        rd_group = (view_phase == PHASE_OLD) ? 2'd0 : body_group;
+        rd_group = body_group;
         rd_zero  = tag_entry(view_uop[`BV_UOP_ZOLD], 3'd0);
       end
     endcase
@@ -285,8 +283,9 @@ module bv_perm (
   wire reading = (fresh ? core_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
   wire core_rd_valid = reading & room & tag_room & ~view_killed;
   wire rd_fire = core_rd_valid & m_rd_ready;
-  wire core_rd_whole = ((view_phase == PHASE_OLD) & (view_index != 5'd0)) |
-                       ((view_op == OP_REDUCE) & ((kind == KIND_MASK) | (kind == KIND_SRC2)));
+  wire view_wide = (view_lmul == `BV_LMUL_4) | (view_lmul == `BV_LMUL_8);
+  wire core_rd_whole = (view_op == OP_REDUCE) &
+                       (((kind == KIND_MASK) & view_wide) | (kind == KIND_SRC2));
 
   // next read position
   reg [1:0] phase_next;
@@ -303,12 +302,7 @@ module bv_perm (
     case (view_phase)
       // vs1 of a reduction goes between the first vs2 register and the rest
       PHASE_SRC1: begin
-        if (view_last_src2 != 5'd0) begin
-          phase_next = PHASE_BODY;
-        end else begin
-          index_next = 5'd0;
-          phase_next = view_has_dest ? PHASE_OLD : PHASE_DONE;
-        end
+        phase_next = (view_last_src2 != 5'd0) ? PHASE_BODY : PHASE_DONE;
       end
       PHASE_BODY: begin
         if (kind == KIND_MASK) begin
@@ -322,19 +316,13 @@ module bv_perm (
             phase_next = PHASE_SRC1;
           end else if (view_index == body_last) begin
             index_next = 5'd0;
-            phase_next = ((view_op == OP_REDUCE) & view_has_dest) ? PHASE_OLD : PHASE_DONE;
+            phase_next = PHASE_DONE;
           end else begin
             index_next = view_index + 5'd1;
           end
         end else begin
           sub_next = KIND_OLD;
         end
-      end
-      PHASE_OLD: begin
-        if (view_index != 5'd0) begin
-          phase_next = PHASE_DONE;
-        end
-        index_next = 5'd1;
       end
       default: begin
         phase_next = PHASE_DONE;
@@ -482,6 +470,7 @@ module bv_perm (
   wire [1023:0] whole_data = {s_rd_upper, s_rd_data};
   wire red_op = (op_reg == OP_REDUCE);
   wire folded;  // every vs2 register has been folded
+  wire fold_next;  // the result is ready in the next cycle
   wire [63:0] reduced;
   bv_perm_reduce u_reduce (
       .clk             (clk),
@@ -505,18 +494,12 @@ module bv_perm (
       .s_register_last (resp_index_reg == last_src2),
       .s_register      (whole_data),
       .m_done          (folded),
+      .m_done_next     (fold_next),
       .m_value         (reduced)
   );
 
   // OLD GROUPS
-  // Mask results take their old groups one at a time through the buffer. A reduction or a move
-  // in reads group 0 of the old destination alone and then the whole register into a register,
-  // and writes its groups from there. Group 0 is read alone because a single bank is found free
-  // sooner than four, and only group 0 stands between the result and its first write.
-  wire whole_old = (op_reg == OP_REDUCE) | (op_reg == OP_MOVE_IN);
-  reg [1023:0] old_whole_reg;
-  reg [3:0] old_have_reg;  // groups of the old destination held
-  reg [2:0] old_left_reg;  // groups still to merge
+  // Mask results take their old groups one at a time through the buffer.
   bv_fifo #(
       .WIDTH  (256),
       .DEPTH  (8),
@@ -524,7 +507,7 @@ module bv_perm (
   ) u_old (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(resp_old & ~whole_old & ~old_direct),
+      .s_valid(resp_old & ~old_direct),
       .s_ready(old_ready),
       .s_data (s_rd_data),
       .m_valid(old_valid),
@@ -535,6 +518,23 @@ module bv_perm (
 
   // MERGE WITH THE OLD DESTINATION
   reg [1:0] write_group_reg;
+  wire [255:0] old_group = old_valid ? old_data : s_rd_data;
+  wire [255:0] merged = (new_data[255:0] & new_data[511:256]) | (old_group & ~new_data[511:256]);
+
+  // An old group that arrives with nothing queued ahead of it bypasses its buffer, and a merged
+  // group bypasses the write buffer when that is empty.
+  wire element_op = (op_reg == OP_REDUCE) | (op_reg == OP_MOVE_IN);
+  wire old_present = old_valid | resp_old;
+  assign combine = busy_reg & ~element_op & old_present & new_valid & ~killed_reg & write_ready;
+  assign old_direct = combine & ~old_valid;
+  wire write_direct = combine & ~write_valid & m_wr_ready;
+
+  // ELEMENT WRITES
+  // A reduction or a move in writes element 0 and keeps the rest of the old destination, which
+  // the lanes read for each write, so the old register never crosses the port. Groups 1 to 3
+  // go first and group 0 last. The copies wait for the source reads, whose banks they would
+  // otherwise take. The group 0 slot of a reduction is asked for in the cycle before
+  // its result is ready, and the data follows the grant by one cycle.
   wire [63:0] scalar = uop_reg[`BV_UOP_SCALAR];
   wire fp_move = (funct3 == `BV_OPFVF);
   reg [63:0] move_value;
@@ -548,32 +548,23 @@ module bv_perm (
   wire [63:0] element0_enable = (element0_width == 3'd0) ? 64'hff :
                                 (element0_width == 3'd1) ? 64'hffff :
                                 (element0_width == 3'd2) ? 64'hffffffff : {64{1'b1}};
-  wire element0_write = (write_group_reg == 2'd0) & (vstart < vl);
+  wire [7:0] element0_bytes = (element0_width == 3'd0) ? 8'h01 : (element0_width == 3'd1) ? 8'h03 :
+                              (element0_width == 3'd2) ? 8'h0f : 8'hff;
+  wire element0_write = (vstart < vl);
+  wire old_zero = tag_entry(uop_reg[`BV_UOP_ZOLD], 3'd0);
 
-  wire [255:0] old_group = whole_old ? old_whole_reg[256*write_group_reg+:256] :
-                           old_valid ? old_data : s_rd_data;
-  reg combine_ready;
-  reg [255:0] merged;
-  always @(*) begin
-    case (op_reg)
-      OP_SET, OP_LOGIC: combine_ready = new_valid;
-      OP_REDUCE: combine_ready = folded | (write_group_reg != 2'd0);
-      default: combine_ready = 1'b1;
-    endcase
-    merged = old_group;
-    if ((op_reg == OP_SET) | (op_reg == OP_LOGIC)) begin
-      merged = (new_data[255:0] & new_data[511:256]) | (old_group & ~new_data[511:256]);
-    end else if (element0_write) begin
-      merged[63:0] = (element0_value & element0_enable) | (old_group[63:0] & ~element0_enable);
-    end
-  end
-  // An old group that arrives with nothing queued ahead of it bypasses its buffer, and a merged
-  // group bypasses the write buffer when that is empty, to keep vredsum inside its latency target.
-  wire old_present = whole_old ? (old_left_reg != 3'd0) & old_have_reg[write_group_reg] :
-                                 (old_valid | resp_old);
-  assign combine = busy_reg & old_present & combine_ready & ~killed_reg & write_ready;
-  assign old_direct = combine & ~whole_old & ~old_valid;
-  wire write_direct = combine & ~write_valid & m_wr_ready;
+  reg late_reg;  // a late group 0 write was granted in the last cycle
+  wire element_group0 = (write_group_reg == 2'd0);
+  wire element_result = element_group0 | late_reg;
+  wire element_ready = element_group0 ? (op_reg == OP_MOVE_IN) | folded | fold_next :
+                                        (phase_reg == PHASE_DONE);
+  wire element_valid = busy_reg & element_op & has_dest & ~killed_reg & ~cur_killed &
+                       (writes_reg != 3'd4) & element_ready;
+  wire element_late = (op_reg == OP_REDUCE) & element_group0 & ~folded;
+  wire element0_now = element_result & element0_write;
+  wire [255:0] element_data = {192'd0, element0_now ? element0_value & element0_enable : 64'd0};
+  wire [31:0] element_strb = old_zero ? {32{1'b1}} :
+                             element0_now ? {24'd0, element0_bytes} : 32'd0;
 
   // WRITE PORT
   bv_fifo #(
@@ -591,10 +582,17 @@ module bv_perm (
       .m_data (write_entry),
       .m_count(write_count)
   );
-  wire core_wr_valid = (write_valid | combine) & ~killed_reg & ~cur_killed;
+  wire mask_wr_valid = (write_valid | combine) & ~killed_reg & ~cur_killed;
+  wire core_wr_valid = mask_wr_valid | element_valid;
   wire [5:0] core_wr_preg = list_entry(uop_reg[`BV_UOP_PD], 3'd0);
-  wire [1:0] core_wr_group = write_valid ? write_entry[257:256] : write_group_reg;
-  wire [255:0] core_wr_data = write_valid ? write_entry[255:0] : merged;
+  wire [1:0] core_wr_group = element_op ? write_group_reg :
+                             write_valid ? write_entry[257:256] : write_group_reg;
+  wire [255:0] core_wr_data = (element_op | late_reg) ? element_data :
+                              write_valid ? write_entry[255:0] : merged;
+  wire [31:0] core_wr_strb = (element_op | late_reg) ? element_strb : {32{1'b1}};
+  wire core_wr_old = element_op & ~old_zero;
+  wire [5:0] core_wr_old_preg = list_entry(uop_reg[`BV_UOP_POLD], 3'd0);
+  wire core_wr_late = element_op & element_late;
   wire wr_fire = core_wr_valid & m_wr_ready;
 
   // SCALAR RESULT
@@ -613,6 +611,9 @@ module bv_perm (
                        has_dest;
   wire writes_done = ~writes_needed | (writes_reg == 3'd4);
   wire result_done = ~need_result | result_sent_reg;
+  // The lanes read the old destination of an element write up to five cycles after its grant.
+  // Reads-done may come before that, because the old register is released only with this
+  // micro-op, after its done.
   wire rdone_now = busy_reg & ~killed_reg & reads_done & ~rdone_sent_reg & ~cur_killed;
   wire done_now = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_now) & writes_done &
                   result_done & ~cur_killed;
@@ -637,8 +638,7 @@ module bv_perm (
       found_reg <= 1'b0;
       count_reg <= 11'd0;
       first_reg <= 11'd0;
-      old_left_reg <= 3'd0;
-      old_have_reg <= 4'd0;
+      late_reg <= 1'b0;
       result_valid_reg <= 1'b0;
       result_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
@@ -662,9 +662,7 @@ module bv_perm (
         found_reg <= 1'b0;
         count_reg <= 11'd0;
         first_reg <= {11{1'b1}};
-        old_left_reg <= 3'd4;
-        old_have_reg <= 4'd0;
-        write_group_reg <= 2'd0;
+        write_group_reg <= {1'b0, (in_op == OP_REDUCE) | (in_op == OP_MOVE_IN)};
         writes_reg <= 3'd0;
         result_valid_reg <= 1'b0;
         result_sent_reg <= 1'b0;
@@ -678,14 +676,9 @@ module bv_perm (
             first_reg <= {1'b0, resp_index_reg[1:0], lowest_index};
           end
         end
-        if (resp_old & whole_old) begin
-          old_have_reg <= old_have_reg[0] ? 4'hf : 4'h1;
-        end
-        if (combine & whole_old) begin
-          old_left_reg <= old_left_reg - 3'd1;
-        end
-        if (combine) write_group_reg <= write_group_reg + 2'd1;
+        if (combine | (element_op & wr_fire)) write_group_reg <= write_group_reg + 2'd1;
         if (wr_fire) writes_reg <= writes_reg + 3'd1;
+
       end
 
       // scalar result
@@ -697,6 +690,7 @@ module bv_perm (
         result_valid_reg <= 1'b0;
         result_sent_reg  <= 1'b1;
       end
+      late_reg <= wr_fire & core_wr_late;
       if (rdone_now) rdone_sent_reg <= 1'b1;
       if (done_now) begin
         busy_reg <= 1'b0;
@@ -722,12 +716,6 @@ module bv_perm (
       red_reg <= in_red;
       widen_reg <= in_widen;
       groups_reg <= in_groups;
-    end
-    if (resp_old & whole_old & ~old_have_reg[0]) begin
-      old_whole_reg[255:0] <= s_rd_data;
-    end
-    if (resp_old & whole_old & old_have_reg[0]) begin
-      old_whole_reg[1023:256] <= s_rd_upper;
     end
     if (busy_reg & (op_reg == OP_MOVE_OUT) & resp_src2) begin
       result_reg <= (funct3 == `BV_OPFVV) ? (box_element | ({64{1'b1}} << (7'd8 << sew))) :
@@ -838,7 +826,10 @@ module bv_perm (
   assign m_wr_preg = shuffle_busy ? shuffle_wr_preg : fred_busy ? fred_wr_preg : core_wr_preg;
   assign m_wr_group = shuffle_busy ? shuffle_wr_group : fred_busy ? fred_wr_group : core_wr_group;
   assign m_wr_data = shuffle_busy ? shuffle_wr_data : fred_busy ? fred_wr_data : core_wr_data;
-  assign m_wr_strb = {32{1'b1}};
+  assign m_wr_strb = (shuffle_busy | fred_busy) ? {32{1'b1}} : core_wr_strb;
+  assign m_wr_old = ~shuffle_busy & ~fred_busy & core_wr_old;
+  assign m_wr_old_preg = core_wr_old_preg;
+  assign m_wr_late = ~shuffle_busy & ~fred_busy & core_wr_late;
   assign m_wr_final = 1'b1;
   assign m_result_valid = result_valid_reg & ~cur_killed;
   assign m_result_rob = rob;

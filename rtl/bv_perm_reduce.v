@@ -23,6 +23,7 @@ module bv_perm_reduce (
     input  wire          s_register_last,
     input  wire [1023:0] s_register,
     output wire          m_done,
+    output wire          m_done_next,
     output wire [  63:0] m_value
 );
 
@@ -376,6 +377,7 @@ module bv_perm_reduce (
   end
 
   assign m_done  = done_reg;
+  assign m_done_next = accumulate & third_last_reg & ~done_reg;
   assign m_value = accumulator_reg ^ key64;
 
 endmodule

@@ -200,6 +200,9 @@ module bv_vpu #(
   wire [           255:0] pm_rf_wr_data;
   wire [            31:0] pm_rf_wr_strb;
   wire                    pm_rf_wr_final;
+  wire                    pm_rf_wr_old;
+  wire [             5:0] pm_rf_wr_old_preg;
+  wire                    pm_rf_wr_late;
 
   // LANE BUSES
   wire [`BV_LCMD_W*4-1:0] lane_cmd;
@@ -484,6 +487,9 @@ module bv_vpu #(
       .s_pm_wr_data      (pm_rf_wr_data),
       .s_pm_wr_strb      (pm_rf_wr_strb),
       .s_pm_wr_final     (pm_rf_wr_final),
+      .s_pm_wr_old       (pm_rf_wr_old),
+      .s_pm_wr_old_preg  (pm_rf_wr_old_preg),
+      .s_pm_wr_late      (pm_rf_wr_late),
       .m_rdone_valid     (seq_rdone_valid),
       .m_rdone_rob       (seq_rdone_rob),
       .m_done_valid      (seq_done_valid),
@@ -535,6 +541,9 @@ module bv_vpu #(
       .m_wr_data     (pm_rf_wr_data),
       .m_wr_strb     (pm_rf_wr_strb),
       .m_wr_final    (pm_rf_wr_final),
+      .m_wr_old      (pm_rf_wr_old),
+      .m_wr_old_preg (pm_rf_wr_old_preg),
+      .m_wr_late     (pm_rf_wr_late),
       .m_result_valid(pm_result_valid),
       .m_result_ready(pm_result_ready),
       .m_result_rob  (pm_result_rob),
