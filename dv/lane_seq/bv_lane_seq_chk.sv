@@ -17,6 +17,8 @@ module bv_lane_seq_chk #(
     input logic [    3:0] ahead_next,
     input logic [    3:0] central_next,
     input logic [    3:0] placed_next,
+    input logic [    3:0] central_second,
+    input logic [    3:0] placed_second,
     input logic [    3:0] central_write,
     input logic [    3:0] divider_write,
     input logic [    3:0] placed_write,
@@ -45,6 +47,10 @@ module bv_lane_seq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       (ahead_next & central_next) == '0 && (ahead_next & placed_next) == '0 &&
       (central_next & placed_next) == '0);
+  // An old-word read of a permute write, two cycles ahead, never meets a group-op placed in the
+  // same cycle.
+  a_second_reads_apart :
+  assert property (@(posedge clk) disable iff (rst) (central_second & placed_second) == '0);
   a_writes_apart :
   assert property (@(posedge clk) disable iff (rst)
       (central_write & divider_write) == '0 && (central_write & placed_write) == '0 &&
@@ -107,6 +113,8 @@ bind bv_lane_seq bv_lane_seq_chk u_chk (
     .ahead_next   (ahead_next_banks),
     .central_next (central_next_banks),
     .placed_next  (placed_next_banks),
+    .central_second(central_second_banks),
+    .placed_second(placed_second_banks),
     .central_write(central_write_banks),
     .divider_write(divider_write_banks),
     .placed_write (placed_write_banks),

@@ -9,6 +9,8 @@ module bv_perm_chk (
     input wire        m_wr_valid,
     input wire [31:0] m_wr_strb,
     input wire        m_wr_final,
+    input wire        m_wr_old,
+    input wire        m_wr_late,
     input wire        m_result_valid,
     input wire        m_result_ready,
     input wire [63:0] m_result_data,
@@ -18,8 +20,13 @@ module bv_perm_chk (
 );
 
   // WHOLE-GROUP WRITES
+  // Only a write over the old register may leave bytes out, and a late write sends its strobes
+  // with its data one cycle after the grant.
+  a_final :
+  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> m_wr_final);
   a_full_group :
-  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> m_wr_final && (&m_wr_strb));
+  assert property (@(posedge clk) disable iff (rst) m_wr_valid && !m_wr_old && !m_wr_late |->
+      (&m_wr_strb));
 
   // NOTHING MOVES WHILE IDLE
   // The first read of a micro-op leaves in the cycle it is accepted.

@@ -46,6 +46,9 @@ module tb_perm;
   wire [        255:0] m_wr_data;
   wire [         31:0] m_wr_strb;
   wire                 m_wr_final;
+  wire                 m_wr_old;
+  wire [          5:0] m_wr_old_preg;
+  wire                 m_wr_late;
   wire                 m_result_valid;
   reg                  m_result_ready;
   wire [          4:0] m_result_rob;
@@ -83,6 +86,9 @@ module tb_perm;
       .m_wr_data     (m_wr_data),
       .m_wr_strb     (m_wr_strb),
       .m_wr_final    (m_wr_final),
+      .m_wr_old      (m_wr_old),
+      .m_wr_old_preg (m_wr_old_preg),
+      .m_wr_late     (m_wr_late),
       .m_result_valid(m_result_valid),
       .m_result_ready(m_result_ready),
       .m_result_rob  (m_result_rob),
@@ -820,10 +826,26 @@ module tb_perm;
   endtask
 
   // PORT MONITORS
+  // A write over the old register keeps the old bytes of the named register outside the
+  // strobes, as the lanes do. A late write takes its data and strobes in the next cycle.
   bit active = 0;
+  bit late_pending = 0;
+  bit late_over_old;
+  int late_index;
+  logic [255:0] late_old;
+
+  function automatic logic [255:0] strobe_bits(logic [31:0] strb);
+    for (int b = 0; b < 256; b++) strobe_bits[b] = strb[b/8];
+  endfunction
 
   always @(posedge clk) begin
     if (!rst) begin
+      if (late_pending) begin
+        if (!late_over_old && m_wr_strb !== '1) fail("partial late group write");
+        seen_vd[256*late_index+:256] = (m_wr_data & strobe_bits(m_wr_strb)) |
+                                       (late_old & ~strobe_bits(m_wr_strb));
+        late_pending = 0;
+      end
       if (m_wr_valid && m_wr_ready) begin
         if (!active || killed) begin
           fail($sformatf("write of preg %0d with no live micro-op", m_wr_preg));
@@ -836,8 +858,23 @@ module tb_perm;
             if (writes_seen[r][m_wr_group] != 0)
               fail($sformatf("register %0d group %0d written twice", r, m_wr_group));
             writes_seen[r][m_wr_group]++;
-            if (!m_wr_final || m_wr_strb !== '1) fail("partial or non-final group write");
-            seen_vd[1024*r+256*m_wr_group+:256] = m_wr_data;
+            if (!m_wr_final) fail("non-final group write");
+            if (m_wr_old && (zold_group[r] || m_wr_old_preg != pold_group[r]))
+              fail($sformatf("write over old preg %0d, old destination %0d", m_wr_old_preg,
+                             pold_group[r]));
+            if (!m_wr_old && !m_wr_late && m_wr_strb !== '1) fail("partial group write");
+            if (m_wr_late) begin
+              late_pending = 1;
+              late_index = 4 * r + m_wr_group;
+              late_over_old = m_wr_old;
+              late_old = m_wr_old ? regs[m_wr_old_preg][256*m_wr_group+:256] : 256'd0;
+            end else if (m_wr_old) begin
+              seen_vd[1024*r+256*m_wr_group+:256] =
+                  (m_wr_data & strobe_bits(m_wr_strb)) |
+                  (regs[m_wr_old_preg][256*m_wr_group+:256] & ~strobe_bits(m_wr_strb));
+            end else begin
+              seen_vd[1024*r+256*m_wr_group+:256] = m_wr_data;
+            end
             if (m_wr_group == 0 && r == 0) group0_cycle = cycle - start_cycle;
             if (r == dests - 1 && m_wr_group == 3) last_write_cycle = cycle - start_cycle;
           end
