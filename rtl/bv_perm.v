@@ -518,6 +518,7 @@ module bv_perm (
 
   // MERGE WITH THE OLD DESTINATION
   reg [1:0] write_group_reg;
+  reg [2:0] writes_reg;
   wire [255:0] old_group = old_valid ? old_data : s_rd_data;
   wire [255:0] merged = (new_data[255:0] & new_data[511:256]) | (old_group & ~new_data[511:256]);
 
@@ -604,7 +605,6 @@ module bv_perm (
   wire need_result = (op_reg == OP_MOVE_OUT) | (op_reg == OP_COUNT) | (op_reg == OP_FIRST);
 
   // COMPLETION
-  reg [2:0] writes_reg;
   reg rdone_sent_reg;
   wire reads_done = (phase_reg == PHASE_DONE) & ~tag_valid & ~core_resp_valid;
   wire writes_needed = (op_reg != OP_MOVE_OUT) & (op_reg != OP_COUNT) & (op_reg != OP_FIRST) &
