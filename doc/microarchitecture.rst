@@ -281,6 +281,27 @@ The load and permute units write through the sequencer (``wr``: preg, group,
 set is the last write of that group, and the sequencer then announces it to
 the scoreboard. Each group of a fresh register is announced exactly once.
 
+The permute write port has two more options:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``old``, ``old_preg``
+     - The bytes outside the strobes are taken from the same group of
+       ``old_preg`` instead of being left as they were. Each lane reads the
+       old word one cycle before its write, so the grant also needs the old
+       word's bank free for a read two cycles ahead, and a refusal holds that
+       bank against new group-ops as a refused read does.
+   * - ``late``
+     - The data and strobes come one cycle after the grant instead of with
+       it. The unit must not ask for another write in that cycle.
+
+When two central requests want the same bank, the permute port's read is
+served first, then the load port's and then the store port's. A load write
+still goes before a permute write to the same bank.
+
 Completion events
 ~~~~~~~~~~~~~~~~~
 
@@ -1026,12 +1047,10 @@ ports, and only the one holding the micro-op drives them:
 
 Integer reductions fold in the core engine (``bv_perm_reduce``) instead of
 in the lanes, which keeps the lane slots free. The engine reads v0 (when
-masked) and the first vs2 register whole, then vs1, the other vs2 registers
-(whole), group 0 of the old destination and last the whole old destination.
-Group 0 is read alone first because one bank is found free sooner than four
-under other traffic, and only that group stands before the result's write.
-vmv.s.x and vfmv.s.f read the old destination the same way. The tree takes
-one vs2 register a cycle in four registered stages:
+masked), the first vs2 register whole, then vs1 and the other vs2 registers
+(whole). v0 is read whole only at LMUL 4 and 8, because below that its mask
+bits all lie in group 0. The tree takes one vs2 register a cycle in four
+registered stages:
 
 #. leaves and one level of two-input nodes, straight from the read port;
 #. one level of four-input nodes;
@@ -1049,14 +1068,30 @@ operators as ripple chains. The element enables of a register (body and v0
 bits) are prepared in the cycle before it arrives, and the reduction function
 is decoded into registers long before, so neither sits on the tree path. The
 first register waits in the fourth stage until vs1 has arrived, which happens
-only when the read of vs1 was delayed. The result is merged into group 0 of
-the old destination and written first, then groups 1 to 3.
+only when the read of vs1 was delayed.
 
-At LMUL 1 unmasked, group 0 of vd is written in lane 0 12 cycles after the
-micro-op leaves the permute queue (``top_perf_scalar_issue``): the vs2 read
-is granted in the issue cycle, its words arrive 5 cycles later, the four
-stages take 4 cycles and the write reaches lane 0 3 cycles after its grant.
-A masked reduction reads v0 first and takes one cycle more.
+The old destination never crosses the port. A reduction, vmv.s.x and
+vfmv.s.f write groups 1 to 3 as copies of the old destination (``old`` set,
+no strobes) once their source reads are out, so that the copies do not take
+the banks of those reads. Group 0 goes last, with the strobes of element 0
+over the old group. A reduction asks for that slot with ``late`` in the cycle
+before its result is ready (the fourth stage's last fold). An old destination
+that reads as zero is written with zeros and full strobes instead. The old
+register is released only after the micro-op's done report, so the lanes'
+reads of it may follow the reads-done report.
+
+At LMUL 1 unmasked in an idle unit, the vs2 read is granted in the issue
+cycle and its words arrive 5 cycles later. The fourth stage's last fold
+comes 3 cycles after that, the late write is granted in that cycle, and it
+reaches lane 0 3 cycles after the grant. The last lane 0 word of vd then
+changes 12 cycles after the micro-op leaves the permute queue
+(``top_scalar_issue_alone``), and element 0 is written 11 cycles after it
+(``top_perf_scalar_issue``). With a gather on slow memory, two vfmacc.vv at
+e64 m8 and a store in flight, it takes 18 cycles
+(``top_scalar_issue_busy``). There the whole read of vs2 waits until group-op
+reads already placed have left all four banks, which takes 3 to 5 cycles.
+The copies then wait for free banks of the old destination, and the write of
+group 0 waits for a free read of the old group two cycles ahead.
 
 The shuffle engine builds one destination register at a time, in register
 order, in a 1024-bit assembly buffer. Dispatch renames every register of the
