@@ -1,11 +1,11 @@
-// Balanced reduction tree, cut at any level, or one level of four-input nodes.
+// Balanced reduction tree, cut at any level, or one level of three- or four-input nodes.
 `include "bv_defs.vh"
 
 module bv_perm_fold #(
     parameter WIDTH   = 64,
-    parameter LEAVES  = 4,   // a power of two
+    parameter LEAVES  = 4,   // a power of two, or a multiple of three for RADIX 3
     parameter OUTPUTS = 1,   // a power of two below LEAVES, the level the tree stops at
-    parameter RADIX   = 2    // 4: one level with LEAVES / 4 outputs
+    parameter RADIX   = 2    // 3 or 4: one level with LEAVES / RADIX outputs
 ) (
     input  wire [              4:0] s_select,  // one-hot: sum, and, or, xor, minimum
     input  wire [ LEAVES*WIDTH-1:0] s_leaves,
@@ -109,6 +109,37 @@ module bv_perm_fold #(
     end
   endfunction
 
+  // THREE-INPUT NODE
+  function [WIDTH-1:0] combine3;
+    input [4:0] select;
+    input [WIDTH-1:0] a;
+    input [WIDTH-1:0] b;
+    input [WIDTH-1:0] c;
+    reg [WIDTH-1:0] sum1;
+    reg [WIDTH-1:0] carry1;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [WIDTH-1:0] final_carries;  // the top carry leaves the word
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg b_a;  // b below a
+    reg c_a;
+    reg c_b;
+    reg [WIDTH-1:0] smallest;
+    begin
+      sum1 = a ^ b ^ c;
+      carry1 = {(a[WIDTH-2:0] & b[WIDTH-2:0]) | (a[WIDTH-2:0] & c[WIDTH-2:0]) |
+                (b[WIDTH-2:0] & c[WIDTH-2:0]), 1'b0};
+      final_carries = carries(sum1, carry1, 1'b0);
+      b_a = below(b, a);
+      c_a = below(c, a);
+      c_b = below(c, b);
+      smallest = ({WIDTH{~b_a & ~c_a}} & a) | ({WIDTH{b_a & ~c_b}} & b) |
+                 ({WIDTH{c_a & c_b}} & c);
+      combine3 = ({WIDTH{select[0]}} & (sum1 ^ carry1 ^ {final_carries[WIDTH-2:0], 1'b0})) |
+                 ({WIDTH{select[1]}} & (a & b & c)) | ({WIDTH{select[2]}} & (a | b | c)) |
+                 ({WIDTH{select[3]}} & (a ^ b ^ c)) | ({WIDTH{select[4]}} & smallest);
+    end
+  endfunction
+
   // unsigned left < right, when left + ~right + 1 carries nothing out of the top
   function below;
     input [WIDTH-1:0] left;
@@ -124,7 +155,16 @@ module bv_perm_fold #(
 
   genvar i;
   generate
-    if (RADIX == 4) begin : g_radix4
+    if (RADIX == 3) begin : g_radix3
+      for (i = 0; i < LEAVES / 3; i = i + 1) begin : g_node3
+        assign m_values[WIDTH*i+:WIDTH] = combine3(
+            s_select,
+            s_leaves[WIDTH*(3*i)+:WIDTH],
+            s_leaves[WIDTH*(3*i+1)+:WIDTH],
+            s_leaves[WIDTH*(3*i+2)+:WIDTH]
+        );
+      end
+    end else if (RADIX == 4) begin : g_radix4
       for (i = 0; i < LEAVES / 4; i = i + 1) begin : g_node4
         assign m_values[WIDTH*i+:WIDTH] = combine4(
             s_select,

@@ -190,16 +190,15 @@ module bv_perm_reduce (
       .m_values  (first64)
   );
 
-  reg [1023:0] first_reg;
+  // The 16- and 32-bit trees and the 64-bit trees of the next stage read separate registers,
+  // which halves the load on each register output on the longest path of the unit.
+  reg [1023:0] first_narrow_reg;  // SEW 8 and 16
+  reg [1023:0] first_wide_reg;  // SEW 32 and 64
   reg          first_valid_reg;
   reg          first_last_reg;
   always @(posedge clk) begin
-    case (s_sew)
-      `BV_SEW_8: first_reg <= first8;
-      `BV_SEW_16: first_reg <= first16;
-      `BV_SEW_32: first_reg <= first32;
-      default: first_reg <= {512'd0, first64};
-    endcase
+    first_narrow_reg <= (s_sew == `BV_SEW_8) ? first8 : first16;
+    first_wide_reg <= (s_sew == `BV_SEW_32) ? first32 : {512'd0, first64};
     first_last_reg <= s_register_last;
   end
 
@@ -215,7 +214,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_second8 (
       .s_select  (select_reg),
-      .s_leaves  (first_reg),
+      .s_leaves  (first_narrow_reg),
       .m_values  (second8)
   );
   bv_perm_fold #(
@@ -225,7 +224,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_second16 (
       .s_select  (select_reg),
-      .s_leaves  (first_reg),
+      .s_leaves  (first_narrow_reg),
       .m_values  (second16)
   );
   bv_perm_fold #(
@@ -235,7 +234,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_second32 (
       .s_select  (select_reg),
-      .s_leaves  (first_reg),
+      .s_leaves  (first_wide_reg),
       .m_values  (second32)
   );
   bv_perm_fold #(
@@ -245,7 +244,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_second64 (
       .s_select  (select_reg),
-      .s_leaves  (first_reg[511:0]),
+      .s_leaves  (first_wide_reg[511:0]),
       .m_values  (second64)
   );
 
@@ -340,12 +339,12 @@ module bv_perm_reduce (
   wire [63:0] accumulated;
   bv_perm_fold #(
       .WIDTH  (64),
-      .LEAVES (4),
+      .LEAVES (3),
       .OUTPUTS(1),
-      .RADIX  (4)
+      .RADIX  (3)
   ) u_accumulate (
       .s_select  (select_reg),
-      .s_leaves  ({identity_reg ^ key64, third_reg, accumulator_reg}),
+      .s_leaves  ({third_reg, accumulator_reg}),
       .m_values  (accumulated)
   );
 
