@@ -1055,14 +1055,17 @@ registered stages:
 #. leaves and one level of two-input nodes, straight from the read port;
 #. one level of four-input nodes;
 #. down to two values, extended to 64 bits;
-#. one four-input node over the two values, the accumulator and the
-   identity. The accumulator starts at vs1's element 0.
+#. one three-input node over the two values and the accumulator. The
+   accumulator starts at vs1's element 0.
 
-Each stage holds one tree per SEW and keeps the one for the micro-op's SEW.
+Each stage holds one tree per SEW and keeps the one for the micro-op's SEW,
+in one register for SEW 8 and 16 and another for SEW 32 and 64, so that each
+register output drives half the nodes.
 The trees and the accumulator work on keys, on which every min and max is an
 unsigned minimum: the top bit is inverted for vredmin and vredmax and every
 bit for vredmax and vredmaxu. A four-input node adds in carry-save form and
-takes its minimum from six compares made side by side. Sums and compares use
+takes its minimum from six compares made side by side, and a three-input node
+from three. Sums and compares use
 a written-out prefix carry network, because synthesis built the plain
 operators as ripple chains. The element enables of a register (body and v0
 bits) are prepared in the cycle before it arrives, and the reduction function

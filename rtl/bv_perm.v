@@ -678,7 +678,6 @@ module bv_perm (
         end
         if (combine | (element_op & wr_fire)) write_group_reg <= write_group_reg + 2'd1;
         if (wr_fire) writes_reg <= writes_reg + 3'd1;
-
       end
 
       // scalar result

@@ -191,7 +191,8 @@ module bv_perm_reduce (
   );
 
   // The 16- and 32-bit trees and the 64-bit trees of the next stage read separate registers,
-  // which halves the load on each register output on the longest path of the unit.
+  // which halves the load on each register output and the select in front of it. The second
+  // stage is split the same way.
   reg [1023:0] first_narrow_reg;  // SEW 8 and 16
   reg [1023:0] first_wide_reg;  // SEW 32 and 64
   reg          first_valid_reg;
@@ -248,16 +249,13 @@ module bv_perm_reduce (
       .m_values  (second64)
   );
 
-  reg [255:0] second_reg;
+  reg [255:0] second_narrow_reg;  // SEW 8 and 16
+  reg [255:0] second_wide_reg;  // SEW 32 and 64
   reg         second_valid_reg;
   reg         second_last_reg;
   always @(posedge clk) begin
-    case (s_sew)
-      `BV_SEW_8: second_reg <= second8;
-      `BV_SEW_16: second_reg <= second16;
-      `BV_SEW_32: second_reg <= second32;
-      default: second_reg <= {128'd0, second64};
-    endcase
+    second_narrow_reg <= (s_sew == `BV_SEW_8) ? second8 : second16;
+    second_wide_reg <= (s_sew == `BV_SEW_32) ? second32 : {128'd0, second64};
     second_last_reg <= first_last_reg;
   end
 
@@ -274,7 +272,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_quarter8 (
       .s_select  (select_reg),
-      .s_leaves  (second_reg),
+      .s_leaves  (second_narrow_reg),
       .m_values  (quarter8)
   );
   bv_perm_fold #(
@@ -293,7 +291,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_third16 (
       .s_select  (select_reg),
-      .s_leaves  (second_reg),
+      .s_leaves  (second_narrow_reg),
       .m_values  (third16)
   );
   bv_perm_fold #(
@@ -302,7 +300,7 @@ module bv_perm_reduce (
       .OUTPUTS(2)
   ) u_third32 (
       .s_select  (select_reg),
-      .s_leaves  (second_reg),
+      .s_leaves  (second_wide_reg),
       .m_values  (third32)
   );
 
@@ -325,7 +323,7 @@ module bv_perm_reduce (
           extend({32'd0, third16[31:0] ^ key32}, 3'd2, extend_signed_reg) ^ key64
         };
         `BV_SEW_32: third_reg <= third32;
-        default: third_reg <= second_reg[127:0];
+        default: third_reg <= second_wide_reg[127:0];
       endcase
       third_last_reg <= second_last_reg;
     end
