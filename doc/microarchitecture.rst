@@ -1091,10 +1091,10 @@ changes 12 cycles after the micro-op leaves the permute queue
 (``top_scalar_issue_alone``), and element 0 is written 11 cycles after it
 (``top_perf_scalar_issue``). With a gather on slow memory, two vfmacc.vv at
 e64 m8 and a store in flight, it takes 18 cycles
-(``top_scalar_issue_busy``). There the whole read of vs2 waits until group-op
-reads already placed have left all four banks, which takes 3 to 5 cycles.
-The copies then wait for free banks of the old destination, and the write of
-group 0 waits for a free read of the old group two cycles ahead.
+(``top_scalar_issue_busy``). There the whole read of vs2 waits 3 cycles
+until group-op reads already placed have left all four banks, and the write
+of group 0 then waits up to 3 cycles for a free read of the old group two
+cycles ahead.
 
 The shuffle engine builds one destination register at a time, in register
 order, in a 1024-bit assembly buffer. Dispatch renames every register of the
