@@ -23,6 +23,7 @@ module bv_perm_reduce (
     input  wire          s_register_last,
     input  wire [1023:0] s_register,
     output wire          m_done,
+    output wire          m_done_next,
     output wire [  63:0] m_value
 );
 
@@ -189,16 +190,16 @@ module bv_perm_reduce (
       .m_values  (first64)
   );
 
-  reg [1023:0] first_reg;
+  // The 16- and 32-bit trees and the 64-bit trees of the next stage read separate registers,
+  // which halves the load on each register output and the select in front of it. The second
+  // stage is split the same way.
+  reg [1023:0] first_narrow_reg;  // SEW 8 and 16
+  reg [1023:0] first_wide_reg;  // SEW 32 and 64
   reg          first_valid_reg;
   reg          first_last_reg;
   always @(posedge clk) begin
-    case (s_sew)
-      `BV_SEW_8: first_reg <= first8;
-      `BV_SEW_16: first_reg <= first16;
-      `BV_SEW_32: first_reg <= first32;
-      default: first_reg <= {512'd0, first64};
-    endcase
+    first_narrow_reg <= (s_sew == `BV_SEW_8) ? first8 : first16;
+    first_wide_reg <= (s_sew == `BV_SEW_32) ? first32 : {512'd0, first64};
     first_last_reg <= s_register_last;
   end
 
@@ -214,7 +215,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_second8 (
       .s_select  (select_reg),
-      .s_leaves  (first_reg),
+      .s_leaves  (first_narrow_reg),
       .m_values  (second8)
   );
   bv_perm_fold #(
@@ -224,7 +225,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_second16 (
       .s_select  (select_reg),
-      .s_leaves  (first_reg),
+      .s_leaves  (first_narrow_reg),
       .m_values  (second16)
   );
   bv_perm_fold #(
@@ -234,7 +235,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_second32 (
       .s_select  (select_reg),
-      .s_leaves  (first_reg),
+      .s_leaves  (first_wide_reg),
       .m_values  (second32)
   );
   bv_perm_fold #(
@@ -244,20 +245,17 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_second64 (
       .s_select  (select_reg),
-      .s_leaves  (first_reg[511:0]),
+      .s_leaves  (first_wide_reg[511:0]),
       .m_values  (second64)
   );
 
-  reg [255:0] second_reg;
+  reg [255:0] second_narrow_reg;  // SEW 8 and 16
+  reg [255:0] second_wide_reg;  // SEW 32 and 64
   reg         second_valid_reg;
   reg         second_last_reg;
   always @(posedge clk) begin
-    case (s_sew)
-      `BV_SEW_8: second_reg <= second8;
-      `BV_SEW_16: second_reg <= second16;
-      `BV_SEW_32: second_reg <= second32;
-      default: second_reg <= {128'd0, second64};
-    endcase
+    second_narrow_reg <= (s_sew == `BV_SEW_8) ? second8 : second16;
+    second_wide_reg <= (s_sew == `BV_SEW_32) ? second32 : {128'd0, second64};
     second_last_reg <= first_last_reg;
   end
 
@@ -274,7 +272,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_quarter8 (
       .s_select  (select_reg),
-      .s_leaves  (second_reg),
+      .s_leaves  (second_narrow_reg),
       .m_values  (quarter8)
   );
   bv_perm_fold #(
@@ -293,7 +291,7 @@ module bv_perm_reduce (
       .RADIX  (4)
   ) u_third16 (
       .s_select  (select_reg),
-      .s_leaves  (second_reg),
+      .s_leaves  (second_narrow_reg),
       .m_values  (third16)
   );
   bv_perm_fold #(
@@ -302,7 +300,7 @@ module bv_perm_reduce (
       .OUTPUTS(2)
   ) u_third32 (
       .s_select  (select_reg),
-      .s_leaves  (second_reg),
+      .s_leaves  (second_wide_reg),
       .m_values  (third32)
   );
 
@@ -325,7 +323,7 @@ module bv_perm_reduce (
           extend({32'd0, third16[31:0] ^ key32}, 3'd2, extend_signed_reg) ^ key64
         };
         `BV_SEW_32: third_reg <= third32;
-        default: third_reg <= second_reg[127:0];
+        default: third_reg <= second_wide_reg[127:0];
       endcase
       third_last_reg <= second_last_reg;
     end
@@ -339,12 +337,12 @@ module bv_perm_reduce (
   wire [63:0] accumulated;
   bv_perm_fold #(
       .WIDTH  (64),
-      .LEAVES (4),
+      .LEAVES (3),
       .OUTPUTS(1),
-      .RADIX  (4)
+      .RADIX  (3)
   ) u_accumulate (
       .s_select  (select_reg),
-      .s_leaves  ({identity_reg ^ key64, third_reg, accumulator_reg}),
+      .s_leaves  ({third_reg, accumulator_reg}),
       .m_values  (accumulated)
   );
 
@@ -376,6 +374,7 @@ module bv_perm_reduce (
   end
 
   assign m_done  = done_reg;
+  assign m_done_next = accumulate & third_last_reg & ~done_reg;
   assign m_value = accumulator_reg ^ key64;
 
 endmodule
