@@ -567,8 +567,8 @@ module bv_perm (
       .m_data (write_entry),
       .m_count(write_count)
   );
-  wire mask_wr_valid = (write_valid | combine) & ~killed_reg & ~cur_killed;
-  wire core_wr_valid = mask_wr_valid | element_valid;
+  wire merge_wr_valid = (write_valid | combine) & ~killed_reg & ~cur_killed;
+  wire core_wr_valid = merge_wr_valid | element_valid;
   wire [5:0] core_wr_preg = list_entry(uop_reg[`BV_UOP_PD], 3'd0);
   wire [1:0] core_wr_group = element_op ? write_group_reg :
                              write_valid ? write_entry[257:256] : write_group_reg;
