@@ -42,9 +42,11 @@ run_one() {
     extra="$extra $word"
   done
   local started=$SECONDS
+  date +%s >"$dir/started"
   (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $command +seed="$seed" $extra >"$log" 2>&1)
   rc=$?
   echo $((SECONDS - started)) >"$dir/seconds"
+  date +%s >"$dir/ended"
   if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
     echo pass >"$dir/verdict"
   elif [ "$status" = known ]; then
@@ -67,7 +69,7 @@ for list in "${lists[@]}"; do
   while read -r name rest; do
     case "$name" in '' | '#'*) continue ;; esac
     if [ -n "$only" ] && ! [[ " $only " == *" $name "* ]]; then continue; fi
-    rm -f "$build/$name/verdict" "$build/$name/seconds"
+    rm -f "$build/$name/verdict" "$build/$name/seconds" "$build/$name/started" "$build/$name/ended"
     selected+=("$name $rest")
   done <"$list"
 done
