@@ -8,9 +8,11 @@ logs=$root/build/lint
 mkdir -p "$logs"
 
 # The four runs are independent, so they run side by side and report in order.
+# Verilator's statement reorder is turned off because it only optimises the
+# model, which lint never builds, and it took over a third of each run.
 commands=(
-  "verilator --lint-only -Wall --top-module bv_vpu syn/lint_waivers.vlt -f rtl/bv_vpu.f"
-  "verilator --lint-only -Wall --top-module bv_vpu syn/lint_waivers.vlt syn/asap7_macros.v -f rtl/bv_vpu_asap7.f"
+  "verilator --lint-only -Wall -fno-reorder --top-module bv_vpu syn/lint_waivers.vlt -f rtl/bv_vpu.f"
+  "verilator --lint-only -Wall -fno-reorder --top-module bv_vpu syn/lint_waivers.vlt syn/asap7_macros.v -f rtl/bv_vpu_asap7.f"
   "slang --std 1364-2005 -Werror -Wextra --top bv_vpu -f rtl/bv_vpu.f"
   "slang --std 1364-2005 -Werror -Wextra --top bv_vpu syn/asap7_macros.v -f rtl/bv_vpu_asap7.f"
 )
