@@ -139,14 +139,33 @@ def run_one(row):
     return "harness error (no kill)"
 
 
+def test_seconds(test):
+    """Seconds of the test's last run here, else of dv/test_seconds.txt, else a guess."""
+    try:
+        return int(open(os.path.join(ROOT, "build", "test", test, "seconds")).read())
+    except (OSError, ValueError):
+        pass
+    try:
+        for line in open(os.path.join(ROOT, "dv", "test_seconds.txt")):
+            words = line.split()
+            if len(words) == 2 and words[0] == test:
+                return int(words[1])
+    except OSError:
+        pass
+    return 120 if test.startswith("top_") else 10
+
+
 def run(selected):
     """Run every selected fault, several at a time; each test must fail."""
     rows = [line.split("\t") for line in open(TABLE).read().splitlines()[1:] if line]
     units = set(selected)
     rows = [row for row in rows if not units or row[1] in units]
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1))
+    # longest tests first, so that the last rows to start are short ones
+    order = sorted(range(len(rows)), key=lambda index: -test_seconds(rows[index][7]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        verdicts = list(pool.map(run_one, rows))
+        futures = {index: pool.submit(run_one, rows[index]) for index in order}
+        verdicts = [futures[index].result() for index in range(len(rows))]
     results = []
     for row, verdict in zip(rows, verdicts):
         results.append((row[0], row[1], verdict))
