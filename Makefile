@@ -6,7 +6,7 @@ TESTS ?=
 export TESTS
 UNITS ?=
 
-.PHONY: all lint test elab model synth synth_unit pnr mutants formal coverage clean
+.PHONY: all lint test test_seconds elab model synth synth_unit pnr mutants formal coverage clean
 
 all: lint test elab
 
@@ -15,6 +15,11 @@ lint:
 
 test:
 	SIM="$(SIM)" bash dv/run_tests.sh
+
+# Seconds of every listed test in the last run, from which the runner starts the longest first.
+test_seconds:
+	awk '!/^#/ && NF { file = "build/test/" $$1 "/seconds"; if ((getline seconds < file) > 0) print $$1, seconds; close(file) }' \
+		dv/*/tests.txt > dv/test_seconds.txt
 
 elab:
 	mkdir -p build/elab

@@ -59,22 +59,39 @@ export -f run_one
 export build root
 
 # SELECTION
+# Tests start longest first, so that no long test starts last and leaves cores
+# idle at the end. A test's length is the seconds of its last run here, else
+# its line in dv/test_seconds.txt, else a guess from its list. Verilator tests
+# go ahead of all, because their build is not counted in those seconds.
+declare -A recorded
+if [ -f "$root/dv/test_seconds.txt" ]; then
+  while read -r name seconds; do
+    case "$name" in '' | '#'*) continue ;; esac
+    recorded[$name]=$seconds
+  done <"$root/dv/test_seconds.txt"
+fi
 selected=()
-# The top-level tests are the longest, so they start first.
+queue=()
 lists=("$root"/dv/top/tests.txt)
 for list in "$root"/dv/*/tests.txt; do
   [ "$list" = "$root/dv/top/tests.txt" ] || lists+=("$list")
 done
 for list in "${lists[@]}"; do
+  guess=10
+  [ "$list" = "$root/dv/top/tests.txt" ] && guess=120
   while read -r name rest; do
     case "$name" in '' | '#'*) continue ;; esac
     if [ -n "$only" ] && ! [[ " $only " == *" $name "* ]]; then continue; fi
+    seconds=$(cat "$build/$name/seconds" 2>/dev/null) || seconds=${recorded[$name]:-$guess}
+    case " $rest " in *" build=verilator "*) seconds=100000 ;; esac
     rm -f "$build/$name/verdict" "$build/$name/seconds" "$build/$name/started" "$build/$name/ended"
     selected+=("$name $rest")
+    queue+=("$seconds $name $rest")
   done <"$list"
 done
 
-printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one
+printf '%s\n' "${queue[@]}" | sort -s -n -r -k1,1 | cut -d' ' -f2- |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one
 
 # SUMMARY
 passed=0
