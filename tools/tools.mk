@@ -4,10 +4,12 @@ SYNTH ?= gatesyn
 PNR   ?= laypnr
 EQUIV ?= eqcheck
 
-# Simulation: one test run, a random start state for one module, and the mark of a build error.
+# Simulation: one test run, a random start state for one module, the mark of a
+# build error, and the threads that one run simulates and builds with.
 SIM_RUN          = $(SIM) -f @LIST@ --top @TOP@ --timescale 1ns/1ps --seed @SEED@
 SIM_RANDOM_START = --two-state=random:@SEED@ --two-state-module @MODULE@
 SIM_BUILD_ERROR  = :[0-9]+: error:
+SIM_THREADS      = --threads @THREADS@ --build-threads @THREADS@
 
 # Structural check: no latch, combinational loop, undriven or multiply driven net.
 ELAB_CHECK ?= $(SYNTH) lint --rules chip --no-latches --top bv_vpu
@@ -16,7 +18,7 @@ ELAB_MACROS = --ours syn/asap7_macros.v --empty-blackboxes
 # Full-size synthesis at the slow corner.
 SYNTH_SCRIPT = $(SYNTH) tools/synth.tcl
 
-export SIM_RUN SIM_RANDOM_START SIM_BUILD_ERROR ELAB_CHECK
+export SIM_RUN SIM_RANDOM_START SIM_BUILD_ERROR SIM_THREADS ELAB_CHECK
 
 # Verilator build and run of one test, kept beside the simulator so that
 # coverage can be measured from the same testbench.
