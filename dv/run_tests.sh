@@ -10,6 +10,11 @@ export BV_ROOT=$root
 : "${SIM_RANDOM_START:?SIM_RANDOM_START is not set}"
 only=${TESTS:-}
 jobs=${TEST_JOBS:-$(nproc)}
+# Each simulation gets its share of the cores, and runs at a lower priority.
+# Simulations that spread over every core starved the single-threaded
+# Verilator build and lint runs beside them, which are the longest steps.
+threads=${TEST_THREADS:-$(($(nproc) / jobs))}
+[ "$threads" -ge 1 ] || threads=1
 build=$root/build/test
 mkdir -p "$build"
 
@@ -20,11 +25,16 @@ run_one() {
   shift 5
   local dir=$build/$name
   local log=$dir/sim.log
-  local command extra word module rc
+  local command extra word module rc priority
   mkdir -p "$dir"
   command=$SIM_RUN
+  [ -z "${SIM_THREADS:-}" ] || command="$command ${SIM_THREADS//@THREADS@/$threads}"
+  priority="nice -n 5"
   case " $* " in
-    *" build=verilator "*) command=${VERILATOR_RUN:?VERILATOR_RUN is not set} ;;
+    *" build=verilator "*)
+      command=${VERILATOR_RUN:?VERILATOR_RUN is not set}
+      priority=""
+      ;;
   esac
   command=${command//@LIST@/$root/$flist}
   command=${command//@TOP@/$top}
@@ -43,7 +53,7 @@ run_one() {
   done
   local started=$SECONDS
   date +%s >"$dir/started"
-  (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $command +seed="$seed" $extra >"$log" 2>&1)
+  (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $priority $command +seed="$seed" $extra >"$log" 2>&1)
   rc=$?
   echo $((SECONDS - started)) >"$dir/seconds"
   date +%s >"$dir/ended"
@@ -56,7 +66,7 @@ run_one() {
   fi
 }
 export -f run_one
-export build root
+export build root threads
 
 # SELECTION
 # Tests start longest first, so that no long test starts last and leaves cores

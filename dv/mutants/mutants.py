@@ -88,6 +88,11 @@ INPUT_DIRS = ("programs", "fpu", "perm")
 NOT_RUN = re.compile(r"cannot (open|read)", re.I)
 
 
+def mutant_jobs():
+    """Rows run at a time; each row's simulation gets its share of the cores."""
+    return int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1))
+
+
 def run_one(row):
     """Apply one fault to a copy of rtl/ and run its test; return the verdict."""
     ident, unit, kind, path, number, old, new, test = row
@@ -111,7 +116,8 @@ def run_one(row):
         index = places[0]
     lines[index] = lines[index].replace(old, new)
     open(target, "w").write("\n".join(lines))
-    env = dict(os.environ, BV_ROOT=work, TESTS=test, TEST_JOBS="1",
+    threads = max(1, (os.cpu_count() or 1) // mutant_jobs())
+    env = dict(os.environ, BV_ROOT=work, TESTS=test, TEST_JOBS="1", TEST_THREADS=str(threads),
                TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", "300"))
     elab = subprocess.run(os.environ["ELAB_CHECK"].split() + ["-f", os.path.join(work, "rtl", "bv_vpu.f")],
                           env=env, cwd=work, capture_output=True, text=True, timeout=300)
@@ -160,7 +166,7 @@ def run(selected):
     rows = [line.split("\t") for line in open(TABLE).read().splitlines()[1:] if line]
     units = set(selected)
     rows = [row for row in rows if not units or row[1] in units]
-    jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1))
+    jobs = mutant_jobs()
     # longest tests first, so that the last rows to start are short ones
     order = sorted(range(len(rows)), key=lambda index: -test_seconds(rows[index][7]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
