@@ -16,6 +16,21 @@ lint:
 test:
 	SIM="$(SIM)" bash dv/run_tests.sh
 
+# The Verilator builds of the selected tests start beside the test programs,
+# because they are the longest steps. A build that fails is built again and
+# reported by its test.
+VERILATOR_BUILDS = $(sort $(shell awk -v tests=" $(strip $(TESTS)) " \
+	'!/^\#/ && / build=verilator/ && (tests == "  " || index(tests, " " $$1 " ")) { print $$2 ":" $$3 }' dv/*/tests.txt))
+
+.PHONY: verilator_builds
+
+verilator_builds:
+	-@for build in $(VERILATOR_BUILDS); do \
+	  bash dv/scripts/verilator_run.sh $(CURDIR)/$${build%%:*} $${build##*:} > /dev/null; \
+	done
+
+test: verilator_builds
+
 # Seconds of every listed test in the last run, from which the runner starts the longest first.
 test_seconds:
 	awk '!/^#/ && NF { file = "build/test/" $$1 "/seconds"; if ((getline seconds < file) > 0) print $$1, seconds; close(file) }' \

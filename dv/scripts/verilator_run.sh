@@ -1,10 +1,9 @@
 #!/usr/bin/env bash
-# Builds a testbench with Verilator and runs it in the current folder: FILELIST TOP SEED PLUSARGS...
+# Builds a testbench with Verilator and runs it in the current folder: FILELIST TOP [SEED PLUSARGS...]
 set -u
 list=$1
 top=$2
-seed=$3
-shift 3
+shift 2
 root=${BV_ROOT:?BV_ROOT is not set}
 model=$root/build/verilator/$top-$(basename "$list" .f)
 mkdir -p "$model"
@@ -25,4 +24,8 @@ flock 9
 exec 9>&-
 
 # RUN
+# Without a seed the build is all.
+[ $# -gt 0 ] || exit 0
+seed=$1
+shift
 exec "$model/obj/sim" +verilator+seed+"$seed" "$@"
