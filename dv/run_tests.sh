@@ -10,9 +10,9 @@ export BV_ROOT=$root
 : "${SIM_RANDOM_START:?SIM_RANDOM_START is not set}"
 only=${TESTS:-}
 jobs=${TEST_JOBS:-$(nproc)}
-# Each simulation gets its share of the cores, and runs at a lower priority.
-# Simulations that spread over every core starved the single-threaded
-# Verilator build and lint runs beside them, which are the longest steps.
+# Each simulation gets its share of the cores. Simulations that spread over
+# every core starved the single-threaded Verilator build and lint runs beside
+# them, which are the longest steps.
 threads=${TEST_THREADS:-$(($(nproc) / jobs))}
 [ "$threads" -ge 1 ] || threads=1
 build=$root/build/test
@@ -25,16 +25,12 @@ run_one() {
   shift 5
   local dir=$build/$name
   local log=$dir/sim.log
-  local command extra word module rc priority
+  local command extra word module rc
   mkdir -p "$dir"
   command=$SIM_RUN
   [ -z "${SIM_THREADS:-}" ] || command="$command ${SIM_THREADS//@THREADS@/$threads}"
-  priority="nice -n 5"
   case " $* " in
-    *" build=verilator "*)
-      command=${VERILATOR_RUN:?VERILATOR_RUN is not set}
-      priority=""
-      ;;
+    *" build=verilator "*) command=${VERILATOR_RUN:?VERILATOR_RUN is not set} ;;
   esac
   command=${command//@LIST@/$root/$flist}
   command=${command//@TOP@/$top}
@@ -53,7 +49,7 @@ run_one() {
   done
   local started=$SECONDS
   date +%s >"$dir/started"
-  (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $priority $command +seed="$seed" $extra >"$log" 2>&1)
+  (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $command +seed="$seed" $extra >"$log" 2>&1)
   rc=$?
   echo $((SECONDS - started)) >"$dir/seconds"
   date +%s >"$dir/ended"
