@@ -82,7 +82,12 @@ clean:
 # TEST PROGRAMS
 RISCV_PREFIX  ?= riscv64-unknown-elf-
 RISCV_CFLAGS  ?= -march=rv64gcv_zvfh -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles
-SPIKE         ?= $(shell python3 -c 'import os, riscv; print(os.path.dirname(riscv.__file__))')/data/bin/spike
+
+# Spike is looked up once. Make expands a recipe's variables itself, one recipe
+# at a time, so a lookup in every Spike recipe held back the parallel build.
+ifndef SPIKE
+SPIKE         := $(shell python3 -c 'import os, riscv; print(os.path.dirname(riscv.__file__))' 2>/dev/null)/data/bin/spike
+endif
 SPIKE_ISA     ?= rv64gcv_zvfh_zvl1024b
 PROGRAM_DIR    = build/programs
 PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fixtures/link.ld \
