@@ -6,7 +6,7 @@ TESTS ?=
 export TESTS
 UNITS ?=
 
-.PHONY: all lint test elab model synth synth_unit pnr mutants formal coverage clean
+.PHONY: all lint test test_seconds elab model synth synth_unit pnr mutants formal coverage clean
 
 all: lint test elab
 
@@ -15,6 +15,26 @@ lint:
 
 test:
 	SIM="$(SIM)" bash dv/run_tests.sh
+
+# The Verilator builds of the selected tests start beside the test programs,
+# because they are the longest steps. A build that fails is built again and
+# reported by its test.
+VERILATOR_BUILDS = $(sort $(shell awk -v tests=" $(strip $(TESTS)) " \
+	'!/^\#/ && / build=verilator/ && (tests == "  " || index(tests, " " $$1 " ")) { print $$2 ":" $$3 }' dv/*/tests.txt))
+
+.PHONY: verilator_builds
+
+verilator_builds:
+	-@for build in $(VERILATOR_BUILDS); do \
+	  bash dv/scripts/verilator_run.sh $(CURDIR)/$${build%%:*} $${build##*:} > /dev/null; \
+	done
+
+test: verilator_builds
+
+# Seconds of every listed test in the last run, from which the runner starts the longest first.
+test_seconds:
+	awk '!/^#/ && NF { file = "build/test/" $$1 "/seconds"; if ((getline seconds < file) > 0) print $$1, seconds; close(file) }' \
+		dv/*/tests.txt > dv/test_seconds.txt
 
 elab:
 	mkdir -p build/elab
@@ -62,7 +82,12 @@ clean:
 # TEST PROGRAMS
 RISCV_PREFIX  ?= riscv64-unknown-elf-
 RISCV_CFLAGS  ?= -march=rv64gcv_zvfh -mabi=lp64d -mcmodel=medany -nostdlib -nostartfiles
-SPIKE         ?= $(shell python3 -c 'import os, riscv; print(os.path.dirname(riscv.__file__))')/data/bin/spike
+
+# Spike is looked up once. Make expands a recipe's variables itself, one recipe
+# at a time, so a lookup in every Spike recipe held back the parallel build.
+ifndef SPIKE
+SPIKE         := $(shell python3 -c 'import os, riscv; print(os.path.dirname(riscv.__file__))' 2>/dev/null)/data/bin/spike
+endif
 SPIKE_ISA     ?= rv64gcv_zvfh_zvl1024b
 PROGRAM_DIR    = build/programs
 PROGRAM_SRC    = dv/tests/fixtures/crt.S dv/tests/fixtures/bv_test.h dv/tests/fixtures/link.ld \

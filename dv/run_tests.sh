@@ -10,6 +10,11 @@ export BV_ROOT=$root
 : "${SIM_RANDOM_START:?SIM_RANDOM_START is not set}"
 only=${TESTS:-}
 jobs=${TEST_JOBS:-$(nproc)}
+# Each simulation gets its share of the cores. Simulations that spread over
+# every core starved the single-threaded Verilator build and lint runs beside
+# them, which are the longest steps.
+threads=${TEST_THREADS:-$(($(nproc) / jobs))}
+[ "$threads" -ge 1 ] || threads=1
 build=$root/build/test
 mkdir -p "$build"
 
@@ -23,6 +28,7 @@ run_one() {
   local command extra word module rc
   mkdir -p "$dir"
   command=$SIM_RUN
+  [ -z "${SIM_THREADS:-}" ] || command="$command ${SIM_THREADS//@THREADS@/$threads}"
   case " $* " in
     *" build=verilator "*) command=${VERILATOR_RUN:?VERILATOR_RUN is not set} ;;
   esac
@@ -42,9 +48,11 @@ run_one() {
     extra="$extra $word"
   done
   local started=$SECONDS
+  date +%s >"$dir/started"
   (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" $command +seed="$seed" $extra >"$log" 2>&1)
   rc=$?
   echo $((SECONDS - started)) >"$dir/seconds"
+  date +%s >"$dir/ended"
   if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
     echo pass >"$dir/verdict"
   elif [ "$status" = known ]; then
@@ -54,25 +62,42 @@ run_one() {
   fi
 }
 export -f run_one
-export build root
+export build root threads
 
 # SELECTION
+# Tests start longest first, so that no long test starts last and leaves cores
+# idle at the end. A test's length is the seconds of its last run here, else
+# its line in dv/test_seconds.txt, else a guess from its list. Verilator tests
+# go ahead of all, because their build is not counted in those seconds.
+declare -A recorded
+if [ -f "$root/dv/test_seconds.txt" ]; then
+  while read -r name seconds; do
+    case "$name" in '' | '#'*) continue ;; esac
+    recorded[$name]=$seconds
+  done <"$root/dv/test_seconds.txt"
+fi
 selected=()
-# The top-level tests are the longest, so they start first.
+queue=()
 lists=("$root"/dv/top/tests.txt)
 for list in "$root"/dv/*/tests.txt; do
   [ "$list" = "$root/dv/top/tests.txt" ] || lists+=("$list")
 done
 for list in "${lists[@]}"; do
+  guess=10
+  [ "$list" = "$root/dv/top/tests.txt" ] && guess=120
   while read -r name rest; do
     case "$name" in '' | '#'*) continue ;; esac
     if [ -n "$only" ] && ! [[ " $only " == *" $name "* ]]; then continue; fi
-    rm -f "$build/$name/verdict" "$build/$name/seconds"
+    seconds=$(cat "$build/$name/seconds" 2>/dev/null) || seconds=${recorded[$name]:-$guess}
+    case " $rest " in *" build=verilator "*) seconds=100000 ;; esac
+    rm -f "$build/$name/verdict" "$build/$name/seconds" "$build/$name/started" "$build/$name/ended"
     selected+=("$name $rest")
+    queue+=("$seconds $name $rest")
   done <"$list"
 done
 
-printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one
+printf '%s\n' "${queue[@]}" | sort -s -n -r -k1,1 | cut -d' ' -f2- |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one
 
 # SUMMARY
 passed=0
