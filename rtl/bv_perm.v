@@ -747,10 +747,13 @@ module bv_perm (
   wire [5:0] shuffle_rd_preg;
   wire [1:0] shuffle_rd_group;
   wire shuffle_rd_zero;
+  wire shuffle_rd_whole;
   wire shuffle_wr_valid;
   wire [5:0] shuffle_wr_preg;
   wire [1:0] shuffle_wr_group;
   wire [255:0] shuffle_wr_data;
+  wire [31:0] shuffle_wr_strb;
+  wire shuffle_wr_final;
   wire shuffle_rdone_valid;
   wire [4:0] shuffle_rdone_rob;
   wire shuffle_done_valid;
@@ -768,13 +771,17 @@ module bv_perm (
       .m_rd_preg    (shuffle_rd_preg),
       .m_rd_group   (shuffle_rd_group),
       .m_rd_zero    (shuffle_rd_zero),
+      .m_rd_whole   (shuffle_rd_whole),
       .s_rd_valid   (shuffle_resp_valid),
       .s_rd_data    (s_rd_data),
+      .s_rd_upper   (s_rd_upper),
       .m_wr_valid   (shuffle_wr_valid),
       .m_wr_ready   (m_wr_ready),
       .m_wr_preg    (shuffle_wr_preg),
       .m_wr_group   (shuffle_wr_group),
       .m_wr_data    (shuffle_wr_data),
+      .m_wr_strb    (shuffle_wr_strb),
+      .m_wr_final   (shuffle_wr_final),
       .m_rdone_valid(shuffle_rdone_valid),
       .m_rdone_rob  (shuffle_rdone_rob),
       .m_done_valid (shuffle_done_valid),
@@ -833,13 +840,13 @@ module bv_perm (
   assign m_rd_preg = shuffle_busy ? shuffle_rd_preg : fred_busy ? fred_rd_preg : rd_preg;
   assign m_rd_group = shuffle_busy ? shuffle_rd_group : fred_busy ? fred_rd_group : rd_group;
   assign m_rd_zero = shuffle_busy ? shuffle_rd_zero : fred_busy ? fred_rd_zero : rd_zero;
-  assign m_rd_whole = ~shuffle_busy & ~fred_busy & core_rd_whole;
+  assign m_rd_whole = shuffle_busy ? shuffle_rd_whole : ~fred_busy & core_rd_whole;
   assign m_wr_valid = shuffle_busy ? shuffle_wr_valid : fred_busy ? fred_wr_valid : core_wr_valid;
   assign m_wr_preg = shuffle_busy ? shuffle_wr_preg : fred_busy ? fred_wr_preg : core_wr_preg;
   assign m_wr_group = shuffle_busy ? shuffle_wr_group : fred_busy ? fred_wr_group : core_wr_group;
   assign m_wr_data = shuffle_busy ? shuffle_wr_data : fred_busy ? fred_wr_data : core_wr_data;
-  assign m_wr_strb = {32{1'b1}};
-  assign m_wr_final = 1'b1;
+  assign m_wr_strb = shuffle_busy ? shuffle_wr_strb : {32{1'b1}};
+  assign m_wr_final = ~shuffle_busy | shuffle_wr_final;
   assign m_result_valid = result_valid_reg & ~cur_killed;
   assign m_result_rob = rob;
   assign m_result_fp = (funct3 == `BV_OPFVV);

@@ -17,9 +17,9 @@ module bv_perm_chk (
     input wire        m_idle
 );
 
-  // WHOLE-GROUP WRITES
-  a_full_group :
-  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> m_wr_final && (&m_wr_strb));
+  // NO EMPTY WRITES
+  a_some_bytes :
+  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> |m_wr_strb);
 
   // NOTHING MOVES WHILE IDLE
   // The first read of a micro-op leaves in the cycle it is accepted.

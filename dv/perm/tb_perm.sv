@@ -198,7 +198,9 @@ module tb_perm;
   // observed
   logic [8191:0] expect_group;
   logic [8191:0] seen_vd;
-  int writes_seen[8][4];
+  int writes_seen[8][4];  // final writes of each group
+  int group_writes;
+  int source_reads;  // groups of vs2 read
   int results_seen;
   int rdone_seen;
   int done_seen;
@@ -525,6 +527,14 @@ module tb_perm;
         endcase
         if (vstart > 1023) vstart = 1023;
       end
+      GATHER_VV, GATHER_VX, GATHER_VI, GATHER_EI16: begin
+        case (full_vl ? 0 : $urandom % 4)
+          1: vstart = (vl > 0) ? $urandom % vl : 0;
+          2: vstart = vl + $urandom % 4;
+          default: vstart = 0;
+        endcase
+        if (vstart > 1023) vstart = 1023;
+      end
       default: vstart = 0;
     endcase
     func = $urandom % 8;
@@ -667,6 +677,8 @@ module tb_perm;
       int index_bits = (op == GATHER_EI16) ? 16 : (8 << sew);
       for (int i = 0; i < 8192 / index_bits; i++) begin
         logic [63:0] index = $urandom % (max + 4);
+        // now and then an index far past VLMAX, up to the top of its width
+        if ($urandom % 16 == 0) index = {$urandom, $urandom} | (64'd1 << ($urandom % 64));
         for (int b = 0; b < index_bits; b++) regs[p1_group[i/(1024/index_bits)]][(i%(1024/index_bits))*index_bits+b] = index[b];
       end
     end
@@ -822,9 +834,38 @@ module tb_perm;
   // PORT MONITORS
   bit active = 0;
 
+  // stream of independent micro-ops
+  localparam int STREAM_UOPS = 16;
+  bit streaming = 0;
+  int stream_pd[STREAM_UOPS];
+  int stream_finals[STREAM_UOPS][4];
+  logic [1023:0] stream_seen[STREAM_UOPS];
+  int stream_rob;
+  int stream_rdones;
+  int stream_dones;
+  int stream_last_write;
+
+  // vs2 groups read, a whole read counting four
+  always @(posedge clk) begin
+    if (!rst && active && m_rd_valid && m_rd_ready)
+      foreach (p2[j]) if (m_rd_preg == p2[j]) source_reads += m_rd_whole ? 4 : 1;
+  end
+
   always @(posedge clk) begin
     if (!rst) begin
-      if (m_wr_valid && m_wr_ready) begin
+      if (m_wr_valid && m_wr_ready && streaming) begin
+        int k = -1;
+        for (int j = 0; j < STREAM_UOPS; j++) if (m_wr_preg == stream_pd[j]) k = j;
+        if (k < 0) begin
+          fail($sformatf("stream write to preg %0d", m_wr_preg));
+        end else begin
+          if (stream_finals[k][m_wr_group] != 0) fail("stream group written after its final write");
+          if (m_wr_final) stream_finals[k][m_wr_group]++;
+          for (int b = 0; b < 32; b++)
+            if (m_wr_strb[b]) stream_seen[k][256*m_wr_group+8*b+:8] = m_wr_data[8*b+:8];
+          stream_last_write = cycle;
+        end
+      end else if (m_wr_valid && m_wr_ready) begin
         if (!active || killed) begin
           fail($sformatf("write of preg %0d with no live micro-op", m_wr_preg));
         end else begin
@@ -833,13 +874,16 @@ module tb_perm;
           if (!has_dest || r < 0) begin
             fail($sformatf("write to preg %0d, destination %0d", m_wr_preg, pd));
           end else begin
+            // bytes land by strobe, and the write with final set must be the group's last
             if (writes_seen[r][m_wr_group] != 0)
-              fail($sformatf("register %0d group %0d written twice", r, m_wr_group));
-            writes_seen[r][m_wr_group]++;
-            if (!m_wr_final || m_wr_strb !== '1) fail("partial or non-final group write");
-            seen_vd[1024*r+256*m_wr_group+:256] = m_wr_data;
-            if (m_wr_group == 0 && r == 0) group0_cycle = cycle - start_cycle;
-            if (r == dests - 1 && m_wr_group == 3) last_write_cycle = cycle - start_cycle;
+              fail($sformatf("register %0d group %0d written after its final write", r,
+                             m_wr_group));
+            if (m_wr_final) writes_seen[r][m_wr_group]++;
+            for (int k = 0; k < 32; k++)
+              if (m_wr_strb[k]) seen_vd[1024*r+256*m_wr_group+8*k+:8] = m_wr_data[8*k+:8];
+            group_writes++;
+            if (m_wr_group == 0 && r == 0 && m_wr_final) group0_cycle = cycle - start_cycle;
+            last_write_cycle = cycle - start_cycle;
           end
         end
       end
@@ -862,11 +906,20 @@ module tb_perm;
                  ));
         end
       end
-      if (m_rdone_valid) begin
+      if (streaming && m_rdone_valid) begin
+        if (m_rdone_rob != (stream_rob + stream_rdones) % 32) fail("stream rdone out of order");
+        stream_rdones++;
+      end
+      if (streaming && m_done_valid) begin
+        if (m_done_rob != (stream_rob + stream_dones) % 32) fail("stream done out of order");
+        if (stream_dones >= stream_rdones) fail("stream done before its rdone");
+        stream_dones++;
+      end
+      if (!streaming && m_rdone_valid) begin
         if (!active || killed || m_rdone_rob != rob) fail("stray rdone");
         rdone_seen++;
       end
-      if (m_done_valid) begin
+      if (!streaming && m_done_valid) begin
         if (!active || killed || m_done_rob != rob) fail("stray done");
         if (rdone_seen == 0) fail("done before rdone");
         if (m_done_fflags !== expect_fflags || m_done_vxsat != 0)
@@ -887,13 +940,16 @@ module tb_perm;
   int resets = 0;
   int op_runs[OP_COUNT];
   int group_runs[OP_COUNT];  // runs at LMUL 2 to 8
-  int group_cycles[OP_COUNT][4];  // longest run at SEW 8 without backpressure, by LMUL
+  int group_cycles[OP_COUNT][2][4];  // longest run at SEW 8 and 64 without backpressure, by LMUL
+  int source_reads_worst = 0;
 
   task automatic run_uop(bit allow_kill, int measure);
     int kill_at;
     int wait_cycles;
     seen_vd = 'x;
     foreach (writes_seen[i, g]) writes_seen[i][g] = 0;
+    group_writes = 0;
+    source_reads = 0;
     last_write_cycle = -1;
     results_seen = 0;
     rdone_seen = 0;
@@ -901,7 +957,8 @@ module tb_perm;
     killed = 0;
     group0_cycle = -1;
     result_cycle = -1;
-    kill_at = (allow_kill && ($urandom % 12 == 0)) ? $urandom % 16 : -1;
+    // long group operations are also killed deep into their passes
+    kill_at = (allow_kill && ($urandom % 12 == 0)) ? $urandom % ((dests > 1) ? 160 : 16) : -1;
 
     @(negedge clk);
     while (!s_uop_ready) @(negedge clk);
@@ -977,8 +1034,8 @@ module tb_perm;
         for (int r = 0; r < dests; r++) begin
           for (int g = 0; g < 4; g++) begin
             if (writes_seen[r][g] != 1)
-              fail($sformatf("%s: register %0d group %0d written %0d times", op.name(), r, g,
-                             writes_seen[r][g]));
+              fail($sformatf("%s: register %0d group %0d has %0d final writes", op.name(), r,
+                             g, writes_seen[r][g]));
           end
         end
         for (int r = 0; r < dests; r++) begin
@@ -1004,8 +1061,8 @@ module tb_perm;
       end
       op_runs[op]++;
       if (dests > 1) group_runs[op]++;
-      if (measure == 3 && last_write_cycle > group_cycles[op][lmul])
-        group_cycles[op][lmul] = last_write_cycle;
+      if (measure == 3 && last_write_cycle > group_cycles[op][sew/3][lmul])
+        group_cycles[op][sew/3][lmul] = last_write_cycle;
       if (measure >= 0) begin
         int lat = (measure == 2) ? group0_cycle : result_cycle;
         int slot = (measure == 2 && !vm) ? 3 : measure;
@@ -1015,6 +1072,65 @@ module tb_perm;
     active = 0;
     rob = (rob + 1) % 32;
     count++;
+  endtask
+
+  // STREAM
+  // Independent vrgather.vv micro-ops at LMUL 1 are offered back to back. They share their
+  // sources and differ in destination, so each must produce the same register.
+  task automatic run_stream(int stream_sew, output real rate);
+    int used[64];
+    int first_cycle;
+    int wait_cycles;
+    logic [`BV_UOP_W-1:0] base_uop;
+    make_uop(GATHER_VV, stream_sew, 0);
+    base_uop = uop;
+    foreach (used[i]) used[i] = 0;
+    foreach (pd_group[i]) used[pd_group[i]] = 1;
+    foreach (pold_group[i]) used[pold_group[i]] = 1;
+    foreach (p1_group[i]) used[p1_group[i]] = 1;
+    foreach (p2[i]) used[p2[i]] = 1;
+    used[pm] = 1;
+    stream_pd[0] = pd;
+    for (int k = 1; k < STREAM_UOPS; k++) stream_pd[k] = pick_free(used);
+    foreach (stream_finals[k, g]) stream_finals[k][g] = 0;
+    foreach (stream_seen[k]) stream_seen[k] = 'x;
+    stream_rob = rob;
+    stream_rdones = 0;
+    stream_dones = 0;
+    stream_last_write = -1;
+    streaming = 1;
+    first_cycle = -1;
+    for (int k = 0; k < STREAM_UOPS; k++) begin
+      @(negedge clk);
+      s_uop_valid = 1;
+      s_uop = base_uop;
+      s_uop[`BV_UOP_ROB] = (stream_rob + k) % 32;
+      s_uop[`BV_UOP_PD] = 48'(stream_pd[k]);
+      @(posedge clk);
+      while (!s_uop_ready) @(posedge clk);
+      if (first_cycle < 0) first_cycle = cycle;
+    end
+    @(negedge clk);
+    s_uop_valid = 0;
+    wait_cycles = 0;
+    while (stream_dones < STREAM_UOPS && wait_cycles < 20000) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    repeat (4) @(negedge clk);
+    streaming = 0;
+    if (stream_dones != STREAM_UOPS || stream_rdones != STREAM_UOPS)
+      fail($sformatf("stream: %0d rdone, %0d done", stream_rdones, stream_dones));
+    for (int k = 0; k < STREAM_UOPS; k++) begin
+      for (int g = 0; g < 4; g++)
+        if (stream_finals[k][g] != 1) fail($sformatf("stream micro-op %0d group %0d final writes %0d",
+                                                     k, g, stream_finals[k][g]));
+      if (stream_seen[k] !== expect_group[1023:0])
+        fail($sformatf("stream micro-op %0d: register differs\n seen     %h\n expected %h", k,
+                       stream_seen[k], expect_group[1023:0]));
+    end
+    rate = 4.0 * STREAM_UOPS / (stream_last_write - first_cycle + 1);
+    rob = (stream_rob + STREAM_UOPS) % 32;
   endtask
 
   // RUN
@@ -1058,6 +1174,21 @@ module tb_perm;
         latency_worst[3] > 12)
       fail("scalar-result latency above 12 cycles");
 
+    // every gather form at every SEW and LMUL, with backpressure and kills
+    for (int i = 0; i < ((uops >= 1000) ? 4 : 1); i++) begin
+      for (int o = GATHER_VV; o <= GATHER_EI16; o++) begin
+        for (int w = 0; w < 4; w++) begin
+          for (int l = 0; l < 8; l++) begin
+            if (l == 4) continue;
+            ready_bias = 30 + $urandom % 71;
+            make_uop(o, w, l);
+            if (lmul != l) continue;
+            run_uop(1, -1);
+          end
+        end
+      end
+    end
+
     // random operations with backpressure and kills
     for (int i = 0; i < uops; i++) begin
       if (i % 500 == 0) ready_bias = 30 + $urandom % 71;
@@ -1067,25 +1198,46 @@ module tb_perm;
 
     if ($value$plusargs("fred_vectors=%s", fred_path)) run_fred_file(fred_path);
 
-    // permute cycles per register group, SEW 8, full vl, free ports
+    // permute cycles per register group, SEW 8 and 64, full vl, free ports
     ready_bias = 100;
     full_vl = 1;
-    foreach (group_cycles[i, l]) group_cycles[i][l] = -1;
+    foreach (group_cycles[i, w, l]) group_cycles[i][w][l] = -1;
     for (int i = 0; i < 8; i++) begin
       foreach (group_cycles[o]) begin
         if (op_t'(o) < SLIDEUP || op_t'(o) > IOTA) continue;
-        for (int l = 0; l < 4; l++) begin
-          if (op_t'(o) == GATHER_EI16 && l == 3) continue;
-          make_uop(o, 0, l);
-          run_uop(0, 3);
+        for (int w = 0; w < 2; w++) begin
+          for (int l = 0; l < 4; l++) begin
+            if (op_t'(o) == GATHER_EI16 && w == 0 && l == 3) continue;
+            make_uop(o, 3 * w, l);
+            run_uop(0, 3);
+            if (op_t'(o) == GATHER_VV && l == 3 && w == 0) begin
+              if (source_reads > source_reads_worst) source_reads_worst = source_reads;
+            end
+          end
         end
       end
     end
     foreach (group_cycles[o]) begin
       if (op_t'(o) < SLIDEUP || op_t'(o) > IOTA) continue;
-      $display("MEASURE perm %s SEW 8 cycles to last write: LMUL 1 %0d, LMUL 2 %0d, LMUL 4 %0d, LMUL 8 %0d",
-               op_t'(o).name(), group_cycles[o][0], group_cycles[o][1], group_cycles[o][2],
-               group_cycles[o][3]);
+      for (int w = 0; w < 2; w++)
+        $display("MEASURE perm %s SEW %0d cycles to last write: LMUL 1 %0d, LMUL 2 %0d, LMUL 4 %0d, LMUL 8 %0d",
+                 op_t'(o).name(), 8 << (3 * w), group_cycles[o][w][0], group_cycles[o][w][1],
+                 group_cycles[o][w][2], group_cycles[o][w][3]);
+    end
+    $display("MEASURE perm vrgather.vv LMUL 8 SEW 8 source registers read: %0d",
+             source_reads_worst / 4);
+    if (source_reads_worst > 32) fail("vrgather.vv at LMUL 8 reads a source register twice");
+
+    // back-to-back gathers at LMUL 1
+    begin
+      real rate;
+      real worst = 4.0;
+      for (int w = 0; w < 4; w++) begin
+        run_stream(w, rate);
+        if (rate < worst) worst = rate;
+      end
+      $display("MEASURE perm stream of %0d vrgather.vv LMUL 1: %0.2f groups written per cycle",
+               STREAM_UOPS, worst);
     end
 
     for (int i = 0; i < OP_COUNT; i++) begin
