@@ -835,7 +835,7 @@ module bv_perm (
   );
 
   // PORT MUX
-  assign s_uop_ready = ~busy_reg & shuffle_ready & fred_ready;
+  assign s_uop_ready = ~busy_reg & fred_ready & (in_shuffle ? shuffle_ready : ~shuffle_busy);
   assign m_rd_valid = shuffle_busy ? shuffle_rd_valid : fred_busy ? fred_rd_valid : core_rd_valid;
   assign m_rd_preg = shuffle_busy ? shuffle_rd_preg : fred_busy ? fred_rd_preg : rd_preg;
   assign m_rd_group = shuffle_busy ? shuffle_rd_group : fred_busy ? fred_rd_group : rd_group;

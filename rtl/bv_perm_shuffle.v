@@ -62,57 +62,78 @@ module bv_perm_shuffle (
     end
   endfunction
 
-  reg busy_reg;
-  reg killed_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [`BV_UOP_W-1:0] uop_reg;  // rename and memory fields unused here
-  /* verilator lint_on UNUSEDSIGNAL */
+  // DECODE
+  function is_gather;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      is_gather = (uop[`BV_FUNCT6] == `BV_F6_VRGATHER) |
+                  ((uop[`BV_FUNCT6] == `BV_F6_VRGATHEREI16) & (uop[`BV_FUNCT3] == `BV_OPIVV));
+    end
+  endfunction
 
-  wire [2:0] sew = uop_reg[`BV_UOP_SEW];
-  wire [2:0] lmul = uop_reg[`BV_UOP_LMUL];
-  wire [10:0] vl = uop_reg[`BV_UOP_VL];
-  wire [10:0] vstart = uop_reg[`BV_UOP_VSTART];
-  wire masked = ~uop_reg[`BV_VM];
-  wire [4:0] rob = uop_reg[`BV_UOP_ROB];
-  wire [2:0] funct3 = uop_reg[`BV_FUNCT3];
-  wire [5:0] funct6 = uop_reg[`BV_FUNCT6];
-  wire [63:0] scalar = uop_reg[`BV_UOP_SCALAR];
-  wire cur_killed = s_kill & s_kill_mask[rob];
-  wire live = busy_reg & ~killed_reg & ~cur_killed;
+  function is_compress;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      is_compress = (uop[`BV_FUNCT3] == `BV_OPMVV) & (uop[`BV_FUNCT6] == `BV_F6_VCOMPRESS);
+    end
+  endfunction
 
-  // OPERATION
-  wire gather = (funct6 == `BV_F6_VRGATHER) | ((funct6 == `BV_F6_VRGATHEREI16) &
-                                               (funct3 == `BV_OPIVV));
-  wire compress = (funct3 == `BV_OPMVV) & (funct6 == `BV_F6_VCOMPRESS);
-  wire iota = (funct3 == `BV_OPMVV) & (funct6 == `BV_F6_VMUNARY0);
-  wire index_vector = gather & (funct3 == `BV_OPIVV);
-  wire index16 = index_vector & (funct6 == `BV_F6_VRGATHEREI16);
-  wire slide = ~gather & ~compress & ~iota;
-  wire down = slide & funct6[0];
-  wire up = slide & ~funct6[0];
-  wire one = (funct3 == `BV_OPMVX) | (funct3 == `BV_OPFVF);
+  function is_iota;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      is_iota = (uop[`BV_FUNCT3] == `BV_OPMVV) & (uop[`BV_FUNCT6] == `BV_F6_VMUNARY0);
+    end
+  endfunction
 
-  // GROUP SHAPE
+  function is_index16;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      is_index16 = (uop[`BV_FUNCT3] == `BV_OPIVV) & (uop[`BV_FUNCT6] == `BV_F6_VRGATHEREI16);
+    end
+  endfunction
+
   // A register holds 128 >> SEW elements at every LMUL. Fractional groups use one register.
-  wire [2:0] last_reg = (lmul == `BV_LMUL_2) ? 3'd1 : (lmul == `BV_LMUL_4) ? 3'd3 :
-                        (lmul == `BV_LMUL_8) ? 3'd7 : 3'd0;
-  wire [2:0] element_shift = 3'd7 - sew;
-  wire [7:0] register_elements = 8'd128 >> sew;
-  wire [10:0] vlmax = ((lmul == `BV_LMUL_F2) ? 11'd64 : (lmul == `BV_LMUL_F4) ? 11'd32 :
-                       (lmul == `BV_LMUL_F8) ? 11'd16 : ({last_reg, 7'd0} + 11'd128)) >> sew;
+  function [2:0] last_of;
+    input [2:0] lmul;
+    begin
+      last_of = (lmul == `BV_LMUL_2) ? 3'd1 : (lmul == `BV_LMUL_4) ? 3'd3 :
+                (lmul == `BV_LMUL_8) ? 3'd7 : 3'd0;
+    end
+  endfunction
 
-  // Offsets past 2047 act like 2047, which is past every VLMAX.
-  wire [11:0] offset = one ? 12'd1 : (|scalar[63:11]) ? 12'd2047 : {1'b0, scalar[10:0]};
+  function [10:0] vlmax_of;
+    input [2:0] sew;
+    input [2:0] lmul;
+    begin
+      vlmax_of = ((lmul == `BV_LMUL_F2) ? 11'd64 : (lmul == `BV_LMUL_F4) ? 11'd32 :
+                  (lmul == `BV_LMUL_F8) ? 11'd16 : ({last_of(lmul), 7'd0} + 11'd128)) >> sew;
+    end
+  endfunction
 
-  // PASSES
   // A scalar-index gather passes over the one register that holds its element. Every other
   // operation passes over all source registers, and viota once over its mask source.
-  wire scalar_inside = ~|scalar[63:11] & (scalar[10:0] < vlmax);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [10:0] scalar_shifted = scalar[10:0] >> element_shift;
+  function [2:0] first_pass_of;
+    input [`BV_UOP_W-1:0] uop;
+    reg [63:0] index;
+    reg [10:0] shifted;
+    begin
+      index = uop[`BV_UOP_SCALAR];
+      shifted = index[10:0] >> (3'd7 - uop[`BV_UOP_SEW]);
+      first_pass_of = (is_gather(uop) & (uop[`BV_FUNCT3] != `BV_OPIVV) & ~|index[63:11] &
+                       (index[10:0] < vlmax_of(uop[`BV_UOP_SEW], uop[`BV_UOP_LMUL]))) ?
+                      shifted[2:0] : 3'd0;
+    end
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] pass_first = (gather & ~index_vector & scalar_inside) ? scalar_shifted[2:0] : 3'd0;
-  wire [2:0] pass_last = (gather & ~index_vector) ? pass_first : iota ? 3'd0 : last_reg;
+
+  function [2:0] last_pass_of;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      last_pass_of = (is_gather(uop) & (uop[`BV_FUNCT3] != `BV_OPIVV)) ? first_pass_of(uop) :
+                     is_iota(uop) ? 3'd0 : last_of(uop[`BV_UOP_LMUL]);
+    end
+  endfunction
 
   // Index register that holds the indices of destination group q (register q / 4, group q % 4).
   function [2:0] index_of;
@@ -136,22 +157,117 @@ module bv_perm_shuffle (
     end
   endfunction
 
+  // MICRO-OP SLOTS
+  // Up to four micro-ops are in the engine, taken in slot order: the front reads for the
+  // youngest while older ones still route and write. Each slot tracks its reads in flight
+  // and its groups in flight.
+  reg [`BV_UOP_W-1:0] uop_reg[0:3];
+  reg [3:0] live_reg;
+  reg [3:0] killed_reg;
+  reg [3:0] rdone_sent_reg;
+  reg [3:0] steps_done_reg;
+  reg [3:0] reads_out_reg[0:3];
+  reg [2:0] steps_out_reg[0:3];
+  reg [1:0] front_reg;  // slot the reads are for
+  reg [1:0] step_reg;  // slot the group steps are for
+  reg [1:0] rdone_reg;  // next slot to report reads-done
+  reg [1:0] oldest_reg;
+  reg [1:0] tail_reg;  // youngest slot
+  reg [3:0] reads_sent_reg;  // the front has sent every read of the slot
+  reg flush_reg;  // after a kill, no new micro-op until the engine is empty
+
+  // A kill of a micro-op takes every younger one with it.
+  reg [3:0] kill_hit;
+  reg [3:0] kill_now;
+  reg kill_chain;
+  reg [1:0] age_slot;
+  integer age;
+  always @(*) begin
+    kill_chain = 1'b0;
+    kill_hit = 4'd0;
+    kill_now = 4'd0;
+    for (age = 0; age < 4; age = age + 1) begin
+      age_slot = oldest_reg + age[1:0];
+      kill_hit[age_slot] = s_kill & s_kill_mask[uop_reg[age_slot][`BV_UOP_ROB]] &
+                           live_reg[age_slot];
+      kill_chain = kill_chain | kill_hit[age_slot];
+      kill_now[age_slot] = kill_chain & live_reg[age_slot];
+    end
+  end
+  wire [3:0] running = live_reg & ~killed_reg & ~kill_now;
+
+  // FRONT VIEW
+  // The front and the group steps each keep a copy of their micro-op, to keep the slot
+  // mux off their paths.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`BV_UOP_W-1:0] front_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // internal state moves on registered liveness alone, and a kill in this cycle only stops
+  // the outputs
+  wire front_alive = live_reg[front_reg] & ~killed_reg[front_reg];
+  wire [2:0] front_sew = front_uop[`BV_UOP_SEW];
+  wire [2:0] front_last_reg = last_of(front_uop[`BV_UOP_LMUL]);
+  wire [10:0] front_vl = front_uop[`BV_UOP_VL];
+  wire front_masked = ~front_uop[`BV_VM];
+  wire front_compress = is_compress(front_uop);
+  wire front_iota = is_iota(front_uop);
+  wire front_index16 = is_index16(front_uop);
+  wire front_index_vector = is_gather(front_uop) & (front_uop[`BV_FUNCT3] == `BV_OPIVV);
+  wire [2:0] front_pass_first = first_pass_of(front_uop);
+  wire [2:0] front_pass_last = last_pass_of(front_uop);
+  wire [2:0] element_shift = 3'd7 - front_sew;
+  wire [7:0] register_elements = 8'd128 >> front_sew;
+
+  // STEP VIEW
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`BV_UOP_W-1:0] step_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire step_alive = live_reg[step_reg] & ~killed_reg[step_reg];
+  wire [2:0] sew = step_uop[`BV_UOP_SEW];
+  wire [2:0] last_reg = last_of(step_uop[`BV_UOP_LMUL]);
+  wire [10:0] vl = step_uop[`BV_UOP_VL];
+  wire [10:0] vstart = step_uop[`BV_UOP_VSTART];
+  wire masked = ~step_uop[`BV_VM];
+  wire [63:0] scalar = step_uop[`BV_UOP_SCALAR];
+  wire gather = is_gather(step_uop);
+  wire compress = is_compress(step_uop);
+  wire iota = is_iota(step_uop);
+  wire index16 = is_index16(step_uop);
+  wire index_vector = gather & (step_uop[`BV_FUNCT3] == `BV_OPIVV);
+  wire one = (step_uop[`BV_FUNCT3] == `BV_OPMVX) | (step_uop[`BV_FUNCT3] == `BV_OPFVF);
+  wire [2:0] pass_first = first_pass_of(step_uop);
+  wire [2:0] pass_last = last_pass_of(step_uop);
+  wire [`BV_PLIST_W-1:0] pd_list = step_uop[`BV_UOP_PD];
+  wire [5:0] step_funct6 = step_uop[`BV_FUNCT6];
+
+  // Offsets past 2047 act like 2047, which is past every VLMAX.
+  wire [11:0] offset = one ? 12'd1 : (|scalar[63:11]) ? 12'd2047 : {1'b0, scalar[10:0]};
+
+  reg [63:0] insert_value;
+  always @(*) begin
+    insert_value = scalar;
+    if ((step_uop[`BV_FUNCT3] == `BV_OPFVF) & (sew == `BV_SEW_32) & ~&scalar[63:32])
+      insert_value = 64'h7fc00000;
+    if ((step_uop[`BV_FUNCT3] == `BV_OPFVF) & (sew == `BV_SEW_16) & ~&scalar[63:16])
+      insert_value = 64'h7e00;
+  end
+
   // BUFFER RINGS
-  // Reads land in rings of whole registers: two source registers, so that the next pass is
-  // read during this one, and four old and four index registers, enough to cover the read
-  // latency at one group a cycle. A slot is taken when its read is sent, filled when the
-  // data arrives, and freed by the route stage after the last group that needs it.
-  reg [1023:0] mask_reg;
-  reg mask_filled_reg;
-  reg [1023:0] source_reg[0:1];
+  // Reads land in rings of four whole registers each (source, old and index), enough to cover
+  // the read latency at one group a cycle, also across micro-ops. A slot is taken when its read is sent, filled when the
+  // data arrives, and freed by the group step that last needs it. Micro-ops share the rings
+  // in order, so the younger one's reads queue behind the older one's.
+  reg [1023:0] mask_reg[0:1];  // by slot parity
+  reg [1:0] mask_filled_reg;
+  reg [1023:0] source_reg[0:3];
   reg [1023:0] old_reg[0:3];
   reg [1023:0] index_reg[0:3];
-  reg [1:0] source_filled_reg;
+  reg [3:0] source_filled_reg;
   reg [3:0] old_filled_reg;
   reg [3:0] index_filled_reg;
-  reg source_tail_reg;
-  reg source_head_reg;
-  reg [1:0] source_used_reg;
+  reg [1:0] source_tail_reg;
+  reg [1:0] source_head_reg;
+  reg [2:0] source_used_reg;
   reg [1:0] old_tail_reg;
   reg [1:0] old_head_reg;
   reg [2:0] old_used_reg;
@@ -166,18 +282,27 @@ module bv_perm_shuffle (
   reg [2:0] read_index_reg;  // next index register of the pass
   reg read_index_left_reg;  // index registers remain in this pass
 
-  wire [`BV_PLIST_W-1:0] pd_list = uop_reg[`BV_UOP_PD];
-  wire [`BV_PLIST_W-1:0] pold_list = uop_reg[`BV_UOP_POLD];
-  wire [`BV_PLIST_W-1:0] p1_list = uop_reg[`BV_UOP_P1];
-  wire [`BV_PLIST_W-1:0] p2_list = uop_reg[`BV_UOP_P2];
-  wire [7:0] zold_tags = uop_reg[`BV_UOP_ZOLD];
-  wire [7:0] z1_tags = uop_reg[`BV_UOP_Z1];
-  wire [7:0] z2_tags = uop_reg[`BV_UOP_Z2];
+  wire [`BV_PLIST_W-1:0] pold_list = front_uop[`BV_UOP_POLD];
+  wire [`BV_PLIST_W-1:0] p1_list = front_uop[`BV_UOP_P1];
+  wire [`BV_PLIST_W-1:0] p2_list = front_uop[`BV_UOP_P2];
+  wire [7:0] zold_tags = front_uop[`BV_UOP_ZOLD];
+  wire [7:0] z1_tags = front_uop[`BV_UOP_Z1];
+  wire [7:0] z2_tags = front_uop[`BV_UOP_Z2];
 
-  wire [2:0] read_source = pass_first + read_pass_reg;
+  wire [2:0] read_source = front_pass_first + read_pass_reg;
   wire read_first_pass = (read_pass_reg == 3'd0);
-  wire read_last_pass = (read_source == pass_last);
-  wire [2:0] dest_index_last = index_of({read_dest_reg, 2'b11}, index16, sew);
+  wire read_last_pass = (read_source == front_pass_last);
+  wire [2:0] dest_index_last = index_of({read_dest_reg, 2'b11}, front_index16, front_sew);
+
+  // vcompress packs in buffers that are not kept apart by slot, so it waits for the older
+  // micro-op to finish
+  wire older_live = (front_reg != oldest_reg);
+  // v0 buffers go by slot parity, so a masked micro-op waits until the one two slots older
+  // has started all its steps
+  wire [1:0] front_twin = front_reg - 2'd2;
+  wire [1:0] twin_age = front_twin - oldest_reg;
+  wire [1:0] front_age = front_reg - oldest_reg;
+  wire mask_free = ~live_reg[front_twin] | steps_done_reg[front_twin] | (twin_age > front_age);
 
   // compress
   reg [2:0] pack_dest_reg;
@@ -185,7 +310,10 @@ module bv_perm_shuffle (
   reg [1:0] pack_group_reg;
   reg pack_started_reg;
   reg pack_done_reg;
-  reg [1:0] read_count_reg;  // 1 once the source read is sent
+  reg pack_sent_reg;  // the source read is sent
+  reg pack_moving_reg;  // an element picked last cycle moves now
+  reg [6:0] pack_from_reg;
+  reg [7:0] pack_to_reg;
 
   wire tag_ready;
   wire settled;
@@ -198,50 +326,47 @@ module bv_perm_shuffle (
   always @(*) begin
     read_want = 1'b0;
     read_skip = 1'b0;
-    rd_preg = uop_reg[`BV_UOP_PM];
-    rd_zero = uop_reg[`BV_UOP_ZM];
+    rd_preg = front_uop[`BV_UOP_PM];
+    rd_zero = front_uop[`BV_UOP_ZM];
     rd_target = TO_MASK;
     rd_slot = 2'd0;
     case (state_reg)
       ST_MASK: begin
-        read_want = masked | compress;
-        read_skip = ~read_want;
-        if (compress) begin
+        read_want = (front_masked & mask_free) | (front_compress & ~older_live);
+        if (front_compress) begin
           rd_preg = list_entry(p1_list, 3'd0);
           rd_zero = z1_tags[0];
         end
       end
       ST_AUX: begin
-        read_want = iota & (source_used_reg != 2'd2);
-        read_skip = ~iota;
+        read_want = front_iota & (source_used_reg != 3'd4);
         rd_preg = list_entry(p2_list, 3'd0);
         rd_zero = z2_tags[0];
         rd_target = TO_SOURCE;
-        rd_slot = {1'b0, source_tail_reg};
+        rd_slot = source_tail_reg;
       end
       ST_SOURCE: begin
-        if (compress) begin
-          read_want = (read_count_reg == 2'd0);
+        if (front_compress) begin
+          read_want = ~pack_sent_reg;
           rd_preg = list_entry(p2_list, pack_source_reg);
           rd_zero = z2_tags[pack_source_reg];
           rd_slot = 2'd0;
         end else begin
-          read_want = (source_used_reg != 2'd2);
+          read_want = (source_used_reg != 3'd4);
           rd_preg = list_entry(p2_list, read_source);
           rd_zero = z2_tags[read_source];
-          rd_slot = {1'b0, source_tail_reg};
+          rd_slot = source_tail_reg;
         end
         rd_target = TO_SOURCE;
       end
       ST_OLD: begin
-        if (compress) begin
+        if (front_compress) begin
           read_want = 1'b1;
           rd_preg = list_entry(pold_list, pack_dest_reg);
           rd_zero = zold_tags[pack_dest_reg];
           rd_slot = 2'd0;
         end else begin
           read_want = read_first_pass & (old_used_reg != 3'd4);
-          read_skip = ~read_first_pass;
           rd_preg = list_entry(pold_list, read_dest_reg);
           rd_zero = zold_tags[read_dest_reg];
           rd_slot = old_tail_reg;
@@ -249,9 +374,10 @@ module bv_perm_shuffle (
         rd_target = TO_OLD;
       end
       ST_INDEX: begin
-        read_want = index_vector & read_index_left_reg & (read_index_reg <= dest_index_last) &
-                    (index_used_reg != 3'd4);
-        read_skip = ~index_vector | ~read_index_left_reg | (read_index_reg > dest_index_last);
+        read_want = front_index_vector & read_index_left_reg &
+                    (read_index_reg <= dest_index_last) & (index_used_reg != 3'd4);
+        read_skip = ~front_index_vector | ~read_index_left_reg |
+                    (read_index_reg > dest_index_last);
         rd_preg = list_entry(p1_list, read_index_reg);
         rd_zero = z1_tags[read_index_reg];
         rd_target = TO_INDEX;
@@ -262,11 +388,12 @@ module bv_perm_shuffle (
   end
 
   wire tag_valid;
-  wire [3:0] tag_data;
+  wire [5:0] tag_data;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0] tag_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign m_rd_valid = live & read_want & tag_ready;
+  // A read may still leave in the cycle of a kill, and its data is dropped with the slot.
+  assign m_rd_valid = front_alive & read_want & tag_ready;
   assign m_rd_preg = rd_preg;
   assign m_rd_group = 2'd0;
   assign m_rd_zero = rd_zero;
@@ -274,7 +401,7 @@ module bv_perm_shuffle (
   wire rd_fire = m_rd_valid & m_rd_ready;
 
   bv_fifo #(
-      .WIDTH  (4),
+      .WIDTH  (6),
       .DEPTH  (8),
       .DEPTH_W(3)
   ) u_tags (
@@ -282,13 +409,14 @@ module bv_perm_shuffle (
       .rst    (rst),
       .s_valid(rd_fire),
       .s_ready(tag_ready),
-      .s_data ({rd_target, rd_slot}),
+      .s_data ({front_reg, rd_target, rd_slot}),
       .m_valid(tag_valid),
       .m_ready(s_rd_valid),
       .m_data (tag_data),
       .m_count(tag_count)
   );
   assign settled = ~tag_valid;
+  wire [1:0] resp_owner = tag_data[5:4];
   wire [1:0] resp_target = tag_data[3:2];
   wire [1:0] resp_slot = tag_data[1:0];
   wire [1023:0] resp_data = {s_rd_upper, s_rd_data};
@@ -299,7 +427,7 @@ module bv_perm_shuffle (
   // in flight, so the stages below never stall.
   reg [2:0] step_pass_reg;  // passes routed so far
   reg [4:0] step_group_reg;  // destination register and group
-  reg steps_done_reg;
+  reg step_fresh_reg;  // no step of this micro-op has started
   wire [2:0] step_source = pass_first + step_pass_reg;
   wire step_first = (step_pass_reg == 3'd0);
   wire step_last = (step_source == pass_last);
@@ -312,13 +440,16 @@ module bv_perm_shuffle (
   wire [3:0] in_flight = {1'b0, write_count} + {3'd0, s1_valid_reg} + {3'd0, s2_valid_reg};
   wire room = (in_flight < 4'd4);
 
-  wire route_ready = ~steps_done_reg & ~compress & (~masked | mask_filled_reg) &
+  wire route_ready = ~steps_done_reg[step_reg] & ~compress & (~masked | mask_filled_reg[step_reg[0]]) &
                      source_filled_reg[source_head_reg] &
                      (~step_first | old_filled_reg[old_head_reg]) &
                      (~index_vector | index_filled_reg[index_head_reg]);
-  wire copy_ready = compress & (state_reg == ST_WRITE) & settled;
-  wire step_go = live & room & (route_ready | copy_ready);
+  wire copy_ready = compress & ~steps_done_reg[step_reg] & (state_reg == ST_WRITE) & settled &
+                    ~pack_moving_reg;
+  wire step_go = step_alive & room & (route_ready | copy_ready);
   wire route_go = step_go & ~compress;
+  wire steps_end = (route_go & step_pass_end & step_last) |
+                   (step_go & compress & (pack_group_reg == 2'd3) & (pack_dest_reg == last_reg));
 
   // STAGE 1: ELEMENT BITS, INDICES AND OLD BYTES OF THE GROUP
   wire [4:0] step_q = compress ? {pack_dest_reg, pack_group_reg} : step_group_reg;
@@ -330,22 +461,23 @@ module bv_perm_shuffle (
 
   reg [31:0] mask_bits;
   reg [31:0] iota_source_bits;
+  wire [1023:0] mask_now = mask_reg[step_reg[0]];
   always @(*) begin
     case (sew)
       `BV_SEW_8: begin
-        mask_bits = mask_reg[32*step_q+:32];
+        mask_bits = mask_now[32*step_q+:32];
         iota_source_bits = source_now[32*step_q+:32];
       end
       `BV_SEW_16: begin
-        mask_bits = {16'd0, mask_reg[16*step_q+:16]};
+        mask_bits = {16'd0, mask_now[16*step_q+:16]};
         iota_source_bits = {16'd0, source_now[16*step_q+:16]};
       end
       `BV_SEW_32: begin
-        mask_bits = {24'd0, mask_reg[8*step_q+:8]};
+        mask_bits = {24'd0, mask_now[8*step_q+:8]};
         iota_source_bits = {24'd0, source_now[8*step_q+:8]};
       end
       default: begin
-        mask_bits = {28'd0, mask_reg[4*step_q+:4]};
+        mask_bits = {28'd0, mask_now[4*step_q+:4]};
         iota_source_bits = {28'd0, source_now[4*step_q+:4]};
       end
     endcase
@@ -362,54 +494,6 @@ module bv_perm_shuffle (
     end
   end
 
-  // indices of the group, from the bottom
-  reg [511:0] index_slice;
-  always @(*) begin
-    index_slice = {256'd0, index_now[256*step_g+:256]};
-    if (index16) begin
-      case (sew)
-        `BV_SEW_8: index_slice = index_now[512*step_q[0]+:512];
-        `BV_SEW_16: index_slice = {256'd0, index_now[256*step_q[1:0]+:256]};
-        `BV_SEW_32: index_slice = {384'd0, index_now[128*step_q[2:0]+:128]};
-        default: index_slice = {448'd0, index_now[64*step_q[3:0]+:64]};
-      endcase
-    end
-  end
-
-  reg [4:0] s1_q_reg;
-  reg [10:0] s1_base_reg;
-  reg [2:0] s1_pass_reg;
-  reg s1_first_reg;
-  reg s1_last_reg;
-  reg s1_source_reg;
-  reg [31:0] s1_active_reg;
-  reg [31:0] s1_iota_reg;
-  reg [511:0] s1_index_reg;
-  reg [255:0] s1_old_reg;
-  always @(posedge clk) begin
-    s1_q_reg <= step_q;
-    s1_base_reg <= step_base;
-    s1_pass_reg <= compress ? 3'd0 : step_source;
-    s1_first_reg <= compress | step_first;
-    s1_last_reg <= compress | step_last;
-    s1_source_reg <= source_head_reg;
-    s1_active_reg <= active;
-    s1_iota_reg <= active & iota_source_bits;
-    s1_index_reg <= index_slice;
-    s1_old_reg <= old_now[256*step_g+:256];
-  end
-
-  // STAGE 2: BYTE ROUTES
-  // Each destination byte takes a source byte, the scalar, a zero or its old value. The first
-  // pass writes every byte, later passes only the bytes whose source lies in their register.
-  // A group is final in the last pass, or earlier once none of its bytes waits for a later one.
-  reg [63:0] insert_value;
-  always @(*) begin
-    insert_value = scalar;
-    if ((funct3 == `BV_OPFVF) & (sew == `BV_SEW_32) & ~&scalar[63:32]) insert_value = 64'h7fc00000;
-    if ((funct3 == `BV_OPFVF) & (sew == `BV_SEW_16) & ~&scalar[63:16]) insert_value = 64'h7e00;
-  end
-
   function [63:0] index_element;
     input [511:0] indices;
     input [4:0] position;
@@ -424,8 +508,92 @@ module bv_perm_shuffle (
     end
   endfunction
 
+  // indices of the group, from the bottom
+  reg [511:0] index_slice;
+  always @(*) begin
+    index_slice = {256'd0, index_now[256*step_g+:256]};
+    if (index16) begin
+      case (sew)
+        `BV_SEW_8: index_slice = index_now[512*step_q[0]+:512];
+        `BV_SEW_16: index_slice = {256'd0, index_now[256*step_q[1:0]+:256]};
+        `BV_SEW_32: index_slice = {384'd0, index_now[128*step_q[2:0]+:128]};
+        default: index_slice = {448'd0, index_now[64*step_q[3:0]+:64]};
+      endcase
+    end
+  end
+
+  // gather source element of each element slot, and whether it lies past VLMAX
+  wire [10:0] step_vlmax = vlmax_of(sew, step_uop[`BV_UOP_LMUL]);
+  reg [31:0] gather_zero;
+  reg [351:0] gather_source;
+  reg [63:0] gather_value;
+  always @(*) begin
+    for (k = 0; k < 32; k = k + 1) begin
+      gather_value = index_vector ?
+          index_element(index_slice, k[4:0], index16 ? `BV_SEW_16 : sew) : scalar;
+      gather_zero[k] = (|gather_value[63:11]) | (gather_value[10:0] >= step_vlmax);
+      gather_source[11*k+:11] = gather_value[10:0];
+    end
+  end
+
+  // The micro-op's fields travel with the step, so that the next micro-op can start behind it.
+  reg [1:0] s1_owner_reg;
+  reg s1_fresh_reg;
+  reg [5:0] s1_preg_reg;
+  reg [1:0] s1_group_reg;
+  reg [10:0] s1_base_reg;
+  reg [2:0] s1_pass_reg;
+  reg s1_first_reg;
+  reg s1_last_reg;
+  reg [1:0] s1_source_reg;
+  reg [31:0] s1_active_reg;
+  reg [31:0] s1_iota_reg;
+  reg [31:0] s1_gather_zero_reg;
+  reg [351:0] s1_gather_source_reg;
+  reg [255:0] s1_old_reg;
+  reg [2:0] s1_sew_reg;
+  reg [10:0] s1_vl_reg;
+  reg [10:0] s1_vlmax_reg;
+  reg [11:0] s1_offset_reg;
+  reg [63:0] s1_insert_reg;
+  reg s1_gather_reg;
+  reg s1_down_reg;
+  reg s1_one_reg;
+  reg s1_iota_op_reg;
+  always @(posedge clk) begin
+    s1_owner_reg <= step_reg;
+    s1_fresh_reg <= step_fresh_reg;
+    s1_preg_reg <= list_entry(pd_list, step_q[4:2]);
+    s1_group_reg <= step_g;
+    s1_base_reg <= step_base;
+    s1_pass_reg <= compress ? 3'd0 : step_source;
+    s1_first_reg <= compress | step_first;
+    s1_last_reg <= compress | step_last;
+    s1_source_reg <= source_head_reg;
+    s1_active_reg <= active;
+    s1_iota_reg <= active & iota_source_bits;
+    s1_gather_zero_reg <= gather_zero;
+    s1_gather_source_reg <= gather_source;
+    s1_old_reg <= old_now[256*step_g+:256];
+    s1_sew_reg <= sew;
+    s1_vl_reg <= vl;
+    s1_vlmax_reg <= step_vlmax;
+    s1_offset_reg <= offset;
+    s1_insert_reg <= insert_value;
+    s1_gather_reg <= gather;
+    s1_down_reg <= ~gather & ~compress & ~iota & step_funct6[0];
+    s1_one_reg <= one;
+    s1_iota_op_reg <= iota;
+  end
+
+  // STAGE 2: BYTE ROUTES
+  // Each destination byte takes a source byte, the scalar, a zero or its old value. The first
+  // pass writes every byte, later passes only the bytes whose source lies in their register.
+  // A group is final in the last pass, or earlier once none of its bytes waits for a later one.
+
   // iota counts: a parallel prefix over the group's bits on top of the count carried in
   reg [10:0] iota_base_reg;
+  wire [10:0] iota_base = s1_fresh_reg ? 11'd0 : iota_base_reg;
   reg [255:0] iota_sums;  // inclusive count of each element slot, 8 bits a slot
   integer level;
   integer j;
@@ -440,7 +608,6 @@ module bv_perm_shuffle (
     end
   end
 
-  reg [63:0] value;
   reg [11:0] source_element;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [14:0] source_byte;
@@ -462,32 +629,30 @@ module bv_perm_shuffle (
   integer b;
   always @(*) begin
     for (b = 0; b < 32; b = b + 1) begin
-      local_element = b[4:0] >> sew;
-      byte_lane = b[2:0] & ~(3'b111 << sew);
+      local_element = b[4:0] >> s1_sew_reg;
+      byte_lane = b[2:0] & ~(3'b111 << s1_sew_reg);
       element = s1_base_reg + {6'd0, local_element};
-      value = index_vector ? index_element(s1_index_reg, local_element,
-                                           index16 ? `BV_SEW_16 : sew) : scalar;
       zero = 1'b0;
       insert = 1'b0;
       reach = 1'b1;
-      if (gather) begin
-        zero = (|value[63:11]) | (value[10:0] >= vlmax);
-        source_element = {1'b0, value[10:0]};
-      end else if (down) begin
-        source_element = {1'b0, element} + offset;
-        zero = ~one & (source_element >= {1'b0, vlmax});
-        insert = one & (element == vl - 11'd1);
+      if (s1_gather_reg) begin
+        zero = s1_gather_zero_reg[local_element];
+        source_element = {1'b0, s1_gather_source_reg[11*local_element+:11]};
+      end else if (s1_down_reg) begin
+        source_element = {1'b0, element} + s1_offset_reg;
+        zero = ~s1_one_reg & (source_element >= {1'b0, s1_vlmax_reg});
+        insert = s1_one_reg & (element == s1_vl_reg - 11'd1);
       end else begin
-        source_element = {1'b0, element} - offset;
-        insert = one & (element == 11'd0);
-        reach = ({1'b0, element} >= offset) | insert;
+        source_element = {1'b0, element} - s1_offset_reg;
+        insert = s1_one_reg & (element == 11'd0);
+        reach = ({1'b0, element} >= s1_offset_reg) | insert;
       end
-      if (iota) begin
+      if (s1_iota_op_reg) begin
         zero = 1'b0;
         insert = 1'b1;
         reach = 1'b1;
       end
-      source_byte = {source_element, 3'd0} >> (3'd3 - sew);
+      source_byte = {source_element, 3'd0} >> (3'd3 - s1_sew_reg);
       hit = ~zero & ~insert & (source_byte[9:7] == s1_pass_reg);
       pending[b] = s1_active_reg[local_element] & reach & ~zero & ~insert &
                    (source_byte[9:7] > s1_pass_reg);
@@ -499,28 +664,33 @@ module bv_perm_shuffle (
         else if (hit) route_pick[2*b+:2] = PICK_SOURCE;
       end
       route_strobe[b] = s1_first_reg | (s1_active_reg[local_element] & reach & hit);
-      slot = b[4:0] >> sew;
-      iota_value = iota_base_reg + {3'd0, iota_sums[8*slot+:8]} - {10'd0, s1_iota_reg[slot]};
-      route_insert[8*b+:8] = iota ? ((byte_lane == 3'd0) ? iota_value[7:0] :
-                                     (byte_lane == 3'd1) ? {5'd0, iota_value[10:8]} : 8'd0) :
-                                    insert_value[8*byte_lane+:8];
+      slot = b[4:0] >> s1_sew_reg;
+      iota_value = iota_base + {3'd0, iota_sums[8*slot+:8]} - {10'd0, s1_iota_reg[slot]};
+      route_insert[8*b+:8] = s1_iota_op_reg ?
+          ((byte_lane == 3'd0) ? iota_value[7:0] :
+           (byte_lane == 3'd1) ? {5'd0, iota_value[10:8]} : 8'd0) :
+          s1_insert_reg[8*byte_lane+:8];
     end
   end
 
-  reg [4:0] s2_q_reg;
-  reg s2_source_reg;
-  reg s2_final_reg;
-  reg s2_write_reg;
+  reg [1:0] s2_owner_reg;
+  reg [5:0] s2_preg_reg;
+  reg [1:0] s2_group_reg;
+  reg [1:0] s2_source_reg;
+  reg s2_last_reg;
+  reg [31:0] s2_pending_reg;
   reg [63:0] s2_pick_reg;
   reg [223:0] s2_address_reg;
   reg [31:0] s2_strobe_reg;
   reg [255:0] s2_insert_reg;
   reg [255:0] s2_old_reg;
   always @(posedge clk) begin
-    s2_q_reg <= s1_q_reg;
+    s2_owner_reg <= s1_owner_reg;
+    s2_preg_reg <= s1_preg_reg;
+    s2_group_reg <= s1_group_reg;
     s2_source_reg <= s1_source_reg;
-    s2_final_reg <= s1_last_reg | ~|pending;
-    s2_write_reg <= |route_strobe;
+    s2_last_reg <= s1_last_reg;
+    s2_pending_reg <= pending;
     s2_pick_reg <= route_pick;
     s2_address_reg <= route_address;
     s2_strobe_reg <= route_strobe;
@@ -544,11 +714,16 @@ module bv_perm_shuffle (
   end
 
   // WRITE BUFFER
+  // Groups of a killed micro-op leave the buffer without a write.
   wire write_valid;
-  wire [296:0] write_entry;
-  wire write_push = s2_valid_reg & s2_write_reg & ~killed_reg;
+  wire [298:0] write_entry;
+  wire [1:0] write_owner = write_entry[298:297];
+  wire write_alive = running[write_owner];
+  wire s2_final = s2_last_reg | ~|s2_pending_reg;
+  wire write_push = s2_valid_reg & (|s2_strobe_reg) & running[s2_owner_reg];
+  wire write_drop = s2_valid_reg & ~write_push;
   bv_fifo #(
-      .WIDTH  (297),
+      .WIDTH  (299),
       .DEPTH  (4),
       .DEPTH_W(2)
   ) u_write (
@@ -556,78 +731,112 @@ module bv_perm_shuffle (
       .rst    (rst),
       .s_valid(write_push),
       .s_ready(),
-      .s_data ({list_entry(pd_list, s2_q_reg[4:2]), s2_q_reg[1:0], s2_final_reg, s2_strobe_reg,
-                crossed}),
+      .s_data ({s2_owner_reg, s2_preg_reg, s2_group_reg, s2_final, s2_strobe_reg, crossed}),
       .m_valid(write_valid),
-      .m_ready(m_wr_ready | killed_reg),
+      .m_ready(m_wr_ready | ~write_alive),
       .m_data (write_entry),
       .m_count(write_count)
   );
-  assign m_wr_valid = write_valid & live;
+  assign m_wr_valid = write_valid & write_alive;
   assign m_wr_preg = write_entry[296:291];
   assign m_wr_group = write_entry[290:289];
   assign m_wr_final = write_entry[288];
   assign m_wr_strb = write_entry[287:256];
   assign m_wr_data = write_entry[255:0];
+  wire write_leave = write_valid & (m_wr_ready | ~write_alive);
 
   // COMPRESS PACKING
   // One selected element moves a cycle, lowest first, into the old register it ranks in,
   // which is then copied out through the group stages.
-  reg [10:0] pack_count_reg;
+  reg [7:0] pack_fill_reg;  // elements packed into the current destination register
   reg [127:0] pack_left_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1023:0] select_window = mask_reg >> ({8'd0, pack_source_reg} << element_shift);
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [127:0] select_bits;
-  reg [10:0] select_element;
-  integer p;
+  wire [1023:0] select_mask = mask_reg[front_reg[0]];
+  reg [127:0] select_window;
   always @(*) begin
-    for (p = 0; p < 128; p = p + 1) begin
-      select_element = ({8'd0, pack_source_reg} << element_shift) + p[10:0];
-      select_bits[p] = select_window[p] & (p < register_elements) & (select_element < vl);
-    end
-  end
-  wire [127:0] pack_lowest = pack_left_reg & (~pack_left_reg + 128'd1);
-  reg [6:0] pack_from;
-  always @(*) begin
-    pack_from = 7'd0;
-    for (p = 0; p < 128; p = p + 1) begin
-      pack_from = pack_from | ({7{pack_lowest[p]}} & p[6:0]);
-    end
-  end
-  reg [63:0] pack_value;
-  always @(*) begin
-    case (sew)
-      `BV_SEW_8: pack_value = {56'd0, source_reg[0][8*pack_from+:8]};
-      `BV_SEW_16: pack_value = {48'd0, source_reg[0][16*pack_from[5:0]+:16]};
-      `BV_SEW_32: pack_value = {32'd0, source_reg[0][32*pack_from[4:0]+:32]};
-      default: pack_value = source_reg[0][64*pack_from[3:0]+:64];
+    case (front_sew)
+      `BV_SEW_8: select_window = select_mask[128*pack_source_reg+:128];
+      `BV_SEW_16: select_window = {64'd0, select_mask[64*pack_source_reg+:64]};
+      `BV_SEW_32: select_window = {96'd0, select_mask[32*pack_source_reg+:32]};
+      default: select_window = {112'd0, select_mask[16*pack_source_reg+:16]};
     endcase
   end
-  wire [10:0] pack_dest_base = {1'b0, pack_dest_reg, 7'd0} >> sew;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [10:0] pack_local_wide = pack_count_reg - pack_dest_base;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] pack_local = pack_local_wide[7:0];
-  wire pack_full = (pack_local == register_elements);
+  // elements of this source register below vl
+  wire [10:0] select_base = {1'b0, pack_source_reg, 7'd0} >> front_sew;
+  wire [11:0] select_limit = {1'b0, front_vl} - {1'b0, select_base};
+  wire [127:0] select_body = select_limit[11] ? 128'd0 :
+                             (select_limit[10:7] != 4'd0) ? {128{1'b1}} :
+                             ~({128{1'b1}} << select_limit[6:0]);
+  wire [127:0] select_bits = select_window & select_body;
+  reg [127:0] select_bits_reg;  // ready a cycle ahead of the source data
+  reg settled_reg;
+  integer p;
+  // lowest selected element: the first nonzero byte of the selection, then its first bit
+  function [2:0] first_of_8;
+    input [7:0] bits;
+    reg [3:0] half;
+    reg [1:0] quarter;
+    begin
+      half = (|bits[3:0]) ? bits[3:0] : bits[7:4];
+      quarter = (|half[1:0]) ? half[1:0] : half[3:2];
+      first_of_8 = {~|bits[3:0], ~|half[1:0], ~quarter[0]};
+    end
+  endfunction
+
+  function [3:0] first_of_16;
+    input [15:0] bits;
+    reg [7:0] half;
+    begin
+      half = (|bits[7:0]) ? bits[7:0] : bits[15:8];
+      first_of_16 = {~|bits[7:0], first_of_8(half)};
+    end
+  endfunction
+
+  reg [15:0] pack_bytes;
+  always @(*) begin
+    for (p = 0; p < 16; p = p + 1) pack_bytes[p] = |pack_left_reg[8*p+:8];
+  end
+  wire [3:0] pack_byte = first_of_16(pack_bytes);
+  wire [6:0] pack_from = {pack_byte, first_of_8(pack_left_reg[8*pack_byte+:8])};
+  // the same element as a one-hot mask, from a prefix OR of the bits below each one
+  reg [127:0] pack_below;
+  integer span;
+  always @(*) begin
+    pack_below = pack_left_reg << 1;
+    for (span = 1; span < 128; span = span * 2) pack_below = pack_below | (pack_below << span);
+  end
+  wire [127:0] pack_lowest = pack_left_reg & ~pack_below;
+
+  // The element is picked in one cycle and moved in the next.
+  reg [63:0] pack_value;
+  always @(*) begin
+    case (front_sew)
+      `BV_SEW_8: pack_value = {56'd0, source_reg[0][8*pack_from_reg+:8]};
+      `BV_SEW_16: pack_value = {48'd0, source_reg[0][16*pack_from_reg[5:0]+:16]};
+      `BV_SEW_32: pack_value = {32'd0, source_reg[0][32*pack_from_reg[4:0]+:32]};
+      default: pack_value = source_reg[0][64*pack_from_reg[3:0]+:64];
+    endcase
+  end
+  wire pack_full = (pack_fill_reg == register_elements);
   wire pack_empty = (pack_left_reg == 128'd0);
   wire [10:0] next_pass_base = ({8'd0, pack_source_reg} + 11'd1) << element_shift;
-  wire pack_sources_done = (pack_source_reg == last_reg) | (next_pass_base >= vl);
-  wire pack_step = live & (state_reg == ST_PACK) & settled;
+  wire pack_sources_done = (pack_source_reg == front_last_reg) | (next_pass_base >= front_vl);
+  wire pack_step = front_alive & (state_reg == ST_PACK) & settled;
   wire pack_move = pack_step & ~pack_empty & ~pack_full;
+  wire pack_load = (state_reg == ST_SOURCE) & front_compress & settled & settled_reg &
+                   pack_sent_reg;
   reg [127:0] pack_enable;
   always @(*) begin
-    case (sew)
-      `BV_SEW_8: pack_enable = 128'h1 << pack_local[6:0];
-      `BV_SEW_16: pack_enable = 128'h3 << {pack_local[5:0], 1'b0};
-      `BV_SEW_32: pack_enable = 128'hf << {pack_local[4:0], 2'b00};
-      default: pack_enable = 128'hff << {pack_local[3:0], 3'b000};
+    case (front_sew)
+      `BV_SEW_8: pack_enable = 128'h1 << pack_to_reg[6:0];
+      `BV_SEW_16: pack_enable = 128'h3 << {pack_to_reg[5:0], 1'b0};
+      `BV_SEW_32: pack_enable = 128'hf << {pack_to_reg[4:0], 2'b00};
+      default: pack_enable = 128'hff << {pack_to_reg[3:0], 3'b000};
     endcase
   end
   // the element repeated at its width, so that the byte enables place it
   reg [1023:0] pack_data;
   always @(*) begin
-    case (sew)
+    case (front_sew)
       `BV_SEW_8: pack_data = {128{pack_value[7:0]}};
       `BV_SEW_16: pack_data = {64{pack_value[15:0]}};
       `BV_SEW_32: pack_data = {32{pack_value[31:0]}};
@@ -638,138 +847,274 @@ module bv_perm_shuffle (
   // BUFFER WRITES
   integer q;
   always @(posedge clk) begin
-    if (s_rd_valid & (resp_target == TO_MASK)) mask_reg <= resp_data;
-    if (s_rd_valid & (resp_target == TO_SOURCE)) source_reg[resp_slot[0]] <= resp_data;
+    pack_moving_reg <= pack_move & ~rst;
+    select_bits_reg <= select_bits;
+    settled_reg <= settled;
+    pack_from_reg <= pack_from;
+    pack_to_reg <= pack_fill_reg;
+    if (s_rd_valid & (resp_target == TO_MASK)) mask_reg[resp_owner[0]] <= resp_data;
+    if (s_rd_valid & (resp_target == TO_SOURCE)) source_reg[resp_slot] <= resp_data;
     if (s_rd_valid & (resp_target == TO_OLD)) old_reg[resp_slot] <= resp_data;
     if (s_rd_valid & (resp_target == TO_INDEX)) index_reg[resp_slot] <= resp_data;
     for (q = 0; q < 128; q = q + 1) begin
-      if (pack_move & pack_enable[q]) old_reg[0][8*q+:8] <= pack_data[8*q+:8];
+      if (pack_moving_reg & pack_enable[q]) old_reg[0][8*q+:8] <= pack_data[8*q+:8];
     end
   end
 
   // READ PROGRAM STEPS
-  wire read_done = rd_fire | read_skip;
+  // The read program moves on in the cycle of each read, so that a destination register of a
+  // pass costs one cycle for each of its reads.
+  wire index_more = front_index_vector & read_index_left_reg &
+                    (read_index_reg <= dest_index_last);
+  wire index_final = (read_index_reg == dest_index_last) | (read_index_reg == 3'd7);
+  wire pass_end_last = read_last_pass | front_iota;
+  wire [2:0] dest_end_state = (read_dest_reg != front_last_reg) ?
+                              (read_first_pass ? ST_OLD : ST_INDEX) :
+                              (pass_end_last ? ST_DONE : ST_SOURCE);
+  wire dest_end = ((state_reg == ST_INDEX) & (read_skip | (rd_fire & index_final))) |
+                  ((state_reg == ST_OLD) & ~front_compress & rd_fire & ~index_more);
+  wire source_pass_end = (state_reg == ST_SOURCE) & ~front_compress & rd_fire &
+                         ~read_first_pass & ~front_index_vector;
   reg [2:0] state_next;
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      ST_MASK: if (read_done) state_next = compress ? ST_OLD : ST_AUX;
-      ST_AUX: if (read_done) state_next = iota ? ST_OLD : ST_SOURCE;
+      ST_MASK: if (rd_fire) state_next = front_compress ? ST_OLD : front_iota ? ST_AUX : ST_SOURCE;
+      ST_AUX: if (rd_fire) state_next = ST_OLD;
       ST_SOURCE: begin
-        if (compress) begin
-          if (settled & ~rd_fire & (read_count_reg != 2'd0)) state_next = ST_PACK;
-        end else if (read_done) begin
-          state_next = ST_OLD;
+        if (front_compress) begin
+          if (pack_load) state_next = ST_PACK;
+        end else if (rd_fire) begin
+          state_next = read_first_pass ? ST_OLD : front_index_vector ? ST_INDEX :
+                       read_last_pass ? ST_DONE : ST_SOURCE;
         end
       end
       ST_OLD: begin
-        if (compress) begin
+        if (front_compress) begin
           if (rd_fire) state_next = pack_done_reg ? ST_WRITE :
                                     pack_started_reg ? ST_PACK : ST_SOURCE;
-        end else if (read_done) begin
-          state_next = ST_INDEX;
+        end else if (rd_fire) begin
+          state_next = index_more ? ST_INDEX : dest_end_state;
         end
       end
-      ST_INDEX: begin
-        if (read_skip) begin
-          if (read_dest_reg != last_reg) state_next = ST_OLD;
-          else if (read_last_pass | iota) state_next = ST_DONE;
-          else state_next = ST_SOURCE;
-        end
-      end
+      ST_INDEX: if (dest_end) state_next = dest_end_state;
       ST_PACK: begin
         if (pack_step & pack_empty & ~pack_sources_done) state_next = ST_SOURCE;
         else if (pack_step & (pack_empty | pack_full)) state_next = ST_WRITE;
       end
       ST_WRITE: begin
         if (step_go & (pack_group_reg == 2'd3))
-          state_next = (pack_dest_reg == last_reg) ? ST_DONE : ST_OLD;
+          state_next = (pack_dest_reg == front_last_reg) ? ST_DONE : ST_OLD;
       end
       default: ;
     endcase
   end
 
+  // first read of a micro-op
+  function [2:0] first_state_of;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      first_state_of = (~uop[`BV_VM] | is_compress(uop)) ? ST_MASK :
+                       is_iota(uop) ? ST_AUX : ST_SOURCE;
+    end
+  endfunction
+
   // COMPLETION
-  wire drained = ~s1_valid_reg & ~s2_valid_reg & ~write_valid;
-  reg rdone_sent_reg;
-  wire reads_back = (state_reg == ST_DONE) & settled;
-  wire rdone_now = live & reads_back & ~rdone_sent_reg;
-  wire steps_finished = compress ? (state_reg == ST_DONE) : steps_done_reg;
-  wire done_now = live & (rdone_sent_reg | rdone_now) & steps_finished & drained;
+  // Reads-done and done go out oldest first. A micro-op is done once all its steps have
+  // started and none is left in the stages or the write buffer.
+  wire [1:0] rdone_slot = rdone_reg;
+  wire rdone_reads_sent = reads_sent_reg[rdone_slot];
+  wire rdone_now = running[rdone_slot] & ~rdone_sent_reg[rdone_slot] & rdone_reads_sent &
+                   (reads_out_reg[rdone_slot] == 4'd0);
+  wire done_now = running[oldest_reg] & rdone_sent_reg[oldest_reg] &
+                  steps_done_reg[oldest_reg] & (steps_out_reg[oldest_reg] == 3'd0);
+
+  // The engine takes a micro-op once the front has sent every read of the last one.
+  wire empty = ~|live_reg;
+  wire [1:0] new_slot = tail_reg + {1'b0, ~empty};
+  assign s_uop_ready = ~flush_reg & ~live_reg[new_slot];
   wire accept = s_uop_valid & s_uop_ready;
   wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  // the step pointer moves on to a younger micro-op once the older one has started every step
+  wire step_over = ~empty & (steps_done_reg[step_reg] | steps_end);
+  wire step_idle = empty | (step_over & ~live_reg[step_reg+2'd1]);
+  wire step_move = (accept_live & step_idle) | (step_over & live_reg[step_reg+2'd1]);
+  wire [1:0] step_next = (accept_live & step_idle) ? new_slot : step_reg + 2'd1;
+
+  // The front goes straight from the last read of one micro-op to the first of the next.
+  wire [1:0] front_after = front_reg + 2'd1;
+  wire front_finish = front_alive & (state_reg != ST_DONE) & (state_next == ST_DONE);
+  wire front_waiting = running[front_after] & ~reads_sent_reg[front_after] & ~empty &
+                       (front_reg != tail_reg);
+  wire front_go_next = ~flush_reg & ((state_reg == ST_DONE) | front_finish) & front_waiting;
+  wire front_go_new = accept_live & (empty | (~flush_reg & ((state_reg == ST_DONE) | front_finish) &
+                                              ~front_waiting & (front_reg == tail_reg)));
+  wire front_start = front_go_next | front_go_new;
 
   // ring moves
-  wire take_source = rd_fire & (rd_target == TO_SOURCE) & ~compress;
-  wire take_old = rd_fire & (rd_target == TO_OLD) & ~compress;
+  wire take_source = rd_fire & (rd_target == TO_SOURCE) & ~front_compress;
+  wire take_old = rd_fire & (rd_target == TO_OLD) & ~front_compress;
   wire take_index = rd_fire & (rd_target == TO_INDEX);
   wire free_source = route_go & step_pass_end;
   wire free_old = route_go & step_first & (step_group_reg[1:0] == 2'd3);
   wire free_index = route_go & index_vector & step_index_end;
 
+  // After a kill the engine waits for every read in flight and every group of the
+  // micro-ops still running, then starts over with empty rings.
+  wire quiet = settled & ~s_rd_valid & ~s1_valid_reg & ~s2_valid_reg & ~write_valid;
+  wire restart = flush_reg & ~|running & quiet;
+
   // CONTROL
+  integer slot_index;
   always @(posedge clk) begin
     if (rst) begin
-      busy_reg <= 1'b0;
-      killed_reg <= 1'b0;
+      live_reg <= 4'd0;
+      killed_reg <= 4'd0;
+      flush_reg <= 1'b0;
       state_reg <= ST_DONE;
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
-      steps_done_reg <= 1'b1;
-      rdone_sent_reg <= 1'b0;
-    end else if (accept_live) begin
-      busy_reg <= 1'b1;
-      killed_reg <= 1'b0;
-      state_reg <= ST_MASK;
-      s1_valid_reg <= 1'b0;
-      s2_valid_reg <= 1'b0;
-      steps_done_reg <= 1'b0;
-      rdone_sent_reg <= 1'b0;
-    end else if (busy_reg & (killed_reg | cur_killed)) begin
-      // kill: stop, then wait for the reads in flight and empty the write buffer
-      killed_reg <= 1'b1;
-      s1_valid_reg <= 1'b0;
-      s2_valid_reg <= 1'b0;
-      state_reg <= ST_DONE;
-      if (killed_reg & settled & ~s_rd_valid & ~write_valid) begin
-        busy_reg   <= 1'b0;
-        killed_reg <= 1'b0;
-      end
-    end else if (busy_reg) begin
-      state_reg <= state_next;
+      front_reg <= 2'd0;
+      step_reg <= 2'd0;
+      rdone_reg <= 2'd0;
+      oldest_reg <= 2'd0;
+      tail_reg <= 2'd0;
+    end else begin
       s1_valid_reg <= step_go;
       s2_valid_reg <= s1_valid_reg;
-      if (route_go & step_pass_end & step_last) steps_done_reg <= 1'b1;
-      if (rdone_now) rdone_sent_reg <= 1'b1;
-      if (done_now) busy_reg <= 1'b0;
+      if (front_alive) state_reg <= state_next;
+      if (kill_now[front_reg]) state_reg <= ST_DONE;
+      if (|kill_now) flush_reg <= 1'b1;
+      killed_reg <= killed_reg | kill_now;
+
+      for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin
+        if (rdone_now & (rdone_slot == slot_index[1:0])) rdone_sent_reg[slot_index] <= 1'b1;
+        if (steps_end & (step_reg == slot_index[1:0])) steps_done_reg[slot_index] <= 1'b1;
+      end
+      if (rdone_now) rdone_reg <= rdone_reg + 2'd1;
+      if (done_now) begin
+        live_reg[oldest_reg] <= 1'b0;
+        oldest_reg <= oldest_reg + 2'd1;
+      end
+      if (step_move) step_reg <= step_next;
+      if (front_finish) reads_sent_reg[front_reg] <= 1'b1;
+
+      if (accept_live) begin
+        live_reg[new_slot] <= 1'b1;
+        killed_reg[new_slot] <= 1'b0;
+        rdone_sent_reg[new_slot] <= 1'b0;
+        steps_done_reg[new_slot] <= 1'b0;
+        reads_sent_reg[new_slot] <= 1'b0;
+        tail_reg <= new_slot;
+        if (empty) begin
+          oldest_reg <= new_slot;
+          rdone_reg  <= new_slot;
+        end
+      end
+      if (front_go_new) begin
+        front_reg <= new_slot;
+        state_reg <= first_state_of(s_uop);
+      end
+      if (front_go_next) begin
+        front_reg <= front_after;
+        state_reg <= first_state_of(uop_reg[front_after]);
+      end
+
+      if (restart) begin
+        live_reg <= 4'd0;
+        killed_reg <= 4'd0;
+        flush_reg <= 1'b0;
+        state_reg <= ST_DONE;
+      end
+    end
+  end
+
+  // IN-FLIGHT COUNTS
+  always @(posedge clk) begin
+    for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin
+      if (rst | restart) begin
+        reads_out_reg[slot_index] <= 4'd0;
+        steps_out_reg[slot_index] <= 3'd0;
+      end else begin
+        reads_out_reg[slot_index] <= reads_out_reg[slot_index] +
+            {3'd0, rd_fire & (front_reg == slot_index[1:0])} -
+            {3'd0, s_rd_valid & (resp_owner == slot_index[1:0])};
+        steps_out_reg[slot_index] <= steps_out_reg[slot_index] +
+            {2'd0, step_go & (step_reg == slot_index[1:0])} -
+            {2'd0, write_drop & (s2_owner_reg == slot_index[1:0])} -
+            {2'd0, write_leave & (write_owner == slot_index[1:0])};
+      end
     end
   end
 
   // PROGRAM COUNTERS
   always @(posedge clk) begin
-    if (accept) begin
+    if (front_start) begin
       read_pass_reg <= 3'd0;
       read_dest_reg <= 3'd0;
       read_index_reg <= 3'd0;
       read_index_left_reg <= 1'b1;
-      read_count_reg <= 2'd0;
-      step_pass_reg <= 3'd0;
-      step_group_reg <= 5'd0;
-      iota_base_reg <= 11'd0;
       pack_dest_reg <= 3'd0;
       pack_source_reg <= 3'd0;
       pack_group_reg <= 2'd0;
       pack_started_reg <= 1'b0;
       pack_done_reg <= 1'b0;
-      pack_count_reg <= 11'd0;
-      pack_left_reg <= 128'd0;
-      mask_filled_reg <= 1'b0;
-      source_filled_reg <= 2'd0;
+      pack_sent_reg <= 1'b0;
+      pack_fill_reg <= 8'd0;
+    end else if (front_alive) begin
+      if (take_index) read_index_reg <= read_index_reg + 3'd1;
+      if (take_index & (read_index_reg == 3'd7)) read_index_left_reg <= 1'b0;
+      if (dest_end & (read_dest_reg != front_last_reg)) read_dest_reg <= read_dest_reg + 3'd1;
+      if ((dest_end & (read_dest_reg == front_last_reg)) | source_pass_end) begin
+        read_dest_reg <= 3'd0;
+        read_index_reg <= 3'd0;
+        read_index_left_reg <= 1'b1;
+        read_pass_reg <= read_pass_reg + 3'd1;
+      end
+
+      // compress
+      if (rd_fire & front_compress & (state_reg == ST_SOURCE)) pack_sent_reg <= 1'b1;
+      if (pack_load) begin
+        pack_left_reg <= select_bits_reg;
+        pack_started_reg <= 1'b1;
+        pack_sent_reg <= 1'b0;
+      end
+      if (pack_move) begin
+        pack_left_reg  <= pack_left_reg & ~pack_lowest;
+        pack_fill_reg <= pack_fill_reg + 8'd1;
+      end
+      if (pack_step & pack_empty & ~pack_sources_done) pack_source_reg <= pack_source_reg + 3'd1;
+      if (pack_step & pack_empty & pack_sources_done) pack_done_reg <= 1'b1;
+      if (step_go & compress) pack_group_reg <= pack_group_reg + 2'd1;
+      if (step_go & compress & (pack_group_reg == 2'd3)) begin
+        pack_dest_reg <= pack_dest_reg + 3'd1;
+        pack_fill_reg <= pack_full ? 8'd0 : pack_fill_reg;
+      end
+    end
+
+    // group steps
+    if (step_move) begin
+      step_pass_reg <= 3'd0;
+      step_group_reg <= 5'd0;
+      step_fresh_reg <= 1'b1;
+    end else if (route_go) begin
+      step_group_reg <= step_pass_end ? 5'd0 : step_group_reg + 5'd1;
+      if (step_pass_end) step_pass_reg <= step_pass_reg + 3'd1;
+    end
+    if (step_go & ~step_move) step_fresh_reg <= 1'b0;
+    if (s1_valid_reg & s1_iota_op_reg) begin
+      iota_base_reg <= iota_base + {3'd0, iota_sums[8*31+:8]};
+    end
+
+    // buffer rings
+    if (rst | (accept & empty) | restart) begin
+      mask_filled_reg <= 2'b00;
+      source_filled_reg <= 4'd0;
       old_filled_reg <= 4'd0;
       index_filled_reg <= 4'd0;
-      source_tail_reg <= 1'b0;
-      source_head_reg <= 1'b0;
-      source_used_reg <= 2'd0;
+      source_tail_reg <= 2'd0;
+      source_head_reg <= 2'd0;
+      source_used_reg <= 3'd0;
       old_tail_reg <= 2'd0;
       old_head_reg <= 2'd0;
       old_used_reg <= 3'd0;
@@ -777,79 +1122,43 @@ module bv_perm_shuffle (
       index_head_reg <= 2'd0;
       index_used_reg <= 3'd0;
     end else begin
-      // read program
-      if (busy_reg & ~killed_reg) begin
-        if ((state_reg == ST_INDEX) & take_index) read_index_reg <= read_index_reg + 3'd1;
-        if ((state_reg == ST_INDEX) & take_index & (read_index_reg == 3'd7))
-          read_index_left_reg <= 1'b0;
-        if ((state_reg == ST_INDEX) & read_skip & (read_dest_reg != last_reg))
-          read_dest_reg <= read_dest_reg + 3'd1;
-        if ((state_reg == ST_INDEX) & read_skip & (read_dest_reg == last_reg)) begin
-          read_dest_reg <= 3'd0;
-          read_index_reg <= 3'd0;
-          read_index_left_reg <= 1'b1;
-          read_pass_reg <= read_pass_reg + 3'd1;
-        end
-      end
-
-      // buffer rings
-      if (s_rd_valid & (resp_target == TO_MASK)) mask_filled_reg <= 1'b1;
+      if (rd_fire & (rd_target == TO_MASK)) mask_filled_reg[front_reg[0]] <= 1'b0;
+      if (steps_end) mask_filled_reg[step_reg[0]] <= 1'b0;
+      if (s_rd_valid & (resp_target == TO_MASK)) mask_filled_reg[resp_owner[0]] <= 1'b1;
       for (q = 0; q < 4; q = q + 1) begin
         if (s_rd_valid & (resp_target == TO_SOURCE) & (resp_slot == q[1:0]))
-          source_filled_reg[q[0]] <= 1'b1;
+          source_filled_reg[q] <= 1'b1;
         if (s_rd_valid & (resp_target == TO_OLD) & (resp_slot == q[1:0]))
           old_filled_reg[q] <= 1'b1;
         if (s_rd_valid & (resp_target == TO_INDEX) & (resp_slot == q[1:0]))
           index_filled_reg[q] <= 1'b1;
-        if (free_source & (source_head_reg == q[0])) source_filled_reg[q[0]] <= 1'b0;
+        if (free_source & (source_head_reg == q[1:0])) source_filled_reg[q] <= 1'b0;
         if (free_old & (old_head_reg == q[1:0])) old_filled_reg[q] <= 1'b0;
         if (free_index & (index_head_reg == q[1:0])) index_filled_reg[q] <= 1'b0;
       end
-      if (take_source) source_tail_reg <= ~source_tail_reg;
-      if (free_source) source_head_reg <= ~source_head_reg;
-      source_used_reg <= source_used_reg + {1'b0, take_source} - {1'b0, free_source};
+      if (take_source) source_tail_reg <= source_tail_reg + 2'd1;
+      if (free_source) source_head_reg <= source_head_reg + 2'd1;
+      source_used_reg <= source_used_reg + {2'd0, take_source} - {2'd0, free_source};
       if (take_old) old_tail_reg <= old_tail_reg + 2'd1;
       if (free_old) old_head_reg <= old_head_reg + 2'd1;
       old_used_reg <= old_used_reg + {2'd0, take_old} - {2'd0, free_old};
       if (take_index) index_tail_reg <= index_tail_reg + 2'd1;
       if (free_index) index_head_reg <= index_head_reg + 2'd1;
       index_used_reg <= index_used_reg + {2'd0, take_index} - {2'd0, free_index};
-
-      // group steps
-      if (route_go) begin
-        step_group_reg <= step_pass_end ? 5'd0 : step_group_reg + 5'd1;
-        if (step_pass_end) step_pass_reg <= step_pass_reg + 3'd1;
-      end
-      if (s1_valid_reg & iota) iota_base_reg <= iota_base_reg + {3'd0, iota_sums[8*31+:8]};
-
-      // compress
-      if (rd_fire & compress & (state_reg == ST_SOURCE)) read_count_reg <= 2'd1;
-      if ((state_reg == ST_SOURCE) & (state_next == ST_PACK)) begin
-        pack_left_reg <= select_bits;
-        pack_started_reg <= 1'b1;
-        read_count_reg <= 2'd0;
-      end
-      if (pack_move) begin
-        pack_left_reg  <= pack_left_reg & ~pack_lowest;
-        pack_count_reg <= pack_count_reg + 11'd1;
-      end
-      if ((state_reg == ST_PACK) & (state_next == ST_SOURCE))
-        pack_source_reg <= pack_source_reg + 3'd1;
-      if (pack_step & pack_empty & pack_sources_done) pack_done_reg <= 1'b1;
-      if (step_go & compress) pack_group_reg <= pack_group_reg + 2'd1;
-      if (step_go & compress & (pack_group_reg == 2'd3)) pack_dest_reg <= pack_dest_reg + 3'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (accept) uop_reg <= s_uop;
+    if (accept) uop_reg[new_slot] <= s_uop;
+    if (front_go_new) front_uop <= s_uop;
+    if (front_go_next) front_uop <= uop_reg[front_after];
+    if (step_move) step_uop <= (accept_live & step_idle) ? s_uop : uop_reg[step_reg+2'd1];
   end
 
-  assign s_uop_ready = ~busy_reg;
   assign m_rdone_valid = rdone_now;
-  assign m_rdone_rob = rob;
+  assign m_rdone_rob = uop_reg[rdone_slot][`BV_UOP_ROB];
   assign m_done_valid = done_now;
-  assign m_done_rob = rob;
-  assign m_busy = busy_reg;
+  assign m_done_rob = uop_reg[oldest_reg][`BV_UOP_ROB];
+  assign m_busy = |live_reg | flush_reg;
 
 endmodule

@@ -1077,12 +1077,17 @@ module tb_perm;
   // STREAM
   // Independent vrgather.vv micro-ops at LMUL 1 are offered back to back. They share their
   // sources and differ in destination, so each must produce the same register.
-  task automatic run_stream(int stream_sew, output real rate);
+  task automatic run_stream(int stream_sew, bit stream_vm, output real rate);
     int used[64];
     int first_cycle;
     int wait_cycles;
     logic [`BV_UOP_W-1:0] base_uop;
     make_uop(GATHER_VV, stream_sew, 0);
+    // the mask setting is forced and the expected register recomputed
+    vm = stream_vm;
+    uop[`BV_VM] = vm;
+    compute_expected();
+    compute_group_expected();
     base_uop = uop;
     foreach (used[i]) used[i] = 0;
     foreach (pd_group[i]) used[pd_group[i]] = 1;
@@ -1231,13 +1236,15 @@ module tb_perm;
     // back-to-back gathers at LMUL 1
     begin
       real rate;
-      real worst = 4.0;
+      real worst[2] = '{4.0, 4.0};
       for (int w = 0; w < 4; w++) begin
-        run_stream(w, rate);
-        if (rate < worst) worst = rate;
+        for (int m = 0; m < 2; m++) begin
+          run_stream(w, m, rate);
+          if (rate < worst[m]) worst[m] = rate;
+        end
       end
-      $display("MEASURE perm stream of %0d vrgather.vv LMUL 1: %0.2f groups written per cycle",
-               STREAM_UOPS, worst);
+      $display("MEASURE perm stream of %0d vrgather.vv LMUL 1: %0.2f groups written per cycle masked, %0.2f unmasked",
+               STREAM_UOPS, worst[0], worst[1]);
     end
 
     for (int i = 0; i < OP_COUNT; i++) begin
