@@ -174,25 +174,19 @@ module bv_perm_shuffle (
   reg [1:0] oldest_reg;
   reg [1:0] tail_reg;  // youngest slot
   reg [3:0] reads_sent_reg;  // the front has sent every read of the slot
-  reg flush_reg;  // after a kill, no new micro-op until the engine is empty
+  // ring registers each slot holds, so that a killed slot can hand back its share at once
+  reg [2:0] source_held_reg[0:3];
+  reg [2:0] old_held_reg[0:3];
+  reg [2:0] index_held_reg[0:3];
 
-  // A kill of a micro-op takes every younger one with it.
-  reg [3:0] kill_hit;
+  // Micro-ops issue out of program order, so a kill can take an older slot and spare a
+  // younger one. Each slot is killed on its own.
   reg [3:0] kill_now;
-  reg kill_chain;
-  reg [1:0] age_slot;
-  integer age;
+  integer kill_slot;
   always @(*) begin
-    kill_chain = 1'b0;
-    kill_hit = 4'd0;
-    kill_now = 4'd0;
-    for (age = 0; age < 4; age = age + 1) begin
-      age_slot = oldest_reg + age[1:0];
-      kill_hit[age_slot] = s_kill & s_kill_mask[uop_reg[age_slot][`BV_UOP_ROB]] &
-                           live_reg[age_slot];
-      kill_chain = kill_chain | kill_hit[age_slot];
-      kill_now[age_slot] = kill_chain & live_reg[age_slot];
-    end
+    for (kill_slot = 0; kill_slot < 4; kill_slot = kill_slot + 1)
+      kill_now[kill_slot] = s_kill & s_kill_mask[uop_reg[kill_slot][`BV_UOP_ROB]] &
+                            live_reg[kill_slot];
   end
   wire [3:0] running = live_reg & ~killed_reg & ~kill_now;
 
@@ -388,7 +382,7 @@ module bv_perm_shuffle (
   end
 
   wire tag_valid;
-  wire [5:0] tag_data;
+  wire [6:0] tag_data;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0] tag_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -401,7 +395,7 @@ module bv_perm_shuffle (
   wire rd_fire = m_rd_valid & m_rd_ready;
 
   bv_fifo #(
-      .WIDTH  (6),
+      .WIDTH  (7),
       .DEPTH  (8),
       .DEPTH_W(3)
   ) u_tags (
@@ -409,14 +403,18 @@ module bv_perm_shuffle (
       .rst    (rst),
       .s_valid(rd_fire),
       .s_ready(tag_ready),
-      .s_data ({front_reg, rd_target, rd_slot}),
+      .s_data ({~front_compress, front_reg, rd_target, rd_slot}),
       .m_valid(tag_valid),
       .m_ready(s_rd_valid),
       .m_data (tag_data),
       .m_count(tag_count)
   );
   assign settled = ~tag_valid;
+  // vcompress reads bypass the rings and leave their flags alone
+  wire resp_ring = tag_data[6];
   wire [1:0] resp_owner = tag_data[5:4];
+  wire resp_live = running[resp_owner];
+  wire resp_fills = resp_ring & resp_live;
   wire [1:0] resp_target = tag_data[3:2];
   wire [1:0] resp_slot = tag_data[1:0];
   wire [1023:0] resp_data = {s_rd_upper, s_rd_data};
@@ -932,7 +930,7 @@ module bv_perm_shuffle (
   // The engine takes a micro-op once the front has sent every read of the last one.
   wire empty = ~|live_reg;
   wire [1:0] new_slot = tail_reg + {1'b0, ~empty};
-  assign s_uop_ready = ~flush_reg & ~live_reg[new_slot];
+  assign s_uop_ready = ~live_reg[new_slot];
   wire accept = s_uop_valid & s_uop_ready;
   wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
   // the step pointer moves on to a younger micro-op once the older one has started every step
@@ -944,10 +942,14 @@ module bv_perm_shuffle (
   // The front goes straight from the last read of one micro-op to the first of the next.
   wire [1:0] front_after = front_reg + 2'd1;
   wire front_finish = front_alive & (state_reg != ST_DONE) & (state_next == ST_DONE);
-  wire front_waiting = running[front_after] & ~reads_sent_reg[front_after] & ~empty &
+  wire front_waiting = live_reg[front_after] & ~reads_sent_reg[front_after] & ~empty &
                        (front_reg != tail_reg);
-  wire front_go_next = ~flush_reg & ((state_reg == ST_DONE) | front_finish) & front_waiting;
-  wire front_go_new = accept_live & (empty | (~flush_reg & ((state_reg == ST_DONE) | front_finish) &
+  wire front_go_next = ((state_reg == ST_DONE) | front_finish) & front_waiting &
+                       running[front_after];
+  // a killed micro-op that has not started is passed over without reads
+  wire front_skip = ((state_reg == ST_DONE) | front_finish) & front_waiting &
+                    ~running[front_after];
+  wire front_go_new = accept_live & (empty | (((state_reg == ST_DONE) | front_finish) &
                                               ~front_waiting & (front_reg == tail_reg)));
   wire front_start = front_go_next | front_go_new;
 
@@ -959,10 +961,35 @@ module bv_perm_shuffle (
   wire free_old = route_go & step_first & (step_group_reg[1:0] == 2'd3);
   wire free_index = route_go & index_vector & step_index_end;
 
-  // After a kill the engine waits for every read in flight and every group of the
-  // micro-ops still running, then starts over with empty rings.
-  wire quiet = settled & ~s_rd_valid & ~s1_valid_reg & ~s2_valid_reg & ~write_valid;
-  wire restart = flush_reg & ~|running & quiet;
+  // KILLED SLOTS
+  // When the steps reach a killed slot, its ring registers are freed at once and its steps
+  // count as done. The slot leaves silently once it is the oldest and nothing of it is in
+  // flight. Its late responses still land but mark nothing filled.
+  wire purge = live_reg[step_reg] & killed_reg[step_reg] & ~steps_done_reg[step_reg] &
+               ((front_reg != step_reg) | (state_reg == ST_DONE));
+  wire [2:0] purge_source = source_held_reg[step_reg];
+  wire [2:0] purge_old = old_held_reg[step_reg];
+  wire [2:0] purge_index = index_held_reg[step_reg];
+  wire drop_oldest = live_reg[oldest_reg] & killed_reg[oldest_reg] & steps_done_reg[oldest_reg] &
+                     (steps_out_reg[oldest_reg] == 3'd0) & (reads_out_reg[oldest_reg] == 4'd0);
+  wire skip_rdone = live_reg[rdone_reg] & killed_reg[rdone_reg];
+
+  // slot positions from a head onwards
+  function [3:0] span_of;
+    input [1:0] head;
+    input [2:0] count;
+    reg [1:0] offset_in;
+    integer i;
+    begin
+      for (i = 0; i < 4; i = i + 1) begin
+        offset_in = i[1:0] - head;
+        span_of[i] = ({1'b0, offset_in} < count);
+      end
+    end
+  endfunction
+  wire [3:0] purge_source_span = purge ? span_of(source_head_reg, purge_source) : 4'd0;
+  wire [3:0] purge_old_span = purge ? span_of(old_head_reg, purge_old) : 4'd0;
+  wire [3:0] purge_index_span = purge ? span_of(index_head_reg, purge_index) : 4'd0;
 
   // CONTROL
   integer slot_index;
@@ -970,7 +997,6 @@ module bv_perm_shuffle (
     if (rst) begin
       live_reg <= 4'd0;
       killed_reg <= 4'd0;
-      flush_reg <= 1'b0;
       state_reg <= ST_DONE;
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
@@ -983,16 +1009,19 @@ module bv_perm_shuffle (
       s1_valid_reg <= step_go;
       s2_valid_reg <= s1_valid_reg;
       if (front_alive) state_reg <= state_next;
-      if (kill_now[front_reg]) state_reg <= ST_DONE;
-      if (|kill_now) flush_reg <= 1'b1;
+      if (kill_now[front_reg]) begin
+        state_reg <= ST_DONE;
+        reads_sent_reg[front_reg] <= 1'b1;
+      end
       killed_reg <= killed_reg | kill_now;
 
       for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin
         if (rdone_now & (rdone_slot == slot_index[1:0])) rdone_sent_reg[slot_index] <= 1'b1;
-        if (steps_end & (step_reg == slot_index[1:0])) steps_done_reg[slot_index] <= 1'b1;
+        if ((steps_end | purge) & (step_reg == slot_index[1:0]))
+          steps_done_reg[slot_index] <= 1'b1;
       end
-      if (rdone_now) rdone_reg <= rdone_reg + 2'd1;
-      if (done_now) begin
+      if (rdone_now | skip_rdone) rdone_reg <= rdone_reg + 2'd1;
+      if (done_now | drop_oldest) begin
         live_reg[oldest_reg] <= 1'b0;
         oldest_reg <= oldest_reg + 2'd1;
       end
@@ -1019,12 +1048,10 @@ module bv_perm_shuffle (
         front_reg <= front_after;
         state_reg <= first_state_of(uop_reg[front_after]);
       end
-
-      if (restart) begin
-        live_reg <= 4'd0;
-        killed_reg <= 4'd0;
-        flush_reg <= 1'b0;
+      if (front_skip) begin
+        front_reg <= front_after;
         state_reg <= ST_DONE;
+        reads_sent_reg[front_after] <= 1'b1;
       end
     end
   end
@@ -1032,10 +1059,22 @@ module bv_perm_shuffle (
   // IN-FLIGHT COUNTS
   always @(posedge clk) begin
     for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin
-      if (rst | restart) begin
+      if (rst) begin
         reads_out_reg[slot_index] <= 4'd0;
         steps_out_reg[slot_index] <= 3'd0;
+        source_held_reg[slot_index] <= 3'd0;
+        old_held_reg[slot_index] <= 3'd0;
+        index_held_reg[slot_index] <= 3'd0;
       end else begin
+        source_held_reg[slot_index] <= (purge & (step_reg == slot_index[1:0])) ? 3'd0 :
+            source_held_reg[slot_index] + {2'd0, take_source & (front_reg == slot_index[1:0])} -
+            {2'd0, free_source & (step_reg == slot_index[1:0])};
+        old_held_reg[slot_index] <= (purge & (step_reg == slot_index[1:0])) ? 3'd0 :
+            old_held_reg[slot_index] + {2'd0, take_old & (front_reg == slot_index[1:0])} -
+            {2'd0, free_old & (step_reg == slot_index[1:0])};
+        index_held_reg[slot_index] <= (purge & (step_reg == slot_index[1:0])) ? 3'd0 :
+            index_held_reg[slot_index] + {2'd0, take_index & (front_reg == slot_index[1:0])} -
+            {2'd0, free_index & (step_reg == slot_index[1:0])};
         reads_out_reg[slot_index] <= reads_out_reg[slot_index] +
             {3'd0, rd_fire & (front_reg == slot_index[1:0])} -
             {3'd0, s_rd_valid & (resp_owner == slot_index[1:0])};
@@ -1107,7 +1146,7 @@ module bv_perm_shuffle (
     end
 
     // buffer rings
-    if (rst | (accept & empty) | restart) begin
+    if (rst) begin
       mask_filled_reg <= 2'b00;
       source_filled_reg <= 4'd0;
       old_filled_reg <= 4'd0;
@@ -1123,28 +1162,34 @@ module bv_perm_shuffle (
       index_used_reg <= 3'd0;
     end else begin
       if (rd_fire & (rd_target == TO_MASK)) mask_filled_reg[front_reg[0]] <= 1'b0;
-      if (steps_end) mask_filled_reg[step_reg[0]] <= 1'b0;
-      if (s_rd_valid & (resp_target == TO_MASK)) mask_filled_reg[resp_owner[0]] <= 1'b1;
+      if (steps_end | purge) mask_filled_reg[step_reg[0]] <= 1'b0;
+      if (s_rd_valid & resp_live & (resp_target == TO_MASK)) mask_filled_reg[resp_owner[0]] <= 1'b1;
       for (q = 0; q < 4; q = q + 1) begin
-        if (s_rd_valid & (resp_target == TO_SOURCE) & (resp_slot == q[1:0]))
+        if (s_rd_valid & resp_fills & (resp_target == TO_SOURCE) & (resp_slot == q[1:0]))
           source_filled_reg[q] <= 1'b1;
-        if (s_rd_valid & (resp_target == TO_OLD) & (resp_slot == q[1:0]))
+        if (s_rd_valid & resp_fills & (resp_target == TO_OLD) & (resp_slot == q[1:0]))
           old_filled_reg[q] <= 1'b1;
-        if (s_rd_valid & (resp_target == TO_INDEX) & (resp_slot == q[1:0]))
+        if (s_rd_valid & resp_fills & (resp_target == TO_INDEX) & (resp_slot == q[1:0]))
           index_filled_reg[q] <= 1'b1;
-        if (free_source & (source_head_reg == q[1:0])) source_filled_reg[q] <= 1'b0;
-        if (free_old & (old_head_reg == q[1:0])) old_filled_reg[q] <= 1'b0;
-        if (free_index & (index_head_reg == q[1:0])) index_filled_reg[q] <= 1'b0;
+        if ((free_source & (source_head_reg == q[1:0])) | purge_source_span[q])
+          source_filled_reg[q] <= 1'b0;
+        if ((free_old & (old_head_reg == q[1:0])) | purge_old_span[q]) old_filled_reg[q] <= 1'b0;
+        if ((free_index & (index_head_reg == q[1:0])) | purge_index_span[q])
+          index_filled_reg[q] <= 1'b0;
       end
       if (take_source) source_tail_reg <= source_tail_reg + 2'd1;
-      if (free_source) source_head_reg <= source_head_reg + 2'd1;
-      source_used_reg <= source_used_reg + {2'd0, take_source} - {2'd0, free_source};
+      source_head_reg <= source_head_reg + {1'b0, free_source} +
+                         (purge ? purge_source[1:0] : 2'd0);
+      source_used_reg <= source_used_reg + {2'd0, take_source} - {2'd0, free_source} -
+                         (purge ? purge_source : 3'd0);
       if (take_old) old_tail_reg <= old_tail_reg + 2'd1;
-      if (free_old) old_head_reg <= old_head_reg + 2'd1;
-      old_used_reg <= old_used_reg + {2'd0, take_old} - {2'd0, free_old};
+      old_head_reg <= old_head_reg + {1'b0, free_old} + (purge ? purge_old[1:0] : 2'd0);
+      old_used_reg <= old_used_reg + {2'd0, take_old} - {2'd0, free_old} -
+                      (purge ? purge_old : 3'd0);
       if (take_index) index_tail_reg <= index_tail_reg + 2'd1;
-      if (free_index) index_head_reg <= index_head_reg + 2'd1;
-      index_used_reg <= index_used_reg + {2'd0, take_index} - {2'd0, free_index};
+      index_head_reg <= index_head_reg + {1'b0, free_index} + (purge ? purge_index[1:0] : 2'd0);
+      index_used_reg <= index_used_reg + {2'd0, take_index} - {2'd0, free_index} -
+                        (purge ? purge_index : 3'd0);
     end
   end
 
@@ -1159,6 +1204,6 @@ module bv_perm_shuffle (
   assign m_rdone_rob = uop_reg[rdone_slot][`BV_UOP_ROB];
   assign m_done_valid = done_now;
   assign m_done_rob = uop_reg[oldest_reg][`BV_UOP_ROB];
-  assign m_busy = |live_reg | flush_reg;
+  assign m_busy = |live_reg;
 
 endmodule

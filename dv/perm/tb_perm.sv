@@ -843,6 +843,10 @@ module tb_perm;
   int stream_rob;
   int stream_rdones;
   int stream_dones;
+  int stream_next_rdone;  // micro-op index of the next reads-done expected
+  int stream_next_done;
+  int stream_killed;  // micro-op killed alone in mid-stream, or -1
+  int stream_kill_cycle;
   int stream_last_write;
 
   // vs2 groups read, a whole read counting four
@@ -858,6 +862,8 @@ module tb_perm;
         for (int j = 0; j < STREAM_UOPS; j++) if (m_wr_preg == stream_pd[j]) k = j;
         if (k < 0) begin
           fail($sformatf("stream write to preg %0d", m_wr_preg));
+        end else if (k == stream_killed) begin
+          if (cycle > stream_kill_cycle) fail("stream write of a killed micro-op");
         end else begin
           if (stream_finals[k][m_wr_group] != 0) fail("stream group written after its final write");
           if (m_wr_final) stream_finals[k][m_wr_group]++;
@@ -907,13 +913,22 @@ module tb_perm;
         end
       end
       if (streaming && m_rdone_valid) begin
-        if (m_rdone_rob != (stream_rob + stream_rdones) % 32) fail("stream rdone out of order");
-        stream_rdones++;
+        // a killed micro-op may have reported its reads before the kill
+        if (stream_next_rdone == stream_killed &&
+            m_rdone_rob == (stream_rob + stream_next_rdone + 1) % 32)
+          stream_next_rdone++;
+        if (m_rdone_rob != (stream_rob + stream_next_rdone) % 32) fail("stream rdone out of order");
+        if (stream_next_rdone == stream_killed && cycle > stream_kill_cycle)
+          fail("stream rdone of a killed micro-op");
+        if (stream_next_rdone != stream_killed) stream_rdones++;
+        stream_next_rdone++;
       end
       if (streaming && m_done_valid) begin
-        if (m_done_rob != (stream_rob + stream_dones) % 32) fail("stream done out of order");
-        if (stream_dones >= stream_rdones) fail("stream done before its rdone");
+        if (stream_next_done == stream_killed) stream_next_done++;
+        if (m_done_rob != (stream_rob + stream_next_done) % 32) fail("stream done out of order");
+        if (stream_next_done >= stream_next_rdone) fail("stream done before its rdone");
         stream_dones++;
+        stream_next_done++;
       end
       if (!streaming && m_rdone_valid) begin
         if (!active || killed || m_rdone_rob != rob) fail("stray rdone");
@@ -1077,7 +1092,7 @@ module tb_perm;
   // STREAM
   // Independent vrgather.vv micro-ops at LMUL 1 are offered back to back. They share their
   // sources and differ in destination, so each must produce the same register.
-  task automatic run_stream(int stream_sew, bit stream_vm, output real rate);
+  task automatic run_stream(int stream_sew, bit stream_vm, bit kill_one, output real rate);
     int used[64];
     int first_cycle;
     int wait_cycles;
@@ -1102,6 +1117,10 @@ module tb_perm;
     stream_rob = rob;
     stream_rdones = 0;
     stream_dones = 0;
+    stream_next_rdone = 0;
+    stream_next_done = 0;
+    stream_killed = kill_one ? 2 + $urandom % (STREAM_UOPS - 4) : -1;
+    stream_kill_cycle = 1 << 30;
     stream_last_write = -1;
     streaming = 1;
     first_cycle = -1;
@@ -1114,19 +1133,43 @@ module tb_perm;
       @(posedge clk);
       while (!s_uop_ready) @(posedge clk);
       if (first_cycle < 0) first_cycle = cycle;
+      // the kill of one micro-op alone, as when micro-ops issue out of program order
+      if (k == stream_killed) begin
+        fork
+          begin
+            int delay = $urandom % 12;
+            repeat (delay) @(negedge clk);
+            @(negedge clk);
+            s_kill = 1;
+            s_kill_mask = 32'h1 << ((stream_rob + stream_killed) % 32);
+            @(posedge clk);
+            stream_kill_cycle = cycle;
+            @(negedge clk);
+            s_kill = 0;
+            s_kill_mask = 0;
+          end
+        join_none
+      end
     end
     @(negedge clk);
     s_uop_valid = 0;
     wait_cycles = 0;
-    while (stream_dones < STREAM_UOPS && wait_cycles < 20000) begin
+    while (stream_dones < STREAM_UOPS - kill_one && wait_cycles < 20000) begin
       @(negedge clk);
       wait_cycles++;
     end
     repeat (4) @(negedge clk);
     streaming = 0;
-    if (stream_dones != STREAM_UOPS || stream_rdones != STREAM_UOPS)
+    if (stream_dones != STREAM_UOPS - kill_one || stream_rdones != STREAM_UOPS - kill_one)
       fail($sformatf("stream: %0d rdone, %0d done", stream_rdones, stream_dones));
+    wait_cycles = 0;
+    while (!m_idle && wait_cycles < 200) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (!m_idle) fail("not idle after a stream");
     for (int k = 0; k < STREAM_UOPS; k++) begin
+      if (k == stream_killed) continue;
       for (int g = 0; g < 4; g++)
         if (stream_finals[k][g] != 1) fail($sformatf("stream micro-op %0d group %0d final writes %0d",
                                                      k, g, stream_finals[k][g]));
@@ -1239,12 +1282,14 @@ module tb_perm;
       real worst[2] = '{4.0, 4.0};
       for (int w = 0; w < 4; w++) begin
         for (int m = 0; m < 2; m++) begin
-          run_stream(w, m, rate);
+          run_stream(w, m, 0, rate);
           if (rate < worst[m]) worst[m] = rate;
         end
       end
       $display("MEASURE perm stream of %0d vrgather.vv LMUL 1: %0.2f groups written per cycle masked, %0.2f unmasked",
                STREAM_UOPS, worst[0], worst[1]);
+      // streams with one micro-op killed in their midst
+      for (int i = 0; i < 8; i++) run_stream(i % 4, i / 4, 1, rate);
     end
 
     for (int i = 0; i < OP_COUNT; i++) begin
