@@ -842,6 +842,12 @@ module bv_perm_shuffle (
     endcase
   end
 
+  // The selection is loaded before each pass, so it needs no clearing between micro-ops.
+  always @(posedge clk) begin
+    if (pack_load) pack_left_reg <= select_bits_reg;
+    else if (pack_move) pack_left_reg <= pack_left_reg & ~pack_lowest;
+  end
+
   // BUFFER WRITES
   integer q;
   always @(posedge clk) begin
@@ -1114,14 +1120,10 @@ module bv_perm_shuffle (
       // compress
       if (rd_fire & front_compress & (state_reg == ST_SOURCE)) pack_sent_reg <= 1'b1;
       if (pack_load) begin
-        pack_left_reg <= select_bits_reg;
         pack_started_reg <= 1'b1;
         pack_sent_reg <= 1'b0;
       end
-      if (pack_move) begin
-        pack_left_reg  <= pack_left_reg & ~pack_lowest;
-        pack_fill_reg <= pack_fill_reg + 8'd1;
-      end
+      if (pack_move) pack_fill_reg <= pack_fill_reg + 8'd1;
       if (pack_step & pack_empty & ~pack_sources_done) pack_source_reg <= pack_source_reg + 3'd1;
       if (pack_step & pack_empty & pack_sources_done) pack_done_reg <= 1'b1;
       if (step_go & compress) pack_group_reg <= pack_group_reg + 2'd1;
