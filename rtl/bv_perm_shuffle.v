@@ -235,7 +235,20 @@ module bv_perm_shuffle (
   wire [5:0] step_funct6 = step_uop[`BV_FUNCT6];
 
   // Offsets past 2047 act like 2047, which is past every VLMAX.
-  wire [11:0] offset = one ? 12'd1 : (|scalar[63:11]) ? 12'd2047 : {1'b0, scalar[10:0]};
+  function [11:0] offset_of;
+    input [`BV_UOP_W-1:0] uop;
+    reg [63:0] value;
+    begin
+      value = uop[`BV_UOP_SCALAR];
+      offset_of = ((uop[`BV_FUNCT3] == `BV_OPMVX) | (uop[`BV_FUNCT3] == `BV_OPFVF)) ? 12'd1 :
+                  (|value[63:11]) ? 12'd2047 : {1'b0, value[10:0]};
+    end
+  endfunction
+  wire [11:0] offset = offset_of(step_uop);
+
+  // slide bounds of the micro-op, registered with its step view
+  reg [12:0] step_limit_reg;  // VLMAX minus the offset
+  reg [12:0] step_last_reg;  // vl - 1
 
   reg [63:0] insert_value;
   always @(*) begin
@@ -520,17 +533,38 @@ module bv_perm_shuffle (
     end
   end
 
-  // gather source element of each element slot, and whether it lies past VLMAX
+  // SOURCE ELEMENT OF EACH ELEMENT SLOT
+  // Gathers take it from the index, slides from the group base and the offset. The slide
+  // bounds are turned into limits on the slot number, so that each takes one adder here.
   wire [10:0] step_vlmax = vlmax_of(sew, step_uop[`BV_UOP_LMUL]);
-  reg [31:0] gather_zero;
-  reg [351:0] gather_source;
+  wire slide = ~gather & ~compress & ~iota;
+  wire down = slide & step_funct6[0];
+  wire up = slide & ~step_funct6[0];
+  wire [12:0] base_wide = {2'd0, step_base};
+  wire [12:0] offset_wide = {1'b0, offset};
+  wire [12:0] slide_start = up ? base_wide - offset_wide : base_wide + offset_wide;
+  wire [12:0] zero_from = step_limit_reg - base_wide;  // first slot past VLMAX
+  wire [12:0] reach_from = offset_wide - base_wide;  // first slot at or past the offset
+  wire [12:0] last_from = step_last_reg - base_wide;  // slot of element vl-1
+  reg [31:0] slot_zero;
+  reg [31:0] slot_insert;
+  reg [31:0] slot_reach;
+  reg [351:0] slot_source;
   reg [63:0] gather_value;
+  reg [12:0] slide_source;
+  reg [12:0] slot_wide;
   always @(*) begin
     for (k = 0; k < 32; k = k + 1) begin
+      slot_wide = {8'd0, k[4:0]};
       gather_value = index_vector ?
           index_element(index_slice, k[4:0], index16 ? `BV_SEW_16 : sew) : scalar;
-      gather_zero[k] = (|gather_value[63:11]) | (gather_value[10:0] >= step_vlmax);
-      gather_source[11*k+:11] = gather_value[10:0];
+      slide_source = slide_start + slot_wide;
+      slot_source[11*k+:11] = gather ? gather_value[10:0] : slide_source[10:0];
+      slot_zero[k] = gather ? ((|gather_value[63:11]) | (gather_value[10:0] >= step_vlmax)) :
+                     (down & ~one & ($signed(slot_wide) >= $signed(zero_from)));
+      slot_insert[k] = iota | (one & (down ? (slot_wide == last_from) :
+                                      up & (step_base == 11'd0) & (k == 0)));
+      slot_reach[k] = ~up | slot_insert[k] | ($signed(slot_wide) >= $signed(reach_from));
     end
   end
 
@@ -539,48 +573,38 @@ module bv_perm_shuffle (
   reg s1_fresh_reg;
   reg [5:0] s1_preg_reg;
   reg [1:0] s1_group_reg;
-  reg [10:0] s1_base_reg;
   reg [2:0] s1_pass_reg;
   reg s1_first_reg;
   reg s1_last_reg;
   reg [1:0] s1_source_reg;
   reg [31:0] s1_active_reg;
   reg [31:0] s1_iota_reg;
-  reg [31:0] s1_gather_zero_reg;
-  reg [351:0] s1_gather_source_reg;
+  reg [31:0] s1_zero_reg;
+  reg [31:0] s1_insert_flag_reg;
+  reg [31:0] s1_reach_reg;
+  reg [351:0] s1_source_element_reg;
   reg [255:0] s1_old_reg;
   reg [2:0] s1_sew_reg;
-  reg [10:0] s1_vl_reg;
-  reg [10:0] s1_vlmax_reg;
-  reg [11:0] s1_offset_reg;
   reg [63:0] s1_insert_reg;
-  reg s1_gather_reg;
-  reg s1_down_reg;
-  reg s1_one_reg;
   reg s1_iota_op_reg;
   always @(posedge clk) begin
     s1_owner_reg <= step_reg;
     s1_fresh_reg <= step_fresh_reg;
     s1_preg_reg <= list_entry(pd_list, step_q[4:2]);
     s1_group_reg <= step_g;
-    s1_base_reg <= step_base;
     s1_pass_reg <= compress ? 3'd0 : step_source;
     s1_first_reg <= compress | step_first;
     s1_last_reg <= compress | step_last;
     s1_source_reg <= source_head_reg;
     s1_active_reg <= active;
     s1_iota_reg <= active & iota_source_bits;
-    s1_gather_zero_reg <= gather_zero;
-    s1_gather_source_reg <= gather_source;
+    s1_zero_reg <= slot_zero;
+    s1_insert_flag_reg <= slot_insert;
+    s1_reach_reg <= slot_reach;
+    s1_source_element_reg <= slot_source;
     s1_old_reg <= old_now[256*step_g+:256];
     s1_sew_reg <= sew;
-    s1_vl_reg <= vl;
-    s1_vlmax_reg <= step_vlmax;
-    s1_offset_reg <= offset;
     s1_insert_reg <= insert_value;
-    s1_gather_reg <= gather;
-    s1_down_reg <= ~gather & ~compress & ~iota & step_funct6[0];
-    s1_one_reg <= one;
     s1_iota_op_reg <= iota;
   end
 
@@ -610,7 +634,6 @@ module bv_perm_shuffle (
   /* verilator lint_off UNUSEDSIGNAL */
   reg [14:0] source_byte;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [10:0] element;
   reg [10:0] iota_value;
   reg [4:0] local_element;
   reg [4:0] slot;
@@ -629,27 +652,10 @@ module bv_perm_shuffle (
     for (b = 0; b < 32; b = b + 1) begin
       local_element = b[4:0] >> s1_sew_reg;
       byte_lane = b[2:0] & ~(3'b111 << s1_sew_reg);
-      element = s1_base_reg + {6'd0, local_element};
-      zero = 1'b0;
-      insert = 1'b0;
-      reach = 1'b1;
-      if (s1_gather_reg) begin
-        zero = s1_gather_zero_reg[local_element];
-        source_element = {1'b0, s1_gather_source_reg[11*local_element+:11]};
-      end else if (s1_down_reg) begin
-        source_element = {1'b0, element} + s1_offset_reg;
-        zero = ~s1_one_reg & (source_element >= {1'b0, s1_vlmax_reg});
-        insert = s1_one_reg & (element == s1_vl_reg - 11'd1);
-      end else begin
-        source_element = {1'b0, element} - s1_offset_reg;
-        insert = s1_one_reg & (element == 11'd0);
-        reach = ({1'b0, element} >= s1_offset_reg) | insert;
-      end
-      if (s1_iota_op_reg) begin
-        zero = 1'b0;
-        insert = 1'b1;
-        reach = 1'b1;
-      end
+      zero = s1_zero_reg[local_element];
+      insert = s1_insert_flag_reg[local_element];
+      reach = s1_reach_reg[local_element];
+      source_element = {1'b0, s1_source_element_reg[11*local_element+:11]};
       source_byte = {source_element, 3'd0} >> (3'd3 - s1_sew_reg);
       hit = ~zero & ~insert & (source_byte[9:7] == s1_pass_reg);
       pending[b] = s1_active_reg[local_element] & reach & ~zero & ~insert &
@@ -789,20 +795,13 @@ module bv_perm_shuffle (
     end
   endfunction
 
-  reg [15:0] pack_bytes;
-  always @(*) begin
-    for (p = 0; p < 16; p = p + 1) pack_bytes[p] = |pack_left_reg[8*p+:8];
-  end
-  wire [3:0] pack_byte = first_of_16(pack_bytes);
-  wire [6:0] pack_from = {pack_byte, first_of_8(pack_left_reg[8*pack_byte+:8])};
-  // the same element as a one-hot mask, from a prefix OR of the bits below each one
-  reg [127:0] pack_below;
-  integer span;
-  always @(*) begin
-    pack_below = pack_left_reg << 1;
-    for (span = 1; span < 128; span = span * 2) pack_below = pack_below | (pack_below << span);
-  end
-  wire [127:0] pack_lowest = pack_left_reg & ~pack_below;
+  // A flag per byte of the selection says whether any bit is left in it, so that a move
+  // touches one byte only and the loop stays short.
+  reg [15:0] pack_bytes_reg;
+  wire [3:0] pack_byte = first_of_16(pack_bytes_reg);
+  wire [7:0] pack_bits = pack_left_reg[8*pack_byte+:8];
+  wire [6:0] pack_from = {pack_byte, first_of_8(pack_bits)};
+  wire [7:0] pack_bits_left = pack_bits & (pack_bits - 8'd1);
 
   // The element is picked in one cycle and moved in the next.
   reg [63:0] pack_value;
@@ -815,7 +814,7 @@ module bv_perm_shuffle (
     endcase
   end
   wire pack_full = (pack_fill_reg == register_elements);
-  wire pack_empty = (pack_left_reg == 128'd0);
+  wire pack_empty = ~|pack_bytes_reg;
   wire [10:0] next_pass_base = ({8'd0, pack_source_reg} + 11'd1) << element_shift;
   wire pack_sources_done = (pack_source_reg == front_last_reg) | (next_pass_base >= front_vl);
   wire pack_step = front_alive & (state_reg == ST_PACK) & settled;
@@ -844,8 +843,13 @@ module bv_perm_shuffle (
 
   // The selection is loaded before each pass, so it needs no clearing between micro-ops.
   always @(posedge clk) begin
-    if (pack_load) pack_left_reg <= select_bits_reg;
-    else if (pack_move) pack_left_reg <= pack_left_reg & ~pack_lowest;
+    if (pack_load) begin
+      pack_left_reg <= select_bits_reg;
+      for (p = 0; p < 16; p = p + 1) pack_bytes_reg[p] <= |select_bits_reg[8*p+:8];
+    end else if (pack_move) begin
+      pack_left_reg[8*pack_byte+:8] <= pack_bits_left;
+      pack_bytes_reg[pack_byte] <= |pack_bits_left;
+    end
   end
 
   // BUFFER WRITES
@@ -944,6 +948,9 @@ module bv_perm_shuffle (
   wire step_idle = empty | (step_over & ~live_reg[step_reg+2'd1]);
   wire step_move = (accept_live & step_idle) | (step_over & live_reg[step_reg+2'd1]);
   wire [1:0] step_next = (accept_live & step_idle) ? new_slot : step_reg + 2'd1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BV_UOP_W-1:0] step_next_uop = (accept_live & step_idle) ? s_uop : uop_reg[step_reg+2'd1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The front goes straight from the last read of one micro-op to the first of the next.
   wire [1:0] front_after = front_reg + 2'd1;
@@ -1060,6 +1067,14 @@ module bv_perm_shuffle (
         reads_sent_reg[front_after] <= 1'b1;
       end
     end
+  end
+
+  // The busy output comes from a flop of its own, because it steers the unit's port muxes.
+  wire [3:0] live_next = (live_reg | (accept_live ? (4'd1 << new_slot) : 4'd0)) &
+                         ~((done_now | drop_oldest) ? (4'd1 << oldest_reg) : 4'd0);
+  reg busy_reg;
+  always @(posedge clk) begin
+    busy_reg <= ~rst & |live_next;
   end
 
   // IN-FLIGHT COUNTS
@@ -1199,13 +1214,18 @@ module bv_perm_shuffle (
     if (accept) uop_reg[new_slot] <= s_uop;
     if (front_go_new) front_uop <= s_uop;
     if (front_go_next) front_uop <= uop_reg[front_after];
-    if (step_move) step_uop <= (accept_live & step_idle) ? s_uop : uop_reg[step_reg+2'd1];
+    if (step_move) begin
+      step_uop <= step_next_uop;
+      step_limit_reg <= {2'd0, vlmax_of(step_next_uop[`BV_UOP_SEW], step_next_uop[`BV_UOP_LMUL])} -
+                        {1'b0, offset_of(step_next_uop)};
+      step_last_reg <= {2'd0, step_next_uop[`BV_UOP_VL]} - 13'd1;
+    end
   end
 
   assign m_rdone_valid = rdone_now;
   assign m_rdone_rob = uop_reg[rdone_slot][`BV_UOP_ROB];
   assign m_done_valid = done_now;
   assign m_done_rob = uop_reg[oldest_reg][`BV_UOP_ROB];
-  assign m_busy = |live_reg;
+  assign m_busy = busy_reg;
 
 endmodule
