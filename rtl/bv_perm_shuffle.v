@@ -48,12 +48,6 @@ module bv_perm_shuffle (
   localparam [1:0] TO_OLD = 2'd2;
   localparam [1:0] TO_INDEX = 2'd3;
 
-  // byte choices of the crossbar
-  localparam [1:0] PICK_OLD = 2'd0;
-  localparam [1:0] PICK_SOURCE = 2'd1;
-  localparam [1:0] PICK_INSERT = 2'd2;
-  localparam [1:0] PICK_ZERO = 2'd3;
-
   function [5:0] list_entry;
     input [`BV_PLIST_W-1:0] list;
     input [2:0] index;
@@ -223,16 +217,31 @@ module bv_perm_shuffle (
   wire [10:0] vstart = step_uop[`BV_UOP_VSTART];
   wire masked = ~step_uop[`BV_VM];
   wire [63:0] scalar = step_uop[`BV_UOP_SCALAR];
-  wire gather = is_gather(step_uop);
-  wire compress = is_compress(step_uop);
-  wire iota = is_iota(step_uop);
-  wire index16 = is_index16(step_uop);
-  wire index_vector = gather & (step_uop[`BV_FUNCT3] == `BV_OPIVV);
-  wire one = (step_uop[`BV_FUNCT3] == `BV_OPMVX) | (step_uop[`BV_FUNCT3] == `BV_OPFVF);
+  // operation flags, decoded when the micro-op is taken
+  function [7:0] flags_of;
+    input [`BV_UOP_W-1:0] uop;
+    reg slide_op;
+    begin
+      slide_op = ~is_gather(uop) & ~is_compress(uop) & ~is_iota(uop);
+      flags_of = {is_gather(uop), is_compress(uop), is_iota(uop), is_index16(uop),
+                  is_gather(uop) & (uop[`BV_FUNCT3] == `BV_OPIVV),
+                  (uop[`BV_FUNCT3] == `BV_OPMVX) | (uop[`BV_FUNCT3] == `BV_OPFVF),
+                  slide_op & uop[26], slide_op & ~uop[26]};  // funct6 bit 0 picks down
+    end
+  endfunction
+  reg [7:0] step_flags_reg;
+  reg [7:0] slot_flags_reg[0:3];
+  wire gather = step_flags_reg[7];
+  wire compress = step_flags_reg[6];
+  wire iota = step_flags_reg[5];
+  wire index16 = step_flags_reg[4];
+  wire index_vector = step_flags_reg[3];
+  wire one = step_flags_reg[2];
+  wire down = step_flags_reg[1];
+  wire up = step_flags_reg[0];
   wire [2:0] pass_first = first_pass_of(step_uop);
   wire [2:0] pass_last = last_pass_of(step_uop);
   wire [`BV_PLIST_W-1:0] pd_list = step_uop[`BV_UOP_PD];
-  wire [5:0] step_funct6 = step_uop[`BV_FUNCT6];
 
   // Offsets past 2047 act like 2047, which is past every VLMAX.
   function [11:0] offset_of;
@@ -246,9 +255,15 @@ module bv_perm_shuffle (
   endfunction
   wire [11:0] offset = offset_of(step_uop);
 
-  // slide bounds of the micro-op, registered with its step view
+  // Slide bounds of each micro-op are worked out when it is taken, so that the step view
+  // only copies them.
   reg [12:0] step_limit_reg;  // VLMAX minus the offset
   reg [12:0] step_last_reg;  // vl - 1
+  reg [12:0] slot_limit_reg[0:3];
+  reg [12:0] slot_last_reg[0:3];
+  wire [12:0] in_limit = {2'd0, vlmax_of(s_uop[`BV_UOP_SEW], s_uop[`BV_UOP_LMUL])} -
+                         {1'b0, offset_of(s_uop)};
+  wire [12:0] in_last = {2'd0, s_uop[`BV_UOP_VL]} - 13'd1;
 
   reg [63:0] insert_value;
   always @(*) begin
@@ -445,10 +460,10 @@ module bv_perm_shuffle (
   wire step_pass_end = (step_group_reg == {last_reg, 2'b11});
   wire step_index_end = step_pass_end | index_end(step_group_reg, index16, sew);
 
-  reg s1_valid_reg;
-  reg s2_valid_reg;
+  wire route_valid;
+  wire s2_valid;
   wire [2:0] write_count;
-  wire [3:0] in_flight = {1'b0, write_count} + {3'd0, s1_valid_reg} + {3'd0, s2_valid_reg};
+  wire [3:0] in_flight = {1'b0, write_count} + {3'd0, route_valid} + {3'd0, s2_valid};
   wire room = (in_flight < 4'd4);
 
   wire route_ready = ~steps_done_reg[step_reg] & ~compress & (~masked | mask_filled_reg[step_reg[0]]) &
@@ -537,9 +552,6 @@ module bv_perm_shuffle (
   // Gathers take it from the index, slides from the group base and the offset. The slide
   // bounds are turned into limits on the slot number, so that each takes one adder here.
   wire [10:0] step_vlmax = vlmax_of(sew, step_uop[`BV_UOP_LMUL]);
-  wire slide = ~gather & ~compress & ~iota;
-  wire down = slide & step_funct6[0];
-  wire up = slide & ~step_funct6[0];
   wire [12:0] base_wide = {2'd0, step_base};
   wire [12:0] offset_wide = {1'b0, offset};
   wire [12:0] slide_start = up ? base_wide - offset_wide : base_wide + offset_wide;
@@ -568,154 +580,45 @@ module bv_perm_shuffle (
     end
   end
 
-  // The micro-op's fields travel with the step, so that the next micro-op can start behind it.
-  reg [1:0] s1_owner_reg;
-  reg s1_fresh_reg;
-  reg [5:0] s1_preg_reg;
-  reg [1:0] s1_group_reg;
-  reg [2:0] s1_pass_reg;
-  reg s1_first_reg;
-  reg s1_last_reg;
-  reg [1:0] s1_source_reg;
-  reg [31:0] s1_active_reg;
-  reg [31:0] s1_iota_reg;
-  reg [31:0] s1_zero_reg;
-  reg [31:0] s1_insert_flag_reg;
-  reg [31:0] s1_reach_reg;
-  reg [351:0] s1_source_element_reg;
-  reg [255:0] s1_old_reg;
-  reg [2:0] s1_sew_reg;
-  reg [63:0] s1_insert_reg;
-  reg s1_iota_op_reg;
-  always @(posedge clk) begin
-    s1_owner_reg <= step_reg;
-    s1_fresh_reg <= step_fresh_reg;
-    s1_preg_reg <= list_entry(pd_list, step_q[4:2]);
-    s1_group_reg <= step_g;
-    s1_pass_reg <= compress ? 3'd0 : step_source;
-    s1_first_reg <= compress | step_first;
-    s1_last_reg <= compress | step_last;
-    s1_source_reg <= source_head_reg;
-    s1_active_reg <= active;
-    s1_iota_reg <= active & iota_source_bits;
-    s1_zero_reg <= slot_zero;
-    s1_insert_flag_reg <= slot_insert;
-    s1_reach_reg <= slot_reach;
-    s1_source_element_reg <= slot_source;
-    s1_old_reg <= old_now[256*step_g+:256];
-    s1_sew_reg <= sew;
-    s1_insert_reg <= insert_value;
-    s1_iota_op_reg <= iota;
-  end
-
-  // STAGE 2: BYTE ROUTES
-  // Each destination byte takes a source byte, the scalar, a zero or its old value. The first
-  // pass writes every byte, later passes only the bytes whose source lies in their register.
-  // A group is final in the last pass, or earlier once none of its bytes waits for a later one.
-
-  // iota counts: a parallel prefix over the group's bits on top of the count carried in
-  reg [10:0] iota_base_reg;
-  wire [10:0] iota_base = s1_fresh_reg ? 11'd0 : iota_base_reg;
-  reg [255:0] iota_sums;  // inclusive count of each element slot, 8 bits a slot
-  integer level;
-  integer j;
-  always @(*) begin
-    for (j = 0; j < 32; j = j + 1) iota_sums[8*j+:8] = {7'd0, s1_iota_reg[j]};
-    for (level = 0; level < 5; level = level + 1) begin
-      for (j = 31; j >= 0; j = j - 1) begin
-        if (j >= (1 << level)) begin
-          iota_sums[8*j+:8] = iota_sums[8*j+:8] + iota_sums[8*(j-(1<<level))+:8];
-        end
-      end
-    end
-  end
-
-  reg [11:0] source_element;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [14:0] source_byte;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [10:0] iota_value;
-  reg [4:0] local_element;
-  reg [4:0] slot;
-  reg [2:0] byte_lane;
-  reg zero;
-  reg insert;
-  reg reach;
-  reg hit;
-  reg [31:0] pending;
-  reg [63:0] route_pick;
-  reg [223:0] route_address;
-  reg [31:0] route_strobe;
-  reg [255:0] route_insert;
-  integer b;
-  always @(*) begin
-    for (b = 0; b < 32; b = b + 1) begin
-      local_element = b[4:0] >> s1_sew_reg;
-      byte_lane = b[2:0] & ~(3'b111 << s1_sew_reg);
-      zero = s1_zero_reg[local_element];
-      insert = s1_insert_flag_reg[local_element];
-      reach = s1_reach_reg[local_element];
-      source_element = {1'b0, s1_source_element_reg[11*local_element+:11]};
-      source_byte = {source_element, 3'd0} >> (3'd3 - s1_sew_reg);
-      hit = ~zero & ~insert & (source_byte[9:7] == s1_pass_reg);
-      pending[b] = s1_active_reg[local_element] & reach & ~zero & ~insert &
-                   (source_byte[9:7] > s1_pass_reg);
-      route_address[7*b+:7] = source_byte[6:0] | {4'd0, byte_lane};
-      route_pick[2*b+:2] = PICK_OLD;
-      if (s1_active_reg[local_element] & reach) begin
-        if (insert) route_pick[2*b+:2] = PICK_INSERT;
-        else if (zero) route_pick[2*b+:2] = PICK_ZERO;
-        else if (hit) route_pick[2*b+:2] = PICK_SOURCE;
-      end
-      route_strobe[b] = s1_first_reg | (s1_active_reg[local_element] & reach & hit);
-      slot = b[4:0] >> s1_sew_reg;
-      iota_value = iota_base + {3'd0, iota_sums[8*slot+:8]} - {10'd0, s1_iota_reg[slot]};
-      route_insert[8*b+:8] = s1_iota_op_reg ?
-          ((byte_lane == 3'd0) ? iota_value[7:0] :
-           (byte_lane == 3'd1) ? {5'd0, iota_value[10:8]} : 8'd0) :
-          s1_insert_reg[8*byte_lane+:8];
-    end
-  end
-
-  reg [1:0] s2_owner_reg;
-  reg [5:0] s2_preg_reg;
-  reg [1:0] s2_group_reg;
-  reg [1:0] s2_source_reg;
-  reg s2_last_reg;
-  reg [31:0] s2_pending_reg;
-  reg [63:0] s2_pick_reg;
-  reg [223:0] s2_address_reg;
-  reg [31:0] s2_strobe_reg;
-  reg [255:0] s2_insert_reg;
-  reg [255:0] s2_old_reg;
-  always @(posedge clk) begin
-    s2_owner_reg <= s1_owner_reg;
-    s2_preg_reg <= s1_preg_reg;
-    s2_group_reg <= s1_group_reg;
-    s2_source_reg <= s1_source_reg;
-    s2_last_reg <= s1_last_reg;
-    s2_pending_reg <= pending;
-    s2_pick_reg <= route_pick;
-    s2_address_reg <= route_address;
-    s2_strobe_reg <= route_strobe;
-    s2_insert_reg <= route_insert;
-    s2_old_reg <= s1_old_reg;
-  end
-
-  // STAGE 3: BYTE CROSSBAR
-  wire [1023:0] crossbar_source = source_reg[s2_source_reg];
-  reg [255:0] crossed;
-  integer c;
-  always @(*) begin
-    for (c = 0; c < 32; c = c + 1) begin
-      case (s2_pick_reg[2*c+:2])
-        PICK_SOURCE: crossed[8*c+:8] = crossbar_source[8*s2_address_reg[7*c+:7]+:8];
-        PICK_INSERT: crossed[8*c+:8] = s2_insert_reg[8*c+:8];
-        PICK_ZERO: crossed[8*c+:8] = 8'd0;
-        default: crossed[8*c+:8] = s2_old_reg[8*c+:8];
-      endcase
-    end
-  end
+  // ROUTE AND CROSSBAR
+  wire [1:0] s2_owner;
+  wire [5:0] s2_preg;
+  wire [1:0] s2_group;
+  wire s2_final;
+  wire [31:0] s2_strobe;
+  wire [255:0] crossed;
+  bv_perm_route u_route (
+      .clk             (clk),
+      .rst             (rst),
+      .s_valid         (step_go),
+      .s_owner         (step_reg),
+      .s_fresh         (step_fresh_reg),
+      .s_preg          (list_entry(pd_list, step_q[4:2])),
+      .s_group         (step_g),
+      .s_pass          (compress ? 3'd0 : step_source),
+      .s_first         (compress | step_first),
+      .s_last          (compress | step_last),
+      .s_source_slot   (source_head_reg),
+      .s_active        (active),
+      .s_iota_bits     (active & iota_source_bits),
+      .s_zero          (slot_zero),
+      .s_insert        (slot_insert),
+      .s_reach         (slot_reach),
+      .s_source_element(slot_source),
+      .s_old           (old_now[256*step_g+:256]),
+      .s_sew           (sew),
+      .s_insert_value  (insert_value),
+      .s_iota          (iota),
+      .s_sources       ({source_reg[3], source_reg[2], source_reg[1], source_reg[0]}),
+      .m_route_valid   (route_valid),
+      .m_valid         (s2_valid),
+      .m_owner         (s2_owner),
+      .m_preg          (s2_preg),
+      .m_group         (s2_group),
+      .m_final         (s2_final),
+      .m_strobe        (s2_strobe),
+      .m_data          (crossed)
+  );
 
   // WRITE BUFFER
   // Groups of a killed micro-op leave the buffer without a write.
@@ -723,9 +626,8 @@ module bv_perm_shuffle (
   wire [298:0] write_entry;
   wire [1:0] write_owner = write_entry[298:297];
   wire write_alive = running[write_owner];
-  wire s2_final = s2_last_reg | ~|s2_pending_reg;
-  wire write_push = s2_valid_reg & (|s2_strobe_reg) & running[s2_owner_reg];
-  wire write_drop = s2_valid_reg & ~write_push;
+  wire write_push = s2_valid & (|s2_strobe) & running[s2_owner];
+  wire write_drop = s2_valid & ~write_push;
   bv_fifo #(
       .WIDTH  (299),
       .DEPTH  (4),
@@ -735,7 +637,7 @@ module bv_perm_shuffle (
       .rst    (rst),
       .s_valid(write_push),
       .s_ready(),
-      .s_data ({s2_owner_reg, s2_preg_reg, s2_group_reg, s2_final, s2_strobe_reg, crossed}),
+      .s_data ({s2_owner, s2_preg, s2_group, s2_final, s2_strobe, crossed}),
       .m_valid(write_valid),
       .m_ready(m_wr_ready | ~write_alive),
       .m_data (write_entry),
@@ -1011,16 +913,12 @@ module bv_perm_shuffle (
       live_reg <= 4'd0;
       killed_reg <= 4'd0;
       state_reg <= ST_DONE;
-      s1_valid_reg <= 1'b0;
-      s2_valid_reg <= 1'b0;
       front_reg <= 2'd0;
       step_reg <= 2'd0;
       rdone_reg <= 2'd0;
       oldest_reg <= 2'd0;
       tail_reg <= 2'd0;
     end else begin
-      s1_valid_reg <= step_go;
-      s2_valid_reg <= s1_valid_reg;
       if (front_alive) state_reg <= state_next;
       if (kill_now[front_reg]) begin
         state_reg <= ST_DONE;
@@ -1101,7 +999,7 @@ module bv_perm_shuffle (
             {3'd0, s_rd_valid & (resp_owner == slot_index[1:0])};
         steps_out_reg[slot_index] <= steps_out_reg[slot_index] +
             {2'd0, step_go & (step_reg == slot_index[1:0])} -
-            {2'd0, write_drop & (s2_owner_reg == slot_index[1:0])} -
+            {2'd0, write_drop & (s2_owner == slot_index[1:0])} -
             {2'd0, write_leave & (write_owner == slot_index[1:0])};
       end
     end
@@ -1158,9 +1056,6 @@ module bv_perm_shuffle (
       if (step_pass_end) step_pass_reg <= step_pass_reg + 3'd1;
     end
     if (step_go & ~step_move) step_fresh_reg <= 1'b0;
-    if (s1_valid_reg & s1_iota_op_reg) begin
-      iota_base_reg <= iota_base + {3'd0, iota_sums[8*31+:8]};
-    end
 
     // buffer rings
     if (rst) begin
@@ -1214,11 +1109,16 @@ module bv_perm_shuffle (
     if (accept) uop_reg[new_slot] <= s_uop;
     if (front_go_new) front_uop <= s_uop;
     if (front_go_next) front_uop <= uop_reg[front_after];
+    if (accept) begin
+      slot_limit_reg[new_slot] <= in_limit;
+      slot_last_reg[new_slot] <= in_last;
+      slot_flags_reg[new_slot] <= flags_of(s_uop);
+    end
     if (step_move) begin
       step_uop <= step_next_uop;
-      step_limit_reg <= {2'd0, vlmax_of(step_next_uop[`BV_UOP_SEW], step_next_uop[`BV_UOP_LMUL])} -
-                        {1'b0, offset_of(step_next_uop)};
-      step_last_reg <= {2'd0, step_next_uop[`BV_UOP_VL]} - 13'd1;
+      step_limit_reg <= (accept_live & step_idle) ? in_limit : slot_limit_reg[step_reg+2'd1];
+      step_last_reg <= (accept_live & step_idle) ? in_last : slot_last_reg[step_reg+2'd1];
+      step_flags_reg <= (accept_live & step_idle) ? flags_of(s_uop) : slot_flags_reg[step_reg+2'd1];
     end
   end
 

@@ -38,6 +38,7 @@ ${BV_ROOT}/rtl/bv_fpu.v
 ${BV_ROOT}/rtl/bv_lane.v
 ${BV_ROOT}/rtl/bv_perm_fold.v
 ${BV_ROOT}/rtl/bv_perm_reduce.v
+${BV_ROOT}/rtl/bv_perm_route.v
 ${BV_ROOT}/rtl/bv_perm_shuffle.v
 ${BV_ROOT}/rtl/bv_perm_fred.v
 ${BV_ROOT}/rtl/bv_perm.v

@@ -2,6 +2,7 @@
 ${BV_ROOT}/rtl/bv_fifo.v
 ${BV_ROOT}/rtl/bv_perm_fold.v
 ${BV_ROOT}/rtl/bv_perm_reduce.v
+${BV_ROOT}/rtl/bv_perm_route.v
 ${BV_ROOT}/rtl/bv_perm_shuffle.v
 ${BV_ROOT}/rtl/bv_fpu_fma_lzc.v
 ${BV_ROOT}/rtl/bv_fpu_fma_path.v
