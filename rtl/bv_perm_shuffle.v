@@ -57,6 +57,8 @@ module bv_perm_shuffle (
   endfunction
 
   // DECODE
+  // The decode functions take whole micro-ops and look at a few fields.
+  /* verilator lint_off UNUSEDSIGNAL */
   function is_gather;
     input [`BV_UOP_W-1:0] uop;
     begin
@@ -87,6 +89,8 @@ module bv_perm_shuffle (
   endfunction
 
   // A register holds 128 >> SEW elements at every LMUL. Fractional groups use one register.
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function [2:0] last_of;
     input [2:0] lmul;
     begin
@@ -96,11 +100,11 @@ module bv_perm_shuffle (
   endfunction
 
   function [10:0] vlmax_of;
-    input [2:0] sew;
+    input [2:0] width;
     input [2:0] lmul;
     begin
       vlmax_of = ((lmul == `BV_LMUL_F2) ? 11'd64 : (lmul == `BV_LMUL_F4) ? 11'd32 :
-                  (lmul == `BV_LMUL_F8) ? 11'd16 : ({last_of(lmul), 7'd0} + 11'd128)) >> sew;
+                  (lmul == `BV_LMUL_F8) ? 11'd16 : ({last_of(lmul), 7'd0} + 11'd128)) >> width;
     end
   endfunction
 
@@ -129,25 +133,30 @@ module bv_perm_shuffle (
     end
   endfunction
 
-  // Index register that holds the indices of destination group q (register q / 4, group q % 4).
+  // Index register that holds the indices of a destination group (register step / 4, group
+  // step % 4).
+  /* verilator lint_off UNUSEDSIGNAL */
   function [2:0] index_of;
-    input [4:0] q;
+    input [4:0] step;
     input wide;
     input [2:0] width;
+    reg [4:0] shifted;
     begin
-      index_of = wide ? (q >> (width + 3'd1)) : q[4:2];
+      shifted = step >> (width + 3'd1);
+      index_of = wide ? shifted[2:0] : step[4:2];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Last destination group that uses its index register: vrgather.vv takes one register per
   // destination register, and vrgatherei16 one per 2, 4, 8 or 16 groups as SEW grows.
   function index_end;
-    input [4:0] q;
+    input [4:0] step;
     input wide;
     input [2:0] width;
     begin
-      index_end = wide ? (index_of(q + 5'd1, 1'b1, width) != index_of(q, 1'b1, width)) :
-                         (q[1:0] == 2'd3);
+      index_end = wide ? (index_of(step + 5'd1, 1'b1, width) != index_of(step, 1'b1, width)) :
+                         (step[1:0] == 2'd3);
     end
   endfunction
 
@@ -218,6 +227,7 @@ module bv_perm_shuffle (
   wire masked = ~step_uop[`BV_VM];
   wire [63:0] scalar = step_uop[`BV_UOP_SCALAR];
   // operation flags, decoded when the micro-op is taken
+  /* verilator lint_off UNUSEDSIGNAL */
   function [7:0] flags_of;
     input [`BV_UOP_W-1:0] uop;
     reg slide_op;
@@ -229,6 +239,7 @@ module bv_perm_shuffle (
                   slide_op & uop[26], slide_op & ~uop[26]};  // funct6 bit 0 picks down
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [7:0] step_flags_reg;
   reg [7:0] slot_flags_reg[0:3];
   wire gather = step_flags_reg[7];
@@ -244,6 +255,7 @@ module bv_perm_shuffle (
   wire [`BV_PLIST_W-1:0] pd_list = step_uop[`BV_UOP_PD];
 
   // Offsets past 2047 act like 2047, which is past every VLMAX.
+  /* verilator lint_off UNUSEDSIGNAL */
   function [11:0] offset_of;
     input [`BV_UOP_W-1:0] uop;
     reg [63:0] value;
@@ -253,6 +265,7 @@ module bv_perm_shuffle (
                   (|value[63:11]) ? 12'd2047 : {1'b0, value[10:0]};
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [11:0] offset = offset_of(step_uop);
 
   // Slide bounds of each micro-op are worked out when it is taken, so that the step view
@@ -335,7 +348,7 @@ module bv_perm_shuffle (
   reg pack_sent_reg;  // the source read is sent
   reg pack_moving_reg;  // an element picked last cycle moves now
   reg [6:0] pack_from_reg;
-  reg [7:0] pack_to_reg;
+  reg [6:0] pack_to_reg;
 
   wire tag_ready;
   wire settled;
@@ -562,8 +575,10 @@ module bv_perm_shuffle (
   reg [31:0] slot_insert;
   reg [31:0] slot_reach;
   reg [351:0] slot_source;
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [63:0] gather_value;
   reg [12:0] slide_source;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [12:0] slot_wide;
   always @(*) begin
     for (k = 0; k < 32; k = k + 1) begin
@@ -624,6 +639,9 @@ module bv_perm_shuffle (
   // Groups of a killed micro-op leave the buffer without a write.
   wire write_valid;
   wire [298:0] write_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire write_room;  // steps start only with room, so the buffer is never full at a push
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] write_owner = write_entry[298:297];
   wire write_alive = running[write_owner];
   wire write_push = s2_valid & (|s2_strobe) & running[s2_owner];
@@ -636,7 +654,7 @@ module bv_perm_shuffle (
       .clk    (clk),
       .rst    (rst),
       .s_valid(write_push),
-      .s_ready(),
+      .s_ready(write_room),
       .s_data ({s2_owner, s2_preg, s2_group, s2_final, s2_strobe, crossed}),
       .m_valid(write_valid),
       .m_ready(m_wr_ready | ~write_alive),
@@ -676,17 +694,20 @@ module bv_perm_shuffle (
   reg [127:0] select_bits_reg;  // ready a cycle ahead of the source data
   reg settled_reg;
   integer p;
-  // lowest selected element: the first nonzero byte of the selection, then its first bit
+  // Lowest selected element: the first nonzero byte of the selection, then its first bit.
+  // The top bit of a group never decides which bit is lowest.
+  /* verilator lint_off UNUSEDSIGNAL */
   function [2:0] first_of_8;
     input [7:0] bits;
     reg [3:0] half;
-    reg [1:0] quarter;
+    reg quarter;
     begin
       half = (|bits[3:0]) ? bits[3:0] : bits[7:4];
-      quarter = (|half[1:0]) ? half[1:0] : half[3:2];
-      first_of_8 = {~|bits[3:0], ~|half[1:0], ~quarter[0]};
+      quarter = (|half[1:0]) ? half[0] : half[2];
+      first_of_8 = {~|bits[3:0], ~|half[1:0], ~quarter};
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function [3:0] first_of_16;
     input [15:0] bits;
@@ -726,7 +747,7 @@ module bv_perm_shuffle (
   reg [127:0] pack_enable;
   always @(*) begin
     case (front_sew)
-      `BV_SEW_8: pack_enable = 128'h1 << pack_to_reg[6:0];
+      `BV_SEW_8: pack_enable = 128'h1 << pack_to_reg;
       `BV_SEW_16: pack_enable = 128'h3 << {pack_to_reg[5:0], 1'b0};
       `BV_SEW_32: pack_enable = 128'hf << {pack_to_reg[4:0], 2'b00};
       default: pack_enable = 128'hff << {pack_to_reg[3:0], 3'b000};
@@ -761,7 +782,7 @@ module bv_perm_shuffle (
     select_bits_reg <= select_bits;
     settled_reg <= settled;
     pack_from_reg <= pack_from;
-    pack_to_reg <= pack_fill_reg;
+    pack_to_reg <= pack_fill_reg[6:0];
     if (s_rd_valid & (resp_target == TO_MASK)) mask_reg[resp_owner[0]] <= resp_data;
     if (s_rd_valid & (resp_target == TO_SOURCE)) source_reg[resp_slot] <= resp_data;
     if (s_rd_valid & (resp_target == TO_OLD)) old_reg[resp_slot] <= resp_data;
@@ -821,6 +842,7 @@ module bv_perm_shuffle (
   end
 
   // first read of a micro-op
+  /* verilator lint_off UNUSEDSIGNAL */
   function [2:0] first_state_of;
     input [`BV_UOP_W-1:0] uop;
     begin
@@ -828,6 +850,7 @@ module bv_perm_shuffle (
                        is_iota(uop) ? ST_AUX : ST_SOURCE;
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // COMPLETION
   // Reads-done and done go out oldest first. A micro-op is done once all its steps have
@@ -896,6 +919,7 @@ module bv_perm_shuffle (
     reg [1:0] offset_in;
     integer i;
     begin
+      span_of = 4'd0;
       for (i = 0; i < 4; i = i + 1) begin
         offset_in = i[1:0] - head;
         span_of[i] = ({1'b0, offset_in} < count);
