@@ -1001,10 +1001,11 @@ cycle, which is how the lane drops a killed divide (``fpu_div_kills_s6``).
 Permute unit
 ------------
 
-The permute unit takes one micro-op at a time. It reads its sources through
-the central read port, computes, and writes every group of the destination
-once, merged with the old value. Three engines sit behind the two central
-ports, and only the one holding the micro-op drives them:
+The core and FP reduction engines take one micro-op at a time and the
+shuffle engine up to four. The unit reads its sources through the central
+read port and writes the groups of the destination merged with the old
+value. Three engines sit behind the two central ports, and only the busy
+one drives them:
 
 .. list-table::
    :header-rows: 1
@@ -1017,7 +1018,7 @@ ports, and only the one holding the micro-op drives them:
      - scalar moves, vcpop, vfirst, vmsbf/sif/sof, mask logic, integer
        reductions (vwredsum and vwredsumu included)
    * - Shuffle
-     - ``bv_perm_shuffle``
+     - ``bv_perm_shuffle``, ``bv_perm_route``
      - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
        vfslide1down, vrgather, vrgatherei16, vcompress, viota
    * - FP reduction
@@ -1058,49 +1059,78 @@ is granted in the issue cycle, its words arrive 5 cycles later, the four
 stages take 4 cycles and the write reaches lane 0 3 cycles after its grant.
 A masked reduction reads v0 first and takes one cycle more.
 
-The shuffle engine builds one destination register at a time, in register
-order, in a 1024-bit assembly buffer. Dispatch renames every register of the
-destination group for one permute micro-op, one allocation a cycle as for a
-load, and the scheduler issues the micro-op only when every group of vs2, the
-vs1 or index group, the old destination group and v0 is ready. The engine
-first reads v0 (the groups that vl reaches) when the instruction is masked,
-and the mask source of vcompress or viota. For each destination register it
-then reads
+The shuffle engine routes one destination group a cycle. Dispatch renames
+every register of the destination group for one permute micro-op, one
+allocation a cycle as for a load, and the scheduler issues the micro-op only
+when every group of vs2, the vs1 or index group, the old destination group
+and v0 is ready.
 
-* the old register into the buffer, and for vrgather.vv and vrgatherei16 the
-  index groups that hold its indices (eight for vrgatherei16 at SEW 8, two at
-  SEW 32 and one at SEW 64) into the bottom of the index buffer, so an
-  element finds its index at its own position,
-* one source register per pass, each followed by four route and crossbar
-  cycles that overwrite the buffer bytes whose source lies in that register,
-* and writes the buffer's four groups, each as soon as the crossbar of the
-  last pass has filled it.
+The engine works in passes over the source registers. In the pass over
+source register s it routes every destination group in turn, and each group
+is written with byte strobes:
 
-A slide passes over the two source registers that its destination register
-draws from, clamped to the group. vrgather.vx and vrgather.vi pass over the
-one register that holds the indexed element, and vrgather.vv and
-vrgatherei16 over every source register. Each destination byte gets a route
-in a registered stage (a source byte address, the scalar, or zero) and a
-128-to-1 byte crossbar over the pass register writes it. Zeros and scalars
-are written in every pass. The slide offset saturates at 2047 elements, so
-offsets past VLMAX and past 2^63 give zero or leave the element alone, as the
-specification says, and gathers give zero for an index at or past VLMAX.
-Tail and masked-off bytes keep the old value. viota runs no pass and writes a
-parallel prefix count of each group's mask bits on top of a count carried
-from the groups before it. vcompress keeps a cursor over the source
-registers: it reads each one once, moves one selected element a cycle into
-the buffer, and writes a destination register when it is full or the
-selection is exhausted. Registers past the last compressed element are
-copied from the old group.
+* the first pass writes every byte of every group: the source byte when its
+  index falls in s, zero for an index at or past VLMAX, the scalar for
+  vslide1up and vslide1down, and the old value for inactive, tail and
+  prestart bytes and for bytes whose source lies in a later register,
+* a later pass writes only the bytes whose source lies in s, and skips a
+  group that has none,
+* a group's write carries ``final`` in the last pass, or earlier once none of
+  its active bytes waits for a later register, so the group is announced
+  exactly once.
 
-Read responses come back in request order and a tag FIFO steers each into
-its buffer. Crossbar and pack steps start only when every response is back.
-With free ports and a read latency of three cycles, a destination register
-takes 4 cycles of old reads, 1 to 8 of index reads for vrgather.vv and
-vrgatherei16, and about 12 per pass (4 reads, the read latency and 5
-crossbar cycles), with 2 more for the last write. ``perm_random_1`` prints
-the cycles from acceptance to the last write at SEW 8 and full vl for every
-instruction:
+vrgather.vv, vrgatherei16 and the slides pass over every source register,
+so each source register is read once per micro-op. vrgather.vx and
+vrgather.vi pass over the one register that holds the indexed element, and
+viota.m makes one pass over its mask source. The slide offset saturates at
+2047 elements, so offsets past VLMAX and past 2^63 give zero or leave the
+element alone, as the specification says.
+
+Every read is a whole-register read (four groups in one cycle). The reads
+land in rings of four registers each for source, old and index registers,
+and in two v0 buffers. A ring register is taken when its read is sent and
+freed by the last group step that needs it. The index registers of a
+destination register are read again in every pass, because holding all of
+them would take 8,192 bits. The old register is read in the first pass only.
+
+A group step goes through three registered stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Prepare
+     - element enables of the group (vstart, vl, v0), the source element of
+       each element (from its index or from the slide offset) and whether it
+       lies past VLMAX, old bytes
+   * - Route
+     - per destination byte: source byte address, or scalar, zero or old
+       value; byte strobes; viota counts as a prefix sum over the group
+   * - Crossbar
+     - 128-to-1 byte crossbar over the source register into the write buffer
+
+A step starts only while the four-entry write buffer has room for every step
+in flight, so the stages never stall. The engine holds up to four
+micro-ops. The reads of the next micro-op start as soon as the reads of the
+previous one are sent, and its steps follow the previous one's last step, so
+independent gathers at LMUL 1 write one group a cycle. Reads-done and done
+events go out in acceptance order. Because micro-ops issue out of program
+order, a kill can take one slot and spare a younger one. The killed slot hands
+back its ring registers when the steps reach it, its writes in flight are
+dropped, and it leaves without events.
+
+vcompress keeps one pass per source register. It reads the selection, then
+for each destination register the old register and the source registers one
+at a time, picks one selected element a cycle and moves it in the next
+cycle, and copies the packed register out through the group stages. It runs
+alone in the engine.
+
+With free ports and a read latency of three cycles, ``perm_random_1`` prints
+the cycles from acceptance to the last write at full vl. At SEW 8 the random
+indices of vrgather.vv reach only the first two source registers, so the
+later passes write nothing, and the SEW 64 figures show the full schedule of
+one group a cycle per pass:
 
 .. list-table::
    :header-rows: 1
@@ -1110,31 +1140,59 @@ instruction:
      - LMUL 2
      - LMUL 4
      - LMUL 8
-   * - vslideup.vx, vslidedown.vx
-     - 20
-     - 52
-     - 117
-     - 247
-   * - vrgather.vx
-     - 20
-     - 38
-     - 75
-     - 149
-   * - vrgather.vv
-     - 24
+   * - vrgather.vv, SEW 8
+     - 14
+     - 26
+     - 42
      - 74
-     - 259
-     - 965
-   * - viota.m
-     - 15
-     - 28
-     - 56
-     - 112
-   * - vcompress.vm (random selection)
-     - 89
-     - 191
-     - 353
-     - 694
+   * - vrgather.vv, SEW 64
+     - 14
+     - 25
+     - 73
+     - 266
+   * - vrgatherei16.vv, SEW 8
+     - 14
+     - 26
+     - 74
+     - (index EMUL 16)
+   * - vrgatherei16.vv, SEW 64
+     - 14
+     - 26
+     - 74
+     - 264
+   * - vrgather.vx, SEW 8 and 64
+     - 13
+     - 17
+     - 25
+     - 41
+   * - viota.m, SEW 8 and 64
+     - 13
+     - 17
+     - 25
+     - 41
+   * - vslideup.vx, vslidedown.vx, SEW 8
+     - 13
+     - 25
+     - 73
+     - 265
+   * - vcompress.vm, SEW 8 (random selection)
+     - 86
+     - 168
+     - 338
+     - 657
+   * - vcompress.vm, SEW 64 (random selection)
+     - 26
+     - 51
+     - 102
+     - 197
+
+The same test offers 16 independent vrgather.vv micro-ops at LMUL 1 back to
+back, with the same read latency, and counts 0.86 groups written a cycle from the first acceptance to the
+last write when they are unmasked (the ramp of the first micro-op included)
+and 0.67 when they are masked, because two v0 buffers serve four slots. A
+vrgather.vv at LMUL 8 reads each of its 8 source registers once.
+Synthesized alone (``make synth_unit UNIT=bv_perm_shuffle``), the engine is
+105,549 cells and meets 2.5 ns with 114 ps to spare.
 
 The FP reduction engine adds in element order, which the specification
 allows for the unordered forms and which Spike uses, so the result and the
@@ -1154,16 +1212,17 @@ write in every lane (``top_perm_done_after_writes``).
 
 Limits of this release:
 
-* The shuffle engine does not overlap the reads of one destination register
-  with the crossbar or the writes of another, so it does not reach one group
-  a cycle. vrgather.vv reads every source register again for each
-  destination register.
-* Timing is not met. Synthesized alone (``make synth_unit UNIT=bv_perm``),
-  the unit is 212,714 cells and misses 2.5 ns by 312 ps in the shuffle
-  engine's route stage. Of the failing endpoints, 275 are in the shuffle
-  engine, one in the integer reduction and one in the FP adder shared with
-  the FMA. ``make synth`` gives -626 ps for the unit in
-  the whole design.
+* A masked micro-op waits for the micro-op two slots older to finish its
+  steps before it reads v0, so a stream of masked gathers at LMUL 1 writes
+  about two groups in three cycles.
+* A later pass routes every destination group even when none of its bytes
+  comes from that pass's register, so slides at LMUL 8 take a cycle per
+  group and pass. vcompress moves one element a cycle and runs alone.
+* Timing is not met for the whole unit. Synthesized alone
+  (``make synth_unit UNIT=bv_perm``), the unit is 244,200 cells and misses
+  2.5 ns by 224 ps. Of the 131 failing endpoints, 98 are in the FP adders of
+  the FP reduction engine, 32 in the core engine's mask-result buffer and one
+  in the integer reduction tree. No endpoint of the shuffle engine fails.
 
 Memory units
 ------------
