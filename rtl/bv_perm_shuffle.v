@@ -289,11 +289,12 @@ module bv_perm_shuffle (
 
   // BUFFER RINGS
   // Reads land in rings of four whole registers each (source, old and index), enough to cover
-  // the read latency at one group a cycle, also across micro-ops. A slot is taken when its read is sent, filled when the
-  // data arrives, and freed by the group step that last needs it. Micro-ops share the rings
-  // in order, so the younger one's reads queue behind the older one's.
-  reg [1023:0] mask_reg[0:1];  // by slot parity
-  reg [1:0] mask_filled_reg;
+  // the read latency at one group a cycle, also across micro-ops. A ring register is taken
+  // when its read is sent, filled when the data arrives, and freed by the group step that
+  // last needs it. Micro-ops share the rings in order, so the younger one's reads queue
+  // behind the older one's. Each slot has its own v0 buffer.
+  reg [1023:0] mask_reg[0:3];  // one for each slot
+  reg [3:0] mask_filled_reg;
   reg [1023:0] source_reg[0:3];
   reg [1023:0] old_reg[0:3];
   reg [1023:0] index_reg[0:3];
@@ -332,12 +333,6 @@ module bv_perm_shuffle (
   // vcompress packs in buffers that are not kept apart by slot, so it waits for the older
   // micro-op to finish
   wire older_live = (front_reg != oldest_reg);
-  // v0 buffers go by slot parity, so a masked micro-op waits until the one two slots older
-  // has started all its steps
-  wire [1:0] front_twin = front_reg - 2'd2;
-  wire [1:0] twin_age = front_twin - oldest_reg;
-  wire [1:0] front_age = front_reg - oldest_reg;
-  wire mask_free = ~live_reg[front_twin] | steps_done_reg[front_twin] | (twin_age > front_age);
 
   // compress
   reg [2:0] pack_dest_reg;
@@ -367,7 +362,7 @@ module bv_perm_shuffle (
     rd_slot = 2'd0;
     case (state_reg)
       ST_MASK: begin
-        read_want = (front_masked & mask_free) | (front_compress & ~older_live);
+        read_want = front_masked | (front_compress & ~older_live);
         if (front_compress) begin
           rd_preg = list_entry(p1_list, 3'd0);
           rd_zero = z1_tags[0];
@@ -479,7 +474,7 @@ module bv_perm_shuffle (
   wire [3:0] in_flight = {1'b0, write_count} + {3'd0, route_valid} + {3'd0, s2_valid};
   wire room = (in_flight < 4'd4);
 
-  wire route_ready = ~steps_done_reg[step_reg] & ~compress & (~masked | mask_filled_reg[step_reg[0]]) &
+  wire route_ready = ~steps_done_reg[step_reg] & ~compress & (~masked | mask_filled_reg[step_reg]) &
                      source_filled_reg[source_head_reg] &
                      (~step_first | old_filled_reg[old_head_reg]) &
                      (~index_vector | index_filled_reg[index_head_reg]);
@@ -500,7 +495,7 @@ module bv_perm_shuffle (
 
   reg [31:0] mask_bits;
   reg [31:0] iota_source_bits;
-  wire [1023:0] mask_now = mask_reg[step_reg[0]];
+  wire [1023:0] mask_now = mask_reg[step_reg];
   always @(*) begin
     case (sew)
       `BV_SEW_8: begin
@@ -674,7 +669,7 @@ module bv_perm_shuffle (
   // which is then copied out through the group stages.
   reg [7:0] pack_fill_reg;  // elements packed into the current destination register
   reg [127:0] pack_left_reg;
-  wire [1023:0] select_mask = mask_reg[front_reg[0]];
+  wire [1023:0] select_mask = mask_reg[front_reg];
   reg [127:0] select_window;
   always @(*) begin
     case (front_sew)
@@ -783,7 +778,7 @@ module bv_perm_shuffle (
     settled_reg <= settled;
     pack_from_reg <= pack_from;
     pack_to_reg <= pack_fill_reg[6:0];
-    if (s_rd_valid & (resp_target == TO_MASK)) mask_reg[resp_owner[0]] <= resp_data;
+    if (s_rd_valid & (resp_target == TO_MASK)) mask_reg[resp_owner] <= resp_data;
     if (s_rd_valid & (resp_target == TO_SOURCE)) source_reg[resp_slot] <= resp_data;
     if (s_rd_valid & (resp_target == TO_OLD)) old_reg[resp_slot] <= resp_data;
     if (s_rd_valid & (resp_target == TO_INDEX)) index_reg[resp_slot] <= resp_data;
@@ -1083,7 +1078,7 @@ module bv_perm_shuffle (
 
     // buffer rings
     if (rst) begin
-      mask_filled_reg <= 2'b00;
+      mask_filled_reg <= 4'd0;
       source_filled_reg <= 4'd0;
       old_filled_reg <= 4'd0;
       index_filled_reg <= 4'd0;
@@ -1097,9 +1092,9 @@ module bv_perm_shuffle (
       index_head_reg <= 2'd0;
       index_used_reg <= 3'd0;
     end else begin
-      if (rd_fire & (rd_target == TO_MASK)) mask_filled_reg[front_reg[0]] <= 1'b0;
-      if (steps_end | purge) mask_filled_reg[step_reg[0]] <= 1'b0;
-      if (s_rd_valid & resp_live & (resp_target == TO_MASK)) mask_filled_reg[resp_owner[0]] <= 1'b1;
+      if (rd_fire & (rd_target == TO_MASK)) mask_filled_reg[front_reg] <= 1'b0;
+      if (steps_end | purge) mask_filled_reg[step_reg] <= 1'b0;
+      if (s_rd_valid & resp_live & (resp_target == TO_MASK)) mask_filled_reg[resp_owner] <= 1'b1;
       for (q = 0; q < 4; q = q + 1) begin
         if (s_rd_valid & resp_fills & (resp_target == TO_SOURCE) & (resp_slot == q[1:0]))
           source_filled_reg[q] <= 1'b1;
