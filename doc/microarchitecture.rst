@@ -1088,7 +1088,7 @@ element alone, as the specification says.
 
 Every read is a whole-register read (four groups in one cycle). The reads
 land in rings of four registers each for source, old and index registers,
-and in two v0 buffers. A ring register is taken when its read is sent and
+and each slot has its own v0 buffer. A ring register is taken when its read is sent and
 freed by the last group step that needs it. The index registers of a
 destination register are read again in every pass, because holding all of
 them would take 8,192 bits. The old register is read in the first pass only.
@@ -1187,12 +1187,13 @@ one group a cycle per pass:
      - 197
 
 The same test offers 16 independent vrgather.vv micro-ops at LMUL 1 back to
-back, with the same read latency, and counts 0.86 groups written a cycle from the first acceptance to the
-last write when they are unmasked (the ramp of the first micro-op included)
-and 0.67 when they are masked, because two v0 buffers serve four slots. A
-vrgather.vv at LMUL 8 reads each of its 8 source registers once.
-Synthesized alone (``make synth_unit UNIT=bv_perm_shuffle``), the engine is
-105,549 cells and meets 2.5 ns with 114 ps to spare.
+back, with the same read latency, and counts 0.86 groups written a cycle
+from the first acceptance to the last write when they are unmasked and 0.85
+when they are masked. Both figures include the ramp of the first micro-op.
+A vrgather.vv at LMUL 8 reads
+each of its 8 source registers once. Synthesized alone
+(``make synth_unit UNIT=bv_perm_shuffle``), the engine is 114,636 cells and
+meets 2.5 ns with 293 ps to spare.
 
 The FP reduction engine adds in element order, which the specification
 allows for the unordered forms and which Spike uses, so the result and the
@@ -1212,17 +1213,14 @@ write in every lane (``top_perm_done_after_writes``).
 
 Limits of this release:
 
-* A masked micro-op waits for the micro-op two slots older to finish its
-  steps before it reads v0, so a stream of masked gathers at LMUL 1 writes
-  about two groups in three cycles.
 * A later pass routes every destination group even when none of its bytes
   comes from that pass's register, so slides at LMUL 8 take a cycle per
   group and pass. vcompress moves one element a cycle and runs alone.
 * Timing is not met for the whole unit. Synthesized alone
-  (``make synth_unit UNIT=bv_perm``), the unit is 244,200 cells and misses
-  2.5 ns by 224 ps. Of the 131 failing endpoints, 98 are in the FP adders of
-  the FP reduction engine, 32 in the core engine's mask-result buffer and one
-  in the integer reduction tree. No endpoint of the shuffle engine fails.
+  (``make synth_unit UNIT=bv_perm``), the unit is 251,701 cells and misses
+  2.5 ns by 168 ps. Of the 162 failing endpoints, 139 are in the FP adders of
+  the FP reduction engine, 22 in the integer reduction tree and one in the
+  core engine's count. No endpoint of the shuffle engine fails.
 
 Memory units
 ------------
