@@ -719,10 +719,13 @@ module bv_perm (
   wire [5:0] shuffle_rd_preg;
   wire [1:0] shuffle_rd_group;
   wire shuffle_rd_zero;
+  wire shuffle_rd_whole;
   wire shuffle_wr_valid;
   wire [5:0] shuffle_wr_preg;
   wire [1:0] shuffle_wr_group;
   wire [255:0] shuffle_wr_data;
+  wire [31:0] shuffle_wr_strb;
+  wire shuffle_wr_final;
   wire shuffle_rdone_valid;
   wire [4:0] shuffle_rdone_rob;
   wire shuffle_done_valid;
@@ -740,13 +743,17 @@ module bv_perm (
       .m_rd_preg    (shuffle_rd_preg),
       .m_rd_group   (shuffle_rd_group),
       .m_rd_zero    (shuffle_rd_zero),
+      .m_rd_whole   (shuffle_rd_whole),
       .s_rd_valid   (shuffle_resp_valid),
       .s_rd_data    (s_rd_data),
+      .s_rd_upper   (s_rd_upper),
       .m_wr_valid   (shuffle_wr_valid),
       .m_wr_ready   (m_wr_ready),
       .m_wr_preg    (shuffle_wr_preg),
       .m_wr_group   (shuffle_wr_group),
       .m_wr_data    (shuffle_wr_data),
+      .m_wr_strb    (shuffle_wr_strb),
+      .m_wr_final   (shuffle_wr_final),
       .m_rdone_valid(shuffle_rdone_valid),
       .m_rdone_rob  (shuffle_rdone_rob),
       .m_done_valid (shuffle_done_valid),
@@ -897,8 +904,9 @@ module bv_perm (
   );
 
   // PORT MUX
-  // A mask-logic or slide micro-op may follow another one into its engine; any other waits.
-  assign s_uop_ready = ~busy_reg & shuffle_ready & fred_ready &
+  // A shuffle, mask-logic or slide micro-op may follow another one into its engine; any other
+  // waits.
+  assign s_uop_ready = ~busy_reg & fred_ready & (in_shuffle ? shuffle_ready : ~shuffle_busy) &
                        (in_mask_logic ? mask_ready : ~mask_busy) &
                        (in_slide ? slide_ready : ~slide_busy);
   assign m_rd_valid = slide_busy ? slide_rd_valid : shuffle_busy ? shuffle_rd_valid :
@@ -909,8 +917,8 @@ module bv_perm (
                       fred_busy ? fred_rd_group : mask_busy ? mask_rd_group : rd_group;
   assign m_rd_zero = slide_busy ? slide_rd_zero : shuffle_busy ? shuffle_rd_zero :
                      fred_busy ? fred_rd_zero : mask_busy ? mask_rd_zero : rd_zero;
-  assign m_rd_whole = slide_busy ? slide_rd_whole : mask_busy ? mask_rd_whole :
-                      ~shuffle_busy & ~fred_busy & core_rd_whole;
+  assign m_rd_whole = slide_busy ? slide_rd_whole : shuffle_busy ? shuffle_rd_whole :
+                      mask_busy ? mask_rd_whole : ~fred_busy & core_rd_whole;
   assign m_wr_valid = slide_busy ? slide_wr_valid : shuffle_busy ? shuffle_wr_valid :
                       fred_busy ? fred_wr_valid : mask_busy ? mask_wr_valid : core_wr_valid;
   assign m_wr_preg = slide_busy ? slide_wr_preg : shuffle_busy ? shuffle_wr_preg :
@@ -919,12 +927,12 @@ module bv_perm (
                       fred_busy ? fred_wr_group : mask_busy ? mask_wr_group : core_wr_group;
   assign m_wr_data = slide_busy ? slide_wr_data : shuffle_busy ? shuffle_wr_data :
                      fred_busy ? fred_wr_data : mask_busy ? mask_wr_data : core_wr_data;
-  assign m_wr_strb = (slide_busy | shuffle_busy | fred_busy | mask_busy) ? {32{1'b1}} :
-                      core_wr_strb;
+  assign m_wr_strb = shuffle_busy ? shuffle_wr_strb :
+                     (slide_busy | fred_busy | mask_busy) ? {32{1'b1}} : core_wr_strb;
   assign m_wr_old = ~slide_busy & ~shuffle_busy & ~fred_busy & ~mask_busy & core_wr_old;
   assign m_wr_old_preg = core_wr_old_preg;
   assign m_wr_late = ~slide_busy & ~shuffle_busy & ~fred_busy & ~mask_busy & core_wr_late;
-  assign m_wr_final = 1'b1;
+  assign m_wr_final = ~shuffle_busy | shuffle_wr_final;
   assign m_result_valid = result_valid_reg & ~cur_killed;
   assign m_result_rob = rob;
   assign m_result_fp = (funct3 == `BV_OPFVV);

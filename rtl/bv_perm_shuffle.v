@@ -1,4 +1,4 @@
-// Slide, gather, compress and iota engine of the permute unit, one destination register at a time.
+// Gather, slide, compress and iota engine of the permute unit, one destination group a cycle.
 `include "bv_defs.vh"
 
 module bv_perm_shuffle (
@@ -14,13 +14,17 @@ module bv_perm_shuffle (
     output wire [5:0] m_rd_preg,
     output wire [1:0] m_rd_group,
     output wire m_rd_zero,
+    output wire m_rd_whole,
     input wire s_rd_valid,
     input wire [255:0] s_rd_data,
+    input wire [767:0] s_rd_upper,
     output wire m_wr_valid,
     input wire m_wr_ready,
     output wire [5:0] m_wr_preg,
     output wire [1:0] m_wr_group,
     output wire [255:0] m_wr_data,
+    output wire [31:0] m_wr_strb,
+    output wire m_wr_final,
     output wire m_rdone_valid,
     output wire [4:0] m_rdone_rob,
     output wire m_done_valid,
@@ -28,20 +32,21 @@ module bv_perm_shuffle (
     output wire m_busy
 );
 
-  // STATES
-  localparam [2:0] ST_PROLOGUE = 3'd0;  // v0 and the compress or iota mask register
-  localparam [2:0] ST_OLD = 3'd1;  // old destination register and its gather indices
-  localparam [2:0] ST_SOURCE = 3'd2;  // one vs2 register
-  localparam [2:0] ST_CROSS = 3'd3;  // four destination groups through the byte crossbar
-  localparam [2:0] ST_PACK = 3'd4;  // one compressed element a cycle
-  localparam [2:0] ST_WRITE = 3'd5;
-  localparam [2:0] ST_FINISH = 3'd6;
+  // READ STATES
+  localparam [2:0] ST_MASK = 3'd0;  // v0, or the vcompress selection
+  localparam [2:0] ST_AUX = 3'd1;  // viota mask source
+  localparam [2:0] ST_SOURCE = 3'd2;  // vs2 register of the next pass
+  localparam [2:0] ST_OLD = 3'd3;  // old destination register
+  localparam [2:0] ST_INDEX = 3'd4;  // index registers of one destination register
+  localparam [2:0] ST_PACK = 3'd5;  // vcompress, one element a cycle
+  localparam [2:0] ST_WRITE = 3'd6;  // vcompress, the four groups of the packed register
+  localparam [2:0] ST_DONE = 3'd7;
 
   // read targets
   localparam [1:0] TO_MASK = 2'd0;
-  localparam [1:0] TO_OLD = 2'd1;
-  localparam [1:0] TO_INDEX = 2'd2;
-  localparam [1:0] TO_SOURCE = 2'd3;
+  localparam [1:0] TO_SOURCE = 2'd1;
+  localparam [1:0] TO_OLD = 2'd2;
+  localparam [1:0] TO_INDEX = 2'd3;
 
   function [5:0] list_entry;
     input [`BV_PLIST_W-1:0] list;
@@ -51,186 +56,382 @@ module bv_perm_shuffle (
     end
   endfunction
 
-  reg busy_reg;
-  reg killed_reg;
+  // DECODE
+  // The decode functions take whole micro-ops and look at a few fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [`BV_UOP_W-1:0] uop_reg;  // rename and memory fields unused here
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [2:0] state_reg;
-  reg [3:0] read_count_reg;
-  reg [2:0] dest_reg;  // destination register within the group
-  reg [2:0] pass_reg;  // source register of the current pass
-  reg [2:0] cross_group_reg;
-  reg [1:0] write_group_reg;
-  reg [2:0] crossed_reg;  // groups the crossbar has filled in this pass
-  reg rdone_sent_reg;
-  reg [10:0] iota_base_reg;
-  reg pack_started_reg;
-  reg pack_done_reg;
-  reg [10:0] pack_count_reg;
-  reg [127:0] pack_left_reg;
-
-  wire [2:0] sew = uop_reg[`BV_UOP_SEW];
-  wire [2:0] lmul = uop_reg[`BV_UOP_LMUL];
-  wire [10:0] vl = uop_reg[`BV_UOP_VL];
-  wire [10:0] vstart = uop_reg[`BV_UOP_VSTART];
-  wire masked = ~uop_reg[`BV_VM];
-  wire [4:0] rob = uop_reg[`BV_UOP_ROB];
-  wire [2:0] funct3 = uop_reg[`BV_FUNCT3];
-  wire [5:0] funct6 = uop_reg[`BV_FUNCT6];
-  wire [63:0] scalar = uop_reg[`BV_UOP_SCALAR];
-  wire cur_killed = s_kill & s_kill_mask[rob];
-
-  // OPERATION
-  wire gather = (funct6 == `BV_F6_VRGATHER) | ((funct6 == `BV_F6_VRGATHEREI16) &
-                                               (funct3 == `BV_OPIVV));
-  wire compress = (funct3 == `BV_OPMVV) & (funct6 == `BV_F6_VCOMPRESS);
-  wire iota = (funct3 == `BV_OPMVV) & (funct6 == `BV_F6_VMUNARY0);
-  wire index_vector = gather & (funct3 == `BV_OPIVV);
-  wire index16 = index_vector & (funct6 == `BV_F6_VRGATHEREI16);
-  wire slide = ~gather & ~compress & ~iota;
-  wire down = slide & funct6[0];
-  wire up = slide & ~funct6[0];
-  wire one = (funct3 == `BV_OPMVX) | (funct3 == `BV_OPFVF);
-
-  // GROUP SHAPE
-  // A register holds 128 >> SEW elements at every LMUL. Fractional groups use one register.
-  wire [2:0] last_reg = (lmul == `BV_LMUL_2) ? 3'd1 : (lmul == `BV_LMUL_4) ? 3'd3 :
-                        (lmul == `BV_LMUL_8) ? 3'd7 : 3'd0;
-  wire [2:0] element_shift = 3'd7 - sew;
-  wire [7:0] register_elements = 8'd128 >> sew;
-  wire [10:0] vlmax = ((lmul == `BV_LMUL_F2) ? 11'd64 : (lmul == `BV_LMUL_F4) ? 11'd32 :
-                       (lmul == `BV_LMUL_F8) ? 11'd16 : ({last_reg, 7'd0} + 11'd128)) >> sew;
-  wire [10:0] dest_base = {1'b0, dest_reg, 7'd0} >> sew;
-  wire [10:0] last_element = vl - 11'd1;
-
-  // v0 and the mask source are read only as far as vl reaches
-  wire [2:0] mask_groups = (vl > 11'd512) ? 3'd4 : (vl > 11'd256) ? 3'd2 : 3'd1;
-  wire [2:0] mask_reads = masked ? mask_groups : 3'd0;
-  wire [2:0] aux_reads = (compress | iota) ? mask_groups : 3'd0;
-
-  // OFFSET
-  // Offsets past 2047 act like 2047, which is past every VLMAX.
-  wire [11:0] offset = one ? 12'd1 : (|scalar[63:11]) ? 12'd2047 : {1'b0, scalar[10:0]};
-
-  // PASSES OF ONE DESTINATION REGISTER
-  // A slide reads the two source registers that its destination register draws from, clamped
-  // to the group. A scalar-index gather reads the one register that holds its element, and a
-  // vector-index gather reads every source register.
-  wire signed [13:0] slide_first = up ? ($signed({3'd0, dest_base}) - $signed({2'd0, offset})) :
-                                        ($signed({3'd0, dest_base}) + $signed({2'd0, offset}));
-  wire signed [13:0] slide_last = slide_first + $signed({6'd0, register_elements}) - 14'sd1;
-  wire signed [13:0] first_reg_wide = slide_first >>> element_shift;
-  wire signed [13:0] last_reg_wide = slide_last >>> element_shift;
-  function [2:0] clamp_reg;
-    input signed [13:0] value;
-    input [2:0] limit;
+  function is_gather;
+    input [`BV_UOP_W-1:0] uop;
     begin
-      if (value < 14'sd0) clamp_reg = 3'd0;
-      else if (value > $signed({11'd0, limit})) clamp_reg = limit;
-      else clamp_reg = value[2:0];
+      is_gather = (uop[`BV_FUNCT6] == `BV_F6_VRGATHER) |
+                  ((uop[`BV_FUNCT6] == `BV_F6_VRGATHEREI16) & (uop[`BV_FUNCT3] == `BV_OPIVV));
     end
   endfunction
-  wire scalar_inside = ~|scalar[63:11] & (scalar[10:0] < vlmax);
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [10:0] scalar_shifted = scalar[10:0] >> element_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] scalar_reg = scalar_inside ? scalar_shifted[2:0] : 3'd0;
-  wire [2:0] pass_first = (index_vector | compress) ? 3'd0 : gather ? scalar_reg :
-                          clamp_reg(first_reg_wide, last_reg);
-  wire [2:0] pass_last = index_vector ? last_reg : gather ? scalar_reg :
-                         clamp_reg(last_reg_wide, last_reg);
 
-  // GATHER INDEX GROUPS
-  // The indices of one destination register fill one index register, or for vrgatherei16 two
-  // at SEW 8, two groups at SEW 32 and one at SEW 64. Only those groups are read, and they land
-  // from the bottom of the index buffer, so an element finds its index at its own position in
-  // the destination register.
-  wire [4:0] index_start = index16 ? dest_base[8:4] : {dest_reg, 2'b00};
-  wire [3:0] index_reads = ~index_vector ? 4'd0 : index16 ? (4'd8 >> sew) : 4'd4;
+  function is_compress;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      is_compress = (uop[`BV_FUNCT3] == `BV_OPMVV) & (uop[`BV_FUNCT6] == `BV_F6_VCOMPRESS);
+    end
+  endfunction
+
+  function is_iota;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      is_iota = (uop[`BV_FUNCT3] == `BV_OPMVV) & (uop[`BV_FUNCT6] == `BV_F6_VMUNARY0);
+    end
+  endfunction
+
+  function is_index16;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      is_index16 = (uop[`BV_FUNCT3] == `BV_OPIVV) & (uop[`BV_FUNCT6] == `BV_F6_VRGATHEREI16);
+    end
+  endfunction
+
+  // A register holds 128 >> SEW elements at every LMUL. Fractional groups use one register.
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [2:0] last_of;
+    input [2:0] lmul;
+    begin
+      last_of = (lmul == `BV_LMUL_2) ? 3'd1 : (lmul == `BV_LMUL_4) ? 3'd3 :
+                (lmul == `BV_LMUL_8) ? 3'd7 : 3'd0;
+    end
+  endfunction
+
+  function [10:0] vlmax_of;
+    input [2:0] width;
+    input [2:0] lmul;
+    begin
+      vlmax_of = ((lmul == `BV_LMUL_F2) ? 11'd64 : (lmul == `BV_LMUL_F4) ? 11'd32 :
+                  (lmul == `BV_LMUL_F8) ? 11'd16 : ({last_of(lmul), 7'd0} + 11'd128)) >> width;
+    end
+  endfunction
+
+  // A scalar-index gather passes over the one register that holds its element. Every other
+  // operation passes over all source registers, and viota once over its mask source.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [2:0] first_pass_of;
+    input [`BV_UOP_W-1:0] uop;
+    reg [63:0] index;
+    reg [10:0] shifted;
+    begin
+      index = uop[`BV_UOP_SCALAR];
+      shifted = index[10:0] >> (3'd7 - uop[`BV_UOP_SEW]);
+      first_pass_of = (is_gather(uop) & (uop[`BV_FUNCT3] != `BV_OPIVV) & ~|index[63:11] &
+                       (index[10:0] < vlmax_of(uop[`BV_UOP_SEW], uop[`BV_UOP_LMUL]))) ?
+                      shifted[2:0] : 3'd0;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [2:0] last_pass_of;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      last_pass_of = (is_gather(uop) & (uop[`BV_FUNCT3] != `BV_OPIVV)) ? first_pass_of(uop) :
+                     is_iota(uop) ? 3'd0 : last_of(uop[`BV_UOP_LMUL]);
+    end
+  endfunction
+
+  // Index register that holds the indices of a destination group (register step / 4, group
+  // step % 4).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [2:0] index_of;
+    input [4:0] step;
+    input wide;
+    input [2:0] width;
+    reg [4:0] shifted;
+    begin
+      shifted = step >> (width + 3'd1);
+      index_of = wide ? shifted[2:0] : step[4:2];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Last destination group that uses its index register: vrgather.vv takes one register per
+  // destination register, and vrgatherei16 one per 2, 4, 8 or 16 groups as SEW grows.
+  function index_end;
+    input [4:0] step;
+    input wide;
+    input [2:0] width;
+    begin
+      index_end = wide ? (index_of(step + 5'd1, 1'b1, width) != index_of(step, 1'b1, width)) :
+                         (step[1:0] == 2'd3);
+    end
+  endfunction
+
+  // MICRO-OP SLOTS
+  // Up to four micro-ops are in the engine, taken in slot order: the front reads for the
+  // youngest while older ones still route and write. Each slot tracks its reads in flight
+  // and its groups in flight.
+  reg [`BV_UOP_W-1:0] uop_reg[0:3];
+  reg [3:0] live_reg;
+  reg [3:0] killed_reg;
+  reg [3:0] rdone_sent_reg;
+  reg [3:0] steps_done_reg;
+  reg [3:0] reads_out_reg[0:3];
+  reg [2:0] steps_out_reg[0:3];
+  reg [1:0] front_reg;  // slot the reads are for
+  reg [1:0] step_reg;  // slot the group steps are for
+  reg [1:0] rdone_reg;  // next slot to report reads-done
+  reg [1:0] oldest_reg;
+  reg [1:0] tail_reg;  // youngest slot
+  reg [3:0] reads_sent_reg;  // the front has sent every read of the slot
+  // ring registers each slot holds, so that a killed slot can hand back its share at once
+  reg [2:0] source_held_reg[0:3];
+  reg [2:0] old_held_reg[0:3];
+  reg [2:0] index_held_reg[0:3];
+
+  // Micro-ops issue out of program order, so a kill can take an older slot and spare a
+  // younger one. Each slot is killed on its own.
+  reg [3:0] kill_now;
+  integer kill_slot;
+  always @(*) begin
+    for (kill_slot = 0; kill_slot < 4; kill_slot = kill_slot + 1)
+      kill_now[kill_slot] = s_kill & s_kill_mask[uop_reg[kill_slot][`BV_UOP_ROB]] &
+                            live_reg[kill_slot];
+  end
+  wire [3:0] running = live_reg & ~killed_reg & ~kill_now;
+
+  // FRONT VIEW
+  // The front and the group steps each keep a copy of their micro-op, to keep the slot
+  // mux off their paths.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`BV_UOP_W-1:0] front_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // internal state moves on registered liveness alone, and a kill in this cycle only stops
+  // the outputs
+  wire front_alive = live_reg[front_reg] & ~killed_reg[front_reg];
+  wire [2:0] front_sew = front_uop[`BV_UOP_SEW];
+  wire [2:0] front_last_reg = last_of(front_uop[`BV_UOP_LMUL]);
+  wire [10:0] front_vl = front_uop[`BV_UOP_VL];
+  wire front_masked = ~front_uop[`BV_VM];
+  wire front_compress = is_compress(front_uop);
+  wire front_iota = is_iota(front_uop);
+  wire front_index16 = is_index16(front_uop);
+  wire front_index_vector = is_gather(front_uop) & (front_uop[`BV_FUNCT3] == `BV_OPIVV);
+  wire [2:0] front_pass_first = first_pass_of(front_uop);
+  wire [2:0] front_pass_last = last_pass_of(front_uop);
+  wire [2:0] element_shift = 3'd7 - front_sew;
+  wire [7:0] register_elements = 8'd128 >> front_sew;
+
+  // STEP VIEW
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`BV_UOP_W-1:0] step_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire step_alive = live_reg[step_reg] & ~killed_reg[step_reg];
+  wire [2:0] sew = step_uop[`BV_UOP_SEW];
+  wire [2:0] last_reg = last_of(step_uop[`BV_UOP_LMUL]);
+  wire [10:0] vl = step_uop[`BV_UOP_VL];
+  wire [10:0] vstart = step_uop[`BV_UOP_VSTART];
+  wire masked = ~step_uop[`BV_VM];
+  wire [63:0] scalar = step_uop[`BV_UOP_SCALAR];
+  // operation flags, decoded when the micro-op is taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [7:0] flags_of;
+    input [`BV_UOP_W-1:0] uop;
+    reg slide_op;
+    begin
+      slide_op = ~is_gather(uop) & ~is_compress(uop) & ~is_iota(uop);
+      flags_of = {is_gather(uop), is_compress(uop), is_iota(uop), is_index16(uop),
+                  is_gather(uop) & (uop[`BV_FUNCT3] == `BV_OPIVV),
+                  (uop[`BV_FUNCT3] == `BV_OPMVX) | (uop[`BV_FUNCT3] == `BV_OPFVF),
+                  slide_op & uop[26], slide_op & ~uop[26]};  // funct6 bit 0 picks down
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [7:0] step_flags_reg;
+  reg [7:0] slot_flags_reg[0:3];
+  wire gather = step_flags_reg[7];
+  wire compress = step_flags_reg[6];
+  wire iota = step_flags_reg[5];
+  wire index16 = step_flags_reg[4];
+  wire index_vector = step_flags_reg[3];
+  wire one = step_flags_reg[2];
+  wire down = step_flags_reg[1];
+  wire up = step_flags_reg[0];
+  wire [2:0] pass_first = first_pass_of(step_uop);
+  wire [2:0] pass_last = last_pass_of(step_uop);
+  wire [`BV_PLIST_W-1:0] pd_list = step_uop[`BV_UOP_PD];
+
+  // Offsets past 2047 act like 2047, which is past every VLMAX.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [11:0] offset_of;
+    input [`BV_UOP_W-1:0] uop;
+    reg [63:0] value;
+    begin
+      value = uop[`BV_UOP_SCALAR];
+      offset_of = ((uop[`BV_FUNCT3] == `BV_OPMVX) | (uop[`BV_FUNCT3] == `BV_OPFVF)) ? 12'd1 :
+                  (|value[63:11]) ? 12'd2047 : {1'b0, value[10:0]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [11:0] offset = offset_of(step_uop);
+
+  // Slide bounds of each micro-op are worked out when it is taken, so that the step view
+  // only copies them.
+  reg [12:0] step_limit_reg;  // VLMAX minus the offset
+  reg [12:0] step_last_reg;  // vl - 1
+  reg [12:0] slot_limit_reg[0:3];
+  reg [12:0] slot_last_reg[0:3];
+  wire [12:0] in_limit = {2'd0, vlmax_of(s_uop[`BV_UOP_SEW], s_uop[`BV_UOP_LMUL])} -
+                         {1'b0, offset_of(s_uop)};
+  wire [12:0] in_last = {2'd0, s_uop[`BV_UOP_VL]} - 13'd1;
+
+  reg [63:0] insert_value;
+  always @(*) begin
+    insert_value = scalar;
+    if ((step_uop[`BV_FUNCT3] == `BV_OPFVF) & (sew == `BV_SEW_32) & ~&scalar[63:32])
+      insert_value = 64'h7fc00000;
+    if ((step_uop[`BV_FUNCT3] == `BV_OPFVF) & (sew == `BV_SEW_16) & ~&scalar[63:16])
+      insert_value = 64'h7e00;
+  end
+
+  // BUFFER RINGS
+  // Reads land in rings of four whole registers each (source, old and index), enough to cover
+  // the read latency at one group a cycle, also across micro-ops. A ring register is taken
+  // when its read is sent, filled when the data arrives, and freed by the group step that
+  // last needs it. Micro-ops share the rings in order, so the younger one's reads queue
+  // behind the older one's. Each slot has its own v0 buffer.
+  reg [1023:0] mask_reg[0:3];  // one for each slot
+  reg [3:0] mask_filled_reg;
+  reg [1023:0] source_reg[0:3];
+  reg [1023:0] old_reg[0:3];
+  reg [1023:0] index_reg[0:3];
+  reg [3:0] source_filled_reg;
+  reg [3:0] old_filled_reg;
+  reg [3:0] index_filled_reg;
+  reg [1:0] source_tail_reg;
+  reg [1:0] source_head_reg;
+  reg [2:0] source_used_reg;
+  reg [1:0] old_tail_reg;
+  reg [1:0] old_head_reg;
+  reg [2:0] old_used_reg;
+  reg [1:0] index_tail_reg;
+  reg [1:0] index_head_reg;
+  reg [2:0] index_used_reg;
 
   // READ PROGRAM
-  // ST_PROLOGUE reads v0 at counts 0 to 3 and the mask source at 4 to 7, ST_OLD the old
-  // register at 0 to 3 and index groups from 4, and ST_SOURCE the pass register at 0 to 3.
-  wire [`BV_PLIST_W-1:0] pd_list = uop_reg[`BV_UOP_PD];
-  wire [`BV_PLIST_W-1:0] pold_list = uop_reg[`BV_UOP_POLD];
-  wire [`BV_PLIST_W-1:0] p1_list = uop_reg[`BV_UOP_P1];
-  wire [`BV_PLIST_W-1:0] p2_list = uop_reg[`BV_UOP_P2];
-  wire [7:0] zold_tags = uop_reg[`BV_UOP_ZOLD];
-  wire [7:0] z1_tags = uop_reg[`BV_UOP_Z1];
-  wire [7:0] z2_tags = uop_reg[`BV_UOP_Z2];
+  reg [2:0] state_reg;
+  reg [2:0] read_pass_reg;  // passes sent so far
+  reg [2:0] read_dest_reg;
+  reg [2:0] read_index_reg;  // next index register of the pass
+  reg read_index_left_reg;  // index registers remain in this pass
 
-  wire [2:0] index_count = read_count_reg[2:0] - 3'd4;
-  wire [4:0] index_group = index_start + {2'd0, index_count};
+  wire [`BV_PLIST_W-1:0] pold_list = front_uop[`BV_UOP_POLD];
+  wire [`BV_PLIST_W-1:0] p1_list = front_uop[`BV_UOP_P1];
+  wire [`BV_PLIST_W-1:0] p2_list = front_uop[`BV_UOP_P2];
+  wire [7:0] zold_tags = front_uop[`BV_UOP_ZOLD];
+  wire [7:0] z1_tags = front_uop[`BV_UOP_Z1];
+  wire [7:0] z2_tags = front_uop[`BV_UOP_Z2];
+
+  wire [2:0] read_source = front_pass_first + read_pass_reg;
+  wire read_first_pass = (read_pass_reg == 3'd0);
+  wire read_last_pass = (read_source == front_pass_last);
+  wire [2:0] dest_index_last = index_of({read_dest_reg, 2'b11}, front_index16, front_sew);
+
+  // vcompress packs in buffers that are not kept apart by slot, so it waits for the older
+  // micro-op to finish
+  wire older_live = (front_reg != oldest_reg);
+
+  // compress
+  reg [2:0] pack_dest_reg;
+  reg [2:0] pack_source_reg;
+  reg [1:0] pack_group_reg;
+  reg pack_started_reg;
+  reg pack_done_reg;
+  reg pack_sent_reg;  // the source read is sent
+  reg pack_moving_reg;  // an element picked last cycle moves now
+  reg [6:0] pack_from_reg;
+  reg [6:0] pack_to_reg;
+
+  wire tag_ready;
+  wire settled;
   reg read_want;
-  reg read_last;
+  reg read_skip;
   reg [5:0] rd_preg;
-  reg [1:0] rd_group;
   reg rd_zero;
   reg [1:0] rd_target;
-  reg [2:0] rd_slot;
+  reg [1:0] rd_slot;
   always @(*) begin
     read_want = 1'b0;
-    read_last = 1'b0;
-    rd_preg = uop_reg[`BV_UOP_PM];
-    rd_zero = uop_reg[`BV_UOP_ZM];
-    rd_group = read_count_reg[1:0];
+    read_skip = 1'b0;
+    rd_preg = front_uop[`BV_UOP_PM];
+    rd_zero = front_uop[`BV_UOP_ZM];
     rd_target = TO_MASK;
-    rd_slot = {1'b0, read_count_reg[1:0]};
+    rd_slot = 2'd0;
     case (state_reg)
-      ST_PROLOGUE: begin
-        if (read_count_reg < 4'd4) begin
-          read_want = ({1'b0, read_count_reg[2:0]} < {1'b0, mask_reads});
-          read_last = ({1'b0, read_count_reg[2:0]} + 4'd1 >= {1'b0, mask_reads});
-        end else begin
-          read_want = ({1'b0, index_count[2:0]} < {1'b0, aux_reads});
-          read_last = ({1'b0, index_count[2:0]} + 4'd1 >= {1'b0, aux_reads});
-          rd_preg = compress ? list_entry(p1_list, 3'd0) : list_entry(p2_list, 3'd0);
-          rd_zero = compress ? z1_tags[0] : z2_tags[0];
-          rd_target = compress ? TO_INDEX : TO_SOURCE;
+      ST_MASK: begin
+        read_want = front_masked | (front_compress & ~older_live);
+        if (front_compress) begin
+          rd_preg = list_entry(p1_list, 3'd0);
+          rd_zero = z1_tags[0];
         end
       end
-      ST_OLD: begin
-        read_want = 1'b1;
-        read_last = (read_count_reg == 4'd3 + index_reads);
-        if (read_count_reg < 4'd4) begin
-          rd_preg = list_entry(pold_list, dest_reg);
-          rd_zero = zold_tags[dest_reg];
-          rd_target = TO_OLD;
-        end else begin
-          rd_preg = list_entry(p1_list, index_group[4:2]);
-          rd_zero = z1_tags[index_group[4:2]];
-          rd_group = index_group[1:0];
-          rd_target = TO_INDEX;
-          rd_slot = index_count[2:0];
-        end
+      ST_AUX: begin
+        read_want = front_iota & (source_used_reg != 3'd4);
+        rd_preg = list_entry(p2_list, 3'd0);
+        rd_zero = z2_tags[0];
+        rd_target = TO_SOURCE;
+        rd_slot = source_tail_reg;
       end
       ST_SOURCE: begin
-        read_want = (read_count_reg < 4'd4);
-        read_last = (read_count_reg == 4'd3);
-        rd_preg = list_entry(p2_list, pass_reg);
-        rd_zero = z2_tags[pass_reg];
+        if (front_compress) begin
+          read_want = ~pack_sent_reg;
+          rd_preg = list_entry(p2_list, pack_source_reg);
+          rd_zero = z2_tags[pack_source_reg];
+          rd_slot = 2'd0;
+        end else begin
+          read_want = (source_used_reg != 3'd4);
+          rd_preg = list_entry(p2_list, read_source);
+          rd_zero = z2_tags[read_source];
+          rd_slot = source_tail_reg;
+        end
         rd_target = TO_SOURCE;
+      end
+      ST_OLD: begin
+        if (front_compress) begin
+          read_want = 1'b1;
+          rd_preg = list_entry(pold_list, pack_dest_reg);
+          rd_zero = zold_tags[pack_dest_reg];
+          rd_slot = 2'd0;
+        end else begin
+          read_want = read_first_pass & (old_used_reg != 3'd4);
+          rd_preg = list_entry(pold_list, read_dest_reg);
+          rd_zero = zold_tags[read_dest_reg];
+          rd_slot = old_tail_reg;
+        end
+        rd_target = TO_OLD;
+      end
+      ST_INDEX: begin
+        read_want = front_index_vector & read_index_left_reg &
+                    (read_index_reg <= dest_index_last) & (index_used_reg != 3'd4);
+        read_skip = ~front_index_vector | ~read_index_left_reg |
+                    (read_index_reg > dest_index_last);
+        rd_preg = list_entry(p1_list, read_index_reg);
+        rd_zero = z1_tags[read_index_reg];
+        rd_target = TO_INDEX;
+        rd_slot = index_tail_reg;
       end
       default: ;
     endcase
   end
 
-  wire tag_ready;
   wire tag_valid;
-  wire [4:0] tag_data;
+  wire [6:0] tag_data;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0] tag_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire reading = busy_reg & ~killed_reg & ~cur_killed & read_want;
-  assign m_rd_valid = reading & tag_ready;
+  // A read may still leave in the cycle of a kill, and its data is dropped with the slot.
+  assign m_rd_valid = front_alive & read_want & tag_ready;
   assign m_rd_preg = rd_preg;
-  assign m_rd_group = rd_group;
+  assign m_rd_group = 2'd0;
   assign m_rd_zero = rd_zero;
+  assign m_rd_whole = 1'b1;
   wire rd_fire = m_rd_valid & m_rd_ready;
 
   bv_fifo #(
-      .WIDTH  (5),
+      .WIDTH  (7),
       .DEPTH  (8),
       .DEPTH_W(3)
   ) u_tags (
@@ -238,233 +439,319 @@ module bv_perm_shuffle (
       .rst    (rst),
       .s_valid(rd_fire),
       .s_ready(tag_ready),
-      .s_data ({rd_target, rd_slot}),
+      .s_data ({~front_compress, front_reg, rd_target, rd_slot}),
       .m_valid(tag_valid),
       .m_ready(s_rd_valid),
       .m_data (tag_data),
       .m_count(tag_count)
   );
-  // every response has landed in its buffer
-  wire settled = ~tag_valid;
+  assign settled = ~tag_valid;
+  // vcompress reads bypass the rings and leave their flags alone
+  wire resp_ring = tag_data[6];
+  wire [1:0] resp_owner = tag_data[5:4];
+  wire resp_live = running[resp_owner];
+  wire resp_fills = resp_ring & resp_live;
+  wire [1:0] resp_target = tag_data[3:2];
+  wire [1:0] resp_slot = tag_data[1:0];
+  wire [1023:0] resp_data = {s_rd_upper, s_rd_data};
 
-  // BUFFERS
-  reg [1023:0] mask_reg;
-  reg [1023:0] dest_data_reg;  // destination register being assembled
-  reg [2047:0] index_reg;  // gather indices, or the compress selection in the low half
-  reg [1023:0] source_reg;  // one vs2 register, or the iota mask source
-  wire [1:0] resp_target = tag_data[4:3];
-  wire [2:0] resp_slot = tag_data[2:0];
+  // GROUP STEPS
+  // A step routes one destination group in one pass. Its old, index and source data must be
+  // in their rings, and a step starts only while the write buffer has room for every step
+  // in flight, so the stages below never stall.
+  reg [2:0] step_pass_reg;  // passes routed so far
+  reg [4:0] step_group_reg;  // destination register and group
+  reg step_fresh_reg;  // no step of this micro-op has started
+  wire [2:0] step_source = pass_first + step_pass_reg;
+  wire step_first = (step_pass_reg == 3'd0);
+  wire step_last = (step_source == pass_last);
+  wire step_pass_end = (step_group_reg == {last_reg, 2'b11});
+  wire step_index_end = step_pass_end | index_end(step_group_reg, index16, sew);
 
-  // GATHER INDEX OF AN ELEMENT
-  function [63:0] gather_index;
-    input [2047:0] indices;
-    input [6:0] position;
+  wire route_valid;
+  wire s2_valid;
+  wire [2:0] write_count;
+  wire [3:0] in_flight = {1'b0, write_count} + {3'd0, route_valid} + {3'd0, s2_valid};
+  wire room = (in_flight < 4'd4);
+
+  wire route_ready = ~steps_done_reg[step_reg] & ~compress & (~masked | mask_filled_reg[step_reg]) &
+                     source_filled_reg[source_head_reg] &
+                     (~step_first | old_filled_reg[old_head_reg]) &
+                     (~index_vector | index_filled_reg[index_head_reg]);
+  wire copy_ready = compress & ~steps_done_reg[step_reg] & (state_reg == ST_WRITE) & settled &
+                    ~pack_moving_reg;
+  wire step_go = step_alive & room & (route_ready | copy_ready);
+  wire route_go = step_go & ~compress;
+  wire steps_end = (route_go & step_pass_end & step_last) |
+                   (step_go & compress & (pack_group_reg == 2'd3) & (pack_dest_reg == last_reg));
+
+  // STAGE 1: ELEMENT BITS, INDICES AND OLD BYTES OF THE GROUP
+  wire [4:0] step_q = compress ? {pack_dest_reg, pack_group_reg} : step_group_reg;
+  wire [1:0] step_g = step_q[1:0];
+  wire [10:0] step_base = {1'b0, step_q, 5'd0} >> sew;
+  wire [1023:0] old_now = old_reg[compress ? 2'd0 : old_head_reg];
+  wire [1023:0] index_now = index_reg[index_head_reg];
+  wire [1023:0] source_now = source_reg[source_head_reg];
+
+  reg [31:0] mask_bits;
+  reg [31:0] iota_source_bits;
+  wire [1023:0] mask_now = mask_reg[step_reg];
+  always @(*) begin
+    case (sew)
+      `BV_SEW_8: begin
+        mask_bits = mask_now[32*step_q+:32];
+        iota_source_bits = source_now[32*step_q+:32];
+      end
+      `BV_SEW_16: begin
+        mask_bits = {16'd0, mask_now[16*step_q+:16]};
+        iota_source_bits = {16'd0, source_now[16*step_q+:16]};
+      end
+      `BV_SEW_32: begin
+        mask_bits = {24'd0, mask_now[8*step_q+:8]};
+        iota_source_bits = {24'd0, source_now[8*step_q+:8]};
+      end
+      default: begin
+        mask_bits = {28'd0, mask_now[4*step_q+:4]};
+        iota_source_bits = {28'd0, source_now[4*step_q+:4]};
+      end
+    endcase
+  end
+
+  reg [31:0] active;
+  reg [10:0] slot_element;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < 32; k = k + 1) begin
+      slot_element = step_base + k[10:0];
+      active[k] = (k[5:0] < (6'd32 >> sew)) & (slot_element >= vstart) & (slot_element < vl) &
+                  (~masked | mask_bits[k]) & ~compress;
+    end
+  end
+
+  function [63:0] index_element;
+    input [511:0] indices;
+    input [4:0] position;
     input [2:0] width;
     begin
       case (width)
-        `BV_SEW_8: gather_index = {56'd0, indices[8*position+:8]};
-        `BV_SEW_16: gather_index = {48'd0, indices[16*position+:16]};
-        `BV_SEW_32: gather_index = {32'd0, indices[32*position[4:0]+:32]};
-        default: gather_index = indices[64*position[3:0]+:64];
+        `BV_SEW_8: index_element = {56'd0, indices[8*position+:8]};
+        `BV_SEW_16: index_element = {48'd0, indices[16*position+:16]};
+        `BV_SEW_32: index_element = {32'd0, indices[32*position[3:0]+:32]};
+        default: index_element = indices[64*position[2:0]+:64];
       endcase
     end
   endfunction
 
-  // SCALAR ELEMENT
-  reg [63:0] insert_value;
+  // indices of the group, from the bottom
+  reg [511:0] index_slice;
   always @(*) begin
-    insert_value = scalar;
-    if ((funct3 == `BV_OPFVF) & (sew == `BV_SEW_32) & ~&scalar[63:32]) insert_value = 64'h7fc00000;
-    if ((funct3 == `BV_OPFVF) & (sew == `BV_SEW_16) & ~&scalar[63:16]) insert_value = 64'h7e00;
+    index_slice = {256'd0, index_now[256*step_g+:256]};
+    if (index16) begin
+      case (sew)
+        `BV_SEW_8: index_slice = index_now[512*step_q[0]+:512];
+        `BV_SEW_16: index_slice = {256'd0, index_now[256*step_q[1:0]+:256]};
+        `BV_SEW_32: index_slice = {384'd0, index_now[128*step_q[2:0]+:128]};
+        default: index_slice = {448'd0, index_now[64*step_q[3:0]+:64]};
+      endcase
+    end
   end
 
-  // IOTA COUNTS
-  // The counts of one destination group come from a parallel prefix over its element bits, on
-  // top of the count carried from the groups before it.
-  wire [10:0] group_base = dest_base + ({4'd0, cross_group_reg[1:0], 5'd0} >> sew);
+  // SOURCE ELEMENT OF EACH ELEMENT SLOT
+  // Gathers take it from the index, slides from the group base and the offset. The slide
+  // bounds are turned into limits on the slot number, so that each takes one adder here.
+  wire [10:0] step_vlmax = vlmax_of(sew, step_uop[`BV_UOP_LMUL]);
+  wire [12:0] base_wide = {2'd0, step_base};
+  wire [12:0] offset_wide = {1'b0, offset};
+  wire [12:0] slide_start = up ? base_wide - offset_wide : base_wide + offset_wide;
+  wire [12:0] zero_from = step_limit_reg - base_wide;  // first slot past VLMAX
+  wire [12:0] reach_from = offset_wide - base_wide;  // first slot at or past the offset
+  wire [12:0] last_from = step_last_reg - base_wide;  // slot of element vl-1
+  reg [31:0] slot_zero;
+  reg [31:0] slot_insert;
+  reg [31:0] slot_reach;
+  reg [351:0] slot_source;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1023:0] iota_window = source_reg >> group_base;
-  wire [1023:0] mask_window = mask_reg >> group_base;
+  reg [63:0] gather_value;
+  reg [12:0] slide_source;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [31:0] iota_bits;
-  reg [255:0] iota_sums;  // inclusive count of each element slot, 8 bits a slot
-  reg [5:0] slots;
-  reg [10:0] slot_element;
-  integer k;
-  integer level;
+  reg [12:0] slot_wide;
   always @(*) begin
-    slots = 6'd32 >> sew;
     for (k = 0; k < 32; k = k + 1) begin
-      slot_element = group_base + k[10:0];
-      iota_bits[k] = (k < slots) & iota_window[k] & (slot_element >= vstart) &
-                     (slot_element < vl) & (~masked | mask_window[k]);
-      iota_sums[8*k+:8] = {7'd0, iota_bits[k]};
-    end
-    for (level = 0; level < 5; level = level + 1) begin
-      for (k = 31; k >= 0; k = k - 1) begin
-        if (k >= (1 << level)) begin
-          iota_sums[8*k+:8] = iota_sums[8*k+:8] + iota_sums[8*(k-(1<<level))+:8];
-        end
-      end
+      slot_wide = {8'd0, k[4:0]};
+      gather_value = index_vector ?
+          index_element(index_slice, k[4:0], index16 ? `BV_SEW_16 : sew) : scalar;
+      slide_source = slide_start + slot_wide;
+      slot_source[11*k+:11] = gather ? gather_value[10:0] : slide_source[10:0];
+      slot_zero[k] = gather ? ((|gather_value[63:11]) | (gather_value[10:0] >= step_vlmax)) :
+                     (down & ~one & ($signed(slot_wide) >= $signed(zero_from)));
+      slot_insert[k] = iota | (one & (down ? (slot_wide == last_from) :
+                                      up & (step_base == 11'd0) & (k == 0)));
+      slot_reach[k] = ~up | slot_insert[k] | ($signed(slot_wide) >= $signed(reach_from));
     end
   end
 
-  // v0 bits of the destination register
+  // ROUTE AND CROSSBAR
+  wire [1:0] s2_owner;
+  wire [5:0] s2_preg;
+  wire [1:0] s2_group;
+  wire s2_final;
+  wire [31:0] s2_strobe;
+  wire [255:0] crossed;
+  bv_perm_route u_route (
+      .clk             (clk),
+      .rst             (rst),
+      .s_valid         (step_go),
+      .s_owner         (step_reg),
+      .s_fresh         (step_fresh_reg),
+      .s_preg          (list_entry(pd_list, step_q[4:2])),
+      .s_group         (step_g),
+      .s_pass          (compress ? 3'd0 : step_source),
+      .s_first         (compress | step_first),
+      .s_last          (compress | step_last),
+      .s_source_slot   (source_head_reg),
+      .s_active        (active),
+      .s_iota_bits     (active & iota_source_bits),
+      .s_zero          (slot_zero),
+      .s_insert        (slot_insert),
+      .s_reach         (slot_reach),
+      .s_source_element(slot_source),
+      .s_old           (old_now[256*step_g+:256]),
+      .s_sew           (sew),
+      .s_insert_value  (insert_value),
+      .s_iota          (iota),
+      .s_sources       ({source_reg[3], source_reg[2], source_reg[1], source_reg[0]}),
+      .m_route_valid   (route_valid),
+      .m_valid         (s2_valid),
+      .m_owner         (s2_owner),
+      .m_preg          (s2_preg),
+      .m_group         (s2_group),
+      .m_final         (s2_final),
+      .m_strobe        (s2_strobe),
+      .m_data          (crossed)
+  );
+
+  // WRITE BUFFER
+  // Groups of a killed micro-op leave the buffer without a write.
+  wire write_valid;
+  wire [298:0] write_entry;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1023:0] dest_mask_wide = mask_reg >> dest_base;
+  wire write_room;  // steps start only with room, so the buffer is never full at a push
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [127:0] dest_mask = dest_mask_wide[127:0];
-
-  // BYTE ROUTES OF ONE DESTINATION GROUP
-  // Each destination byte gets a source byte address, or takes the scalar or a zero. A byte is
-  // written in the pass whose register holds its source, and zeros and scalars in every pass.
-  // Routes are registered ahead of the byte crossbar.
-  reg [223:0] route_address;  // 7 bits a byte
-  reg [31:0] route_enable;
-  reg [31:0] route_insert;
-  reg [31:0] route_zero;
-  reg [255:0] route_scalar;
-  reg [6:0] byte_index;
-  reg [6:0] local_element;
-  reg [2:0] byte_lane;
-  reg [10:0] element;
-  reg [63:0] gather_at;
-  reg [11:0] source_element;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [14:0] source_byte;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [10:0] iota_value;
-  reg [4:0] slot;
-  reg body;
-  reg zero;
-  reg insert;
-  reg reach;
-  integer b;
-  always @(*) begin
-    for (b = 0; b < 32; b = b + 1) begin
-      byte_index = {cross_group_reg[1:0], b[4:0]};
-      local_element = byte_index >> sew;
-      byte_lane = byte_index[2:0] & ~(3'b111 << sew);
-      element = dest_base + {4'd0, local_element};
-      body = (element >= vstart) & (element < vl) & (~masked | dest_mask[local_element]);
-      gather_at = index_vector ? gather_index(index_reg, local_element,
-                                          index16 ? `BV_SEW_16 : sew) : scalar;
-      zero = 1'b0;
-      insert = 1'b0;
-      reach = 1'b1;
-      if (gather) begin
-        zero = (|gather_at[63:11]) | (gather_at[10:0] >= vlmax);
-        source_element = {1'b0, gather_at[10:0]};
-      end else if (down) begin
-        source_element = {1'b0, element} + offset;
-        zero = ~one & (source_element >= {1'b0, vlmax});
-        insert = one & (element == last_element);
-      end else begin
-        source_element = {1'b0, element} - offset;
-        insert = one & (element == 11'd0);
-        reach = ({1'b0, element} >= offset);
-      end
-      source_byte = {source_element, 3'd0} >> (3'd3 - sew);
-      slot = b[4:0] >> sew;
-      iota_value = iota_base_reg + {3'd0, iota_sums[8*slot+:8]} - {10'd0, iota_bits[slot]};
-      route_address[7*b+:7] = source_byte[6:0] | {4'd0, byte_lane};
-      route_zero[b] = zero;
-      route_insert[b] = insert;
-      route_scalar[8*b+:8] = insert_value[8*byte_lane+:8];
-      route_enable[b] = body & (insert | (reach & (zero | (source_byte[9:7] == pass_reg))));
-      if (iota) begin
-        route_insert[b] = 1'b1;
-        route_zero[b] = 1'b0;
-        route_scalar[8*b+:8] = (byte_lane == 3'd0) ? iota_value[7:0] :
-                               (byte_lane == 3'd1) ? {5'd0, iota_value[10:8]} : 8'd0;
-        route_enable[b] = body;
-      end
-    end
-  end
-
-  // CROSSBAR
-  reg route_valid_reg;
-  reg [1:0] route_group_reg;
-  reg [223:0] route_address_reg;
-  reg [31:0] route_enable_reg;
-  reg [31:0] route_insert_reg;
-  reg [31:0] route_zero_reg;
-  reg [255:0] route_scalar_reg;
-  wire route_load = busy_reg & ~killed_reg & (state_reg == ST_CROSS) & settled &
-                    ~cross_group_reg[2];
-
-  reg [255:0] crossed;
-  reg [31:0] crossed_enable;
-  reg [7:0] picked;
-  integer c;
-  always @(*) begin
-    for (c = 0; c < 32; c = c + 1) begin
-      picked = source_reg[8*route_address_reg[7*c+:7]+:8];
-      if (route_insert_reg[c]) picked = route_scalar_reg[8*c+:8];
-      if (route_zero_reg[c]) picked = 8'd0;
-      crossed[8*c+:8] = picked;
-      crossed_enable[c] = route_valid_reg & route_enable_reg[c];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (route_load) begin
-      route_group_reg <= cross_group_reg[1:0];
-      route_address_reg <= route_address;
-      route_enable_reg <= route_enable;
-      route_insert_reg <= route_insert;
-      route_zero_reg <= route_zero;
-      route_scalar_reg <= route_scalar;
-    end
-  end
+  wire [1:0] write_owner = write_entry[298:297];
+  wire write_alive = running[write_owner];
+  wire write_push = s2_valid & (|s2_strobe) & running[s2_owner];
+  wire write_drop = s2_valid & ~write_push;
+  bv_fifo #(
+      .WIDTH  (299),
+      .DEPTH  (4),
+      .DEPTH_W(2)
+  ) u_write (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(write_push),
+      .s_ready(write_room),
+      .s_data ({s2_owner, s2_preg, s2_group, s2_final, s2_strobe, crossed}),
+      .m_valid(write_valid),
+      .m_ready(m_wr_ready | ~write_alive),
+      .m_data (write_entry),
+      .m_count(write_count)
+  );
+  assign m_wr_valid = write_valid & write_alive;
+  assign m_wr_preg = write_entry[296:291];
+  assign m_wr_group = write_entry[290:289];
+  assign m_wr_final = write_entry[288];
+  assign m_wr_strb = write_entry[287:256];
+  assign m_wr_data = write_entry[255:0];
+  wire write_leave = write_valid & (m_wr_ready | ~write_alive);
 
   // COMPRESS PACKING
-  // One selected element moves a cycle, lowest first, into the destination register it ranks
-  // in. The selection of the current source register sits in pack_left_reg.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1023:0] select_window = index_reg[1023:0] >> ({8'd0, pass_reg} << element_shift);
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [127:0] select_bits;
-  reg [10:0] select_element;
+  // One selected element moves a cycle, lowest first, into the old register it ranks in,
+  // which is then copied out through the group stages.
+  reg [7:0] pack_fill_reg;  // elements packed into the current destination register
+  reg [127:0] pack_left_reg;
+  wire [1023:0] select_mask = mask_reg[front_reg];
+  reg [127:0] select_window;
+  always @(*) begin
+    case (front_sew)
+      `BV_SEW_8: select_window = select_mask[128*pack_source_reg+:128];
+      `BV_SEW_16: select_window = {64'd0, select_mask[64*pack_source_reg+:64]};
+      `BV_SEW_32: select_window = {96'd0, select_mask[32*pack_source_reg+:32]};
+      default: select_window = {112'd0, select_mask[16*pack_source_reg+:16]};
+    endcase
+  end
+  // elements of this source register below vl
+  wire [10:0] select_base = {1'b0, pack_source_reg, 7'd0} >> front_sew;
+  wire [11:0] select_limit = {1'b0, front_vl} - {1'b0, select_base};
+  wire [127:0] select_body = select_limit[11] ? 128'd0 :
+                             (select_limit[10:7] != 4'd0) ? {128{1'b1}} :
+                             ~({128{1'b1}} << select_limit[6:0]);
+  wire [127:0] select_bits = select_window & select_body;
+  reg [127:0] select_bits_reg;  // ready a cycle ahead of the source data
+  reg settled_reg;
   integer p;
-  always @(*) begin
-    for (p = 0; p < 128; p = p + 1) begin
-      select_element = ({8'd0, pass_reg} << element_shift) + p[10:0];
-      select_bits[p] = select_window[p] & (p < register_elements) & (select_element < vl);
-    end
-  end
-  wire [127:0] pack_lowest = pack_left_reg & (~pack_left_reg + 128'd1);
-  reg [6:0] pack_from;
-  always @(*) begin
-    pack_from = 7'd0;
-    for (p = 0; p < 128; p = p + 1) begin
-      pack_from = pack_from | ({7{pack_lowest[p]}} & p[6:0]);
-    end
-  end
-  wire [63:0] pack_value = gather_index({1024'd0, source_reg}, pack_from, sew);
+  // Lowest selected element: the first nonzero byte of the selection, then its first bit.
+  // The top bit of a group never decides which bit is lowest.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [10:0] pack_local_wide = pack_count_reg - dest_base;
+  function [2:0] first_of_8;
+    input [7:0] bits;
+    reg [3:0] half;
+    reg quarter;
+    begin
+      half = (|bits[3:0]) ? bits[3:0] : bits[7:4];
+      quarter = (|half[1:0]) ? half[0] : half[2];
+      first_of_8 = {~|bits[3:0], ~|half[1:0], ~quarter};
+    end
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] pack_local = pack_local_wide[7:0];
-  wire pack_full = (pack_local == register_elements);
-  wire pack_empty = (pack_left_reg == 128'd0);
-  wire [10:0] next_pass_base = ({8'd0, pass_reg} + 11'd1) << element_shift;
-  wire pack_sources_done = (pass_reg == last_reg) | (next_pass_base >= vl);
-  wire pack_step = busy_reg & ~killed_reg & (state_reg == ST_PACK) & settled;
+
+  function [3:0] first_of_16;
+    input [15:0] bits;
+    reg [7:0] half;
+    begin
+      half = (|bits[7:0]) ? bits[7:0] : bits[15:8];
+      first_of_16 = {~|bits[7:0], first_of_8(half)};
+    end
+  endfunction
+
+  // A flag per byte of the selection says whether any bit is left in it, so that a move
+  // touches one byte only and the loop stays short.
+  reg [15:0] pack_bytes_reg;
+  wire [3:0] pack_byte = first_of_16(pack_bytes_reg);
+  wire [7:0] pack_bits = pack_left_reg[8*pack_byte+:8];
+  wire [6:0] pack_from = {pack_byte, first_of_8(pack_bits)};
+  wire [7:0] pack_bits_left = pack_bits & (pack_bits - 8'd1);
+
+  // The element is picked in one cycle and moved in the next.
+  reg [63:0] pack_value;
+  always @(*) begin
+    case (front_sew)
+      `BV_SEW_8: pack_value = {56'd0, source_reg[0][8*pack_from_reg+:8]};
+      `BV_SEW_16: pack_value = {48'd0, source_reg[0][16*pack_from_reg[5:0]+:16]};
+      `BV_SEW_32: pack_value = {32'd0, source_reg[0][32*pack_from_reg[4:0]+:32]};
+      default: pack_value = source_reg[0][64*pack_from_reg[3:0]+:64];
+    endcase
+  end
+  wire pack_full = (pack_fill_reg == register_elements);
+  wire pack_empty = ~|pack_bytes_reg;
+  wire [10:0] next_pass_base = ({8'd0, pack_source_reg} + 11'd1) << element_shift;
+  wire pack_sources_done = (pack_source_reg == front_last_reg) | (next_pass_base >= front_vl);
+  wire pack_step = front_alive & (state_reg == ST_PACK) & settled;
   wire pack_move = pack_step & ~pack_empty & ~pack_full;
+  wire pack_load = (state_reg == ST_SOURCE) & front_compress & settled & settled_reg &
+                   pack_sent_reg;
   reg [127:0] pack_enable;
   always @(*) begin
-    case (sew)
-      `BV_SEW_8: pack_enable = 128'h1 << pack_local[6:0];
-      `BV_SEW_16: pack_enable = 128'h3 << {pack_local[5:0], 1'b0};
-      `BV_SEW_32: pack_enable = 128'hf << {pack_local[4:0], 2'b00};
-      default: pack_enable = 128'hff << {pack_local[3:0], 3'b000};
+    case (front_sew)
+      `BV_SEW_8: pack_enable = 128'h1 << pack_to_reg;
+      `BV_SEW_16: pack_enable = 128'h3 << {pack_to_reg[5:0], 1'b0};
+      `BV_SEW_32: pack_enable = 128'hf << {pack_to_reg[4:0], 2'b00};
+      default: pack_enable = 128'hff << {pack_to_reg[3:0], 3'b000};
     endcase
   end
   // the element repeated at its width, so that the byte enables place it
   reg [1023:0] pack_data;
   always @(*) begin
-    case (sew)
+    case (front_sew)
       `BV_SEW_8: pack_data = {128{pack_value[7:0]}};
       `BV_SEW_16: pack_data = {64{pack_value[15:0]}};
       `BV_SEW_32: pack_data = {32{pack_value[31:0]}};
@@ -472,184 +759,392 @@ module bv_perm_shuffle (
     endcase
   end
 
-  // DESTINATION ASSEMBLY
-  integer q;
+  // The selection is loaded before each pass, so it needs no clearing between micro-ops.
   always @(posedge clk) begin
-    if (s_rd_valid & (resp_target == TO_MASK)) mask_reg[256*resp_slot[1:0]+:256] <= s_rd_data;
-    if (s_rd_valid & (resp_target == TO_INDEX)) index_reg[256*resp_slot+:256] <= s_rd_data;
-    if (s_rd_valid & (resp_target == TO_SOURCE)) source_reg[256*resp_slot[1:0]+:256] <= s_rd_data;
-    if (s_rd_valid & (resp_target == TO_OLD)) dest_data_reg[256*resp_slot[1:0]+:256] <= s_rd_data;
-    for (q = 0; q < 32; q = q + 1) begin
-      if (crossed_enable[q]) dest_data_reg[8*{route_group_reg, q[4:0]}+:8] <= crossed[8*q+:8];
-    end
-    for (q = 0; q < 128; q = q + 1) begin
-      if (pack_move & pack_enable[q]) dest_data_reg[8*q+:8] <= pack_data[8*q+:8];
+    if (pack_load) begin
+      pack_left_reg <= select_bits_reg;
+      for (p = 0; p < 16; p = p + 1) pack_bytes_reg[p] <= |select_bits_reg[8*p+:8];
+    end else if (pack_move) begin
+      pack_left_reg[8*pack_byte+:8] <= pack_bits_left;
+      pack_bytes_reg[pack_byte] <= |pack_bits_left;
     end
   end
 
-  // WRITE PORT
-  // In the last pass a group is written as soon as the crossbar has filled it.
-  wire last_pass = iota | (pass_reg == pass_last);
-  wire early_write = (state_reg == ST_CROSS) & last_pass & ({1'b0, write_group_reg} < crossed_reg);
-  wire write_on = busy_reg & ~killed_reg & ~cur_killed & settled &
-                  ((state_reg == ST_WRITE) | early_write);
-  assign m_wr_valid = write_on;
-  assign m_wr_preg = list_entry(pd_list, dest_reg);
-  assign m_wr_group = write_group_reg;
-  assign m_wr_data = dest_data_reg[256*write_group_reg+:256];
-  wire wr_fire = m_wr_valid & m_wr_ready;
-  wire dest_written = wr_fire & (write_group_reg == 2'd3);
+  // BUFFER WRITES
+  integer q;
+  always @(posedge clk) begin
+    pack_moving_reg <= pack_move & ~rst;
+    select_bits_reg <= select_bits;
+    settled_reg <= settled;
+    pack_from_reg <= pack_from;
+    pack_to_reg <= pack_fill_reg[6:0];
+    if (s_rd_valid & (resp_target == TO_MASK)) mask_reg[resp_owner] <= resp_data;
+    if (s_rd_valid & (resp_target == TO_SOURCE)) source_reg[resp_slot] <= resp_data;
+    if (s_rd_valid & (resp_target == TO_OLD)) old_reg[resp_slot] <= resp_data;
+    if (s_rd_valid & (resp_target == TO_INDEX)) index_reg[resp_slot] <= resp_data;
+    for (q = 0; q < 128; q = q + 1) begin
+      if (pack_moving_reg & pack_enable[q]) old_reg[0][8*q+:8] <= pack_data[8*q+:8];
+    end
+  end
 
-  // COMPLETION
-  wire reads_back = ((state_reg == ST_WRITE) & (dest_reg == last_reg) & settled) |
-                    (state_reg == ST_FINISH);
-  wire rdone_now = busy_reg & ~killed_reg & ~cur_killed & reads_back & ~rdone_sent_reg;
-  wire done_now = busy_reg & ~killed_reg & ~cur_killed & (rdone_sent_reg | rdone_now) &
-                  (state_reg == ST_FINISH);
-  wire accept = s_uop_valid & s_uop_ready;
-  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
-
-  // NEXT STATE
-  wire cross_done = cross_group_reg[2] & ~route_valid_reg;
+  // READ PROGRAM STEPS
+  // The read program moves on in the cycle of each read, so that a destination register of a
+  // pass costs one cycle for each of its reads.
+  wire index_more = front_index_vector & read_index_left_reg &
+                    (read_index_reg <= dest_index_last);
+  wire index_final = (read_index_reg == dest_index_last) | (read_index_reg == 3'd7);
+  wire pass_end_last = read_last_pass | front_iota;
+  wire [2:0] dest_end_state = (read_dest_reg != front_last_reg) ?
+                              (read_first_pass ? ST_OLD : ST_INDEX) :
+                              (pass_end_last ? ST_DONE : ST_SOURCE);
+  wire dest_end = ((state_reg == ST_INDEX) & (read_skip | (rd_fire & index_final))) |
+                  ((state_reg == ST_OLD) & ~front_compress & rd_fire & ~index_more);
+  wire source_pass_end = (state_reg == ST_SOURCE) & ~front_compress & rd_fire &
+                         ~read_first_pass & ~front_index_vector;
   reg [2:0] state_next;
-  reg [3:0] read_count_next;
   always @(*) begin
     state_next = state_reg;
-    read_count_next = read_count_reg;
     case (state_reg)
-      ST_PROLOGUE: begin
-        if (read_count_reg < 4'd4) begin
-          if (~read_want | (rd_fire & read_last)) read_count_next = 4'd4;
-          else if (rd_fire) read_count_next = read_count_reg + 4'd1;
-        end else if (~read_want | (rd_fire & read_last)) begin
-          state_next = ST_OLD;
-          read_count_next = 4'd0;
+      ST_MASK: if (rd_fire) state_next = front_compress ? ST_OLD : front_iota ? ST_AUX : ST_SOURCE;
+      ST_AUX: if (rd_fire) state_next = ST_OLD;
+      ST_SOURCE: begin
+        if (front_compress) begin
+          if (pack_load) state_next = ST_PACK;
         end else if (rd_fire) begin
-          read_count_next = read_count_reg + 4'd1;
+          state_next = read_first_pass ? ST_OLD : front_index_vector ? ST_INDEX :
+                       read_last_pass ? ST_DONE : ST_SOURCE;
         end
       end
       ST_OLD: begin
-        if (rd_fire) read_count_next = read_count_reg + 4'd1;
-        if (rd_fire & read_last) begin
-          read_count_next = 4'd0;
-          if (iota) state_next = ST_CROSS;
-          else if (compress) state_next = pack_done_reg ? ST_WRITE :
-                                          pack_started_reg ? ST_PACK : ST_SOURCE;
-          else state_next = ST_SOURCE;
+        if (front_compress) begin
+          if (rd_fire) state_next = pack_done_reg ? ST_WRITE :
+                                    pack_started_reg ? ST_PACK : ST_SOURCE;
+        end else if (rd_fire) begin
+          state_next = index_more ? ST_INDEX : dest_end_state;
         end
       end
-      ST_SOURCE: begin
-        if (rd_fire) read_count_next = read_count_reg + 4'd1;
-        if ((read_count_reg == 4'd4) & settled) begin
-          state_next = compress ? ST_PACK : ST_CROSS;
-          read_count_next = 4'd0;
-        end
-      end
-      ST_CROSS: begin
-        if (dest_written) state_next = (dest_reg == last_reg) ? ST_FINISH : ST_OLD;
-        else if (cross_done) state_next = last_pass ? ST_WRITE : ST_SOURCE;
-      end
+      ST_INDEX: if (dest_end) state_next = dest_end_state;
       ST_PACK: begin
         if (pack_step & pack_empty & ~pack_sources_done) state_next = ST_SOURCE;
         else if (pack_step & (pack_empty | pack_full)) state_next = ST_WRITE;
       end
       ST_WRITE: begin
-        if (dest_written) state_next = (dest_reg == last_reg) ? ST_FINISH : ST_OLD;
+        if (step_go & (pack_group_reg == 2'd3))
+          state_next = (pack_dest_reg == front_last_reg) ? ST_DONE : ST_OLD;
       end
       default: ;
     endcase
   end
 
+  // first read of a micro-op
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [2:0] first_state_of;
+    input [`BV_UOP_W-1:0] uop;
+    begin
+      first_state_of = (~uop[`BV_VM] | is_compress(uop)) ? ST_MASK :
+                       is_iota(uop) ? ST_AUX : ST_SOURCE;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // COMPLETION
+  // Reads-done and done go out oldest first. A micro-op is done once all its steps have
+  // started and none is left in the stages or the write buffer.
+  wire [1:0] rdone_slot = rdone_reg;
+  wire rdone_reads_sent = reads_sent_reg[rdone_slot];
+  wire rdone_now = running[rdone_slot] & ~rdone_sent_reg[rdone_slot] & rdone_reads_sent &
+                   (reads_out_reg[rdone_slot] == 4'd0);
+  wire done_now = running[oldest_reg] & rdone_sent_reg[oldest_reg] &
+                  steps_done_reg[oldest_reg] & (steps_out_reg[oldest_reg] == 3'd0);
+
+  // The engine takes a micro-op once the front has sent every read of the last one.
+  wire empty = ~|live_reg;
+  wire [1:0] new_slot = tail_reg + {1'b0, ~empty};
+  assign s_uop_ready = ~live_reg[new_slot];
+  wire accept = s_uop_valid & s_uop_ready;
+  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  // the step pointer moves on to a younger micro-op once the older one has started every step
+  wire step_over = ~empty & (steps_done_reg[step_reg] | steps_end);
+  wire step_idle = empty | (step_over & ~live_reg[step_reg+2'd1]);
+  wire step_move = (accept_live & step_idle) | (step_over & live_reg[step_reg+2'd1]);
+  wire [1:0] step_next = (accept_live & step_idle) ? new_slot : step_reg + 2'd1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`BV_UOP_W-1:0] step_next_uop = (accept_live & step_idle) ? s_uop : uop_reg[step_reg+2'd1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The front goes straight from the last read of one micro-op to the first of the next.
+  wire [1:0] front_after = front_reg + 2'd1;
+  wire front_finish = front_alive & (state_reg != ST_DONE) & (state_next == ST_DONE);
+  wire front_waiting = live_reg[front_after] & ~reads_sent_reg[front_after] & ~empty &
+                       (front_reg != tail_reg);
+  wire front_go_next = ((state_reg == ST_DONE) | front_finish) & front_waiting &
+                       running[front_after];
+  // a killed micro-op that has not started is passed over without reads
+  wire front_skip = ((state_reg == ST_DONE) | front_finish) & front_waiting &
+                    ~running[front_after];
+  wire front_go_new = accept_live & (empty | (((state_reg == ST_DONE) | front_finish) &
+                                              ~front_waiting & (front_reg == tail_reg)));
+  wire front_start = front_go_next | front_go_new;
+
+  // ring moves
+  wire take_source = rd_fire & (rd_target == TO_SOURCE) & ~front_compress;
+  wire take_old = rd_fire & (rd_target == TO_OLD) & ~front_compress;
+  wire take_index = rd_fire & (rd_target == TO_INDEX);
+  wire free_source = route_go & step_pass_end;
+  wire free_old = route_go & step_first & (step_group_reg[1:0] == 2'd3);
+  wire free_index = route_go & index_vector & step_index_end;
+
+  // KILLED SLOTS
+  // When the steps reach a killed slot, its ring registers are freed at once and its steps
+  // count as done. The slot leaves silently once it is the oldest and nothing of it is in
+  // flight. Its late responses still land but mark nothing filled.
+  wire purge = live_reg[step_reg] & killed_reg[step_reg] & ~steps_done_reg[step_reg] &
+               ((front_reg != step_reg) | (state_reg == ST_DONE));
+  wire [2:0] purge_source = source_held_reg[step_reg];
+  wire [2:0] purge_old = old_held_reg[step_reg];
+  wire [2:0] purge_index = index_held_reg[step_reg];
+  wire drop_oldest = live_reg[oldest_reg] & killed_reg[oldest_reg] & steps_done_reg[oldest_reg] &
+                     (steps_out_reg[oldest_reg] == 3'd0) & (reads_out_reg[oldest_reg] == 4'd0);
+  wire skip_rdone = live_reg[rdone_reg] & killed_reg[rdone_reg];
+
+  // slot positions from a head onwards
+  function [3:0] span_of;
+    input [1:0] head;
+    input [2:0] count;
+    reg [1:0] offset_in;
+    integer i;
+    begin
+      span_of = 4'd0;
+      for (i = 0; i < 4; i = i + 1) begin
+        offset_in = i[1:0] - head;
+        span_of[i] = ({1'b0, offset_in} < count);
+      end
+    end
+  endfunction
+  wire [3:0] purge_source_span = purge ? span_of(source_head_reg, purge_source) : 4'd0;
+  wire [3:0] purge_old_span = purge ? span_of(old_head_reg, purge_old) : 4'd0;
+  wire [3:0] purge_index_span = purge ? span_of(index_head_reg, purge_index) : 4'd0;
+
   // CONTROL
+  integer slot_index;
   always @(posedge clk) begin
     if (rst) begin
-      busy_reg <= 1'b0;
-      killed_reg <= 1'b0;
-      state_reg <= ST_FINISH;
-      read_count_reg <= 4'd0;
-      dest_reg <= 3'd0;
-      pass_reg <= 3'd0;
-      cross_group_reg <= 3'd4;
-      write_group_reg <= 2'd0;
-      crossed_reg <= 3'd0;
-      rdone_sent_reg <= 1'b0;
-      route_valid_reg <= 1'b0;
-      iota_base_reg <= 11'd0;
-      pack_started_reg <= 1'b0;
-      pack_done_reg <= 1'b0;
-      pack_count_reg <= 11'd0;
-      pack_left_reg <= 128'd0;
-    end else if (accept_live) begin
-      busy_reg <= 1'b1;
-      killed_reg <= 1'b0;
-      state_reg <= ST_PROLOGUE;
-      read_count_reg <= 4'd0;
-      dest_reg <= 3'd0;
-      pass_reg <= 3'd0;
-      cross_group_reg <= 3'd4;
-      write_group_reg <= 2'd0;
-      crossed_reg <= 3'd0;
-      rdone_sent_reg <= 1'b0;
-      route_valid_reg <= 1'b0;
-      iota_base_reg <= 11'd0;
-      pack_started_reg <= 1'b0;
-      pack_done_reg <= 1'b0;
-      pack_count_reg <= 11'd0;
-      pack_left_reg <= 128'd0;
-    end else if (busy_reg & (killed_reg | cur_killed)) begin
-      // kill: stop, then wait for the reads in flight
-      killed_reg <= 1'b1;
-      route_valid_reg <= 1'b0;
-      state_reg <= ST_FINISH;
-      if (killed_reg & settled & ~s_rd_valid) begin
-        busy_reg   <= 1'b0;
-        killed_reg <= 1'b0;
+      live_reg <= 4'd0;
+      killed_reg <= 4'd0;
+      state_reg <= ST_DONE;
+      front_reg <= 2'd0;
+      step_reg <= 2'd0;
+      rdone_reg <= 2'd0;
+      oldest_reg <= 2'd0;
+      tail_reg <= 2'd0;
+    end else begin
+      if (front_alive) state_reg <= state_next;
+      if (kill_now[front_reg]) begin
+        state_reg <= ST_DONE;
+        reads_sent_reg[front_reg] <= 1'b1;
       end
-    end else if (busy_reg) begin
-      state_reg <= state_next;
-      read_count_reg <= read_count_next;
+      killed_reg <= killed_reg | kill_now;
 
-      // passes
-      if ((state_reg == ST_OLD) & (state_next == ST_SOURCE)) pass_reg <= pass_first;
-      if ((state_reg == ST_CROSS) & (state_next == ST_SOURCE)) pass_reg <= pass_reg + 3'd1;
-      if ((state_reg == ST_PACK) & (state_next == ST_SOURCE)) pass_reg <= pass_reg + 3'd1;
-      if ((state_reg == ST_SOURCE) & (state_next != ST_SOURCE)) cross_group_reg <= 3'd0;
-      if ((state_reg == ST_OLD) & (state_next == ST_CROSS)) cross_group_reg <= 3'd0;
-      if (route_load) cross_group_reg <= cross_group_reg + 3'd1;
-      route_valid_reg <= route_load;
-      if (state_reg != ST_CROSS) crossed_reg <= 3'd0;
-      else if (route_valid_reg) crossed_reg <= crossed_reg + 3'd1;
-      if (route_load & iota) iota_base_reg <= iota_base_reg + {3'd0, iota_sums[8*31+:8]};
+      for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin
+        if (rdone_now & (rdone_slot == slot_index[1:0])) rdone_sent_reg[slot_index] <= 1'b1;
+        if ((steps_end | purge) & (step_reg == slot_index[1:0]))
+          steps_done_reg[slot_index] <= 1'b1;
+      end
+      if (rdone_now | skip_rdone) rdone_reg <= rdone_reg + 2'd1;
+      if (done_now | drop_oldest) begin
+        live_reg[oldest_reg] <= 1'b0;
+        oldest_reg <= oldest_reg + 2'd1;
+      end
+      if (step_move) step_reg <= step_next;
+      if (front_finish) reads_sent_reg[front_reg] <= 1'b1;
+
+      if (accept_live) begin
+        live_reg[new_slot] <= 1'b1;
+        killed_reg[new_slot] <= 1'b0;
+        rdone_sent_reg[new_slot] <= 1'b0;
+        steps_done_reg[new_slot] <= 1'b0;
+        reads_sent_reg[new_slot] <= 1'b0;
+        tail_reg <= new_slot;
+        if (empty) begin
+          oldest_reg <= new_slot;
+          rdone_reg  <= new_slot;
+        end
+      end
+      if (front_go_new) begin
+        front_reg <= new_slot;
+        state_reg <= first_state_of(s_uop);
+      end
+      if (front_go_next) begin
+        front_reg <= front_after;
+        state_reg <= first_state_of(uop_reg[front_after]);
+      end
+      if (front_skip) begin
+        front_reg <= front_after;
+        state_reg <= ST_DONE;
+        reads_sent_reg[front_after] <= 1'b1;
+      end
+    end
+  end
+
+  // The busy output comes from a flop of its own, because it steers the unit's port muxes.
+  wire [3:0] live_next = (live_reg | (accept_live ? (4'd1 << new_slot) : 4'd0)) &
+                         ~((done_now | drop_oldest) ? (4'd1 << oldest_reg) : 4'd0);
+  reg busy_reg;
+  always @(posedge clk) begin
+    busy_reg <= ~rst & |live_next;
+  end
+
+  // IN-FLIGHT COUNTS
+  always @(posedge clk) begin
+    for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin
+      if (rst) begin
+        reads_out_reg[slot_index] <= 4'd0;
+        steps_out_reg[slot_index] <= 3'd0;
+        source_held_reg[slot_index] <= 3'd0;
+        old_held_reg[slot_index] <= 3'd0;
+        index_held_reg[slot_index] <= 3'd0;
+      end else begin
+        source_held_reg[slot_index] <= (purge & (step_reg == slot_index[1:0])) ? 3'd0 :
+            source_held_reg[slot_index] + {2'd0, take_source & (front_reg == slot_index[1:0])} -
+            {2'd0, free_source & (step_reg == slot_index[1:0])};
+        old_held_reg[slot_index] <= (purge & (step_reg == slot_index[1:0])) ? 3'd0 :
+            old_held_reg[slot_index] + {2'd0, take_old & (front_reg == slot_index[1:0])} -
+            {2'd0, free_old & (step_reg == slot_index[1:0])};
+        index_held_reg[slot_index] <= (purge & (step_reg == slot_index[1:0])) ? 3'd0 :
+            index_held_reg[slot_index] + {2'd0, take_index & (front_reg == slot_index[1:0])} -
+            {2'd0, free_index & (step_reg == slot_index[1:0])};
+        reads_out_reg[slot_index] <= reads_out_reg[slot_index] +
+            {3'd0, rd_fire & (front_reg == slot_index[1:0])} -
+            {3'd0, s_rd_valid & (resp_owner == slot_index[1:0])};
+        steps_out_reg[slot_index] <= steps_out_reg[slot_index] +
+            {2'd0, step_go & (step_reg == slot_index[1:0])} -
+            {2'd0, write_drop & (s2_owner == slot_index[1:0])} -
+            {2'd0, write_leave & (write_owner == slot_index[1:0])};
+      end
+    end
+  end
+
+  // PROGRAM COUNTERS
+  always @(posedge clk) begin
+    if (front_start) begin
+      read_pass_reg <= 3'd0;
+      read_dest_reg <= 3'd0;
+      read_index_reg <= 3'd0;
+      read_index_left_reg <= 1'b1;
+      pack_dest_reg <= 3'd0;
+      pack_source_reg <= 3'd0;
+      pack_group_reg <= 2'd0;
+      pack_started_reg <= 1'b0;
+      pack_done_reg <= 1'b0;
+      pack_sent_reg <= 1'b0;
+      pack_fill_reg <= 8'd0;
+    end else if (front_alive) begin
+      if (take_index) read_index_reg <= read_index_reg + 3'd1;
+      if (take_index & (read_index_reg == 3'd7)) read_index_left_reg <= 1'b0;
+      if (dest_end & (read_dest_reg != front_last_reg)) read_dest_reg <= read_dest_reg + 3'd1;
+      if ((dest_end & (read_dest_reg == front_last_reg)) | source_pass_end) begin
+        read_dest_reg <= 3'd0;
+        read_index_reg <= 3'd0;
+        read_index_left_reg <= 1'b1;
+        read_pass_reg <= read_pass_reg + 3'd1;
+      end
 
       // compress
-      if ((state_reg == ST_SOURCE) & (state_next == ST_PACK)) begin
-        pack_left_reg <= select_bits;
+      if (rd_fire & front_compress & (state_reg == ST_SOURCE)) pack_sent_reg <= 1'b1;
+      if (pack_load) begin
         pack_started_reg <= 1'b1;
+        pack_sent_reg <= 1'b0;
       end
-      if (pack_move) begin
-        pack_left_reg  <= pack_left_reg & ~pack_lowest;
-        pack_count_reg <= pack_count_reg + 11'd1;
-      end
+      if (pack_move) pack_fill_reg <= pack_fill_reg + 8'd1;
+      if (pack_step & pack_empty & ~pack_sources_done) pack_source_reg <= pack_source_reg + 3'd1;
       if (pack_step & pack_empty & pack_sources_done) pack_done_reg <= 1'b1;
+      if (step_go & compress) pack_group_reg <= pack_group_reg + 2'd1;
+      if (step_go & compress & (pack_group_reg == 2'd3)) begin
+        pack_dest_reg <= pack_dest_reg + 3'd1;
+        pack_fill_reg <= pack_full ? 8'd0 : pack_fill_reg;
+      end
+    end
 
-      // destination registers
-      if (wr_fire) write_group_reg <= write_group_reg + 2'd1;
-      if (dest_written & (dest_reg != last_reg)) dest_reg <= dest_reg + 3'd1;
+    // group steps
+    if (step_move) begin
+      step_pass_reg <= 3'd0;
+      step_group_reg <= 5'd0;
+      step_fresh_reg <= 1'b1;
+    end else if (route_go) begin
+      step_group_reg <= step_pass_end ? 5'd0 : step_group_reg + 5'd1;
+      if (step_pass_end) step_pass_reg <= step_pass_reg + 3'd1;
+    end
+    if (step_go & ~step_move) step_fresh_reg <= 1'b0;
 
-      if (rdone_now) rdone_sent_reg <= 1'b1;
-      if (done_now) busy_reg <= 1'b0;
+    // buffer rings
+    if (rst) begin
+      mask_filled_reg <= 4'd0;
+      source_filled_reg <= 4'd0;
+      old_filled_reg <= 4'd0;
+      index_filled_reg <= 4'd0;
+      source_tail_reg <= 2'd0;
+      source_head_reg <= 2'd0;
+      source_used_reg <= 3'd0;
+      old_tail_reg <= 2'd0;
+      old_head_reg <= 2'd0;
+      old_used_reg <= 3'd0;
+      index_tail_reg <= 2'd0;
+      index_head_reg <= 2'd0;
+      index_used_reg <= 3'd0;
+    end else begin
+      if (rd_fire & (rd_target == TO_MASK)) mask_filled_reg[front_reg] <= 1'b0;
+      if (steps_end | purge) mask_filled_reg[step_reg] <= 1'b0;
+      if (s_rd_valid & resp_live & (resp_target == TO_MASK)) mask_filled_reg[resp_owner] <= 1'b1;
+      for (q = 0; q < 4; q = q + 1) begin
+        if (s_rd_valid & resp_fills & (resp_target == TO_SOURCE) & (resp_slot == q[1:0]))
+          source_filled_reg[q] <= 1'b1;
+        if (s_rd_valid & resp_fills & (resp_target == TO_OLD) & (resp_slot == q[1:0]))
+          old_filled_reg[q] <= 1'b1;
+        if (s_rd_valid & resp_fills & (resp_target == TO_INDEX) & (resp_slot == q[1:0]))
+          index_filled_reg[q] <= 1'b1;
+        if ((free_source & (source_head_reg == q[1:0])) | purge_source_span[q])
+          source_filled_reg[q] <= 1'b0;
+        if ((free_old & (old_head_reg == q[1:0])) | purge_old_span[q]) old_filled_reg[q] <= 1'b0;
+        if ((free_index & (index_head_reg == q[1:0])) | purge_index_span[q])
+          index_filled_reg[q] <= 1'b0;
+      end
+      if (take_source) source_tail_reg <= source_tail_reg + 2'd1;
+      source_head_reg <= source_head_reg + {1'b0, free_source} +
+                         (purge ? purge_source[1:0] : 2'd0);
+      source_used_reg <= source_used_reg + {2'd0, take_source} - {2'd0, free_source} -
+                         (purge ? purge_source : 3'd0);
+      if (take_old) old_tail_reg <= old_tail_reg + 2'd1;
+      old_head_reg <= old_head_reg + {1'b0, free_old} + (purge ? purge_old[1:0] : 2'd0);
+      old_used_reg <= old_used_reg + {2'd0, take_old} - {2'd0, free_old} -
+                      (purge ? purge_old : 3'd0);
+      if (take_index) index_tail_reg <= index_tail_reg + 2'd1;
+      index_head_reg <= index_head_reg + {1'b0, free_index} + (purge ? purge_index[1:0] : 2'd0);
+      index_used_reg <= index_used_reg + {2'd0, take_index} - {2'd0, free_index} -
+                        (purge ? purge_index : 3'd0);
     end
   end
 
   always @(posedge clk) begin
-    if (accept) uop_reg <= s_uop;
+    if (accept) uop_reg[new_slot] <= s_uop;
+    if (front_go_new) front_uop <= s_uop;
+    if (front_go_next) front_uop <= uop_reg[front_after];
+    if (accept) begin
+      slot_limit_reg[new_slot] <= in_limit;
+      slot_last_reg[new_slot] <= in_last;
+      slot_flags_reg[new_slot] <= flags_of(s_uop);
+    end
+    if (step_move) begin
+      step_uop <= step_next_uop;
+      step_limit_reg <= (accept_live & step_idle) ? in_limit : slot_limit_reg[step_reg+2'd1];
+      step_last_reg <= (accept_live & step_idle) ? in_last : slot_last_reg[step_reg+2'd1];
+      step_flags_reg <= (accept_live & step_idle) ? flags_of(s_uop) : slot_flags_reg[step_reg+2'd1];
+    end
   end
 
-  assign s_uop_ready = ~busy_reg;
   assign m_rdone_valid = rdone_now;
-  assign m_rdone_rob = rob;
+  assign m_rdone_rob = uop_reg[rdone_slot][`BV_UOP_ROB];
   assign m_done_valid = done_now;
-  assign m_done_rob = rob;
+  assign m_done_rob = uop_reg[oldest_reg][`BV_UOP_ROB];
   assign m_busy = busy_reg;
 
 endmodule

@@ -19,14 +19,9 @@ module bv_perm_chk (
     input wire        m_idle
 );
 
-  // WHOLE-GROUP WRITES
-  // Only a write over the old register may leave bytes out, and a late write sends its strobes
-  // with its data one cycle after the grant.
-  a_final :
-  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> m_wr_final);
-  a_full_group :
-  assert property (@(posedge clk) disable iff (rst) m_wr_valid && !m_wr_old && !m_wr_late |->
-      (&m_wr_strb));
+  // NO EMPTY WRITES
+  a_some_bytes :
+  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> |m_wr_strb);
 
   // NOTHING MOVES WHILE IDLE
   // The first read of a micro-op leaves in the cycle it is accepted.

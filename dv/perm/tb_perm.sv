@@ -204,7 +204,9 @@ module tb_perm;
   // observed
   logic [8191:0] expect_group;
   logic [8191:0] seen_vd;
-  int writes_seen[8][4];
+  int writes_seen[8][4];  // final writes of each group
+  int group_writes;
+  int source_reads;  // groups of vs2 read
   int results_seen;
   int rdone_seen;
   int done_seen;
@@ -555,6 +557,14 @@ module tb_perm;
         endcase
         if (vstart > 1023) vstart = 1023;
       end
+      GATHER_VV, GATHER_VX, GATHER_VI, GATHER_EI16: begin
+        case (full_vl ? 0 : $urandom % 4)
+          1: vstart = (vl > 0) ? $urandom % vl : 0;
+          2: vstart = vl + $urandom % 4;
+          default: vstart = 0;
+        endcase
+        if (vstart > 1023) vstart = 1023;
+      end
       default: vstart = 0;
     endcase
     if (is_slide(op) && force_vstart >= 0) begin
@@ -703,6 +713,8 @@ module tb_perm;
       int index_bits = (op == GATHER_EI16) ? 16 : (8 << sew);
       for (int i = 0; i < 8192 / index_bits; i++) begin
         logic [63:0] index = $urandom % (max + 4);
+        // now and then an index far past VLMAX, up to the top of its width
+        if ($urandom % 16 == 0) index = {$urandom, $urandom} | (64'd1 << ($urandom % 64));
         for (int b = 0; b < index_bits; b++) regs[p1_group[i/(1024/index_bits)]][(i%(1024/index_bits))*index_bits+b] = index[b];
       end
     end
@@ -947,6 +959,27 @@ module tb_perm;
     for (int b = 0; b < 256; b++) strobe_bits[b] = strb[b/8];
   endfunction
 
+  // stream of independent micro-ops
+  localparam int GATHER_STREAM_UOPS = 16;
+  bit gather_streaming = 0;
+  int gather_stream_pd[GATHER_STREAM_UOPS];
+  int gather_stream_finals[GATHER_STREAM_UOPS][4];
+  logic [1023:0] gather_stream_seen[GATHER_STREAM_UOPS];
+  int gather_stream_rob;
+  int gather_stream_rdones;
+  int gather_stream_dones;
+  int gather_stream_next_rdone;  // micro-op index of the next reads-done expected
+  int gather_stream_next_done;
+  int gather_stream_killed;  // micro-op killed alone in mid-stream, or -1
+  int gather_stream_kill_cycle;
+  int gather_stream_last_write;
+
+  // vs2 groups read, a whole read counting four
+  always @(posedge clk) begin
+    if (!rst && active && m_rd_valid && m_rd_ready)
+      foreach (p2[j]) if (m_rd_preg == p2[j]) source_reads += m_rd_whole ? 4 : 1;
+  end
+
   always @(posedge clk) begin
     if (!rst && !stream_on && !slide_stream_mode) begin
       if (late_pending) begin
@@ -955,7 +988,21 @@ module tb_perm;
                                        (late_old & ~strobe_bits(m_wr_strb));
         late_pending = 0;
       end
-      if (m_wr_valid && m_wr_ready) begin
+      if (m_wr_valid && m_wr_ready && gather_streaming) begin
+        int k = -1;
+        for (int j = 0; j < GATHER_STREAM_UOPS; j++) if (m_wr_preg == gather_stream_pd[j]) k = j;
+        if (k < 0) begin
+          fail($sformatf("stream write to preg %0d", m_wr_preg));
+        end else if (k == gather_stream_killed) begin
+          if (cycle > gather_stream_kill_cycle) fail("stream write of a killed micro-op");
+        end else begin
+          if (gather_stream_finals[k][m_wr_group] != 0) fail("stream group written after its final write");
+          if (m_wr_final) gather_stream_finals[k][m_wr_group]++;
+          for (int b = 0; b < 32; b++)
+            if (m_wr_strb[b]) gather_stream_seen[k][256*m_wr_group+8*b+:8] = m_wr_data[8*b+:8];
+          gather_stream_last_write = cycle;
+        end
+      end else if (m_wr_valid && m_wr_ready) begin
         if (!active || killed) begin
           fail($sformatf("write of preg %0d with no live micro-op", m_wr_preg));
         end else begin
@@ -964,14 +1011,14 @@ module tb_perm;
           if (!has_dest || r < 0) begin
             fail($sformatf("write to preg %0d, destination %0d", m_wr_preg, pd));
           end else begin
+            // bytes land by strobe, and the write with final set must be the group's last
             if (writes_seen[r][m_wr_group] != 0)
-              fail($sformatf("register %0d group %0d written twice", r, m_wr_group));
-            writes_seen[r][m_wr_group]++;
-            if (!m_wr_final) fail("non-final group write");
+              fail($sformatf("register %0d group %0d written after its final write", r,
+                             m_wr_group));
+            if (m_wr_final) writes_seen[r][m_wr_group]++;
             if (m_wr_old && (zold_group[r] || m_wr_old_preg != pold_group[r]))
               fail($sformatf("write over old preg %0d, old destination %0d", m_wr_old_preg,
                              pold_group[r]));
-            if (!m_wr_old && !m_wr_late && m_wr_strb !== '1) fail("partial group write");
             if (m_wr_late) begin
               late_pending = 1;
               late_index = 4 * r + m_wr_group;
@@ -982,10 +1029,12 @@ module tb_perm;
                   (m_wr_data & strobe_bits(m_wr_strb)) |
                   (regs[m_wr_old_preg][256*m_wr_group+:256] & ~strobe_bits(m_wr_strb));
             end else begin
-              seen_vd[1024*r+256*m_wr_group+:256] = m_wr_data;
+              for (int k = 0; k < 32; k++)
+                if (m_wr_strb[k]) seen_vd[1024*r+256*m_wr_group+8*k+:8] = m_wr_data[8*k+:8];
             end
-            if (m_wr_group == 0 && r == 0) group0_cycle = cycle - start_cycle;
-            if (r == dests - 1 && m_wr_group == 3) last_write_cycle = cycle - start_cycle;
+            group_writes++;
+            if (m_wr_group == 0 && r == 0 && m_wr_final) group0_cycle = cycle - start_cycle;
+            last_write_cycle = cycle - start_cycle;
           end
         end
       end
@@ -1008,11 +1057,29 @@ module tb_perm;
                  ));
         end
       end
-      if (m_rdone_valid) begin
+      if (gather_streaming && m_rdone_valid) begin
+        // a killed micro-op may have reported its reads before the kill
+        if (gather_stream_next_rdone == gather_stream_killed &&
+            m_rdone_rob == (gather_stream_rob + gather_stream_next_rdone + 1) % 32)
+          gather_stream_next_rdone++;
+        if (m_rdone_rob != (gather_stream_rob + gather_stream_next_rdone) % 32) fail("stream rdone out of order");
+        if (gather_stream_next_rdone == gather_stream_killed && cycle > gather_stream_kill_cycle)
+          fail("stream rdone of a killed micro-op");
+        if (gather_stream_next_rdone != gather_stream_killed) gather_stream_rdones++;
+        gather_stream_next_rdone++;
+      end
+      if (gather_streaming && m_done_valid) begin
+        if (gather_stream_next_done == gather_stream_killed) gather_stream_next_done++;
+        if (m_done_rob != (gather_stream_rob + gather_stream_next_done) % 32) fail("stream done out of order");
+        if (gather_stream_next_done >= gather_stream_next_rdone) fail("stream done before its rdone");
+        gather_stream_dones++;
+        gather_stream_next_done++;
+      end
+      if (!gather_streaming && m_rdone_valid) begin
         if (!active || killed || m_rdone_rob != rob) fail("stray rdone");
         rdone_seen++;
       end
-      if (m_done_valid) begin
+      if (!gather_streaming && m_done_valid) begin
         if (!active || killed || m_done_rob != rob) fail("stray done");
         if (rdone_seen == 0) fail("done before rdone");
         if (m_done_fflags !== expect_fflags || m_done_vxsat != 0)
@@ -1033,13 +1100,16 @@ module tb_perm;
   int resets = 0;
   int op_runs[OP_COUNT];
   int group_runs[OP_COUNT];  // runs at LMUL 2 to 8
-  int group_cycles[OP_COUNT][4];  // longest run at SEW 8 without backpressure, by LMUL
+  int group_cycles[OP_COUNT][2][4];  // longest run at SEW 8 and 64 without backpressure, by LMUL
+  int source_reads_worst = 0;
 
   task automatic run_uop(bit allow_kill, int measure);
     int kill_at;
     int wait_cycles;
     seen_vd = 'x;
     foreach (writes_seen[i, g]) writes_seen[i][g] = 0;
+    group_writes = 0;
+    source_reads = 0;
     last_write_cycle = -1;
     results_seen = 0;
     rdone_seen = 0;
@@ -1047,7 +1117,8 @@ module tb_perm;
     killed = 0;
     group0_cycle = -1;
     result_cycle = -1;
-    kill_at = (allow_kill && ($urandom % 12 == 0)) ? $urandom % 16 : -1;
+    // long group operations are also killed deep into their passes
+    kill_at = (allow_kill && ($urandom % 12 == 0)) ? $urandom % ((dests > 1) ? 160 : 16) : -1;
 
     @(negedge clk);
     while (!s_uop_ready) @(negedge clk);
@@ -1123,8 +1194,8 @@ module tb_perm;
         for (int r = 0; r < dests; r++) begin
           for (int g = 0; g < 4; g++) begin
             if (writes_seen[r][g] != 1)
-              fail($sformatf("%s: register %0d group %0d written %0d times", op.name(), r, g,
-                             writes_seen[r][g]));
+              fail($sformatf("%s: register %0d group %0d has %0d final writes", op.name(), r,
+                             g, writes_seen[r][g]));
           end
         end
         for (int r = 0; r < dests; r++) begin
@@ -1150,8 +1221,8 @@ module tb_perm;
       end
       op_runs[op]++;
       if (dests > 1) group_runs[op]++;
-      if (measure == 3 && last_write_cycle > group_cycles[op][lmul])
-        group_cycles[op][lmul] = last_write_cycle;
+      if (measure == 3 && last_write_cycle > group_cycles[op][sew/3][lmul])
+        group_cycles[op][sew/3][lmul] = last_write_cycle;
       if (measure >= 0) begin
         int lat = (measure == 2) ? group0_cycle : result_cycle;
         int slot = (measure == 2 && !vm) ? 3 : measure;
@@ -1643,6 +1714,98 @@ module tb_perm;
   endfunction
   localparam int OFFSET_CLASSES = 10;
 
+  // GATHER STREAMS
+  // Independent vrgather.vv micro-ops at LMUL 1 are offered back to back. They share their
+  // sources and differ in destination, so each must produce the same register.
+  task automatic gather_run_stream(int gather_stream_sew, bit gather_stream_vm, bit kill_one, output real rate);
+    int used[64];
+    int first_cycle;
+    int wait_cycles;
+    logic [`BV_UOP_W-1:0] base_uop;
+    make_uop(GATHER_VV, gather_stream_sew, 0);
+    // the mask setting is forced and the expected register recomputed
+    vm = gather_stream_vm;
+    uop[`BV_VM] = vm;
+    compute_expected();
+    compute_group_expected();
+    base_uop = uop;
+    foreach (used[i]) used[i] = 0;
+    foreach (pd_group[i]) used[pd_group[i]] = 1;
+    foreach (pold_group[i]) used[pold_group[i]] = 1;
+    foreach (p1_group[i]) used[p1_group[i]] = 1;
+    foreach (p2[i]) used[p2[i]] = 1;
+    used[pm] = 1;
+    gather_stream_pd[0] = pd;
+    for (int k = 1; k < GATHER_STREAM_UOPS; k++) gather_stream_pd[k] = pick_free(used);
+    foreach (gather_stream_finals[k, g]) gather_stream_finals[k][g] = 0;
+    foreach (gather_stream_seen[k]) gather_stream_seen[k] = 'x;
+    gather_stream_rob = rob;
+    gather_stream_rdones = 0;
+    gather_stream_dones = 0;
+    gather_stream_next_rdone = 0;
+    gather_stream_next_done = 0;
+    gather_stream_killed = kill_one ? 2 + $urandom % (GATHER_STREAM_UOPS - 4) : -1;
+    gather_stream_kill_cycle = 1 << 30;
+    gather_stream_last_write = -1;
+    gather_streaming = 1;
+    first_cycle = -1;
+    for (int k = 0; k < GATHER_STREAM_UOPS; k++) begin
+      @(negedge clk);
+      s_uop_valid = 1;
+      s_uop = base_uop;
+      s_uop[`BV_UOP_ROB] = (gather_stream_rob + k) % 32;
+      s_uop[`BV_UOP_PD] = 48'(gather_stream_pd[k]);
+      @(posedge clk);
+      while (!s_uop_ready) @(posedge clk);
+      if (first_cycle < 0) first_cycle = cycle;
+      // the kill of one micro-op alone, as when micro-ops issue out of program order
+      if (k == gather_stream_killed) begin
+        fork
+          begin
+            int delay = $urandom % 12;
+            repeat (delay) @(negedge clk);
+            @(negedge clk);
+            s_kill = 1;
+            s_kill_mask = 32'h1 << ((gather_stream_rob + gather_stream_killed) % 32);
+            @(posedge clk);
+            gather_stream_kill_cycle = cycle;
+            @(negedge clk);
+            s_kill = 0;
+            s_kill_mask = 0;
+          end
+        join_none
+      end
+    end
+    @(negedge clk);
+    s_uop_valid = 0;
+    wait_cycles = 0;
+    while (gather_stream_dones < GATHER_STREAM_UOPS - kill_one && wait_cycles < 20000) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    repeat (4) @(negedge clk);
+    gather_streaming = 0;
+    if (gather_stream_dones != GATHER_STREAM_UOPS - kill_one || gather_stream_rdones != GATHER_STREAM_UOPS - kill_one)
+      fail($sformatf("stream: %0d rdone, %0d done", gather_stream_rdones, gather_stream_dones));
+    wait_cycles = 0;
+    while (!m_idle && wait_cycles < 200) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (!m_idle) fail("not idle after a stream");
+    for (int k = 0; k < GATHER_STREAM_UOPS; k++) begin
+      if (k == gather_stream_killed) continue;
+      for (int g = 0; g < 4; g++)
+        if (gather_stream_finals[k][g] != 1) fail($sformatf("stream micro-op %0d group %0d final writes %0d",
+                                                     k, g, gather_stream_finals[k][g]));
+      if (gather_stream_seen[k] !== expect_group[1023:0])
+        fail($sformatf("stream micro-op %0d: register differs\n seen     %h\n expected %h", k,
+                       gather_stream_seen[k], expect_group[1023:0]));
+    end
+    rate = 4.0 * GATHER_STREAM_UOPS / (gather_stream_last_write - first_cycle + 1);
+    rob = (gather_stream_rob + GATHER_STREAM_UOPS) % 32;
+  endtask
+
   // RUN
   int uops;
   int streams;
@@ -1689,6 +1852,21 @@ module tb_perm;
     if (latency_worst[0] > 12 || latency_worst[1] > 12 || latency_worst[2] > 12 ||
         latency_worst[3] > 12)
       fail("scalar-result latency above 12 cycles");
+
+    // every gather form at every SEW and LMUL, with backpressure and kills
+    for (int i = 0; i < ((uops >= 1000) ? 4 : 1); i++) begin
+      for (int o = GATHER_VV; o <= GATHER_EI16; o++) begin
+        for (int w = 0; w < 4; w++) begin
+          for (int l = 0; l < 8; l++) begin
+            if (l == 4) continue;
+            ready_bias = 30 + $urandom % 71;
+            make_uop(o, w, l);
+            if (lmul != l) continue;
+            run_uop(1, -1);
+          end
+        end
+      end
+    end
 
     // random operations with backpressure and kills
     for (int i = 0; i < uops; i++) begin
@@ -1776,25 +1954,50 @@ module tb_perm;
       end
     end
 
-    // permute cycles per register group, SEW 8, full vl, free ports
+    // permute cycles per register group, SEW 8 and 64, full vl, free ports
     ready_bias = 100;
     full_vl = 1;
-    foreach (group_cycles[i, l]) group_cycles[i][l] = -1;
+    foreach (group_cycles[i, w, l]) group_cycles[i][w][l] = -1;
     for (int i = 0; i < 8; i++) begin
       foreach (group_cycles[o]) begin
         if (op_t'(o) < SLIDEUP || op_t'(o) > IOTA) continue;
-        for (int l = 0; l < 4; l++) begin
-          if (op_t'(o) == GATHER_EI16 && l == 3) continue;
-          make_uop(o, 0, l);
-          run_uop(0, 3);
+        for (int w = 0; w < 2; w++) begin
+          for (int l = 0; l < 4; l++) begin
+            if (op_t'(o) == GATHER_EI16 && w == 0 && l == 3) continue;
+            make_uop(o, 3 * w, l);
+            run_uop(0, 3);
+            if (op_t'(o) == GATHER_VV && l == 3 && w == 0) begin
+              if (source_reads > source_reads_worst) source_reads_worst = source_reads;
+            end
+          end
         end
       end
     end
     foreach (group_cycles[o]) begin
       if (op_t'(o) < SLIDEUP || op_t'(o) > IOTA) continue;
-      $display("MEASURE perm %s SEW 8 cycles to last write: LMUL 1 %0d, LMUL 2 %0d, LMUL 4 %0d, LMUL 8 %0d",
-               op_t'(o).name(), group_cycles[o][0], group_cycles[o][1], group_cycles[o][2],
-               group_cycles[o][3]);
+      for (int w = 0; w < 2; w++)
+        $display("MEASURE perm %s SEW %0d cycles to last write: LMUL 1 %0d, LMUL 2 %0d, LMUL 4 %0d, LMUL 8 %0d",
+                 op_t'(o).name(), 8 << (3 * w), group_cycles[o][w][0], group_cycles[o][w][1],
+                 group_cycles[o][w][2], group_cycles[o][w][3]);
+    end
+    $display("MEASURE perm vrgather.vv LMUL 8 SEW 8 source registers read: %0d",
+             source_reads_worst / 4);
+    if (source_reads_worst > 32) fail("vrgather.vv at LMUL 8 reads a source register twice");
+
+    // back-to-back gathers at LMUL 1
+    begin
+      real rate;
+      real worst[2] = '{4.0, 4.0};
+      for (int w = 0; w < 4; w++) begin
+        for (int m = 0; m < 2; m++) begin
+          gather_run_stream(w, m, 0, rate);
+          if (rate < worst[m]) worst[m] = rate;
+        end
+      end
+      $display("MEASURE perm stream of %0d vrgather.vv LMUL 1: %0.2f groups written per cycle masked, %0.2f unmasked",
+               GATHER_STREAM_UOPS, worst[0], worst[1]);
+      // gather_streams with one micro-op killed in their midst
+      for (int i = 0; i < 8; i++) gather_run_stream(i % 4, i / 4, 1, rate);
     end
 
     for (int i = 0; i < OP_COUNT; i++) begin
