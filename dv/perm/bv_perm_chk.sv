@@ -20,8 +20,11 @@ module bv_perm_chk (
 );
 
   // NO EMPTY WRITES
+  // A write over the old register may copy the whole group, and a late write sends its strobes
+  // with its data one cycle after the grant.
   a_some_bytes :
-  assert property (@(posedge clk) disable iff (rst) m_wr_valid |-> |m_wr_strb);
+  assert property (@(posedge clk) disable iff (rst) m_wr_valid && !m_wr_old && !m_wr_late |->
+      |m_wr_strb);
 
   // NOTHING MOVES WHILE IDLE
   // The first read of a micro-op leaves in the cycle it is accepted.
