@@ -16,12 +16,9 @@ module bv_perm_route (
     input wire [31:0] s_active,
     input wire [31:0] s_iota_bits,
     input wire [31:0] s_zero,
-    input wire [31:0] s_insert,
-    input wire [31:0] s_reach,
     input wire [351:0] s_source_element,
     input wire [255:0] s_old,
     input wire [2:0] s_sew,
-    input wire [63:0] s_insert_value,
     input wire s_iota,
     input wire [4095:0] s_sources,
     output wire m_route_valid,
@@ -37,7 +34,7 @@ module bv_perm_route (
   // byte choices of the crossbar
   localparam [1:0] PICK_OLD = 2'd0;
   localparam [1:0] PICK_SOURCE = 2'd1;
-  localparam [1:0] PICK_INSERT = 2'd2;
+  localparam [1:0] PICK_COUNT = 2'd2;
   localparam [1:0] PICK_ZERO = 2'd3;
 
   reg s1_valid_reg;
@@ -65,12 +62,9 @@ module bv_perm_route (
   reg [31:0] s1_active_reg;
   reg [31:0] s1_iota_reg;
   reg [31:0] s1_zero_reg;
-  reg [31:0] s1_insert_flag_reg;
-  reg [31:0] s1_reach_reg;
   reg [351:0] s1_source_element_reg;
   reg [255:0] s1_old_reg;
   reg [2:0] s1_sew_reg;
-  reg [63:0] s1_insert_reg;
   reg s1_iota_op_reg;
   always @(posedge clk) begin
     s1_owner_reg <= s_owner;
@@ -84,17 +78,14 @@ module bv_perm_route (
     s1_active_reg <= s_active;
     s1_iota_reg <= s_iota_bits;
     s1_zero_reg <= s_zero;
-    s1_insert_flag_reg <= s_insert;
-    s1_reach_reg <= s_reach;
     s1_source_element_reg <= s_source_element;
     s1_old_reg <= s_old;
     s1_sew_reg <= s_sew;
-    s1_insert_reg <= s_insert_value;
     s1_iota_op_reg <= s_iota;
   end
 
   // STAGE 2: BYTE ROUTES
-  // Each destination byte takes a source byte, the scalar, a zero or its old value. The first
+  // Each destination byte takes a source byte, an iota count, a zero or its old value. The first
   // pass writes every byte, later passes only the bytes whose source lies in their register.
   // A group is final in the last pass, or earlier once none of its bytes waits for a later one.
 
@@ -124,41 +115,35 @@ module bv_perm_route (
   reg [4:0] slot;
   reg [2:0] byte_lane;
   reg zero;
-  reg insert;
-  reg reach;
   reg hit;
   reg [31:0] pending;
   reg [63:0] route_pick;
   reg [223:0] route_address;
   reg [31:0] route_strobe;
-  reg [255:0] route_insert;
+  reg [255:0] route_count;
   integer b;
   always @(*) begin
     for (b = 0; b < 32; b = b + 1) begin
       local_element = b[4:0] >> s1_sew_reg;
       byte_lane = b[2:0] & ~(3'b111 << s1_sew_reg);
       zero = s1_zero_reg[local_element];
-      insert = s1_insert_flag_reg[local_element];
-      reach = s1_reach_reg[local_element];
       source_element = {1'b0, s1_source_element_reg[11*local_element+:11]};
       source_byte = {source_element, 3'd0} >> (3'd3 - s1_sew_reg);
-      hit = ~zero & ~insert & (source_byte[9:7] == s1_pass_reg);
-      pending[b] = s1_active_reg[local_element] & reach & ~zero & ~insert &
+      hit = ~zero & ~s1_iota_op_reg & (source_byte[9:7] == s1_pass_reg);
+      pending[b] = s1_active_reg[local_element] & ~zero & ~s1_iota_op_reg &
                    (source_byte[9:7] > s1_pass_reg);
       route_address[7*b+:7] = source_byte[6:0] | {4'd0, byte_lane};
       route_pick[2*b+:2] = PICK_OLD;
-      if (s1_active_reg[local_element] & reach) begin
-        if (insert) route_pick[2*b+:2] = PICK_INSERT;
+      if (s1_active_reg[local_element]) begin
+        if (s1_iota_op_reg) route_pick[2*b+:2] = PICK_COUNT;
         else if (zero) route_pick[2*b+:2] = PICK_ZERO;
         else if (hit) route_pick[2*b+:2] = PICK_SOURCE;
       end
-      route_strobe[b] = s1_first_reg | (s1_active_reg[local_element] & reach & hit);
+      route_strobe[b] = s1_first_reg | (s1_active_reg[local_element] & hit);
       slot = b[4:0] >> s1_sew_reg;
       iota_value = iota_base + ((slot == 5'd0) ? 11'd0 : {3'd0, iota_sums[8*(slot-5'd1)+:8]});
-      route_insert[8*b+:8] = s1_iota_op_reg ?
-          ((byte_lane == 3'd0) ? iota_value[7:0] :
-           (byte_lane == 3'd1) ? {5'd0, iota_value[10:8]} : 8'd0) :
-          s1_insert_reg[8*byte_lane+:8];
+      route_count[8*b+:8] = (byte_lane == 3'd0) ? iota_value[7:0] :
+                            (byte_lane == 3'd1) ? {5'd0, iota_value[10:8]} : 8'd0;
     end
   end
 
@@ -171,7 +156,7 @@ module bv_perm_route (
   reg [63:0] s2_pick_reg;
   reg [223:0] s2_address_reg;
   reg [31:0] s2_strobe_reg;
-  reg [255:0] s2_insert_reg;
+  reg [255:0] s2_count_reg;
   reg [255:0] s2_old_reg;
   always @(posedge clk) begin
     s2_owner_reg <= s1_owner_reg;
@@ -183,7 +168,7 @@ module bv_perm_route (
     s2_pick_reg <= route_pick;
     s2_address_reg <= route_address;
     s2_strobe_reg <= route_strobe;
-    s2_insert_reg <= route_insert;
+    s2_count_reg <= route_count;
     s2_old_reg <= s1_old_reg;
   end
 
@@ -195,7 +180,7 @@ module bv_perm_route (
     for (c = 0; c < 32; c = c + 1) begin
       case (s2_pick_reg[2*c+:2])
         PICK_SOURCE: crossed[8*c+:8] = crossbar_source[8*s2_address_reg[7*c+:7]+:8];
-        PICK_INSERT: crossed[8*c+:8] = s2_insert_reg[8*c+:8];
+        PICK_COUNT: crossed[8*c+:8] = s2_count_reg[8*c+:8];
         PICK_ZERO: crossed[8*c+:8] = 8'd0;
         default: crossed[8*c+:8] = s2_old_reg[8*c+:8];
       endcase

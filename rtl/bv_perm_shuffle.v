@@ -1,4 +1,4 @@
-// Gather, slide, compress and iota engine of the permute unit, one destination group a cycle.
+// Gather, compress and iota engine of the permute unit, one destination group a cycle.
 `include "bv_defs.vh"
 
 module bv_perm_shuffle (
@@ -228,64 +228,23 @@ module bv_perm_shuffle (
   wire [63:0] scalar = step_uop[`BV_UOP_SCALAR];
   // operation flags, decoded when the micro-op is taken
   /* verilator lint_off UNUSEDSIGNAL */
-  function [7:0] flags_of;
+  function [3:0] flags_of;
     input [`BV_UOP_W-1:0] uop;
-    reg slide_op;
     begin
-      slide_op = ~is_gather(uop) & ~is_compress(uop) & ~is_iota(uop);
-      flags_of = {is_gather(uop), is_compress(uop), is_iota(uop), is_index16(uop),
-                  is_gather(uop) & (uop[`BV_FUNCT3] == `BV_OPIVV),
-                  (uop[`BV_FUNCT3] == `BV_OPMVX) | (uop[`BV_FUNCT3] == `BV_OPFVF),
-                  slide_op & uop[26], slide_op & ~uop[26]};  // funct6 bit 0 picks down
+      flags_of = {is_compress(uop), is_iota(uop), is_index16(uop),
+                  is_gather(uop) & (uop[`BV_FUNCT3] == `BV_OPIVV)};
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [7:0] step_flags_reg;
-  reg [7:0] slot_flags_reg[0:3];
-  wire gather = step_flags_reg[7];
-  wire compress = step_flags_reg[6];
-  wire iota = step_flags_reg[5];
-  wire index16 = step_flags_reg[4];
-  wire index_vector = step_flags_reg[3];
-  wire one = step_flags_reg[2];
-  wire down = step_flags_reg[1];
-  wire up = step_flags_reg[0];
+  reg [3:0] step_flags_reg;
+  reg [3:0] slot_flags_reg[0:3];
+  wire compress = step_flags_reg[3];
+  wire iota = step_flags_reg[2];
+  wire index16 = step_flags_reg[1];
+  wire index_vector = step_flags_reg[0];
   wire [2:0] pass_first = first_pass_of(step_uop);
   wire [2:0] pass_last = last_pass_of(step_uop);
   wire [`BV_PLIST_W-1:0] pd_list = step_uop[`BV_UOP_PD];
-
-  // Offsets past 2047 act like 2047, which is past every VLMAX.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [11:0] offset_of;
-    input [`BV_UOP_W-1:0] uop;
-    reg [63:0] value;
-    begin
-      value = uop[`BV_UOP_SCALAR];
-      offset_of = ((uop[`BV_FUNCT3] == `BV_OPMVX) | (uop[`BV_FUNCT3] == `BV_OPFVF)) ? 12'd1 :
-                  (|value[63:11]) ? 12'd2047 : {1'b0, value[10:0]};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [11:0] offset = offset_of(step_uop);
-
-  // Slide bounds of each micro-op are worked out when it is taken, so that the step view
-  // only copies them.
-  reg [12:0] step_limit_reg;  // VLMAX minus the offset
-  reg [12:0] step_last_reg;  // vl - 1
-  reg [12:0] slot_limit_reg[0:3];
-  reg [12:0] slot_last_reg[0:3];
-  wire [12:0] in_limit = {2'd0, vlmax_of(s_uop[`BV_UOP_SEW], s_uop[`BV_UOP_LMUL])} -
-                         {1'b0, offset_of(s_uop)};
-  wire [12:0] in_last = {2'd0, s_uop[`BV_UOP_VL]} - 13'd1;
-
-  reg [63:0] insert_value;
-  always @(*) begin
-    insert_value = scalar;
-    if ((step_uop[`BV_FUNCT3] == `BV_OPFVF) & (sew == `BV_SEW_32) & ~&scalar[63:32])
-      insert_value = 64'h7fc00000;
-    if ((step_uop[`BV_FUNCT3] == `BV_OPFVF) & (sew == `BV_SEW_16) & ~&scalar[63:16])
-      insert_value = 64'h7e00;
-  end
 
   // BUFFER RINGS
   // Reads land in rings of four whole registers each (source, old and index), enough to cover
@@ -557,36 +516,19 @@ module bv_perm_shuffle (
   end
 
   // SOURCE ELEMENT OF EACH ELEMENT SLOT
-  // Gathers take it from the index, slides from the group base and the offset. The slide
-  // bounds are turned into limits on the slot number, so that each takes one adder here.
+  // An index past VLMAX reads zero.
   wire [10:0] step_vlmax = vlmax_of(sew, step_uop[`BV_UOP_LMUL]);
-  wire [12:0] base_wide = {2'd0, step_base};
-  wire [12:0] offset_wide = {1'b0, offset};
-  wire [12:0] slide_start = up ? base_wide - offset_wide : base_wide + offset_wide;
-  wire [12:0] zero_from = step_limit_reg - base_wide;  // first slot past VLMAX
-  wire [12:0] reach_from = offset_wide - base_wide;  // first slot at or past the offset
-  wire [12:0] last_from = step_last_reg - base_wide;  // slot of element vl-1
   reg [31:0] slot_zero;
-  reg [31:0] slot_insert;
-  reg [31:0] slot_reach;
   reg [351:0] slot_source;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [63:0] gather_value;
-  reg [12:0] slide_source;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [12:0] slot_wide;
   always @(*) begin
     for (k = 0; k < 32; k = k + 1) begin
-      slot_wide = {8'd0, k[4:0]};
       gather_value = index_vector ?
           index_element(index_slice, k[4:0], index16 ? `BV_SEW_16 : sew) : scalar;
-      slide_source = slide_start + slot_wide;
-      slot_source[11*k+:11] = gather ? gather_value[10:0] : slide_source[10:0];
-      slot_zero[k] = gather ? ((|gather_value[63:11]) | (gather_value[10:0] >= step_vlmax)) :
-                     (down & ~one & ($signed(slot_wide) >= $signed(zero_from)));
-      slot_insert[k] = iota | (one & (down ? (slot_wide == last_from) :
-                                      up & (step_base == 11'd0) & (k == 0)));
-      slot_reach[k] = ~up | slot_insert[k] | ($signed(slot_wide) >= $signed(reach_from));
+      slot_source[11*k+:11] = gather_value[10:0];
+      slot_zero[k] = (|gather_value[63:11]) | (gather_value[10:0] >= step_vlmax);
     end
   end
 
@@ -612,12 +554,9 @@ module bv_perm_shuffle (
       .s_active        (active),
       .s_iota_bits     (active & iota_source_bits),
       .s_zero          (slot_zero),
-      .s_insert        (slot_insert),
-      .s_reach         (slot_reach),
       .s_source_element(slot_source),
       .s_old           (old_now[256*step_g+:256]),
       .s_sew           (sew),
-      .s_insert_value  (insert_value),
       .s_iota          (iota),
       .s_sources       ({source_reg[3], source_reg[2], source_reg[1], source_reg[0]}),
       .m_route_valid   (route_valid),
@@ -1128,15 +1067,9 @@ module bv_perm_shuffle (
     if (accept) uop_reg[new_slot] <= s_uop;
     if (front_go_new) front_uop <= s_uop;
     if (front_go_next) front_uop <= uop_reg[front_after];
-    if (accept) begin
-      slot_limit_reg[new_slot] <= in_limit;
-      slot_last_reg[new_slot] <= in_last;
-      slot_flags_reg[new_slot] <= flags_of(s_uop);
-    end
+    if (accept) slot_flags_reg[new_slot] <= flags_of(s_uop);
     if (step_move) begin
       step_uop <= step_next_uop;
-      step_limit_reg <= (accept_live & step_idle) ? in_limit : slot_limit_reg[step_reg+2'd1];
-      step_last_reg <= (accept_live & step_idle) ? in_last : slot_last_reg[step_reg+2'd1];
       step_flags_reg <= (accept_live & step_idle) ? flags_of(s_uop) : slot_flags_reg[step_reg+2'd1];
     end
   end
