@@ -252,23 +252,12 @@ module bv_perm_shuffle (
   // when its read is sent, filled when the data arrives, and freed by the group step that
   // last needs it. Micro-ops share the rings in order, so the younger one's reads queue
   // behind the older one's. Each slot has its own v0 buffer.
-  reg [1023:0] mask_reg[0:3];  // one for each slot
-  reg [3:0] mask_filled_reg;
-  reg [1023:0] source_reg[0:3];
-  reg [1023:0] old_reg[0:3];
-  reg [1023:0] index_reg[0:3];
-  reg [3:0] source_filled_reg;
-  reg [3:0] old_filled_reg;
-  reg [3:0] index_filled_reg;
-  reg [1:0] source_tail_reg;
-  reg [1:0] source_head_reg;
-  reg [2:0] source_used_reg;
-  reg [1:0] old_tail_reg;
-  reg [1:0] old_head_reg;
-  reg [2:0] old_used_reg;
-  reg [1:0] index_tail_reg;
-  reg [1:0] index_head_reg;
-  reg [2:0] index_used_reg;
+  wire [2:0] source_used;
+  wire [2:0] old_used;
+  wire [2:0] index_used;
+  wire [1:0] source_tail;
+  wire [1:0] old_tail;
+  wire [1:0] index_tail;
 
   // READ PROGRAM
   reg [2:0] state_reg;
@@ -300,9 +289,6 @@ module bv_perm_shuffle (
   reg pack_started_reg;
   reg pack_done_reg;
   reg pack_sent_reg;  // the source read is sent
-  reg pack_moving_reg;  // an element picked last cycle moves now
-  reg [6:0] pack_from_reg;
-  reg [6:0] pack_to_reg;
 
   wire tag_ready;
   wire settled;
@@ -328,11 +314,11 @@ module bv_perm_shuffle (
         end
       end
       ST_AUX: begin
-        read_want = front_iota & (source_used_reg != 3'd4);
+        read_want = front_iota & (source_used != 3'd4);
         rd_preg = list_entry(p2_list, 3'd0);
         rd_zero = z2_tags[0];
         rd_target = TO_SOURCE;
-        rd_slot = source_tail_reg;
+        rd_slot = source_tail;
       end
       ST_SOURCE: begin
         if (front_compress) begin
@@ -341,10 +327,10 @@ module bv_perm_shuffle (
           rd_zero = z2_tags[pack_source_reg];
           rd_slot = 2'd0;
         end else begin
-          read_want = (source_used_reg != 3'd4);
+          read_want = (source_used != 3'd4);
           rd_preg = list_entry(p2_list, read_source);
           rd_zero = z2_tags[read_source];
-          rd_slot = source_tail_reg;
+          rd_slot = source_tail;
         end
         rd_target = TO_SOURCE;
       end
@@ -355,22 +341,22 @@ module bv_perm_shuffle (
           rd_zero = zold_tags[pack_dest_reg];
           rd_slot = 2'd0;
         end else begin
-          read_want = read_first_pass & (old_used_reg != 3'd4);
+          read_want = read_first_pass & (old_used != 3'd4);
           rd_preg = list_entry(pold_list, read_dest_reg);
           rd_zero = zold_tags[read_dest_reg];
-          rd_slot = old_tail_reg;
+          rd_slot = old_tail;
         end
         rd_target = TO_OLD;
       end
       ST_INDEX: begin
         read_want = front_index_vector & read_index_left_reg &
-                    (read_index_reg <= dest_index_last) & (index_used_reg != 3'd4);
+                    (read_index_reg <= dest_index_last) & (index_used != 3'd4);
         read_skip = ~front_index_vector | ~read_index_left_reg |
                     (read_index_reg > dest_index_last);
         rd_preg = list_entry(p1_list, read_index_reg);
         rd_zero = z1_tags[read_index_reg];
         rd_target = TO_INDEX;
-        rd_slot = index_tail_reg;
+        rd_slot = index_tail;
       end
       default: ;
     endcase
@@ -412,7 +398,7 @@ module bv_perm_shuffle (
   wire resp_fills = resp_ring & resp_live;
   wire [1:0] resp_target = tag_data[3:2];
   wire [1:0] resp_slot = tag_data[1:0];
-  wire [1023:0] resp_data = {s_rd_upper, s_rd_data};
+  wire [3:0] resp_to = s_rd_valid ? (4'd1 << resp_target) : 4'd0;
 
   // GROUP STEPS
   // A step routes one destination group in one pass. Its old, index and source data must be
@@ -427,304 +413,33 @@ module bv_perm_shuffle (
   wire step_pass_end = (step_group_reg == {last_reg, 2'b11});
   wire step_index_end = step_pass_end | index_end(step_group_reg, index16, sew);
 
-  wire route_valid;
-  wire s2_valid;
-  wire [2:0] write_count;
-  wire [3:0] in_flight = {1'b0, write_count} + {3'd0, route_valid} + {3'd0, s2_valid};
-  wire room = (in_flight < 4'd4);
-
-  wire route_ready = ~steps_done_reg[step_reg] & ~compress & (~masked | mask_filled_reg[step_reg]) &
-                     source_filled_reg[source_head_reg] &
-                     (~step_first | old_filled_reg[old_head_reg]) &
-                     (~index_vector | index_filled_reg[index_head_reg]);
+  wire room;
+  wire [3:0] mask_filled;
+  wire source_filled;
+  wire old_filled;
+  wire index_filled;
+  wire pack_moving;
+  wire route_ready = ~steps_done_reg[step_reg] & ~compress & (~masked | mask_filled[step_reg]) &
+                     source_filled & (~step_first | old_filled) & (~index_vector | index_filled);
   wire copy_ready = compress & ~steps_done_reg[step_reg] & (state_reg == ST_WRITE) & settled &
-                    ~pack_moving_reg;
+                    ~pack_moving;
   wire step_go = step_alive & room & (route_ready | copy_ready);
   wire route_go = step_go & ~compress;
   wire steps_end = (route_go & step_pass_end & step_last) |
                    (step_go & compress & (pack_group_reg == 2'd3) & (pack_dest_reg == last_reg));
 
-  // STAGE 1: ELEMENT BITS, INDICES AND OLD BYTES OF THE GROUP
-  wire [4:0] step_q = compress ? {pack_dest_reg, pack_group_reg} : step_group_reg;
-  wire [1:0] step_g = step_q[1:0];
-  wire [10:0] step_base = {1'b0, step_q, 5'd0} >> sew;
-  wire [1023:0] old_now = old_reg[compress ? 2'd0 : old_head_reg];
-  wire [1023:0] index_now = index_reg[index_head_reg];
-  wire [1023:0] source_now = source_reg[source_head_reg];
-
-  reg [31:0] mask_bits;
-  reg [31:0] iota_source_bits;
-  wire [1023:0] mask_now = mask_reg[step_reg];
-  always @(*) begin
-    case (sew)
-      `BV_SEW_8: begin
-        mask_bits = mask_now[32*step_q+:32];
-        iota_source_bits = source_now[32*step_q+:32];
-      end
-      `BV_SEW_16: begin
-        mask_bits = {16'd0, mask_now[16*step_q+:16]};
-        iota_source_bits = {16'd0, source_now[16*step_q+:16]};
-      end
-      `BV_SEW_32: begin
-        mask_bits = {24'd0, mask_now[8*step_q+:8]};
-        iota_source_bits = {24'd0, source_now[8*step_q+:8]};
-      end
-      default: begin
-        mask_bits = {28'd0, mask_now[4*step_q+:4]};
-        iota_source_bits = {28'd0, source_now[4*step_q+:4]};
-      end
-    endcase
-  end
-
-  reg [31:0] active;
-  reg [10:0] slot_element;
-  integer k;
-  always @(*) begin
-    for (k = 0; k < 32; k = k + 1) begin
-      slot_element = step_base + k[10:0];
-      active[k] = (k[5:0] < (6'd32 >> sew)) & (slot_element >= vstart) & (slot_element < vl) &
-                  (~masked | mask_bits[k]) & ~compress;
-    end
-  end
-
-  function [63:0] index_element;
-    input [511:0] indices;
-    input [4:0] position;
-    input [2:0] width;
-    begin
-      case (width)
-        `BV_SEW_8: index_element = {56'd0, indices[8*position+:8]};
-        `BV_SEW_16: index_element = {48'd0, indices[16*position+:16]};
-        `BV_SEW_32: index_element = {32'd0, indices[32*position[3:0]+:32]};
-        default: index_element = indices[64*position[2:0]+:64];
-      endcase
-    end
-  endfunction
-
-  // indices of the group, from the bottom
-  reg [511:0] index_slice;
-  always @(*) begin
-    index_slice = {256'd0, index_now[256*step_g+:256]};
-    if (index16) begin
-      case (sew)
-        `BV_SEW_8: index_slice = index_now[512*step_q[0]+:512];
-        `BV_SEW_16: index_slice = {256'd0, index_now[256*step_q[1:0]+:256]};
-        `BV_SEW_32: index_slice = {384'd0, index_now[128*step_q[2:0]+:128]};
-        default: index_slice = {448'd0, index_now[64*step_q[3:0]+:64]};
-      endcase
-    end
-  end
-
-  // SOURCE ELEMENT OF EACH ELEMENT SLOT
-  // An index past VLMAX reads zero.
-  wire [10:0] step_vlmax = vlmax_of(sew, step_uop[`BV_UOP_LMUL]);
-  reg [31:0] slot_zero;
-  reg [351:0] slot_source;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [63:0] gather_value;
-  /* verilator lint_on UNUSEDSIGNAL */
-  always @(*) begin
-    for (k = 0; k < 32; k = k + 1) begin
-      gather_value = index_vector ?
-          index_element(index_slice, k[4:0], index16 ? `BV_SEW_16 : sew) : scalar;
-      slot_source[11*k+:11] = gather_value[10:0];
-      slot_zero[k] = (|gather_value[63:11]) | (gather_value[10:0] >= step_vlmax);
-    end
-  end
-
-  // ROUTE AND CROSSBAR
-  wire [1:0] s2_owner;
-  wire [5:0] s2_preg;
-  wire [1:0] s2_group;
-  wire s2_final;
-  wire [31:0] s2_strobe;
-  wire [255:0] crossed;
-  bv_perm_route u_route (
-      .clk             (clk),
-      .rst             (rst),
-      .s_valid         (step_go),
-      .s_owner         (step_reg),
-      .s_fresh         (step_fresh_reg),
-      .s_preg          (list_entry(pd_list, step_q[4:2])),
-      .s_group         (step_g),
-      .s_pass          (compress ? 3'd0 : step_source),
-      .s_first         (compress | step_first),
-      .s_last          (compress | step_last),
-      .s_source_slot   (source_head_reg),
-      .s_active        (active),
-      .s_iota_bits     (active & iota_source_bits),
-      .s_zero          (slot_zero),
-      .s_source_element(slot_source),
-      .s_old           (old_now[256*step_g+:256]),
-      .s_sew           (sew),
-      .s_iota          (iota),
-      .s_sources       ({source_reg[3], source_reg[2], source_reg[1], source_reg[0]}),
-      .m_route_valid   (route_valid),
-      .m_valid         (s2_valid),
-      .m_owner         (s2_owner),
-      .m_preg          (s2_preg),
-      .m_group         (s2_group),
-      .m_final         (s2_final),
-      .m_strobe        (s2_strobe),
-      .m_data          (crossed)
-  );
-
-  // WRITE BUFFER
-  // Groups of a killed micro-op leave the buffer without a write.
-  wire write_valid;
-  wire [298:0] write_entry;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire write_room;  // steps start only with room, so the buffer is never full at a push
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] write_owner = write_entry[298:297];
-  wire write_alive = running[write_owner];
-  wire write_push = s2_valid & (|s2_strobe) & running[s2_owner];
-  wire write_drop = s2_valid & ~write_push;
-  bv_fifo #(
-      .WIDTH  (299),
-      .DEPTH  (4),
-      .DEPTH_W(2)
-  ) u_write (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(write_push),
-      .s_ready(write_room),
-      .s_data ({s2_owner, s2_preg, s2_group, s2_final, s2_strobe, crossed}),
-      .m_valid(write_valid),
-      .m_ready(m_wr_ready | ~write_alive),
-      .m_data (write_entry),
-      .m_count(write_count)
-  );
-  assign m_wr_valid = write_valid & write_alive;
-  assign m_wr_preg = write_entry[296:291];
-  assign m_wr_group = write_entry[290:289];
-  assign m_wr_final = write_entry[288];
-  assign m_wr_strb = write_entry[287:256];
-  assign m_wr_data = write_entry[255:0];
-  wire write_leave = write_valid & (m_wr_ready | ~write_alive);
-
   // COMPRESS PACKING
-  // One selected element moves a cycle, lowest first, into the old register it ranks in,
-  // which is then copied out through the group stages.
   reg [7:0] pack_fill_reg;  // elements packed into the current destination register
-  reg [127:0] pack_left_reg;
-  wire [1023:0] select_mask = mask_reg[front_reg];
-  reg [127:0] select_window;
-  always @(*) begin
-    case (front_sew)
-      `BV_SEW_8: select_window = select_mask[128*pack_source_reg+:128];
-      `BV_SEW_16: select_window = {64'd0, select_mask[64*pack_source_reg+:64]};
-      `BV_SEW_32: select_window = {96'd0, select_mask[32*pack_source_reg+:32]};
-      default: select_window = {112'd0, select_mask[16*pack_source_reg+:16]};
-    endcase
-  end
-  // elements of this source register below vl
-  wire [10:0] select_base = {1'b0, pack_source_reg, 7'd0} >> front_sew;
-  wire [11:0] select_limit = {1'b0, front_vl} - {1'b0, select_base};
-  wire [127:0] select_body = select_limit[11] ? 128'd0 :
-                             (select_limit[10:7] != 4'd0) ? {128{1'b1}} :
-                             ~({128{1'b1}} << select_limit[6:0]);
-  wire [127:0] select_bits = select_window & select_body;
-  reg [127:0] select_bits_reg;  // ready a cycle ahead of the source data
   reg settled_reg;
-  integer p;
-  // Lowest selected element: the first nonzero byte of the selection, then its first bit.
-  // The top bit of a group never decides which bit is lowest.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [2:0] first_of_8;
-    input [7:0] bits;
-    reg [3:0] half;
-    reg quarter;
-    begin
-      half = (|bits[3:0]) ? bits[3:0] : bits[7:4];
-      quarter = (|half[1:0]) ? half[0] : half[2];
-      first_of_8 = {~|bits[3:0], ~|half[1:0], ~quarter};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [3:0] first_of_16;
-    input [15:0] bits;
-    reg [7:0] half;
-    begin
-      half = (|bits[7:0]) ? bits[7:0] : bits[15:8];
-      first_of_16 = {~|bits[7:0], first_of_8(half)};
-    end
-  endfunction
-
-  // A flag per byte of the selection says whether any bit is left in it, so that a move
-  // touches one byte only and the loop stays short.
-  reg [15:0] pack_bytes_reg;
-  wire [3:0] pack_byte = first_of_16(pack_bytes_reg);
-  wire [7:0] pack_bits = pack_left_reg[8*pack_byte+:8];
-  wire [6:0] pack_from = {pack_byte, first_of_8(pack_bits)};
-  wire [7:0] pack_bits_left = pack_bits & (pack_bits - 8'd1);
-
-  // The element is picked in one cycle and moved in the next.
-  reg [63:0] pack_value;
-  always @(*) begin
-    case (front_sew)
-      `BV_SEW_8: pack_value = {56'd0, source_reg[0][8*pack_from_reg+:8]};
-      `BV_SEW_16: pack_value = {48'd0, source_reg[0][16*pack_from_reg[5:0]+:16]};
-      `BV_SEW_32: pack_value = {32'd0, source_reg[0][32*pack_from_reg[4:0]+:32]};
-      default: pack_value = source_reg[0][64*pack_from_reg[3:0]+:64];
-    endcase
-  end
+  wire pack_empty;
   wire pack_full = (pack_fill_reg == register_elements);
-  wire pack_empty = ~|pack_bytes_reg;
   wire [10:0] next_pass_base = ({8'd0, pack_source_reg} + 11'd1) << element_shift;
   wire pack_sources_done = (pack_source_reg == front_last_reg) | (next_pass_base >= front_vl);
   wire pack_step = front_alive & (state_reg == ST_PACK) & settled;
   wire pack_move = pack_step & ~pack_empty & ~pack_full;
   wire pack_load = (state_reg == ST_SOURCE) & front_compress & settled & settled_reg &
                    pack_sent_reg;
-  reg [127:0] pack_enable;
-  always @(*) begin
-    case (front_sew)
-      `BV_SEW_8: pack_enable = 128'h1 << pack_to_reg;
-      `BV_SEW_16: pack_enable = 128'h3 << {pack_to_reg[5:0], 1'b0};
-      `BV_SEW_32: pack_enable = 128'hf << {pack_to_reg[4:0], 2'b00};
-      default: pack_enable = 128'hff << {pack_to_reg[3:0], 3'b000};
-    endcase
-  end
-  // the element repeated at its width, so that the byte enables place it
-  reg [1023:0] pack_data;
-  always @(*) begin
-    case (front_sew)
-      `BV_SEW_8: pack_data = {128{pack_value[7:0]}};
-      `BV_SEW_16: pack_data = {64{pack_value[15:0]}};
-      `BV_SEW_32: pack_data = {32{pack_value[31:0]}};
-      default: pack_data = {16{pack_value}};
-    endcase
-  end
-
-  // The selection is loaded before each pass, so it needs no clearing between micro-ops.
-  always @(posedge clk) begin
-    if (pack_load) begin
-      pack_left_reg <= select_bits_reg;
-      for (p = 0; p < 16; p = p + 1) pack_bytes_reg[p] <= |select_bits_reg[8*p+:8];
-    end else if (pack_move) begin
-      pack_left_reg[8*pack_byte+:8] <= pack_bits_left;
-      pack_bytes_reg[pack_byte] <= |pack_bits_left;
-    end
-  end
-
-  // BUFFER WRITES
-  integer q;
-  always @(posedge clk) begin
-    pack_moving_reg <= pack_move & ~rst;
-    select_bits_reg <= select_bits;
-    settled_reg <= settled;
-    pack_from_reg <= pack_from;
-    pack_to_reg <= pack_fill_reg[6:0];
-    if (s_rd_valid & (resp_target == TO_MASK)) mask_reg[resp_owner] <= resp_data;
-    if (s_rd_valid & (resp_target == TO_SOURCE)) source_reg[resp_slot] <= resp_data;
-    if (s_rd_valid & (resp_target == TO_OLD)) old_reg[resp_slot] <= resp_data;
-    if (s_rd_valid & (resp_target == TO_INDEX)) index_reg[resp_slot] <= resp_data;
-    for (q = 0; q < 128; q = q + 1) begin
-      if (pack_moving_reg & pack_enable[q]) old_reg[0][8*q+:8] <= pack_data[8*q+:8];
-    end
-  end
+  always @(posedge clk) settled_reg <= settled;
 
   // READ PROGRAM STEPS
   // The read program moves on in the cycle of each read, so that a destination register of a
@@ -846,23 +561,83 @@ module bv_perm_shuffle (
                      (steps_out_reg[oldest_reg] == 3'd0) & (reads_out_reg[oldest_reg] == 4'd0);
   wire skip_rdone = live_reg[rdone_reg] & killed_reg[rdone_reg];
 
-  // slot positions from a head onwards
-  function [3:0] span_of;
-    input [1:0] head;
-    input [2:0] count;
-    reg [1:0] offset_in;
-    integer i;
-    begin
-      span_of = 4'd0;
-      for (i = 0; i < 4; i = i + 1) begin
-        offset_in = i[1:0] - head;
-        span_of[i] = ({1'b0, offset_in} < count);
-      end
-    end
-  endfunction
-  wire [3:0] purge_source_span = purge ? span_of(source_head_reg, purge_source) : 4'd0;
-  wire [3:0] purge_old_span = purge ? span_of(old_head_reg, purge_old) : 4'd0;
-  wire [3:0] purge_index_span = purge ? span_of(index_head_reg, purge_index) : 4'd0;
+  // BUFFER RINGS AND GROUP STAGES
+  wire [4:0] step_q = compress ? {pack_dest_reg, pack_group_reg} : step_group_reg;
+  wire drop_valid;
+  wire [1:0] drop_owner;
+  wire leave_valid;
+  wire [1:0] leave_owner;
+  bv_perm_shuffle_path u_path (
+      .clk            (clk),
+      .rst            (rst),
+      .s_running      (running),
+      .s_resp_write   (resp_to),
+      .s_resp_fill    (resp_to & {resp_fills, resp_fills, resp_fills, resp_live}),
+      .s_resp_owner   (resp_owner),
+      .s_resp_slot    (resp_slot),
+      .s_resp_data    ({s_rd_upper, s_rd_data}),
+      .s_front        (front_reg),
+      .s_take_mask    (rd_fire & (rd_target == TO_MASK)),
+      .s_take_source  (take_source),
+      .s_take_old     (take_old),
+      .s_take_index   (take_index),
+      .s_free_mask    (steps_end | purge),
+      .s_free_source  (free_source),
+      .s_free_old     (free_old),
+      .s_free_index   (free_index),
+      .s_purge        (purge),
+      .s_purge_source (purge_source),
+      .s_purge_old    (purge_old),
+      .s_purge_index  (purge_index),
+      .s_step_valid   (step_go),
+      .s_step_owner   (step_reg),
+      .s_step_fresh   (step_fresh_reg),
+      .s_step_preg    (list_entry(pd_list, step_q[4:2])),
+      .s_step_q       (step_q),
+      .s_step_pass    (compress ? 3'd0 : step_source),
+      .s_step_first   (compress | step_first),
+      .s_step_last    (compress | step_last),
+      .s_sew          (sew),
+      .s_vl           (vl),
+      .s_vstart       (vstart),
+      .s_vlmax        (vlmax_of(sew, step_uop[`BV_UOP_LMUL])),
+      .s_masked       (masked),
+      .s_compress     (compress),
+      .s_iota         (iota),
+      .s_index16      (index16),
+      .s_index_vector (index_vector),
+      .s_scalar       (scalar),
+      .s_front_sew    (front_sew),
+      .s_front_vl     (front_vl),
+      .s_pack_source  (pack_source_reg),
+      .s_pack_fill    (pack_fill_reg[6:0]),
+      .s_pack_load    (pack_load),
+      .s_pack_move    (pack_move),
+      .m_source_used  (source_used),
+      .m_old_used     (old_used),
+      .m_index_used   (index_used),
+      .m_source_tail  (source_tail),
+      .m_old_tail     (old_tail),
+      .m_index_tail   (index_tail),
+      .m_mask_filled  (mask_filled),
+      .m_source_filled(source_filled),
+      .m_old_filled   (old_filled),
+      .m_index_filled (index_filled),
+      .m_pack_empty   (pack_empty),
+      .m_pack_moving  (pack_moving),
+      .m_room         (room),
+      .m_drop_valid   (drop_valid),
+      .m_drop_owner   (drop_owner),
+      .m_leave_valid  (leave_valid),
+      .m_leave_owner  (leave_owner),
+      .m_wr_valid     (m_wr_valid),
+      .m_wr_ready     (m_wr_ready),
+      .m_wr_preg      (m_wr_preg),
+      .m_wr_group     (m_wr_group),
+      .m_wr_data      (m_wr_data),
+      .m_wr_strb      (m_wr_strb),
+      .m_wr_final     (m_wr_final)
+  );
 
   // CONTROL
   integer slot_index;
@@ -957,8 +732,8 @@ module bv_perm_shuffle (
             {3'd0, s_rd_valid & (resp_owner == slot_index[1:0])};
         steps_out_reg[slot_index] <= steps_out_reg[slot_index] +
             {2'd0, step_go & (step_reg == slot_index[1:0])} -
-            {2'd0, write_drop & (s2_owner == slot_index[1:0])} -
-            {2'd0, write_leave & (write_owner == slot_index[1:0])};
+            {2'd0, drop_valid & (drop_owner == slot_index[1:0])} -
+            {2'd0, leave_valid & (leave_owner == slot_index[1:0])};
       end
     end
   end
@@ -1014,53 +789,6 @@ module bv_perm_shuffle (
       if (step_pass_end) step_pass_reg <= step_pass_reg + 3'd1;
     end
     if (step_go & ~step_move) step_fresh_reg <= 1'b0;
-
-    // buffer rings
-    if (rst) begin
-      mask_filled_reg <= 4'd0;
-      source_filled_reg <= 4'd0;
-      old_filled_reg <= 4'd0;
-      index_filled_reg <= 4'd0;
-      source_tail_reg <= 2'd0;
-      source_head_reg <= 2'd0;
-      source_used_reg <= 3'd0;
-      old_tail_reg <= 2'd0;
-      old_head_reg <= 2'd0;
-      old_used_reg <= 3'd0;
-      index_tail_reg <= 2'd0;
-      index_head_reg <= 2'd0;
-      index_used_reg <= 3'd0;
-    end else begin
-      if (rd_fire & (rd_target == TO_MASK)) mask_filled_reg[front_reg] <= 1'b0;
-      if (steps_end | purge) mask_filled_reg[step_reg] <= 1'b0;
-      if (s_rd_valid & resp_live & (resp_target == TO_MASK)) mask_filled_reg[resp_owner] <= 1'b1;
-      for (q = 0; q < 4; q = q + 1) begin
-        if (s_rd_valid & resp_fills & (resp_target == TO_SOURCE) & (resp_slot == q[1:0]))
-          source_filled_reg[q] <= 1'b1;
-        if (s_rd_valid & resp_fills & (resp_target == TO_OLD) & (resp_slot == q[1:0]))
-          old_filled_reg[q] <= 1'b1;
-        if (s_rd_valid & resp_fills & (resp_target == TO_INDEX) & (resp_slot == q[1:0]))
-          index_filled_reg[q] <= 1'b1;
-        if ((free_source & (source_head_reg == q[1:0])) | purge_source_span[q])
-          source_filled_reg[q] <= 1'b0;
-        if ((free_old & (old_head_reg == q[1:0])) | purge_old_span[q]) old_filled_reg[q] <= 1'b0;
-        if ((free_index & (index_head_reg == q[1:0])) | purge_index_span[q])
-          index_filled_reg[q] <= 1'b0;
-      end
-      if (take_source) source_tail_reg <= source_tail_reg + 2'd1;
-      source_head_reg <= source_head_reg + {1'b0, free_source} +
-                         (purge ? purge_source[1:0] : 2'd0);
-      source_used_reg <= source_used_reg + {2'd0, take_source} - {2'd0, free_source} -
-                         (purge ? purge_source : 3'd0);
-      if (take_old) old_tail_reg <= old_tail_reg + 2'd1;
-      old_head_reg <= old_head_reg + {1'b0, free_old} + (purge ? purge_old[1:0] : 2'd0);
-      old_used_reg <= old_used_reg + {2'd0, take_old} - {2'd0, free_old} -
-                      (purge ? purge_old : 3'd0);
-      if (take_index) index_tail_reg <= index_tail_reg + 2'd1;
-      index_head_reg <= index_head_reg + {1'b0, free_index} + (purge ? purge_index[1:0] : 2'd0);
-      index_used_reg <= index_used_reg + {2'd0, take_index} - {2'd0, free_index} -
-                        (purge ? purge_index : 3'd0);
-    end
   end
 
   always @(posedge clk) begin

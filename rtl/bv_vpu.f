@@ -39,6 +39,7 @@ ${BV_ROOT}/rtl/bv_lane.v
 ${BV_ROOT}/rtl/bv_perm_fold.v
 ${BV_ROOT}/rtl/bv_perm_reduce.v
 ${BV_ROOT}/rtl/bv_perm_route.v
+${BV_ROOT}/rtl/bv_perm_shuffle_path.v
 ${BV_ROOT}/rtl/bv_perm_shuffle.v
 ${BV_ROOT}/rtl/bv_perm_slide_plan.v
 ${BV_ROOT}/rtl/bv_perm_slide.v
