@@ -177,10 +177,6 @@ module bv_perm_shuffle (
   reg [1:0] oldest_reg;
   reg [1:0] tail_reg;  // youngest slot
   reg [3:0] reads_sent_reg;  // the front has sent every read of the slot
-  // ring registers each slot holds, so that a killed slot can hand back its share at once
-  reg [2:0] source_held_reg[0:3];
-  reg [2:0] old_held_reg[0:3];
-  reg [2:0] index_held_reg[0:3];
 
   // Micro-ops issue out of program order, so a kill can take an older slot and spare a
   // younger one. Each slot is killed on its own.
@@ -362,11 +358,6 @@ module bv_perm_shuffle (
     endcase
   end
 
-  wire tag_valid;
-  wire [6:0] tag_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] tag_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   // A read may still leave in the cycle of a kill, and its data is dropped with the slot.
   assign m_rd_valid = front_alive & read_want & tag_ready;
   assign m_rd_preg = rd_preg;
@@ -375,30 +366,7 @@ module bv_perm_shuffle (
   assign m_rd_whole = 1'b1;
   wire rd_fire = m_rd_valid & m_rd_ready;
 
-  bv_fifo #(
-      .WIDTH  (7),
-      .DEPTH  (8),
-      .DEPTH_W(3)
-  ) u_tags (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rd_fire),
-      .s_ready(tag_ready),
-      .s_data ({~front_compress, front_reg, rd_target, rd_slot}),
-      .m_valid(tag_valid),
-      .m_ready(s_rd_valid),
-      .m_data (tag_data),
-      .m_count(tag_count)
-  );
-  assign settled = ~tag_valid;
-  // vcompress reads bypass the rings and leave their flags alone
-  wire resp_ring = tag_data[6];
-  wire [1:0] resp_owner = tag_data[5:4];
-  wire resp_live = running[resp_owner];
-  wire resp_fills = resp_ring & resp_live;
-  wire [1:0] resp_target = tag_data[3:2];
-  wire [1:0] resp_slot = tag_data[1:0];
-  wire [3:0] resp_to = s_rd_valid ? (4'd1 << resp_target) : 4'd0;
+  wire [1:0] resp_owner;
 
   // GROUP STEPS
   // A step routes one destination group in one pass. Its old, index and source data must be
@@ -554,9 +522,6 @@ module bv_perm_shuffle (
   // flight. Its late responses still land but mark nothing filled.
   wire purge = live_reg[step_reg] & killed_reg[step_reg] & ~steps_done_reg[step_reg] &
                ((front_reg != step_reg) | (state_reg == ST_DONE));
-  wire [2:0] purge_source = source_held_reg[step_reg];
-  wire [2:0] purge_old = old_held_reg[step_reg];
-  wire [2:0] purge_index = index_held_reg[step_reg];
   wire drop_oldest = live_reg[oldest_reg] & killed_reg[oldest_reg] & steps_done_reg[oldest_reg] &
                      (steps_out_reg[oldest_reg] == 3'd0) & (reads_out_reg[oldest_reg] == 4'd0);
   wire skip_rdone = live_reg[rdone_reg] & killed_reg[rdone_reg];
@@ -571,11 +536,10 @@ module bv_perm_shuffle (
       .clk            (clk),
       .rst            (rst),
       .s_running      (running),
-      .s_resp_write   (resp_to),
-      .s_resp_fill    (resp_to & {resp_fills, resp_fills, resp_fills, resp_live}),
-      .s_resp_owner   (resp_owner),
-      .s_resp_slot    (resp_slot),
-      .s_resp_data    ({s_rd_upper, s_rd_data}),
+      .s_tag_valid    (rd_fire),
+      .s_tag          ({~front_compress, front_reg, rd_target, rd_slot}),
+      .s_rd_valid     (s_rd_valid),
+      .s_rd_data      ({s_rd_upper, s_rd_data}),
       .s_front        (front_reg),
       .s_take_mask    (rd_fire & (rd_target == TO_MASK)),
       .s_take_source  (take_source),
@@ -586,9 +550,6 @@ module bv_perm_shuffle (
       .s_free_old     (free_old),
       .s_free_index   (free_index),
       .s_purge        (purge),
-      .s_purge_source (purge_source),
-      .s_purge_old    (purge_old),
-      .s_purge_index  (purge_index),
       .s_step_valid   (step_go),
       .s_step_owner   (step_reg),
       .s_step_fresh   (step_fresh_reg),
@@ -613,6 +574,9 @@ module bv_perm_shuffle (
       .s_pack_fill    (pack_fill_reg[6:0]),
       .s_pack_load    (pack_load),
       .s_pack_move    (pack_move),
+      .m_tag_ready    (tag_ready),
+      .m_settled      (settled),
+      .m_resp_owner   (resp_owner),
       .m_source_used  (source_used),
       .m_old_used     (old_used),
       .m_index_used   (index_used),
@@ -714,19 +678,7 @@ module bv_perm_shuffle (
       if (rst) begin
         reads_out_reg[slot_index] <= 4'd0;
         steps_out_reg[slot_index] <= 3'd0;
-        source_held_reg[slot_index] <= 3'd0;
-        old_held_reg[slot_index] <= 3'd0;
-        index_held_reg[slot_index] <= 3'd0;
       end else begin
-        source_held_reg[slot_index] <= (purge & (step_reg == slot_index[1:0])) ? 3'd0 :
-            source_held_reg[slot_index] + {2'd0, take_source & (front_reg == slot_index[1:0])} -
-            {2'd0, free_source & (step_reg == slot_index[1:0])};
-        old_held_reg[slot_index] <= (purge & (step_reg == slot_index[1:0])) ? 3'd0 :
-            old_held_reg[slot_index] + {2'd0, take_old & (front_reg == slot_index[1:0])} -
-            {2'd0, free_old & (step_reg == slot_index[1:0])};
-        index_held_reg[slot_index] <= (purge & (step_reg == slot_index[1:0])) ? 3'd0 :
-            index_held_reg[slot_index] + {2'd0, take_index & (front_reg == slot_index[1:0])} -
-            {2'd0, free_index & (step_reg == slot_index[1:0])};
         reads_out_reg[slot_index] <= reads_out_reg[slot_index] +
             {3'd0, rd_fire & (front_reg == slot_index[1:0])} -
             {3'd0, s_rd_valid & (resp_owner == slot_index[1:0])};

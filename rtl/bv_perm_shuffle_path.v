@@ -5,11 +5,10 @@ module bv_perm_shuffle_path (
     input wire clk,
     input wire rst,
     input wire [3:0] s_running,  // live slots that are not killed
-    input wire [3:0] s_resp_write,  // response lands in {index, old, source, mask}
-    input wire [3:0] s_resp_fill,  // response marks its buffer filled
-    input wire [1:0] s_resp_owner,
-    input wire [1:0] s_resp_slot,
-    input wire [1023:0] s_resp_data,
+    input wire s_tag_valid,  // a read is sent
+    input wire [6:0] s_tag,  // ring read, owner slot, target and ring slot
+    input wire s_rd_valid,
+    input wire [1023:0] s_rd_data,
     input wire [1:0] s_front,
     input wire s_take_mask,
     input wire s_take_source,
@@ -19,10 +18,7 @@ module bv_perm_shuffle_path (
     input wire s_free_source,
     input wire s_free_old,
     input wire s_free_index,
-    input wire s_purge,
-    input wire [2:0] s_purge_source,
-    input wire [2:0] s_purge_old,
-    input wire [2:0] s_purge_index,
+    input wire s_purge,  // the steps pass over a killed slot
     input wire s_step_valid,
     input wire [1:0] s_step_owner,
     input wire s_step_fresh,
@@ -47,6 +43,9 @@ module bv_perm_shuffle_path (
     input wire [6:0] s_pack_fill,
     input wire s_pack_load,
     input wire s_pack_move,
+    output wire m_tag_ready,
+    output wire m_settled,  // no read in flight
+    output wire [1:0] m_resp_owner,
     output wire [2:0] m_source_used,
     output wire [2:0] m_old_used,
     output wire [2:0] m_index_used,
@@ -73,6 +72,39 @@ module bv_perm_shuffle_path (
     output wire m_wr_final
 );
 
+  // READ TAGS
+  // The target of each response is one of mask, source, old and index, in that order.
+  wire tag_valid;
+  wire [6:0] tag_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bv_fifo #(
+      .WIDTH  (7),
+      .DEPTH  (8),
+      .DEPTH_W(3)
+  ) u_tags (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_tag_valid),
+      .s_ready(m_tag_ready),
+      .s_data (s_tag),
+      .m_valid(tag_valid),
+      .m_ready(s_rd_valid),
+      .m_data (tag_data),
+      .m_count(tag_count)
+  );
+  assign m_settled = ~tag_valid;
+  // vcompress reads bypass the rings and leave their flags alone
+  wire resp_ring = tag_data[6];
+  wire [1:0] resp_owner = tag_data[5:4];
+  wire resp_live = s_running[resp_owner];
+  wire resp_fills = resp_ring & resp_live;
+  wire [1:0] resp_slot = tag_data[1:0];
+  wire [3:0] resp_write = s_rd_valid ? (4'd1 << tag_data[3:2]) : 4'd0;
+  wire [3:0] resp_fill = resp_write & {resp_fills, resp_fills, resp_fills, resp_live};
+  assign m_resp_owner = resp_owner;
+
   // BUFFER RINGS
   reg [1023:0] mask_reg[0:3];  // one for each slot
   reg [3:0] mask_filled_reg;
@@ -91,6 +123,13 @@ module bv_perm_shuffle_path (
   reg [1:0] index_tail_reg;
   reg [1:0] index_head_reg;
   reg [2:0] index_used_reg;
+  // ring registers each slot holds, so that a killed slot can hand back its share at once
+  reg [2:0] source_held_reg[0:3];
+  reg [2:0] old_held_reg[0:3];
+  reg [2:0] index_held_reg[0:3];
+  wire [2:0] purge_source = source_held_reg[s_step_owner];
+  wire [2:0] purge_old = old_held_reg[s_step_owner];
+  wire [2:0] purge_index = index_held_reg[s_step_owner];
 
   // slot positions from a head onwards
   function [3:0] span_of;
@@ -106,9 +145,9 @@ module bv_perm_shuffle_path (
       end
     end
   endfunction
-  wire [3:0] purge_source_span = s_purge ? span_of(source_head_reg, s_purge_source) : 4'd0;
-  wire [3:0] purge_old_span = s_purge ? span_of(old_head_reg, s_purge_old) : 4'd0;
-  wire [3:0] purge_index_span = s_purge ? span_of(index_head_reg, s_purge_index) : 4'd0;
+  wire [3:0] purge_source_span = s_purge ? span_of(source_head_reg, purge_source) : 4'd0;
+  wire [3:0] purge_old_span = s_purge ? span_of(old_head_reg, purge_old) : 4'd0;
+  wire [3:0] purge_index_span = s_purge ? span_of(index_head_reg, purge_index) : 4'd0;
 
   integer q;
   always @(posedge clk) begin
@@ -129,11 +168,11 @@ module bv_perm_shuffle_path (
     end else begin
       if (s_take_mask) mask_filled_reg[s_front] <= 1'b0;
       if (s_free_mask) mask_filled_reg[s_step_owner] <= 1'b0;
-      if (s_resp_fill[0]) mask_filled_reg[s_resp_owner] <= 1'b1;
+      if (resp_fill[0]) mask_filled_reg[resp_owner] <= 1'b1;
       for (q = 0; q < 4; q = q + 1) begin
-        if (s_resp_fill[1] & (s_resp_slot == q[1:0])) source_filled_reg[q] <= 1'b1;
-        if (s_resp_fill[2] & (s_resp_slot == q[1:0])) old_filled_reg[q] <= 1'b1;
-        if (s_resp_fill[3] & (s_resp_slot == q[1:0])) index_filled_reg[q] <= 1'b1;
+        if (resp_fill[1] & (resp_slot == q[1:0])) source_filled_reg[q] <= 1'b1;
+        if (resp_fill[2] & (resp_slot == q[1:0])) old_filled_reg[q] <= 1'b1;
+        if (resp_fill[3] & (resp_slot == q[1:0])) index_filled_reg[q] <= 1'b1;
         if ((s_free_source & (source_head_reg == q[1:0])) | purge_source_span[q])
           source_filled_reg[q] <= 1'b0;
         if ((s_free_old & (old_head_reg == q[1:0])) | purge_old_span[q])
@@ -143,18 +182,38 @@ module bv_perm_shuffle_path (
       end
       if (s_take_source) source_tail_reg <= source_tail_reg + 2'd1;
       source_head_reg <= source_head_reg + {1'b0, s_free_source} +
-                         (s_purge ? s_purge_source[1:0] : 2'd0);
+                         (s_purge ? purge_source[1:0] : 2'd0);
       source_used_reg <= source_used_reg + {2'd0, s_take_source} - {2'd0, s_free_source} -
-                         (s_purge ? s_purge_source : 3'd0);
+                         (s_purge ? purge_source : 3'd0);
       if (s_take_old) old_tail_reg <= old_tail_reg + 2'd1;
-      old_head_reg <= old_head_reg + {1'b0, s_free_old} + (s_purge ? s_purge_old[1:0] : 2'd0);
+      old_head_reg <= old_head_reg + {1'b0, s_free_old} + (s_purge ? purge_old[1:0] : 2'd0);
       old_used_reg <= old_used_reg + {2'd0, s_take_old} - {2'd0, s_free_old} -
-                      (s_purge ? s_purge_old : 3'd0);
+                      (s_purge ? purge_old : 3'd0);
       if (s_take_index) index_tail_reg <= index_tail_reg + 2'd1;
       index_head_reg <= index_head_reg + {1'b0, s_free_index} +
-                        (s_purge ? s_purge_index[1:0] : 2'd0);
+                        (s_purge ? purge_index[1:0] : 2'd0);
       index_used_reg <= index_used_reg + {2'd0, s_take_index} - {2'd0, s_free_index} -
-                        (s_purge ? s_purge_index : 3'd0);
+                        (s_purge ? purge_index : 3'd0);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (q = 0; q < 4; q = q + 1) begin
+      if (rst) begin
+        source_held_reg[q] <= 3'd0;
+        old_held_reg[q] <= 3'd0;
+        index_held_reg[q] <= 3'd0;
+      end else begin
+        source_held_reg[q] <= (s_purge & (s_step_owner == q[1:0])) ? 3'd0 :
+            source_held_reg[q] + {2'd0, s_take_source & (s_front == q[1:0])} -
+            {2'd0, s_free_source & (s_step_owner == q[1:0])};
+        old_held_reg[q] <= (s_purge & (s_step_owner == q[1:0])) ? 3'd0 :
+            old_held_reg[q] + {2'd0, s_take_old & (s_front == q[1:0])} -
+            {2'd0, s_free_old & (s_step_owner == q[1:0])};
+        index_held_reg[q] <= (s_purge & (s_step_owner == q[1:0])) ? 3'd0 :
+            index_held_reg[q] + {2'd0, s_take_index & (s_front == q[1:0])} -
+            {2'd0, s_free_index & (s_step_owner == q[1:0])};
+      end
     end
   end
 
@@ -442,10 +501,10 @@ module bv_perm_shuffle_path (
     select_bits_reg <= select_bits;
     pack_from_reg <= pack_from;
     pack_to_reg <= s_pack_fill;
-    if (s_resp_write[0]) mask_reg[s_resp_owner] <= s_resp_data;
-    if (s_resp_write[1]) source_reg[s_resp_slot] <= s_resp_data;
-    if (s_resp_write[2]) old_reg[s_resp_slot] <= s_resp_data;
-    if (s_resp_write[3]) index_reg[s_resp_slot] <= s_resp_data;
+    if (resp_write[0]) mask_reg[resp_owner] <= s_rd_data;
+    if (resp_write[1]) source_reg[resp_slot] <= s_rd_data;
+    if (resp_write[2]) old_reg[resp_slot] <= s_rd_data;
+    if (resp_write[3]) index_reg[resp_slot] <= s_rd_data;
     for (q = 0; q < 128; q = q + 1) begin
       if (pack_moving_reg & pack_enable[q]) old_reg[0][8*q+:8] <= pack_data[8*q+:8];
     end
