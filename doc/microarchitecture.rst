@@ -1045,7 +1045,7 @@ and only the busy one drives them:
      - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
        vfslide1down
    * - Shuffle
-     - ``bv_perm_shuffle``, ``bv_perm_route``
+     - ``bv_perm_shuffle``, ``bv_perm_shuffle_path``, ``bv_perm_route``
      - vrgather, vrgatherei16, vcompress, viota
    * - FP reduction
      - ``bv_perm_fred``
@@ -1202,12 +1202,10 @@ is written with byte strobes:
   its active bytes waits for a later register, so the group is announced
   exactly once.
 
-vrgather.vv, vrgatherei16 and the slides pass over every source register,
-so each source register is read once per micro-op. vrgather.vx and
-vrgather.vi pass over the one register that holds the indexed element, and
-viota.m makes one pass over its mask source. The slide offset saturates at
-2047 elements, so offsets past VLMAX and past 2^63 give zero or leave the
-element alone, as the specification says.
+vrgather.vv and vrgatherei16 pass over every source register, so each
+source register is read once per micro-op. vrgather.vx and vrgather.vi pass
+over the one register that holds the indexed element, and viota.m makes one
+pass over its mask source.
 
 Every read is a whole-register read (four groups in one cycle). The reads
 land in rings of four registers each for source, old and index registers,
@@ -1225,11 +1223,11 @@ A group step goes through three registered stages:
      - Work
    * - Prepare
      - element enables of the group (vstart, vl, v0), the source element of
-       each element (from its index or from the slide offset) and whether it
-       lies past VLMAX, old bytes
+       each element (from its index) and whether it lies past VLMAX, old
+       bytes
    * - Route
-     - per destination byte: source byte address, or scalar, zero or old
-       value; byte strobes; viota counts as a prefix sum over the group
+     - per destination byte: source byte address, or viota count, zero or
+       old value; byte strobes; viota counts as a prefix sum over the group
    * - Crossbar
      - 128-to-1 byte crossbar over the source register into the write buffer
 
