@@ -1308,8 +1308,8 @@ from the first acceptance to the last write when they are unmasked and 0.85
 when they are masked. Both figures include the ramp of the first micro-op.
 A vrgather.vv at LMUL 8 reads
 each of its 8 source registers once. Synthesized alone
-(``make synth_unit UNIT=bv_perm_shuffle``), the engine is 114,636 cells and
-meets 2.5 ns with 293 ps to spare.
+(``make synth_unit UNIT=bv_perm_shuffle``), the engine is 111,365 cells and
+meets 2.5 ns with 99 ps to spare.
 
 The FP reduction engine adds in element order, which the specification
 allows for the unordered forms and which Spike uses, so the result and the
@@ -1388,10 +1388,14 @@ Limits of this release:
 * A later pass routes every destination group even when none of its bytes
   comes from that pass's register. vcompress moves one element a cycle and
   runs alone.
-* The slide engine synthesized alone (``make synth_unit UNIT=bv_perm_slide``)
-  is 48,225 cells and meets 2.5 ns with 221 ps of slack, and the shuffle
-  engine alone (``make synth_unit UNIT=bv_perm_shuffle``) is 114,636 cells
-  with 293 ps of slack.
+* Timing is not met for the whole unit. Each engine meets 2.5 ns when
+  synthesized alone (``make synth_unit UNIT=bv_perm_slide``: 48,225 cells,
+  221 ps of slack, ``bv_perm_shuffle``: 111,365 cells, 99 ps, ``bv_perm_mask``:
+  36,717 cells, 690 ps, ``bv_perm_fred``: 116 ps), but the unit synthesized
+  alone (``make synth_unit UNIT=bv_perm``) is 356,769 cells and misses by
+  135 ps, with failing endpoints in the slide engine's shifter (120), the
+  integer reduction tree (17), the FP reduction adders (17) and the core
+  engine (4).
 
 Memory units
 ------------
