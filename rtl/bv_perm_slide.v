@@ -59,6 +59,26 @@ module bv_perm_slide (
     end
   endfunction
 
+  // {high, low}: whether a destination group takes source groups base + group + 1 and base + group
+  function [1:0] source_use;
+    input [4:0] group;
+    input [5:0] base;
+    input shift_nonzero;
+    input none;
+    input [4:0] first;
+    input [4:0] last;
+    reg [6:0] low_index;
+    reg [6:0] high_index;
+    begin
+      low_index = {2'd0, group} + {base[5], base};
+      high_index = low_index + 7'd1;
+      source_use[0] = ~none & ($signed(low_index) >= $signed({2'd0, first})) &
+                      ($signed(low_index) <= $signed({2'd0, last}));
+      source_use[1] = ~none & shift_nonzero & ($signed(high_index) >= $signed({2'd0, first})) &
+                      ($signed(high_index) <= $signed({2'd0, last}));
+    end
+  endfunction
+
   function [5:0] list_entry;
     input [`BV_PLIST_W-1:0] list;
     input [2:0] index;
@@ -92,6 +112,8 @@ module bv_perm_slide (
   wire d_source_none;
   wire [4:0] d_source_first;
   wire [4:0] d_source_last;
+  wire d_start_low;
+  wire d_start_high;
   wire [31:0] d_need_old;
   wire [7:0] d_old_registers;
   wire d_has_mask;
@@ -112,6 +134,8 @@ module bv_perm_slide (
       .m_source_none  (d_source_none),
       .m_source_first (d_source_first),
       .m_source_last  (d_source_last),
+      .m_start_low    (d_start_low),
+      .m_start_high   (d_start_high),
       .m_need_old     (d_need_old),
       .m_old_registers(d_old_registers),
       .m_has_mask     (d_has_mask),
@@ -134,6 +158,8 @@ module bv_perm_slide (
   reg [3:0] ctx_has_mask;
   reg [3:0] ctx_insert;
   reg [3:0] ctx_source_none;
+  reg [3:0] ctx_start_low;
+  reg [3:0] ctx_start_high;
   reg [4:0] ctx_last_group[0:3];
   reg [9:0] ctx_low_bytes[0:3];
   reg [10:0] ctx_high_bytes[0:3];
@@ -355,13 +381,26 @@ module bv_perm_slide (
   wire [9:0] c_insert_byte = ctx_insert_byte[comb_ctx];
   wire [4:0] c_last_group = ctx_last_group[comb_ctx];
 
-  wire [6:0] low_index = {2'd0, comb_group} + {c_base[5], c_base};
-  wire [6:0] high_index = low_index + 7'd1;
-  wire low_use = ~c_source_none & ($signed(low_index) >= $signed({2'd0, c_source_first})) &
-                 ($signed(low_index) <= $signed({2'd0, c_source_last}));
-  wire high_use = ~c_source_none & (c_shift != 5'd0) &
-                  ($signed(high_index) >= $signed({2'd0, c_source_first})) &
-                  ($signed(high_index) <= $signed({2'd0, c_source_last}));
+  // STEP CONTROLS
+  // The source picks and the shift of the current group are registered one step ahead, so the
+  // context select and the index arithmetic stay off the shifter. The shifter takes its own
+  // copies, one for each quarter of the result.
+  reg low_use;
+  reg high_use;
+  reg [3:0] step_low;
+  reg [3:0] step_high;
+  reg [4:0] step_shift[0:3];
+  reg [3:0] step_narrow;
+
+  // next context and the one a new step starts from
+  wire [1:0] start_ctx = comb_ctx + {1'b0, comb_active};
+  wire start_decode = load & (comb_count == {2'd0, comb_active});
+  wire [4:0] start_shift = start_decode ? d_shift : ctx_shift[start_ctx];
+  wire start_narrow = start_decode ? (d_lmul == `BV_LMUL_F8) : ctx_narrow[start_ctx];
+  wire [1:0] start_use = start_decode ? {d_start_high, d_start_low} :
+                         {ctx_start_high[start_ctx], ctx_start_low[start_ctx]};
+  wire [1:0] follow_use = source_use(comb_group + 5'd1, c_base, |c_shift, c_source_none,
+                                     c_source_first, c_source_last);
   wire [3:0] source_needed = {3'd0, low_use} + {3'd0, high_use};
   wire group_last = (comb_group == c_last_group);
   wire group_body = ctx_body[comb_ctx] & (comb_group >= ctx_first_body[comb_ctx]) &
@@ -395,14 +434,22 @@ module bv_perm_slide (
   wire mask_release = (comb_fire & group_last & ctx_has_mask[comb_ctx]) | drain_mask;
 
   // SHIFT
-  wire [255:0] low_group = low_use ? source_first : 256'd0;
-  wire [255:0] high_group = high_use ? (low_use ? source_second : source_first) : 256'd0;
-  wire [127:0] narrow_cut = ctx_narrow[comb_ctx] ? 128'd0 : {128{1'b1}};
-  wire [511:0] pair = {narrow_cut & high_group[255:128], high_group[127:0],
-                       narrow_cut & low_group[255:128], low_group[127:0]};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [511:0] shifted_wide = pair >> {c_shift, 3'b000};
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [255:0] shifted;
+  genvar quarter;
+  generate
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_shift
+      wire [255:0] low_group = step_low[quarter] ? source_first : 256'd0;
+      wire [255:0] high_group = step_high[quarter] ?
+                                (step_low[quarter] ? source_second : source_first) : 256'd0;
+      wire [127:0] narrow_cut = step_narrow[quarter] ? 128'd0 : {128{1'b1}};
+      wire [511:0] pair = {narrow_cut & high_group[255:128], high_group[127:0],
+                           narrow_cut & low_group[255:128], low_group[127:0]};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [511:0] shifted_wide = pair >> {step_shift[quarter], 3'b000};
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign shifted[64*quarter+:64] = shifted_wide[64*quarter+:64];
+    end
+  endgenerate
 
   // BYTE ENABLES
   // body: at or past the low bound (vstart, or the offset of vslideup), below vl, and active
@@ -460,7 +507,7 @@ module bv_perm_slide (
       c_group <= comb_group[1:0];
       c_old_slot <= old_free;
       c_sew_reg <= c_sew;
-      c_shifted <= shifted_wide[255:0];
+      c_shifted <= shifted;
       c_body <= body_bytes;
       c_insert <= insert_bytes;
       c_insert_value <= ctx_insert_value[comb_ctx];
@@ -543,6 +590,12 @@ module bv_perm_slide (
       comb_ctx <= 2'd0;
       comb_count <= 3'd0;
       comb_group <= 5'd0;
+      low_use <= 1'b0;
+      high_use <= 1'b0;
+      step_low <= 4'd0;
+      step_high <= 4'd0;
+      step_narrow <= 4'd0;
+      for (i = 0; i < 4; i = i + 1) step_shift[i] <= 5'd0;
       source_head <= 4'd0;
       source_tail <= 4'd0;
       source_count <= 4'd0;
@@ -639,6 +692,17 @@ module bv_perm_slide (
         comb_group <= comb_group + 5'd1;
       end
       comb_count <= comb_count + {2'd0, load} - {2'd0, comb_next};
+      if (comb_next | (~comb_active & load)) begin
+        {high_use, low_use} <= start_use;
+        step_low <= {4{start_use[0]}};
+        step_high <= {4{start_use[1]}};
+        for (i = 0; i < 4; i = i + 1) step_shift[i] <= start_shift;
+        step_narrow <= {4{start_narrow}};
+      end else if (comb_fire) begin
+        {high_use, low_use} <= follow_use;
+        step_low <= {4{follow_use[0]}};
+        step_high <= {4{follow_use[1]}};
+      end
       c_valid <= comb_fire | drain_end;
 
       // events
@@ -675,6 +739,8 @@ module bv_perm_slide (
       ctx_has_mask[ctx_tail] <= d_has_mask;
       ctx_insert[ctx_tail] <= d_one;
       ctx_source_none[ctx_tail] <= d_source_none;
+      ctx_start_low[ctx_tail] <= d_start_low;
+      ctx_start_high[ctx_tail] <= d_start_high;
       ctx_last_group[ctx_tail] <= d_last_group;
       ctx_low_bytes[ctx_tail] <= d_low_bytes;
       ctx_high_bytes[ctx_tail] <= d_high_bytes;

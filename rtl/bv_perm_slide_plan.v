@@ -16,6 +16,8 @@ module bv_perm_slide_plan (
     output wire m_source_none,
     output wire [4:0] m_source_first,
     output wire [4:0] m_source_last,
+    output wire m_start_low,  // destination group 0 takes source group base
+    output wire m_start_high,  // and source group base + 1
     output wire [31:0] m_need_old,
     output wire [7:0] m_old_registers,
     output wire m_has_mask,
@@ -90,6 +92,12 @@ module bv_perm_slide_plan (
   assign m_source_first = source_first_wide[6] ? 5'd0 : source_first_wide[4:0];
   assign m_source_last = ($signed(source_last_wide) > $signed({2'd0, source_top})) ?
                          source_top : source_last_wide[4:0];
+
+  // Group 0 needs no index sum, because the first source group is base + first body group.
+  assign m_start_low = ~m_source_none & (m_first_body == 5'd0) & ~m_base[5] &
+                       (m_base[4:0] <= source_top);
+  assign m_start_high = ~m_source_none & (|m_shift) & (m_first_body[4:1] == 4'd0) &
+                        ((&m_base) | (~m_base[5] & (m_base[4:0] < source_top)));
 
   // OLD GROUPS
   // A group needs the old destination unless every byte of it is written from the body. A
