@@ -94,9 +94,12 @@ module bv_perm_slide_plan (
                          source_top : source_last_wide[4:0];
 
   // Group 0 needs no index sum, because the first source group is base + first body group.
-  assign m_start_low = ~m_source_none & (m_first_body == 5'd0) & ~m_base[5] &
+  // Both terms imply that the source range is not empty, so only the body and the far slide
+  // down are checked.
+  wire start_some = m_body & ~(far & ~up);
+  assign m_start_low = start_some & (m_first_body == 5'd0) & ~m_base[5] &
                        (m_base[4:0] <= source_top);
-  assign m_start_high = ~m_source_none & (|m_shift) & (m_first_body[4:1] == 4'd0) &
+  assign m_start_high = start_some & (|m_shift) & (m_first_body[4:1] == 4'd0) &
                         ((&m_base) | (~m_base[5] & (m_base[4:0] < source_top)));
 
   // OLD GROUPS
