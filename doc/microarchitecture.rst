@@ -1392,10 +1392,12 @@ Limits of this release:
   synthesized alone (``make synth_unit UNIT=bv_perm_slide``: 48,225 cells,
   221 ps of slack, ``bv_perm_shuffle``: 111,365 cells, 99 ps, ``bv_perm_mask``:
   36,717 cells, 690 ps, ``bv_perm_fred``: 116 ps), but the unit synthesized
-  alone (``make synth_unit UNIT=bv_perm``) is 356,769 cells and misses by
-  135 ps, with failing endpoints in the slide engine's shifter (120), the
-  integer reduction tree (17), the FP reduction adders (17) and the core
-  engine (4).
+  alone (``make synth_unit UNIT=bv_perm``) is 353,740 cells and misses by
+  152 ps, with failing endpoints in the integer reduction tree (27), the
+  shuffle engine (79, worst -35 ps) and the core engine (8). The endpoints
+  move between engines from run to run: the run before the slide engine's
+  shifter controls were registered failed in the slide engine (120), the
+  reduction tree (17), the FP reduction adders (17) and the core engine (4).
 
 Memory units
 ------------
