@@ -237,15 +237,18 @@ module bv_lane_seq (
   wire [NCLS*`BV_GOP_W-1:0] stage_gop;
   wire [NCLS-1:0] stage_valid;
   wire [NCLS-1:0] stage_killed;
-  wire [NCLS*3-1:0] stage_ahead;
   wire [NCLS*2-1:0] stage_age;
+  wire [NCLS*`BV_GOP_W-1:0] stage_next_gop;
+  wire [NCLS*3-1:0] stage_next_ahead;
+  wire [NCLS-1:0] stage_load;
   wire [NCLS-1:0] accept;
   wire [NCLS*3-1:0] ahead_grant;
+  reg [NCLS*3-1:0] ahead_pick;
   wire [NCLS-1:0] ahead_direct;
   wire [NCLS*3*2-1:0] ahead_bank;
   wire [NCLS*3*6-1:0] ahead_addr;
   wire [NCLS*3-1:0] ahead_want;
-  wire [3:0] stage_rd_next;
+  reg [3:0] stage_rd_next;
   wire [3:0] ahead_blocked = rd_busy_reg[4+:4] | central_rd_request | stage_rd_next;
 
   // BANKS A STAGED GROUP-OP MAY TAKE NEXT CYCLE
@@ -342,7 +345,6 @@ module bv_lane_seq (
       reg [`BV_GOP_W-1:0] main_gop_reg;
       reg main_valid_reg;
       reg main_killed_reg;
-      reg [2:0] main_ahead_reg;
       reg [1:0] main_age_reg;
       reg [3:0] main_rd_banks_reg;
       // only the integer class writes three cycles after placement
@@ -376,7 +378,6 @@ module bv_lane_seq (
         if (main_free) begin
           main_gop_reg    <= skid_valid_reg ? skid_gop_reg : in_gop;
           main_killed_reg <= skid_valid_reg ? skid_killed : in_killed;
-          main_ahead_reg  <= skid_valid_reg ? 3'd0 : ahead_grant[c*3+:3];
           main_age_reg    <= 2'd0;
           main_rd_banks_reg <= read_banks(skid_valid_reg ? skid_gop_reg : in_gop);
           main_wr_bank_reg <= write_bank(skid_valid_reg ? skid_gop_reg : in_gop);
@@ -395,17 +396,21 @@ module bv_lane_seq (
       assign stage_gop[c*`BV_GOP_W+:`BV_GOP_W] = main_gop_reg;
       assign stage_valid[c] = main_valid_reg & ~rst;
       assign stage_killed[c] = main_killed;
-      assign stage_ahead[c*3+:3] = main_ahead_reg;
       assign stage_age[c*2+:2] = main_age_reg;
+      // The pattern of the next group-op is worked out here and held with it.
+      assign stage_next_gop[c*`BV_GOP_W+:`BV_GOP_W] = skid_valid_reg ? skid_gop_reg : in_gop;
+      assign stage_next_ahead[c*3+:3] = skid_valid_reg ? 3'd0 : ahead_pick[c*3+:3];
+      assign stage_load[c] = main_free;
       assign stage_rd_banks[c*4+:4] = main_valid_reg ? main_rd_banks_reg : 4'd0;
       if (c == `BV_LCLS_INT) begin : g_int_write
         assign stage_wr_banks = main_valid_reg ? main_wr_bank_reg : 4'd0;
       end
       assign s_gop_ready[c] = ~skid_valid_reg & ~rst;
       // Reads ahead only pay off while the class's starts are close behind placement, because the
-      // collector holds an operand for three cycles at most.
-      assign ahead_direct[c] = take & main_free & ~skid_valid_reg & ~in_killed &
-                               (last_start_reg[c] <= 5'd3);
+      // collector holds an operand for three cycles at most. They are chosen before placement
+      // decides whether the stage frees, and granted only if it does.
+      assign ahead_direct[c] = take & ~skid_valid_reg & ~in_killed & (last_start_reg[c] <= 5'd3);
+      assign ahead_grant[c*3+:3] = ahead_pick[c*3+:3] & {3{main_free}};
 
       // READ AHEAD
       // Of two lane-local operands in one bank, the one not being chained is read in the next
@@ -448,7 +453,6 @@ module bv_lane_seq (
   endgenerate
 
   // A class takes its whole read-ahead set or none of it, in class order, one read per bank.
-  reg [NCLS*3-1:0] ahead_pick;
   reg [3:0] ahead_taken;
   reg [3:0] ahead_need;
   reg ahead_clash;
@@ -474,7 +478,6 @@ module bv_lane_seq (
     end
   end
 
-  assign ahead_grant = ahead_pick;
 
   // GROUP-OP PATTERNS
   localparam FORMS = 9;  // start forms per class, see bv_seq_place
@@ -493,7 +496,6 @@ module bv_lane_seq (
   wire [NCLS*8-1:0] pattern_wr_old_bank;
   wire [NCLS*4-1:0] pattern_wr_wake;
   wire [NCLS-1:0] pattern_unit_write;
-  wire [NCLS-1:0] pattern_post;
   wire [NCLS-1:0] pattern_divide;
   wire [NCLS*5-1:0] pattern_start;
   wire [NCLS*5-1:0] pattern_rd_last;
@@ -504,20 +506,28 @@ module bv_lane_seq (
   wire [NCLS*9*15-1:0] pattern_operands;
   wire [NCLS*9-1:0] pattern_forms_ok;
   wire [NCLS*8-1:0] pattern_rd_local;
-  wire [NCLS*4-1:0] pattern_base_delay;
   wire [NCLS*15-1:0] pattern_route_param;
   wire [NCLS*24-1:0] pattern_post_info;
+  wire [NCLS*H*4-1:0] pattern_rd_local_mask;
+  wire [NCLS*H*4-1:0] pattern_rd_other_mask;
+  wire [NCLS*H*4-1:0] pattern_wr_unit_mask;
+  wire [NCLS*H*4-1:0] pattern_wr_rest_mask;
+  wire [NCLS*H-1:0] pattern_xw_mask;
+  wire [NCLS*H-1:0] pattern_fu_mask;
+  wire [NCLS*3*H-1:0] pattern_route_mask;
+  wire [NCLS*4-1:0] pattern_rd_next;
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_pattern
       bv_seq_pattern #(
           .CLS(c)
       ) u_pattern (
-          .s_gop        (stage_gop[c*`BV_GOP_W+:`BV_GOP_W]),
-          .s_ahead      (stage_ahead[c*3+:3]),
-          .s_ahead_age  (stage_age[c*2+:2]),
+          .clk          (clk),
+          .s_load       (stage_load[c]),
+          .s_gop        (stage_next_gop[c*`BV_GOP_W+:`BV_GOP_W]),
+          .s_ahead      (stage_next_ahead[c*3+:3]),
+          .s_age        (stage_age[c*2+:2]),
           .s_last_start (last_start_reg[c]),
-          .m_base_delay (pattern_base_delay[c*4+:4]),
           .m_rd_en      (pattern_rd_en[c*8+:8]),
           .m_rd_off     (pattern_rd_off[c*40+:40]),
           .m_rd_bank    (pattern_rd_bank[c*16+:16]),
@@ -533,7 +543,6 @@ module bv_lane_seq (
           .m_wr_old_bank(pattern_wr_old_bank[c*8+:8]),
           .m_wr_wake    (pattern_wr_wake[c*4+:4]),
           .m_unit_write (pattern_unit_write[c]),
-          .m_post       (pattern_post[c]),
           .m_divide     (pattern_divide[c]),
           .m_start      (pattern_start[c*5+:5]),
           .m_rd_last    (pattern_rd_last[c*5+:5]),
@@ -544,10 +553,27 @@ module bv_lane_seq (
           .m_forms_ok   (pattern_forms_ok[c*9+:9]),
           .m_rd_local   (pattern_rd_local[c*8+:8]),
           .m_route_param(pattern_route_param[c*15+:15]),
-          .m_post_info  (pattern_post_info[c*24+:24])
+          .m_post_info  (pattern_post_info[c*24+:24]),
+          .m_rd_local_mask(pattern_rd_local_mask[c*H*4+:H*4]),
+          .m_rd_other_mask(pattern_rd_other_mask[c*H*4+:H*4]),
+          .m_wr_unit_mask(pattern_wr_unit_mask[c*H*4+:H*4]),
+          .m_wr_rest_mask(pattern_wr_rest_mask[c*H*4+:H*4]),
+          .m_xw_mask    (pattern_xw_mask[c*H+:H]),
+          .m_fu_mask    (pattern_fu_mask[c*H+:H]),
+          .m_route_mask (pattern_route_mask[c*3*H+:3*H]),
+          .m_rd_next    (pattern_rd_next[c*4+:4])
       );
     end
   endgenerate
+
+  integer rn;
+
+  always @(*) begin
+    stage_rd_next = 4'd0;
+    for (rn = 0; rn < NCLS; rn = rn + 1) begin
+      if (stage_valid[rn]) stage_rd_next = stage_rd_next | pattern_rd_next[rn*4+:4];
+    end
+  end
 
   // PLACEMENT
   reg [4:0] rd_last_reg[0:NCLS-1];
@@ -594,6 +620,13 @@ module bv_lane_seq (
       .s_route_en    (pattern_route_en),
       .s_route_off   (pattern_route_off),
       .s_route_bank  (pattern_route_bank),
+      .s_rd_local_mask(pattern_rd_local_mask),
+      .s_rd_other_mask(pattern_rd_other_mask),
+      .s_wr_unit_mask(pattern_wr_unit_mask),
+      .s_wr_rest_mask(pattern_wr_rest_mask),
+      .s_xw_mask     (pattern_xw_mask),
+      .s_fu_mask     (pattern_fu_mask),
+      .s_route_mask  (pattern_route_mask),
       .s_wr_en       (pattern_wr_en),
       .s_wr_off      (pattern_wr_off),
       .s_wr_bank     (pattern_wr_bank),
@@ -602,11 +635,9 @@ module bv_lane_seq (
       .s_wr_old_bank (pattern_wr_old_bank),
       .s_wr_wake     (pattern_wr_wake),
       .s_unit_write  (pattern_unit_write),
-      .s_post        (pattern_post),
       .s_divide      (pattern_divide),
       .s_start       (pattern_start),
       .s_last        (pattern_last),
-      .s_base_delay  (pattern_base_delay),
       .s_forms_ok    (pattern_forms_ok),
       .s_rd_blocked  (rd_blocked),
       .s_wr_blocked  (wr_blocked),
@@ -620,7 +651,6 @@ module bv_lane_seq (
       .m_delay       (delay),
       .m_late        (late),
       .m_start       (start),
-      .m_rd_next     (stage_rd_next),
       .m_rd_en       (take_rd_en),
       .m_rd_addr     (take_rd_addr),
       .m_wr_en       (take_wr_en),
@@ -775,7 +805,16 @@ module bv_lane_seq (
   // Slots taken this cycle by each kind of source, kept apart by construction. Only the bound
   // checker reads them.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] ahead_next_banks = ahead_taken & ~ahead_blocked;
+  reg [3:0] ahead_next_banks;
+  integer an;
+
+  always @(*) begin
+    ahead_next_banks = 4'd0;
+    for (an = 0; an < NCLS * 3; an = an + 1) begin
+      if (ahead_grant[an]) ahead_next_banks = ahead_next_banks | (4'd1 << ahead_bank[an*2+:2]);
+    end
+  end
+
   wire [3:0] central_next_banks = rd_busy3 & ~rd_busy1 |
                                   ((pm_rd_go & ~s_pm_rd_zero) ? pm_rd_banks : 4'd0);
   wire [3:0] placed_next_banks = take_rd_en[4+:4] | take_rd_en[H*4+4+:4] | take_rd_en[2*H*4+4+:4];

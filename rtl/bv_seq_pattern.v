@@ -2,29 +2,31 @@
 `include "bv_defs.vh"
 
 module bv_seq_pattern #(
-    parameter CLS = 0
+    parameter CLS = 0,
+    parameter H = `BV_SEQ_HORIZON
 ) (
+    input wire clk,
+    input wire s_load,  // the stage takes the group-op below
     input wire [`BV_GOP_W-1:0] s_gop,
-    input wire [2:0] s_ahead,  // operands already read into the collector
-    input wire [1:0] s_ahead_age,  // cycles the group-op has waited since that read
+    input wire [2:0] s_ahead,  // operands read ahead at the handshake, late in the cycle
+    input wire [1:0] s_age,  // cycles the staged group-op has waited
     input wire [4:0] s_last_start,  // latest start of the class, from now
-    output wire [3:0] m_base_delay,  // cycles the start waits for the class's last start
     output reg [7:0] m_rd_en,
     output reg [8*5-1:0] m_rd_off,
-    output reg [8*2-1:0] m_rd_bank,
-    output reg [8*6-1:0] m_rd_addr,
+    output wire [8*2-1:0] m_rd_bank,
+    output wire [8*6-1:0] m_rd_addr,
+    output reg [7:0] m_rd_local,  // reads that move with the read shift of a form
     output wire [2:0] m_route_en,
     output wire [3*5-1:0] m_route_off,
     output wire [3*2-1:0] m_route_bank,
-    output reg [3:0] m_wr_en,
+    output wire [3:0] m_wr_en,
     output reg [4*5-1:0] m_wr_off,
-    output reg [4*2-1:0] m_wr_bank,
-    output reg [4*4-1:0] m_wr_src,
-    output reg [3:0] m_wr_old_en,
-    output reg [4*2-1:0] m_wr_old_bank,
-    output reg [3:0] m_wr_wake,
+    output wire [4*2-1:0] m_wr_bank,
+    output wire [4*4-1:0] m_wr_src,
+    output wire [3:0] m_wr_old_en,
+    output wire [4*2-1:0] m_wr_old_bank,
+    output wire [3:0] m_wr_wake,
     output wire m_unit_write,  // write 0 takes the result at the unit latency
-    output wire m_post,  // writes go through the lane-cross stage
     output wire m_divide,
     output wire [4:0] m_start,
     output wire [4:0] m_rd_last,
@@ -33,9 +35,16 @@ module bv_seq_pattern #(
     output wire [`BV_LFU_MASKED:0] m_fu_field,  // start payload below the operand selects
     output reg [9*15-1:0] m_operands,  // operand selects of each start form
     output reg [8:0] m_forms_ok,
-    output wire [7:0] m_rd_local,  // reads that move with the read shift of a form
     output wire [14:0] m_route_param,
-    output wire [23:0] m_post_info
+    output wire [23:0] m_post_info,
+    output wire [H*4-1:0] m_rd_local_mask,
+    output wire [H*4-1:0] m_rd_other_mask,
+    output wire [H*4-1:0] m_wr_unit_mask,  // the write that may go one or two cycles late
+    output wire [H*4-1:0] m_wr_rest_mask,
+    output wire [H-1:0] m_xw_mask,
+    output wire [H-1:0] m_fu_mask,
+    output wire [3*H-1:0] m_route_mask,
+    output wire [3:0] m_rd_next  // banks the group-op may read next cycle in any form
 );
 
   // Offsets are small sums that always stay inside the horizon.
@@ -47,6 +56,50 @@ module bv_seq_pattern #(
   localparam LAT = (CLS == `BV_LCLS_INT) ? `BV_LAT_ALU : (CLS == `BV_LCLS_MUL) ? `BV_LAT_MUL : `BV_LAT_FMA;
   localparam [3:0] SRC_FU = `BV_WSRC_FU + CLS;
   localparam [3:0] SRC_XWR = `BV_WSRC_XWR + CLS;
+
+  // PATTERN OF THE NEXT GROUP-OP
+  reg [7:0] next_rd_en;
+  reg [8*5-1:0] next_rd_off;
+  reg [8*2-1:0] next_rd_bank;
+  reg [8*6-1:0] next_rd_addr;
+  wire [7:0] next_rd_local;
+  wire [2:0] next_route_en;
+  wire [3*5-1:0] next_route_off;
+  wire [3*2-1:0] next_route_bank;
+  reg [3:0] next_wr_en;
+  reg [4*5-1:0] next_wr_off;
+  reg [4*2-1:0] next_wr_bank;
+  reg [4*4-1:0] next_wr_src;
+  reg [3:0] next_wr_old_en;
+  reg [4*2-1:0] next_wr_old_bank;
+  reg [3:0] next_wr_wake;
+  wire next_unit_write;
+  wire next_post;
+  wire next_divide;
+  wire [4:0] next_start;
+  wire [4:0] next_rd_last;
+  wire [4:0] next_wr_last;
+  wire next_last;
+  wire [`BV_LFU_MASKED:0] next_fu_field;
+  reg [9*15-1:0] next_operands;
+  reg [8:0] next_forms_ok;
+  wire [14:0] next_route_param;
+  wire [23:0] next_post_info;
+  reg [H*4-1:0] next_rd_local_mask;
+  reg [H*4-1:0] next_rd_other_mask;
+  reg [H*4-1:0] next_wr_unit_mask;
+  reg [H*4-1:0] next_wr_rest_mask;
+  reg [H-1:0] next_xw_mask;
+  reg [H-1:0] next_fu_mask;
+  reg [3*H-1:0] next_route_mask;
+  wire [2:0] next_local_all;
+  wire [5:0] next_local_bank;
+  reg next_ahead_use;
+  reg [1:0] next_ahead_shift;
+  reg [1:0] next_ahead_spread;
+  reg [2:0] next_ahead_en;
+  reg [5:0] next_ahead_early;
+  reg [15:0] next_ahead_mask;
 
   // GROUP-OP FIELDS
   wire [31:0] insn = s_gop[`BV_GOP_INSN];
@@ -199,45 +252,16 @@ module bv_seq_pattern #(
   );
   wire [1:0] cross_spread = spread(cross_en[0], cross_early_v1, cross_en[1], cross_early_v2);
 
-  // Operands read ahead stay out of the pattern while the collector still holds them.
+  // The pattern here reads every operand after placement. The variant for reads ahead is below.
   wire [2:0] local_en_all = operand_en[2:0] & ~operand_cross[2:0];
-  wire [2:0] local_en_pre = local_en_all & ~s_ahead;
-
-  wire [1:0] early_v2_pre = free_early(
-      local_en_pre[0], operand_bank[1:0], 1'b0, 2'd0, operand_bank[3:2]
-  );
-  wire [1:0] key_v2_pre = operand_bank[3:2] + early_v2_pre;
-  wire [1:0] early_old_pre = free_early(
-      local_en_pre[0], operand_bank[1:0], local_en_pre[1], key_v2_pre, operand_bank[5:4]
-  );
-  wire [1:0] spread_pre = spread(local_en_pre[1], early_v2_pre, local_en_pre[2], early_old_pre);
-
-  // A held operand waits start - 1 - read cycles, which the three hold stages must cover.
-  // Results through the lane-cross stage keep the order of their starts, so such a start waits
-  // for the latest start of its class.
-  function [3:0] wait_for;
-    input [4:0] start_at;
-    input [4:0] last_start;
-    begin
-      wait_for = (is_post && start_at <= last_start) ? last_start[3:0] + 4'd1 - start_at[3:0] :
-                                                       4'd0;
-    end
-  endfunction
-
-  wire [3:0] base_pre = wait_for(5'd2 + spread_pre, s_last_start);
-  wire [4:0] ahead_hold = {3'd0, spread_pre} + 5'd1 + {3'd0, s_ahead_age} + {1'b0, base_pre};
-  wire use_ahead = ~any_cross & (|(s_ahead & local_en_all)) & (ahead_hold <= 5'd3);
-  wire [2:0] ahead_used = s_ahead & local_en_all & {3{use_ahead}};
-  wire [2:0] local_en = local_en_all & ~ahead_used;
-  wire [3:0] local_skip = {1'b0, ahead_used};
 
   wire [1:0] early_v1 = 2'd0;
-  wire [1:0] early_v2 = free_early(local_en[0], operand_bank[1:0], 1'b0, 2'd0, operand_bank[3:2]);
+  wire [1:0] early_v2 = free_early(local_en_all[0], operand_bank[1:0], 1'b0, 2'd0, operand_bank[3:2]);
   wire [1:0] key_v2 = operand_bank[3:2] + early_v2;
   wire [1:0] early_old = free_early(
-      local_en[0], operand_bank[1:0], local_en[1], key_v2, operand_bank[5:4]
+      local_en_all[0], operand_bank[1:0], local_en_all[1], key_v2, operand_bank[5:4]
   );
-  wire [1:0] local_spread = spread(local_en[1], early_v2, local_en[2], early_old);
+  wire [1:0] local_spread = spread(local_en_all[1], early_v2, local_en_all[2], early_old);
 
   wire [4:0] start = any_cross ? (5'd2 + XA + cross_spread) : (5'd2 + local_spread);
 
@@ -300,59 +324,59 @@ module bv_seq_pattern #(
 
   always @(*) begin
     step_off      = 5'd0;
-    m_rd_en       = 8'd0;
-    m_rd_off      = 40'd0;
-    m_rd_bank     = 16'd0;
-    m_rd_addr     = 48'd0;
-    m_wr_en       = 4'd0;
-    m_wr_off      = 20'd0;
-    m_wr_bank     = 8'd0;
-    m_wr_src      = 16'd0;
-    m_wr_old_en   = 4'd0;
-    m_wr_old_bank = 8'd0;
-    m_wr_wake     = 4'd0;
+    next_rd_en       = 8'd0;
+    next_rd_off      = 40'd0;
+    next_rd_bank     = 16'd0;
+    next_rd_addr     = 48'd0;
+    next_wr_en       = 4'd0;
+    next_wr_off      = 20'd0;
+    next_wr_bank     = 8'd0;
+    next_wr_src      = 16'd0;
+    next_wr_old_en   = 4'd0;
+    next_wr_old_bank = 8'd0;
+    next_wr_wake     = 4'd0;
     for (r = 0; r < 4; r = r + 1) begin
-      m_rd_en[r] = operand_en[r] & ~local_skip[r];
-      m_rd_off[r*5+:5] = start - 5'd1 - (operand_cross[r] ? XA : 0) - operand_early[r];
-      m_rd_bank[r*2+:2] = operand_bank[r*2+:2];
-      m_rd_addr[r*6+:6] = operand_addr[r*6+:6];
+      next_rd_en[r] = operand_en[r];
+      next_rd_off[r*5+:5] = start - 5'd1 - (operand_cross[r] ? XA : 0) - operand_early[r];
+      next_rd_bank[r*2+:2] = operand_bank[r*2+:2];
+      next_rd_addr[r*6+:6] = operand_addr[r*6+:6];
     end
     for (r = 0; r < 4; r = r + 1) begin
       step_off = r[4:0];
-      m_wr_en[r] = write_en[r];
-      m_wr_off[r*5+:5] = write_first + step_off;
-      m_wr_bank[r*2+:2] = pd + write_group[r*2+:2];
-      m_wr_src[r*4+:4] = write_copy[r] ? `BV_WSRC_COPY : is_post ? SRC_XWR : SRC_FU;
-      m_wr_wake[r] = write_wake[r];
+      next_wr_en[r] = write_en[r];
+      next_wr_off[r*5+:5] = write_first + step_off;
+      next_wr_bank[r*2+:2] = pd + write_group[r*2+:2];
+      next_wr_src[r*4+:4] = write_copy[r] ? `BV_WSRC_COPY : is_post ? SRC_XWR : SRC_FU;
+      next_wr_wake[r] = write_wake[r];
       if (is_post && !zold) begin
-        m_wr_old_en[r] = write_en[r];
-        m_wr_old_bank[r*2+:2] = pold[1:0] + write_group[r*2+:2];
-        m_rd_en[4+r] = write_en[r];
-        m_rd_off[(4+r)*5+:5] = write_first + step_off - 5'd1;
-        m_rd_bank[(4+r)*2+:2] = pold[1:0] + write_group[r*2+:2];
-        m_rd_addr[(4+r)*6+:6] = pold;
+        next_wr_old_en[r] = write_en[r];
+        next_wr_old_bank[r*2+:2] = pold[1:0] + write_group[r*2+:2];
+        next_rd_en[4+r] = write_en[r];
+        next_rd_off[(4+r)*5+:5] = write_first + step_off - 5'd1;
+        next_rd_bank[(4+r)*2+:2] = pold[1:0] + write_group[r*2+:2];
+        next_rd_addr[(4+r)*6+:6] = pold;
       end
     end
   end
 
-  assign m_rd_local   = {5'd0, local_en};
+  assign next_rd_local   = {5'd0, local_en_all};
 
   // Routed operands reach the lanes ALIGN cycles after their bank read.
-  assign m_route_en   = {cross_en[1], cross_en[0], cross_en[3]};
-  assign m_route_off  = {m_rd_off[5+:5] + ALIGN, m_rd_off[0+:5] + ALIGN, m_rd_off[15+:5] + ALIGN};
-  assign m_route_bank = {operand_bank[3:2], operand_bank[1:0], operand_bank[7:6]};
+  assign next_route_en   = {cross_en[1], cross_en[0], cross_en[3]};
+  assign next_route_off  = {next_rd_off[5+:5] + ALIGN, next_rd_off[0+:5] + ALIGN, next_rd_off[15+:5] + ALIGN};
+  assign next_route_bank = {operand_bank[3:2], operand_bank[1:0], operand_bank[7:6]};
 
   // COMPLETION OFFSETS
   wire [2:0] write_count = write_en[0] + write_en[1] + write_en[2] + write_en[3];
   wire [4:0] post_last = write_first + {2'd0, write_count} - 5'd1;
 
-  assign m_unit_write = write_en[0] & ~is_post;
-  assign m_post = is_post;
-  assign m_divide = divide;
-  assign m_start = start;
-  assign m_last = last;
-  assign m_rd_last = (is_post && !zold && write_count != 3'd0) ? post_last - 5'd1 : start - 5'd1;
-  assign m_wr_last = (write_count != 3'd0) ? post_last : start;
+  assign next_unit_write = write_en[0] & ~is_post;
+  assign next_post = is_post;
+  assign next_divide = divide;
+  assign next_start = start;
+  assign next_last = last;
+  assign next_rd_last = (is_post && !zold && write_count != 3'd0) ? post_last - 5'd1 : start - 5'd1;
+  assign next_wr_last = (write_count != 3'd0) ? post_last : start;
 
   // START PAYLOAD
   function [4:0] operand_field;
@@ -369,12 +393,8 @@ module bv_seq_pattern #(
   endfunction
 
   // FORMS
-  // Form d*3+r starts d cycles after the base start and reads the lane-local operands r cycles
-  // earlier than the pattern, which moves their bank phases (d and r up to two). A held operand
-  // was read in the cycle after it was taken, start - 1 + age cycles ahead.
-  wire [3:0] base_delay = wait_for(start, s_last_start);
-  assign m_base_delay = base_delay;
-  wire [2:0] held_early = start[2:0] - 3'd1 + {1'b0, s_ahead_age} + base_delay[2:0];
+  // Form d*3+r starts d cycles after the pattern and reads the lane-local operands r cycles
+  // earlier than the pattern, which moves their bank phases (d and r up to two).
   reg [3*3-1:0] form_early;
   reg [1:0] form_d;
   reg [1:0] form_r;
@@ -382,25 +402,21 @@ module bv_seq_pattern #(
   integer k;
 
   always @(*) begin
-    m_forms_ok = 9'd0;
-    m_operands = 135'd0;
+    next_forms_ok = 9'd0;
+    next_operands = 135'd0;
     form_early = 9'd0;
     form_d = 2'd0;
     form_r = 2'd0;
     for (form = 0; form < 9; form = form + 1) begin
       form_d = (form >= 6) ? 2'd2 : (form >= 3) ? 2'd1 : 2'd0;
       form_r = (form % 3 == 2) ? 2'd2 : (form % 3 == 1) ? 2'd1 : 2'd0;
-      for (k = 0; k < 3; k = k + 1) begin
-        if (ahead_used[k]) form_early[k*3+:3] = held_early + form_d;
-        else form_early[k*3+:3] = {1'b0, operand_early[k]} + form_r;
-      end
-      m_forms_ok[form] = ~(use_ahead & (ahead_hold + {3'd0, form_d} > 5'd3)) &
-                         ~((|local_en) & (form_r != 2'd0) &
+      for (k = 0; k < 3; k = k + 1) form_early[k*3+:3] = {1'b0, operand_early[k]} + form_r;
+      next_forms_ok[form] = ~((|local_en_all) & (form_r != 2'd0) &
                            (({1'b0, local_spread} + {1'b0, form_r} > 3'd3) |
-                            ({1'b0, start} + {1'b0, base_delay} + {3'd0, form_d} <
+                            ({1'b0, start} + {3'd0, form_d} <
                              6'd2 + {4'd0, local_spread} + {4'd0, form_r}))) &
-                         ({1'b0, start} + {1'b0, base_delay} + {3'd0, form_d} <= 6'd9);
-      m_operands[form*15+:15] = {
+                         ({1'b0, start} + {3'd0, form_d} <= 6'd9);
+      next_operands[form*15+:15] = {
         operand_field(local_en_all[2], 1'b0, operand_bank[5:4], form_early[8:6]),
         operand_field(operand_en[1] | cross2, cross2, operand_bank[3:2], form_early[5:3]),
         operand_field(operand_en[0] | cross1, cross1, operand_bank[1:0], form_early[2:0])
@@ -408,13 +424,308 @@ module bv_seq_pattern #(
     end
   end
 
+  // READ AHEAD VARIANT
+  // Every set of reads ahead is worked out in parallel from the fields alone, so the set granted
+  // late in the handshake cycle only selects one. Reads ahead leave the other operands, the
+  // start, and every later slot earlier by the shift.
+  reg [7:0] variant_use;
+  reg [15:0] variant_shift;
+  reg [15:0] variant_spread;
+  reg [23:0] variant_en;
+  reg [47:0] variant_early;
+  reg [127:0] variant_mask;
+  reg [2:0] variant_held;
+  reg [2:0] rest;
+  reg [1:0] rest_v2;
+  reg [1:0] rest_old;
+  reg [1:0] rest_spread;
+  reg [1:0] rest_key;
+  reg [4:0] rest_offset;
+  integer v;
+
+  always @(*) begin
+    variant_use = 8'd0;
+    variant_shift = 16'd0;
+    variant_spread = 16'd0;
+    variant_en = 24'd0;
+    variant_early = 48'd0;
+    variant_mask = 128'd0;
+    for (v = 0; v < 8; v = v + 1) begin
+      variant_held = v[2:0] & local_en_all;
+      rest = local_en_all & ~variant_held;
+      rest_v2 = free_early(rest[0], operand_bank[1:0], 1'b0, 2'd0, operand_bank[3:2]);
+      rest_key = operand_bank[3:2] + rest_v2;
+      rest_old = free_early(rest[0], operand_bank[1:0], rest[1], rest_key, operand_bank[5:4]);
+      rest_spread = spread(rest[1], rest_v2, rest[2], rest_old);
+      variant_use[v] = ~any_cross & (|variant_held);
+      variant_shift[v*2+:2] = local_spread - rest_spread;
+      variant_spread[v*2+:2] = rest_spread;
+      variant_en[v*3+:3] = rest;
+      variant_early[v*6+:6] = {rest_old, rest_v2, 2'd0};
+      for (k = 0; k < 3; k = k + 1) begin
+        rest_offset = {3'd0, rest_spread} + 5'd1 - {3'd0, variant_early[v*6+k*2+:2]};
+        if (rest[k]) variant_mask[v*16+rest_offset*4+operand_bank[k*2+:2]] = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    next_ahead_use = 1'b0;
+    next_ahead_shift = 2'd0;
+    next_ahead_spread = 2'd0;
+    next_ahead_en = 3'd0;
+    next_ahead_early = 6'd0;
+    next_ahead_mask = 16'd0;
+    for (v = 0; v < 8; v = v + 1) begin
+      if (s_ahead == v[2:0]) begin
+        next_ahead_use = variant_use[v];
+        next_ahead_shift = variant_shift[v*2+:2];
+        next_ahead_spread = variant_spread[v*2+:2];
+        next_ahead_en = variant_en[v*3+:3];
+        next_ahead_early = variant_early[v*6+:6];
+        next_ahead_mask = variant_mask[v*16+:16];
+      end
+    end
+  end
+
+  assign next_local_all  = local_en_all;
+  assign next_local_bank = operand_bank[5:0];
+
+  // SLOT MASKS
+  // The pattern's slots one bit each, read and write entries as offset * 4 + bank.
+  integer mr;
+  integer me;
+
+  always @(*) begin
+    next_rd_local_mask = {H * 4{1'b0}};
+    next_rd_other_mask = {H * 4{1'b0}};
+    next_wr_unit_mask = {H * 4{1'b0}};
+    next_wr_rest_mask = {H * 4{1'b0}};
+    next_xw_mask = {H{1'b0}};
+    next_fu_mask = {H{1'b0}};
+    next_route_mask = {3 * H{1'b0}};
+    me = 0;
+    for (mr = 0; mr < 8; mr = mr + 1) begin
+      me = next_rd_off[mr*5+:5] * 4 + next_rd_bank[mr*2+:2];
+      if (next_rd_en[mr] && me < H * 4) begin
+        if (next_rd_local[mr]) next_rd_local_mask[me] = 1'b1;
+        else next_rd_other_mask[me] = 1'b1;
+      end
+    end
+    for (mr = 0; mr < 4; mr = mr + 1) begin
+      me = next_wr_off[mr*5+:5] * 4 + next_wr_bank[mr*2+:2];
+      if (next_wr_en[mr] && me < H * 4) begin
+        if (mr == 0 && next_unit_write) next_wr_unit_mask[me] = 1'b1;
+        else next_wr_rest_mask[me] = 1'b1;
+      end
+      if (next_wr_en[mr] && is_post && next_wr_off[mr*5+:5] < H) next_xw_mask[next_wr_off[mr*5+:5]] = 1'b1;
+    end
+    if (start < H) next_fu_mask[start] = 1'b1;
+    for (mr = 0; mr < 3; mr = mr + 1) begin
+      if (next_route_en[mr] && next_route_off[mr*5+:5] < H)
+        next_route_mask[mr*H+next_route_off[mr*5+:5]] = 1'b1;
+    end
+  end
+
   wire masked = rdm & ~mask_is_data;
   wire [2:0] rounding = (CLS == `BV_LCLS_FP) ? s_gop[`BV_GOP_FRM] : {1'b0, s_gop[`BV_GOP_VXRM]};
 
-  assign m_fu_field = {masked, body, ewl, base, s_gop[`BV_GOP_SCALAR], rounding, sew, insn, 1'b1};
+  assign next_fu_field = {masked, body, ewl, base, s_gop[`BV_GOP_SCALAR], rounding, sew, insn, 1'b1};
 
-  assign m_route_param = {ewl, base[7:0], fl, q};
-  assign m_post_info = {is_maskgen, is_narrow, sew, step, first, last, mask_emit, base};
+  assign next_route_param = {ewl, base[7:0], fl, q};
+  assign next_post_info = {is_maskgen, is_narrow, sew, step, first, last, mask_emit, base};
+
+  // PATTERN REGISTERS
+  reg [7:0] rd_en_reg;
+  reg [8*5-1:0] rd_off_reg;
+  reg [8*2-1:0] rd_bank_reg;
+  reg [8*6-1:0] rd_addr_reg;
+  reg [7:0] rd_local_reg;
+  reg [2:0] route_en_reg;
+  reg [3*5-1:0] route_off_reg;
+  reg [3*2-1:0] route_bank_reg;
+  reg [3:0] wr_en_reg;
+  reg [4*5-1:0] wr_off_reg;
+  reg [4*2-1:0] wr_bank_reg;
+  reg [4*4-1:0] wr_src_reg;
+  reg [3:0] wr_old_en_reg;
+  reg [4*2-1:0] wr_old_bank_reg;
+  reg [3:0] wr_wake_reg;
+  reg unit_write_reg;
+  reg post_reg;
+  reg divide_reg;
+  reg [4:0] start_reg;
+  reg [4:0] rd_last_reg;
+  reg [4:0] wr_last_reg;
+  reg last_reg;
+  reg [`BV_LFU_MASKED:0] fu_field_reg;
+  reg [9*15-1:0] operands_reg;
+  reg [8:0] forms_ok_reg;
+  reg [14:0] route_param_reg;
+  reg [23:0] post_info_reg;
+  reg [H*4-1:0] rd_local_mask_reg;
+  reg [H*4-1:0] rd_other_mask_reg;
+  reg [H*4-1:0] wr_unit_mask_reg;
+  reg [H*4-1:0] wr_rest_mask_reg;
+  reg [H-1:0] xw_mask_reg;
+  reg [H-1:0] fu_mask_reg;
+  reg [3*H-1:0] route_mask_reg;
+  reg [2:0] local_all_reg;
+  reg [5:0] local_bank_reg;
+  reg ahead_use_reg;
+  reg [1:0] ahead_shift_reg;
+  reg [1:0] ahead_spread_reg;
+  reg [2:0] ahead_en_reg;
+  reg [5:0] ahead_early_reg;
+  reg [15:0] ahead_mask_reg;
+
+  always @(posedge clk) begin
+    if (s_load) begin
+      rd_en_reg         <= next_rd_en;
+      rd_off_reg        <= next_rd_off;
+      rd_bank_reg       <= next_rd_bank;
+      rd_addr_reg       <= next_rd_addr;
+      rd_local_reg      <= next_rd_local;
+      route_en_reg      <= next_route_en;
+      route_off_reg     <= next_route_off;
+      route_bank_reg    <= next_route_bank;
+      wr_en_reg         <= next_wr_en;
+      wr_off_reg        <= next_wr_off;
+      wr_bank_reg       <= next_wr_bank;
+      wr_src_reg        <= next_wr_src;
+      wr_old_en_reg     <= next_wr_old_en;
+      wr_old_bank_reg   <= next_wr_old_bank;
+      wr_wake_reg       <= next_wr_wake;
+      unit_write_reg    <= next_unit_write;
+      post_reg          <= next_post;
+      divide_reg        <= next_divide;
+      start_reg         <= next_start;
+      rd_last_reg       <= next_rd_last;
+      wr_last_reg       <= next_wr_last;
+      last_reg          <= next_last;
+      fu_field_reg      <= next_fu_field;
+      operands_reg      <= next_operands;
+      forms_ok_reg      <= next_forms_ok;
+      route_param_reg   <= next_route_param;
+      post_info_reg     <= next_post_info;
+      rd_local_mask_reg <= next_rd_local_mask;
+      rd_other_mask_reg <= next_rd_other_mask;
+      wr_unit_mask_reg  <= next_wr_unit_mask;
+      wr_rest_mask_reg  <= next_wr_rest_mask;
+      xw_mask_reg       <= next_xw_mask;
+      fu_mask_reg       <= next_fu_mask;
+      route_mask_reg    <= next_route_mask;
+      local_all_reg     <= next_local_all;
+      local_bank_reg    <= next_local_bank;
+      ahead_use_reg     <= next_ahead_use;
+      ahead_shift_reg   <= next_ahead_shift;
+      ahead_spread_reg  <= next_ahead_spread;
+      ahead_en_reg      <= next_ahead_en;
+      ahead_early_reg   <= next_ahead_early;
+      ahead_mask_reg    <= next_ahead_mask;
+    end
+  end
+
+  // STAGED PATTERN
+  // The collector holds an operand read ahead for three cycles at most. Once a waiting group-op
+  // can no longer start in time, it reads every operand after placement again.
+  wire [2:0] ahead_hold = {1'b0, ahead_spread_reg} + 3'd1 + {1'b0, s_age};
+  wire use_ahead = ahead_use_reg & (ahead_hold <= 3'd3);
+  wire [1:0] shift = use_ahead ? ahead_shift_reg : 2'd0;
+  wire [2:0] held = local_all_reg & ~ahead_en_reg;
+  wire [4:0] staged_start = start_reg - {3'd0, shift};
+  integer sr;
+
+  always @(*) begin
+    m_rd_en = rd_en_reg;
+    m_rd_off = rd_off_reg;
+    m_rd_local = rd_local_reg;
+    for (sr = 0; sr < 8; sr = sr + 1) m_rd_off[sr*5+:5] = rd_off_reg[sr*5+:5] - {3'd0, shift};
+    if (use_ahead) begin
+      for (sr = 0; sr < 3; sr = sr + 1) begin
+        m_rd_en[sr] = ahead_en_reg[sr];
+        m_rd_local[sr] = ahead_en_reg[sr];
+        m_rd_off[sr*5+:5] = {3'd0, ahead_spread_reg} + 5'd1 - {3'd0, ahead_early_reg[sr*2+:2]};
+      end
+    end
+    for (sr = 0; sr < 4; sr = sr + 1) m_wr_off[sr*5+:5] = wr_off_reg[sr*5+:5] - {3'd0, shift};
+  end
+
+  assign m_rd_bank = rd_bank_reg;
+  assign m_rd_addr = rd_addr_reg;
+  assign m_route_en = route_en_reg;
+  assign m_route_off = route_off_reg;
+  assign m_route_bank = route_bank_reg;
+  assign m_wr_en = wr_en_reg;
+  assign m_wr_bank = wr_bank_reg;
+  assign m_wr_src = wr_src_reg;
+  assign m_wr_old_en = wr_old_en_reg;
+  assign m_wr_old_bank = wr_old_bank_reg;
+  assign m_wr_wake = wr_wake_reg;
+  assign m_unit_write = unit_write_reg;
+  assign m_divide = divide_reg;
+  assign m_start = staged_start;
+  assign m_rd_last = rd_last_reg - {3'd0, shift};
+  assign m_wr_last = wr_last_reg - {3'd0, shift};
+  assign m_last = last_reg;
+  assign m_fu_field = fu_field_reg;
+  assign m_route_param = route_param_reg;
+  assign m_post_info = post_info_reg;
+
+  assign m_rd_local_mask = use_ahead ? {{H * 4 - 16{1'b0}}, ahead_mask_reg} : rd_local_mask_reg;
+  assign m_rd_other_mask = rd_other_mask_reg >> (shift * 4);
+  assign m_wr_unit_mask = wr_unit_mask_reg >> (shift * 4);
+  assign m_wr_rest_mask = wr_rest_mask_reg >> (shift * 4);
+  assign m_xw_mask = xw_mask_reg >> shift;
+  assign m_fu_mask = fu_mask_reg >> shift;
+  assign m_route_mask = route_mask_reg;
+
+  // A local read at offset 3 or less can move to the next cycle in some form.
+  assign m_rd_next = m_rd_local_mask[7:4] | m_rd_local_mask[11:8] | m_rd_local_mask[15:12] |
+                     m_rd_other_mask[7:4];
+
+  // Forms of a group-op with reads ahead: a held operand was read in the cycle after the
+  // handshake, staged_start - 1 + age cycles ahead of its start. Results through the lane-cross
+  // stage keep the order of their starts, so such a start must come after the latest start of
+  // its class.
+  wire [2:0] held_early = staged_start[2:0] - 3'd1 + {1'b0, s_age};
+  reg [3*3-1:0] staged_early;
+  reg [1:0] staged_d;
+  reg [1:0] staged_r;
+  reg staged_ok;
+  integer sf;
+  integer sk;
+
+  always @(*) begin
+    m_forms_ok = 9'd0;
+    m_operands = operands_reg;
+    staged_early = 9'd0;
+    staged_d = 2'd0;
+    staged_r = 2'd0;
+    staged_ok = 1'b0;
+    for (sf = 0; sf < 9; sf = sf + 1) begin
+      staged_d = (sf >= 6) ? 2'd2 : (sf >= 3) ? 2'd1 : 2'd0;
+      staged_r = (sf % 3 == 2) ? 2'd2 : (sf % 3 == 1) ? 2'd1 : 2'd0;
+      for (sk = 0; sk < 3; sk = sk + 1) begin
+        if (held[sk]) staged_early[sk*3+:3] = held_early + {1'b0, staged_d};
+        else staged_early[sk*3+:3] = {1'b0, ahead_early_reg[sk*2+:2]} + {1'b0, staged_r};
+      end
+      if (use_ahead) begin
+        staged_ok = (ahead_hold + {1'b0, staged_d} <= 3'd3) &
+                    ~((|ahead_en_reg) & (staged_r != 2'd0) &
+                      (({1'b0, ahead_spread_reg} + {1'b0, staged_r} > 3'd3) |
+                       (staged_d < staged_r)));
+        m_operands[sf*15+:15] = {
+          operand_field(local_all_reg[2], 1'b0, local_bank_reg[5:4], staged_early[8:6]),
+          operand_field(local_all_reg[1], 1'b0, local_bank_reg[3:2], staged_early[5:3]),
+          operand_field(local_all_reg[0], 1'b0, local_bank_reg[1:0], staged_early[2:0])
+        };
+      end else begin
+        staged_ok = forms_ok_reg[sf];
+      end
+      m_forms_ok[sf] = staged_ok & ~(post_reg & (staged_start + {3'd0, staged_d} <= s_last_start));
+    end
+  end
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -16,6 +16,13 @@ module bv_seq_place #(
     input wire [`BV_LANE_CLASSES*3-1:0] s_route_en,
     input wire [`BV_LANE_CLASSES*15-1:0] s_route_off,
     input wire [`BV_LANE_CLASSES*6-1:0] s_route_bank,
+    input wire [`BV_LANE_CLASSES*H*4-1:0] s_rd_local_mask,
+    input wire [`BV_LANE_CLASSES*H*4-1:0] s_rd_other_mask,
+    input wire [`BV_LANE_CLASSES*H*4-1:0] s_wr_unit_mask,
+    input wire [`BV_LANE_CLASSES*H*4-1:0] s_wr_rest_mask,
+    input wire [`BV_LANE_CLASSES*H-1:0] s_xw_mask,
+    input wire [`BV_LANE_CLASSES*H-1:0] s_fu_mask,
+    input wire [`BV_LANE_CLASSES*3*H-1:0] s_route_mask,
     input wire [`BV_LANE_CLASSES*4-1:0] s_wr_en,
     input wire [`BV_LANE_CLASSES*20-1:0] s_wr_off,
     input wire [`BV_LANE_CLASSES*8-1:0] s_wr_bank,
@@ -24,11 +31,9 @@ module bv_seq_place #(
     input wire [`BV_LANE_CLASSES*8-1:0] s_wr_old_bank,
     input wire [`BV_LANE_CLASSES*4-1:0] s_wr_wake,
     input wire [`BV_LANE_CLASSES-1:0] s_unit_write,
-    input wire [`BV_LANE_CLASSES-1:0] s_post,
     input wire [`BV_LANE_CLASSES-1:0] s_divide,
     input wire [`BV_LANE_CLASSES*5-1:0] s_start,
     input wire [`BV_LANE_CLASSES-1:0] s_last,
-    input wire [`BV_LANE_CLASSES*4-1:0] s_base_delay,
     input wire [`BV_LANE_CLASSES*9-1:0] s_forms_ok,
     input wire [H*4-1:0] s_rd_blocked,
     input wire [H*4-1:0] s_wr_blocked,
@@ -42,7 +47,6 @@ module bv_seq_place #(
     output wire [`BV_LANE_CLASSES*4-1:0] m_delay,
     output wire [`BV_LANE_CLASSES*2-1:0] m_late,
     output wire [`BV_LANE_CLASSES*5-1:0] m_start,
-    output wire [3:0] m_rd_next,  // banks a staged group-op may read next cycle
     output wire [`BV_LANE_CLASSES*H*4-1:0] m_rd_en,
     output wire [`BV_LANE_CLASSES*H*24-1:0] m_rd_addr,
     output wire [`BV_LANE_CLASSES*H*4-1:0] m_wr_en,
@@ -67,79 +71,38 @@ module bv_seq_place #(
   genvar c;
 
   // FORM TESTS
-  // Each class tests its pattern against the registered reservations and against the patterns
-  // of the classes ahead of it, in 27 forms: started now or up to two cycles later, with the
-  // lane-local reads as patterned or up to two cycles earlier, and the unit write at its latency
-  // or one or two cycles late.
+  // Each class tests its staged pattern against the registered reservations and against the
+  // patterns of the classes ahead of it, in 27 forms: started now or up to two cycles later, with
+  // the lane-local reads as patterned or up to two cycles earlier, and the unit write at its
+  // latency or one or two cycles late. Every form is a fixed shift of the staged slot masks.
   localparam FORMS = 9;
   localparam ALTS = FORMS * 3;
-  reg [H*4-1:0] rd_local_mask[0:NCLS-1];
-  reg [H*4-1:0] rd_other_mask[0:NCLS-1];
-  reg [H*4-1:0] wr_mask[0:NCLS-1][0:2];
-  reg [H-1:0] xw_mask[0:NCLS-1];
   reg [NCLS*ALTS-1:0] fit;
   reg [NCLS*ALTS-1:0] clear;
   reg [H*4-1:0] rd_union[0:NCLS-1];
   reg [H*4-1:0] wr_union[0:NCLS-1];
   reg [NCLS-1:0] fit_any;
-  reg route_fail;
   reg [NCLS*FORMS-1:0] own_fail;
-  reg [3:0] rd_next_mask;
   reg [H*4-1:0] rd_alt;
   reg [H*4-1:0] wr_alt;
   reg [H-1:0] xw_alt;
+  reg route_fail;
   reg first_taken;
   integer pc;
-  integer pr;
   integer pa;
   integer pf;
   integer ph;
   integer pch;
-  integer offset;
-  integer alt_start;
-  integer alt_delay;
-  integer route_offset;
+  integer form_delay;
+  integer form_shift;
 
-  always @(*) begin
-    rd_next_mask = 4'd0;
-    for (pc = 0; pc < NCLS; pc = pc + 1) begin
-      rd_local_mask[pc] = {H * 4{1'b0}};
-      rd_other_mask[pc] = {H * 4{1'b0}};
-      xw_mask[pc] = {H{1'b0}};
-      for (pr = 0; pr < 8; pr = pr + 1) begin
-        offset = s_rd_off[(pc*8+pr)*5+:5];
-        if (s_rd_en[pc*8+pr] && s_rd_local[pc*8+pr])
-          rd_local_mask[pc][offset*4+s_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
-        if (s_rd_en[pc*8+pr] && !s_rd_local[pc*8+pr])
-          rd_other_mask[pc][offset*4+s_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
-      end
-      // Banks this group-op may read next cycle in any form, kept clear of reads ahead
-      for (pr = 0; pr < 8; pr = pr + 1) begin
-        offset = s_rd_off[(pc*8+pr)*5+:5] + s_base_delay[pc*4+:4];
-        if (s_valid[pc] && s_rd_en[pc*8+pr] &&
-            (s_rd_local[pc*8+pr] ? (offset <= 3) : (offset == 1))) begin
-          rd_next_mask[s_rd_bank[(pc*8+pr)*2+:2]] = 1'b1;
-        end
-      end
-      for (pa = 0; pa < 3; pa = pa + 1) begin
-        wr_mask[pc][pa] = {H * 4{1'b0}};
-        for (pr = 0; pr < 4; pr = pr + 1) begin
-          offset = s_wr_off[(pc*4+pr)*5+:5] + ((pr == 0 && s_unit_write[pc]) ? pa : 0);
-          if (s_wr_en[pc*4+pr]) wr_mask[pc][pa][offset*4+s_wr_bank[(pc*4+pr)*2+:2]] = 1'b1;
-        end
-      end
-      for (pr = 0; pr < 4; pr = pr + 1) begin
-        if (s_wr_en[pc*4+pr] && s_post[pc]) xw_mask[pc][s_wr_off[(pc*4+pr)*5+:5]] = 1'b1;
-      end
+  // The multiply class starts the integer divider and the FP class the FP divider.
+  function [1:0] divider_of_class;
+    input integer cls;
+    begin
+      divider_of_class = (cls == 1) ? 2'b01 : (cls == 2) ? 2'b10 : 2'b00;
     end
-  end
-
-  assign m_rd_next = rd_next_mask;
-
-  wire [1:0] divider_of_class[0:NCLS-1];
-  assign divider_of_class[0] = 2'b00;
-  assign divider_of_class[1] = 2'b01;
-  assign divider_of_class[2] = 2'b10;
+  endfunction
 
   always @(*) begin
     rd_alt = {H * 4{1'b0}};
@@ -151,24 +114,25 @@ module bv_seq_place #(
       rd_union[pc] = {H * 4{1'b0}};
       wr_union[pc] = {H * 4{1'b0}};
       for (pf = 0; pf < FORMS; pf = pf + 1) begin
-        alt_delay = s_base_delay[pc*4+:4] + pf / 3;
-        alt_start = s_start[pc*5+:5] + alt_delay;
-        rd_alt = ((rd_local_mask[pc] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
-                 (rd_other_mask[pc] << (alt_delay * 4));
-        xw_alt = xw_mask[pc] << alt_delay;
+        form_delay = pf / 3;
+        form_shift = pf % 3;
+        rd_alt = ((s_rd_local_mask[pc*H*4+:H*4] << (form_delay * 4)) >> (form_shift * 4)) |
+                 (s_rd_other_mask[pc*H*4+:H*4] << (form_delay * 4));
+        xw_alt = s_xw_mask[pc*H+:H] << form_delay;
         route_fail = 1'b0;
         for (pch = 0; pch < 3; pch = pch + 1) begin
-          route_offset = s_route_off[(pc*3+pch)*5+:5] + alt_delay;
-          if (s_route_en[pc*3+pch] && s_route_busy[(pc*3+pch)*H+route_offset]) route_fail = 1'b1;
+          if (|(s_route_mask[(pc*3+pch)*H+:H] & (s_route_busy[(pc*3+pch)*H+:H] >> form_delay)))
+            route_fail = 1'b1;
         end
         own_fail[pc*FORMS+pf] = (|(rd_alt & s_rd_blocked)) | route_fail |
-                                (|(xw_alt & s_xw_busy[pc*H+:H])) | s_fu_busy[pc*H+alt_start] |
-
+                                (|(xw_alt & s_xw_busy[pc*H+:H])) |
+                                (|(s_fu_mask[pc*H+:H] & (s_fu_busy[pc*H+:H] >> form_delay))) |
                                 ~s_forms_ok[pc*FORMS+pf];
         for (pa = 0; pa < 3; pa = pa + 1) begin
-          wr_alt = wr_mask[pc][pa] << (alt_delay * 4);
-          fit[pc*ALTS+pf*3+pa] = s_valid[pc] & ~s_killed[pc] & ~own_fail[pc*FORMS+pf] &
-                                 ~(s_divide[pc] & |(s_divider_busy & divider_of_class[pc])) &
+          wr_alt = (s_wr_unit_mask[pc*H*4+:H*4] << ((form_delay + pa) * 4)) |
+                   (s_wr_rest_mask[pc*H*4+:H*4] << (form_delay * 4));
+          fit[pc*ALTS+pf*3+pa] = s_valid[pc] & ~own_fail[pc*FORMS+pf] &
+                                 ~(s_divide[pc] & |(s_divider_busy & divider_of_class(pc))) &
                                  ~(s_last[pc] & ~s_track_room[pc]) &
                                  ~(|(wr_alt & s_wr_blocked)) & ((pa == 0) | s_unit_write[pc]);
           if (fit[pc*ALTS+pf*3+pa]) begin
@@ -186,21 +150,25 @@ module bv_seq_place #(
       for (pa = 0; pa < 3; pa = pa + 1) begin
         if (!first_taken && fit[pf*3+pa]) begin
           first_taken = 1'b1;
-          alt_delay = s_base_delay[3:0] + pf / 3;
-          rd_union[0] = ((rd_local_mask[0] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
-                        (rd_other_mask[0] << (alt_delay * 4));
-          wr_union[0] = wr_mask[0][pa] << (alt_delay * 4);
+          form_delay = pf / 3;
+          form_shift = pf % 3;
+          rd_union[0] = ((s_rd_local_mask[0+:H*4] << (form_delay * 4)) >> (form_shift * 4)) |
+                        (s_rd_other_mask[0+:H*4] << (form_delay * 4));
+          wr_union[0] = (s_wr_unit_mask[0+:H*4] << ((form_delay + pa) * 4)) |
+                        (s_wr_rest_mask[0+:H*4] << (form_delay * 4));
         end
       end
     end
 
     for (pc = 0; pc < NCLS; pc = pc + 1) begin
       for (pf = 0; pf < FORMS; pf = pf + 1) begin
-        alt_delay = s_base_delay[pc*4+:4] + pf / 3;
-        rd_alt = ((rd_local_mask[pc] << (alt_delay * 4)) >> ((pf % 3) * 4)) |
-                 (rd_other_mask[pc] << (alt_delay * 4));
+        form_delay = pf / 3;
+        form_shift = pf % 3;
+        rd_alt = ((s_rd_local_mask[pc*H*4+:H*4] << (form_delay * 4)) >> (form_shift * 4)) |
+                 (s_rd_other_mask[pc*H*4+:H*4] << (form_delay * 4));
         for (pa = 0; pa < 3; pa = pa + 1) begin
-          wr_alt = wr_mask[pc][pa] << (alt_delay * 4);
+          wr_alt = (s_wr_unit_mask[pc*H*4+:H*4] << ((form_delay + pa) * 4)) |
+                   (s_wr_rest_mask[pc*H*4+:H*4] << (form_delay * 4));
           clear[pc*ALTS+pf*3+pa] = fit[pc*ALTS+pf*3+pa];
           for (ph = 0; ph < pc; ph = ph + 1) begin
             if (fit_any[ph] && ((|(rd_alt & rd_union[ph])) || (|(wr_alt & wr_union[ph])))) begin
@@ -235,12 +203,14 @@ module bv_seq_place #(
       end
       wire [2:0] write_ok = ok[form*3+:3];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign m_accept[c] = |ok;
+      // A group-op killed in the stage is dropped here, after the tests, which may still have
+      // kept a later class off its slots for this cycle.
+      assign m_accept[c] = (|ok) & ~s_killed[c];
       assign m_form[c*4+:4] = form;
       assign delay_extra[c*2+:2] = (form >= 4'd6) ? 2'd2 : (form >= 4'd3) ? 2'd1 : 2'd0;
       assign shift_taken[c*2+:2] = (form == 4'd2 || form == 4'd5 || form == 4'd8) ? 2'd2 :
                                    (form == 4'd1 || form == 4'd4 || form == 4'd7) ? 2'd1 : 2'd0;
-      assign m_delay[c*4+:4] = s_base_delay[c*4+:4] + {2'd0, delay_extra[c*2+:2]};
+      assign m_delay[c*4+:4] = {2'd0, delay_extra[c*2+:2]};
       assign m_late[c*2+:2] = write_ok[0] ? 2'd0 : write_ok[1] ? 2'd1 : 2'd2;
       assign m_start[c*5+:5] = s_start[c*5+:5] + {1'b0, m_delay[c*4+:4]};
     end
@@ -249,7 +219,6 @@ module bv_seq_place #(
   // TAKEN FORM
   // The pattern of each class is laid out at its base offsets, and the taken form shifts it. The
   // sources of one entry never overlap, so every payload is an OR of its sources.
-  reg [H*4-1:0] base_rd_local[0:NCLS-1];
   reg [H*4*6-1:0] base_rd_local_addr[0:NCLS-1];
   reg [H*4*6-1:0] base_rd_other_addr[0:NCLS-1];
   reg [H*4*4-1:0] base_wr_src[0:NCLS-1][0:2];
@@ -291,7 +260,6 @@ module bv_seq_place #(
     class_pd   = 6'd0;
     class_rob  = 5'd0;
     for (tc = 0; tc < NCLS; tc = tc + 1) begin
-      base_rd_local[tc] = {H * 4{1'b0}};
       base_rd_local_addr[tc] = {H * 4 * 6{1'b0}};
       base_rd_other_addr[tc] = {H * 4 * 6{1'b0}};
       base_route_en[tc] = {3 * H{1'b0}};
@@ -299,7 +267,6 @@ module bv_seq_place #(
       for (tr = 0; tr < 8; tr = tr + 1) begin
         base_entry = s_rd_off[(tc*8+tr)*5+:5] * 4 + s_rd_bank[(tc*8+tr)*2+:2];
         if (s_rd_en[tc*8+tr] && s_rd_local[tc*8+tr]) begin
-          base_rd_local[tc][base_entry] = 1'b1;
           base_rd_local_addr[tc][base_entry*6+:6] = base_rd_local_addr[tc][base_entry*6+:6] |
                                                      s_rd_addr[(tc*8+tr)*6+:6];
         end
@@ -336,20 +303,21 @@ module bv_seq_place #(
     end
 
     for (tc = 0; tc < NCLS; tc = tc + 1) begin
-      take_delay = s_base_delay[tc*4+:4] + delay_extra[tc*2+:2];
+      take_delay = delay_extra[tc*2+:2];
       take_shift = shift_taken[tc*2+:2];
       take_late = m_late[tc*2+:2];
-      take_rd_en[tc] = ((base_rd_local[tc] << (take_delay * 4)) >> (take_shift * 4)) |
-                       (rd_other_mask[tc] << (take_delay * 4));
+      take_rd_en[tc] = ((s_rd_local_mask[tc*H*4+:H*4] << (take_delay * 4)) >> (take_shift * 4)) |
+                       (s_rd_other_mask[tc*H*4+:H*4] << (take_delay * 4));
       take_rd_addr[tc] = ((base_rd_local_addr[tc] << (take_delay * 24)) >> (take_shift * 24)) |
                          (base_rd_other_addr[tc] << (take_delay * 24));
-      take_xw[tc] = xw_mask[tc] << take_delay;
+      take_xw[tc] = s_xw_mask[tc*H+:H] << take_delay;
       for (tr = 0; tr < 3; tr = tr + 1) begin
         take_route_en[tc][tr*H+:H] = base_route_en[tc][tr*H+:H] << take_delay;
         take_route_bank[tc][tr*H*2+:H*2] = base_route_bank[tc][tr*H*2+:H*2] << (take_delay * 2);
       end
-      take_fu[tc] = {{H - 1{1'b0}}, 1'b1} << m_start[tc*5+:5];
-      take_wr_en[tc] = wr_mask[tc][take_late] << (take_delay * 4);
+      take_fu[tc] = s_fu_mask[tc*H+:H] << take_delay;
+      take_wr_en[tc] = ((s_wr_unit_mask[tc*H*4+:H*4] << (take_late * 4)) |
+                        s_wr_rest_mask[tc*H*4+:H*4]) << (take_delay * 4);
       take_wr_src[tc] = base_wr_src[tc][take_late] << (take_delay * 16);
       take_wr_old_en[tc] = base_wr_old_en[tc][take_late] << (take_delay * 4);
       take_wr_old_bank[tc] = base_wr_old_bank[tc][take_late] << (take_delay * 8);
