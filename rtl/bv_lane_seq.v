@@ -219,14 +219,20 @@ module bv_lane_seq (
 
   // DIVIDER WRITE REQUESTS
   wire [1:0] divider_busy;
+  // only the integer divider's request is read here
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] divider_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] divider_waiting;
   wire [3:0] divider_request_bank;
   wire [1:0] divider_grant;
   wire [11:0] divider_pd;
   wire [9:0] divider_rob;
   wire [1:0] divider_last;
-  wire [3:0] divider_wr_request = (divider_request[0] ? (4'd1 << divider_request_bank[1:0]) : 4'd0) |
-                                  (divider_request[1] ? (4'd1 << divider_request_bank[3:2]) : 4'd0);
+  // Placement keeps clear of a waiting divider even if a kill drops its request in this cycle,
+  // so the kill stays off the placement path.
+  wire [3:0] divider_wr_request = (divider_waiting[0] ? (4'd1 << divider_request_bank[1:0]) : 4'd0) |
+                                  (divider_waiting[1] ? (4'd1 << divider_request_bank[3:2]) : 4'd0);
   wire [H*4-1:0] wr_blocked = wr_busy_reg |
                               ({{H * 4 - 4{1'b0}}, wr_hold_reg | divider_wr_request} << (CW_LAT * 4));
 
@@ -240,6 +246,7 @@ module bv_lane_seq (
   wire [NCLS*2-1:0] stage_age;
   wire [NCLS*`BV_GOP_W-1:0] stage_next_gop;
   wire [NCLS*3-1:0] stage_next_ahead;
+  wire [NCLS-1:0] stage_ahead_take;
   wire [NCLS-1:0] stage_load;
   wire [NCLS-1:0] accept;
   wire [NCLS*3-1:0] ahead_grant;
@@ -399,7 +406,6 @@ module bv_lane_seq (
       assign stage_age[c*2+:2] = main_age_reg;
       // The pattern of the next group-op is worked out here and held with it.
       assign stage_next_gop[c*`BV_GOP_W+:`BV_GOP_W] = skid_valid_reg ? skid_gop_reg : in_gop;
-      assign stage_next_ahead[c*3+:3] = skid_valid_reg ? 3'd0 : ahead_pick[c*3+:3];
       assign stage_load[c] = main_free;
       assign stage_rd_banks[c*4+:4] = main_valid_reg ? main_rd_banks_reg : 4'd0;
       if (c == `BV_LCLS_INT) begin : g_int_write
@@ -447,6 +453,8 @@ module bv_lane_seq (
       end
       assign ahead_set = ahead_choice(local_en, local_en & chained, local_bank, ahead_blocked);
       assign ahead_want[c*3+:3] = ahead_set & {3{ahead_direct[c]}};
+      assign stage_next_ahead[c*3+:3] = ahead_set;
+      assign stage_ahead_take[c] = |ahead_pick[c*3+:3];
       assign ahead_bank[c*6+:6] = local_bank;
       assign ahead_addr[c*18+:18] = local_addr;
     end
@@ -516,6 +524,15 @@ module bv_lane_seq (
   wire [NCLS*H-1:0] pattern_fu_mask;
   wire [NCLS*3*H-1:0] pattern_route_mask;
   wire [NCLS*4-1:0] pattern_rd_next;
+  wire [NCLS*H*4-1:0] pattern_full_local_mask;
+  wire [NCLS*H*4-1:0] pattern_full_other_mask;
+  wire [NCLS*H*4-1:0] pattern_full_unit_mask;
+  wire [NCLS*H*4-1:0] pattern_full_rest_mask;
+  wire [NCLS*H-1:0] pattern_full_xw_mask;
+  wire [NCLS*H-1:0] pattern_full_fu_mask;
+  wire [NCLS*16-1:0] pattern_ahead_mask;
+  wire [NCLS-1:0] pattern_ahead_use;
+  wire [NCLS*3-1:0] pattern_ahead_shift;
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_pattern
@@ -526,6 +543,7 @@ module bv_lane_seq (
           .s_load       (stage_load[c]),
           .s_gop        (stage_next_gop[c*`BV_GOP_W+:`BV_GOP_W]),
           .s_ahead      (stage_next_ahead[c*3+:3]),
+          .s_ahead_take (stage_ahead_take[c]),
           .s_age        (stage_age[c*2+:2]),
           .s_last_start (last_start_reg[c]),
           .m_rd_en      (pattern_rd_en[c*8+:8]),
@@ -561,6 +579,15 @@ module bv_lane_seq (
           .m_xw_mask    (pattern_xw_mask[c*H+:H]),
           .m_fu_mask    (pattern_fu_mask[c*H+:H]),
           .m_route_mask (pattern_route_mask[c*3*H+:3*H]),
+          .m_full_local_mask(pattern_full_local_mask[c*H*4+:H*4]),
+          .m_full_other_mask(pattern_full_other_mask[c*H*4+:H*4]),
+          .m_full_unit_mask(pattern_full_unit_mask[c*H*4+:H*4]),
+          .m_full_rest_mask(pattern_full_rest_mask[c*H*4+:H*4]),
+          .m_full_xw_mask(pattern_full_xw_mask[c*H+:H]),
+          .m_full_fu_mask(pattern_full_fu_mask[c*H+:H]),
+          .m_ahead_mask (pattern_ahead_mask[c*16+:16]),
+          .m_ahead_use  (pattern_ahead_use[c]),
+          .m_ahead_shift(pattern_ahead_shift[c*3+:3]),
           .m_rd_next    (pattern_rd_next[c*4+:4])
       );
     end
@@ -582,7 +609,10 @@ module bv_lane_seq (
   wire [NCLS*4-1:0] form_taken;
   wire [NCLS*4-1:0] delay;
   wire [NCLS*2-1:0] late;
+  // the integer class's start above the slot ring is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [NCLS*5-1:0] start;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NCLS*H*4-1:0] take_rd_en;
   wire [NCLS*H*24-1:0] take_rd_addr;
   wire [NCLS*H*4-1:0] take_wr_en;
@@ -627,6 +657,15 @@ module bv_lane_seq (
       .s_xw_mask     (pattern_xw_mask),
       .s_fu_mask     (pattern_fu_mask),
       .s_route_mask  (pattern_route_mask),
+      .s_full_local_mask(pattern_full_local_mask),
+      .s_full_other_mask(pattern_full_other_mask),
+      .s_full_unit_mask(pattern_full_unit_mask),
+      .s_full_rest_mask(pattern_full_rest_mask),
+      .s_full_xw_mask(pattern_full_xw_mask),
+      .s_full_fu_mask(pattern_full_fu_mask),
+      .s_ahead_mask  (pattern_ahead_mask),
+      .s_ahead_use   (pattern_ahead_use),
+      .s_ahead_shift (pattern_ahead_shift),
       .s_wr_en       (pattern_wr_en),
       .s_wr_off      (pattern_wr_off),
       .s_wr_bank     (pattern_wr_bank),
@@ -708,6 +747,7 @@ module bv_lane_seq (
   reg [9*H*3-1:0] add_route_slot;
   integer ac;
   integer ap;
+  integer ab;
   integer entry;
 
   always @(*) begin
@@ -729,55 +769,51 @@ module bv_lane_seq (
     add_route_slot  = {9 * H * 3{1'b0}};
     entry           = 0;
 
-    // central ports
-    if (ld_wr_go) begin
-      entry = CW_LAT * 4 + ld_wr_bank;
-      add_wr_en[entry] = 1'b1;
-      add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_ld_wr_preg;
-      add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_LD;
-      add_wr_wake[entry] = add_wr_wake[entry] | s_ld_wr_final;
-    end
-    if (pm_wr_go) begin
-      entry = CW_LAT * 4 + pm_wr_bank;
-      add_wr_en[entry] = 1'b1;
-      add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_pm_wr_preg;
-      add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_PM;
-      add_wr_wake[entry] = add_wr_wake[entry] | s_pm_wr_final;
-    end
-    if (ld_rd_go && !s_ld_rd_zero) begin
-      add_rd_en[4+ld_rd_bank] = 1'b1;
-      add_rd_addr[(4+ld_rd_bank)*6+:6] = add_rd_addr[(4+ld_rd_bank)*6+:6] | s_ld_rd_preg;
-    end
-    if (st_rd_go && !s_st_rd_zero) begin
-      add_rd_en[4+st_rd_bank] = 1'b1;
-      add_rd_addr[(4+st_rd_bank)*6+:6] = add_rd_addr[(4+st_rd_bank)*6+:6] | s_st_rd_preg;
-    end
-    for (ap = 0; ap < 4; ap = ap + 1) begin
-      if (pm_rd_go && !s_pm_rd_zero && pm_rd_banks[ap]) begin
-        add_rd_en[4+ap] = 1'b1;
-        add_rd_addr[(4+ap)*6+:6] = add_rd_addr[(4+ap)*6+:6] | s_pm_rd_preg;
-      end
-    end
-
-    // held divider results
-    for (ap = 0; ap < 2; ap = ap + 1) begin
-      if (divider_grant[ap]) begin
-        entry = CW_LAT * 4 + divider_request_bank[ap*2+:2];
+    // central ports, held divider results and reads ahead, bank by bank
+    for (ab = 0; ab < 4; ab = ab + 1) begin
+      entry = CW_LAT * 4 + ab;
+      if (ld_wr_go && ld_wr_bank == ab) begin
         add_wr_en[entry] = 1'b1;
-        add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | divider_pd[ap*6+:6];
-        add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | ((ap == 0) ? `BV_WSRC_DIV : `BV_WSRC_FDIV);
-        add_wr_wake[entry] = 1'b1;
-        add_wr_rob[entry*5+:5] = add_wr_rob[entry*5+:5] | divider_rob[ap*5+:5];
-        add_wr_killable[entry] = 1'b1;
+        add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_ld_wr_preg;
+        add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_LD;
+        add_wr_wake[entry] = add_wr_wake[entry] | s_ld_wr_final;
       end
-    end
+      if (pm_wr_go && pm_wr_bank == ab) begin
+        add_wr_en[entry] = 1'b1;
+        add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_pm_wr_preg;
+        add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_PM;
+        add_wr_wake[entry] = add_wr_wake[entry] | s_pm_wr_final;
+      end
+      for (ap = 0; ap < 2; ap = ap + 1) begin
+        if (divider_grant[ap] && divider_request_bank[ap*2+:2] == ab) begin
+          add_wr_en[entry] = 1'b1;
+          add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | divider_pd[ap*6+:6];
+          add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] |
+                                   ((ap == 0) ? `BV_WSRC_DIV : `BV_WSRC_FDIV);
+          add_wr_wake[entry] = 1'b1;
+          add_wr_rob[entry*5+:5] = add_wr_rob[entry*5+:5] | divider_rob[ap*5+:5];
+          add_wr_killable[entry] = 1'b1;
+        end
+      end
 
-    // reads ahead
-    for (ap = 0; ap < NCLS * 3; ap = ap + 1) begin
-      if (ahead_grant[ap]) begin
-        entry = 4 + ahead_bank[ap*2+:2];
+      entry = 4 + ab;
+      if (ld_rd_go && !s_ld_rd_zero && ld_rd_bank == ab) begin
         add_rd_en[entry] = 1'b1;
-        add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | ahead_addr[ap*6+:6];
+        add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | s_ld_rd_preg;
+      end
+      if (st_rd_go && !s_st_rd_zero && st_rd_bank == ab) begin
+        add_rd_en[entry] = 1'b1;
+        add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | s_st_rd_preg;
+      end
+      if (pm_rd_go && !s_pm_rd_zero && pm_rd_banks[ab]) begin
+        add_rd_en[entry] = 1'b1;
+        add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | s_pm_rd_preg;
+      end
+      for (ap = 0; ap < NCLS * 3; ap = ap + 1) begin
+        if (ahead_grant[ap] && ahead_bank[ap*2+:2] == ab) begin
+          add_rd_en[entry] = 1'b1;
+          add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | ahead_addr[ap*6+:6];
+        end
       end
     end
 
@@ -924,7 +960,24 @@ module bv_lane_seq (
   reg [4:0] placed_rob_reg[0:NCLS-1];
   reg [4:0] placed_rd_last_reg[0:NCLS-1];
   reg [4:0] placed_wr_last_reg[0:NCLS-1];
+  reg [NCLS-1:0] start_later;
+  reg [NCLS*5-1:0] start_before;
   integer hc;
+  integer hd;
+
+  // The comparison is made for every delay before the delay is known.
+  always @(*) begin
+    for (hc = 0; hc < NCLS; hc = hc + 1) begin
+      start_later[hc] = 1'b0;
+      start_before[hc*5+:5] = 5'd0;
+      for (hd = 0; hd < 3; hd = hd + 1) begin
+        if (delay[hc*4+:4] == hd) begin
+          start_later[hc] = pattern_start[hc*5+:5] + hd > last_start_reg[hc];
+          start_before[hc*5+:5] = pattern_start[hc*5+:5] + hd - 1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (hc = 0; hc < NCLS; hc = hc + 1) begin
@@ -934,8 +987,7 @@ module bv_lane_seq (
         wr_last_reg[hc] <= 5'd0;
         placed_reg[hc] <= 1'b0;
       end else begin
-        if (accept[hc] && start[hc*5+:5] > last_start_reg[hc])
-          last_start_reg[hc] <= start[hc*5+:5] - 5'd1;
+        if (accept[hc] && start_later[hc]) last_start_reg[hc] <= start_before[hc*5+:5];
         else if (last_start_reg[hc] != 5'd0) last_start_reg[hc] <= last_start_reg[hc] - 5'd1;
         placed_reg[hc] <= accept[hc];
         if (placed_reg[hc] && placed_rd_last_reg[hc] > rd_last_reg[hc] + 5'd1)
@@ -1320,6 +1372,7 @@ module bv_lane_seq (
           .s_bank_busy   (divider_slot_busy | ahead_request),
           .m_busy        (divider_busy[c]),
           .m_request     (divider_request[c]),
+          .m_waiting     (divider_waiting[c]),
           .m_request_bank(divider_request_bank[c*2+:2]),
           .m_grant       (divider_grant[c]),
           .m_pd          (divider_pd[c*6+:6]),

@@ -17,6 +17,7 @@ module bv_seq_div #(
     input  wire [ 3:0] s_bank_busy,     // write slots taken at the request offset
     output wire        m_busy,
     output wire        m_request,
+    output wire        m_waiting,          // m_request before a kill in this cycle
     output wire [ 1:0] m_request_bank,
     output wire        m_grant,
     output wire [ 5:0] m_pd,
@@ -92,6 +93,7 @@ module bv_seq_div #(
 
   assign m_busy = (state_reg != IDLE);
   assign m_request = (state_reg == WAITING) & ~killed;
+  assign m_waiting = (state_reg == WAITING);
   assign m_request_bank = bank;
   assign m_grant = grant;
   assign m_pd = pd_reg;

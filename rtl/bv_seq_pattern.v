@@ -8,7 +8,8 @@ module bv_seq_pattern #(
     input wire clk,
     input wire s_load,  // the stage takes the group-op below
     input wire [`BV_GOP_W-1:0] s_gop,
-    input wire [2:0] s_ahead,  // operands read ahead at the handshake, late in the cycle
+    input wire [2:0] s_ahead,  // operands to read ahead at the handshake
+    input wire s_ahead_take,  // the reads ahead are granted, late in the cycle
     input wire [1:0] s_age,  // cycles the staged group-op has waited
     input wire [4:0] s_last_start,  // latest start of the class, from now
     output reg [7:0] m_rd_en,
@@ -44,6 +45,15 @@ module bv_seq_pattern #(
     output wire [H-1:0] m_xw_mask,
     output wire [H-1:0] m_fu_mask,
     output wire [3*H-1:0] m_route_mask,
+    output wire [H*4-1:0] m_full_local_mask,  // lane-local reads with every operand read here
+    output wire [H*4-1:0] m_full_other_mask,  // the masks below before the reads-ahead shift
+    output wire [H*4-1:0] m_full_unit_mask,
+    output wire [H*4-1:0] m_full_rest_mask,
+    output wire [H-1:0] m_full_xw_mask,
+    output wire [H-1:0] m_full_fu_mask,
+    output wire [15:0] m_ahead_mask,  // lane-local reads beside reads ahead, offsets 0 to 3
+    output wire m_ahead_use,
+    output wire [2:0] m_ahead_shift,  // one-hot, 0 to 2 cycles earlier, 0 without reads ahead
     output wire [3:0] m_rd_next  // banks the group-op may read next cycle in any form
 );
 
@@ -442,6 +452,8 @@ module bv_seq_pattern #(
   reg [1:0] rest_key;
   reg [4:0] rest_offset;
   integer v;
+  integer mr;
+  integer me;
 
   always @(*) begin
     variant_use = 8'd0;
@@ -464,7 +476,10 @@ module bv_seq_pattern #(
       variant_early[v*6+:6] = {rest_old, rest_v2, 2'd0};
       for (k = 0; k < 3; k = k + 1) begin
         rest_offset = {3'd0, rest_spread} + 5'd1 - {3'd0, variant_early[v*6+k*2+:2]};
-        if (rest[k]) variant_mask[v*16+rest_offset*4+operand_bank[k*2+:2]] = 1'b1;
+        for (me = 0; me < 16; me = me + 1) begin
+          if (rest[k] && rest_offset == me / 4 && operand_bank[k*2+:2] == me % 4)
+            variant_mask[v*16+me] = 1'b1;
+        end
       end
     end
   end
@@ -486,6 +501,14 @@ module bv_seq_pattern #(
         next_ahead_mask = variant_mask[v*16+:16];
       end
     end
+    if (!s_ahead_take) begin
+      next_ahead_use = 1'b0;
+      next_ahead_shift = 2'd0;
+      next_ahead_spread = variant_spread[1:0];
+      next_ahead_en = variant_en[2:0];
+      next_ahead_early = variant_early[5:0];
+      next_ahead_mask = variant_mask[15:0];
+    end
   end
 
   assign next_local_all  = local_en_all;
@@ -493,8 +516,6 @@ module bv_seq_pattern #(
 
   // SLOT MASKS
   // The pattern's slots one bit each, read and write entries as offset * 4 + bank.
-  integer mr;
-  integer me;
 
   always @(*) begin
     next_rd_local_mask = {H * 4{1'b0}};
@@ -504,26 +525,28 @@ module bv_seq_pattern #(
     next_xw_mask = {H{1'b0}};
     next_fu_mask = {H{1'b0}};
     next_route_mask = {3 * H{1'b0}};
-    me = 0;
-    for (mr = 0; mr < 8; mr = mr + 1) begin
-      me = next_rd_off[mr*5+:5] * 4 + next_rd_bank[mr*2+:2];
-      if (next_rd_en[mr] && me < H * 4) begin
-        if (next_rd_local[mr]) next_rd_local_mask[me] = 1'b1;
-        else next_rd_other_mask[me] = 1'b1;
+    for (me = 0; me < H * 4; me = me + 1) begin
+      for (mr = 0; mr < 8; mr = mr + 1) begin
+        if (next_rd_en[mr] && next_rd_off[mr*5+:5] == me / 4 && next_rd_bank[mr*2+:2] == me % 4) begin
+          if (next_rd_local[mr]) next_rd_local_mask[me] = 1'b1;
+          else next_rd_other_mask[me] = 1'b1;
+        end
+      end
+      for (mr = 0; mr < 4; mr = mr + 1) begin
+        if (next_wr_en[mr] && next_wr_off[mr*5+:5] == me / 4 && next_wr_bank[mr*2+:2] == me % 4) begin
+          if (mr == 0 && next_unit_write) next_wr_unit_mask[me] = 1'b1;
+          else next_wr_rest_mask[me] = 1'b1;
+        end
       end
     end
-    for (mr = 0; mr < 4; mr = mr + 1) begin
-      me = next_wr_off[mr*5+:5] * 4 + next_wr_bank[mr*2+:2];
-      if (next_wr_en[mr] && me < H * 4) begin
-        if (mr == 0 && next_unit_write) next_wr_unit_mask[me] = 1'b1;
-        else next_wr_rest_mask[me] = 1'b1;
+    for (me = 0; me < H; me = me + 1) begin
+      for (mr = 0; mr < 4; mr = mr + 1) begin
+        if (next_wr_en[mr] && is_post && next_wr_off[mr*5+:5] == me) next_xw_mask[me] = 1'b1;
       end
-      if (next_wr_en[mr] && is_post && next_wr_off[mr*5+:5] < H) next_xw_mask[next_wr_off[mr*5+:5]] = 1'b1;
-    end
-    if (start < H) next_fu_mask[start] = 1'b1;
-    for (mr = 0; mr < 3; mr = mr + 1) begin
-      if (next_route_en[mr] && next_route_off[mr*5+:5] < H)
-        next_route_mask[mr*H+next_route_off[mr*5+:5]] = 1'b1;
+      if (start == me) next_fu_mask[me] = 1'b1;
+      for (mr = 0; mr < 3; mr = mr + 1) begin
+        if (next_route_en[mr] && next_route_off[mr*5+:5] == me) next_route_mask[mr*H+me] = 1'b1;
+      end
     end
   end
 
@@ -572,7 +595,6 @@ module bv_seq_pattern #(
   reg [3*H-1:0] route_mask_reg;
   reg [2:0] local_all_reg;
   reg [5:0] local_bank_reg;
-  reg ahead_use_reg;
   reg [1:0] ahead_shift_reg;
   reg [1:0] ahead_spread_reg;
   reg [2:0] ahead_en_reg;
@@ -617,7 +639,6 @@ module bv_seq_pattern #(
       route_mask_reg    <= next_route_mask;
       local_all_reg     <= next_local_all;
       local_bank_reg    <= next_local_bank;
-      ahead_use_reg     <= next_ahead_use;
       ahead_shift_reg   <= next_ahead_shift;
       ahead_spread_reg  <= next_ahead_spread;
       ahead_en_reg      <= next_ahead_en;
@@ -628,10 +649,21 @@ module bv_seq_pattern #(
 
   // STAGED PATTERN
   // The collector holds an operand read ahead for three cycles at most. Once a waiting group-op
-  // can no longer start in time, it reads every operand after placement again.
+  // can no longer start in time, it reads every operand after placement again. Whether the reads
+  // ahead are still used is decided a cycle early, so placement sees it from a register.
+  reg use_ahead;
+  reg [2:0] shift_pick;
   wire [2:0] ahead_hold = {1'b0, ahead_spread_reg} + 3'd1 + {1'b0, s_age};
-  wire use_ahead = ahead_use_reg & (ahead_hold <= 3'd3);
-  wire [1:0] shift = use_ahead ? ahead_shift_reg : 2'd0;
+  wire use_next = s_load ? next_ahead_use :
+                           use_ahead & ({1'b0, ahead_spread_reg} + {1'b0, s_age} + 3'd2 <= 3'd3);
+  wire [1:0] shift_next = s_load ? next_ahead_shift : ahead_shift_reg;
+
+  always @(posedge clk) begin
+    use_ahead <= use_next;
+    shift_pick <= use_next ? (3'd1 << shift_next) : 3'b001;
+  end
+
+  wire [1:0] shift = {shift_pick[2], shift_pick[1]};
   wire [2:0] held = local_all_reg & ~ahead_en_reg;
   wire [4:0] staged_start = start_reg - {3'd0, shift};
   integer sr;
@@ -671,6 +703,16 @@ module bv_seq_pattern #(
   assign m_fu_field = fu_field_reg;
   assign m_route_param = route_param_reg;
   assign m_post_info = post_info_reg;
+
+  assign m_full_local_mask = rd_local_mask_reg;
+  assign m_full_other_mask = rd_other_mask_reg;
+  assign m_full_unit_mask = wr_unit_mask_reg;
+  assign m_full_rest_mask = wr_rest_mask_reg;
+  assign m_full_xw_mask = xw_mask_reg;
+  assign m_full_fu_mask = fu_mask_reg;
+  assign m_ahead_mask = ahead_mask_reg;
+  assign m_ahead_use = use_ahead;
+  assign m_ahead_shift = shift_pick;
 
   assign m_rd_local_mask = use_ahead ? {{H * 4 - 16{1'b0}}, ahead_mask_reg} : rd_local_mask_reg;
   assign m_rd_other_mask = rd_other_mask_reg >> (shift * 4);

@@ -23,6 +23,15 @@ module bv_seq_place #(
     input wire [`BV_LANE_CLASSES*H-1:0] s_xw_mask,
     input wire [`BV_LANE_CLASSES*H-1:0] s_fu_mask,
     input wire [`BV_LANE_CLASSES*3*H-1:0] s_route_mask,
+    input wire [`BV_LANE_CLASSES*H*4-1:0] s_full_local_mask,
+    input wire [`BV_LANE_CLASSES*H*4-1:0] s_full_other_mask,
+    input wire [`BV_LANE_CLASSES*H*4-1:0] s_full_unit_mask,
+    input wire [`BV_LANE_CLASSES*H*4-1:0] s_full_rest_mask,
+    input wire [`BV_LANE_CLASSES*H-1:0] s_full_xw_mask,
+    input wire [`BV_LANE_CLASSES*H-1:0] s_full_fu_mask,
+    input wire [`BV_LANE_CLASSES*16-1:0] s_ahead_mask,
+    input wire [`BV_LANE_CLASSES-1:0] s_ahead_use,
+    input wire [`BV_LANE_CLASSES*3-1:0] s_ahead_shift,
     input wire [`BV_LANE_CLASSES*4-1:0] s_wr_en,
     input wire [`BV_LANE_CLASSES*20-1:0] s_wr_off,
     input wire [`BV_LANE_CLASSES*8-1:0] s_wr_bank,
@@ -43,7 +52,7 @@ module bv_seq_place #(
     input wire [1:0] s_divider_busy,
     input wire [`BV_LANE_CLASSES-1:0] s_track_room,
     output wire [`BV_LANE_CLASSES-1:0] m_accept,
-    output wire [`BV_LANE_CLASSES*4-1:0] m_form,
+    output reg [`BV_LANE_CLASSES*4-1:0] m_form,
     output wire [`BV_LANE_CLASSES*4-1:0] m_delay,
     output wire [`BV_LANE_CLASSES*2-1:0] m_late,
     output wire [`BV_LANE_CLASSES*5-1:0] m_start,
@@ -75,19 +84,18 @@ module bv_seq_place #(
   // patterns of the classes ahead of it, in 27 forms: started now or up to two cycles later, with
   // the lane-local reads as patterned or up to two cycles earlier, and the unit write at its
   // latency or one or two cycles late. Every form is a fixed shift of the staged slot masks.
+  // Alternative a = form * 3 + late.
   localparam FORMS = 9;
   localparam ALTS = FORMS * 3;
+  reg [H*4-1:0] rd_alt[0:NCLS-1][0:FORMS-1];
+  reg [H*4-1:0] wr_alt[0:NCLS-1][0:ALTS-1];
   reg [NCLS*ALTS-1:0] fit;
   reg [NCLS*ALTS-1:0] clear;
   reg [H*4-1:0] rd_union[0:NCLS-1];
   reg [H*4-1:0] wr_union[0:NCLS-1];
-  reg [NCLS-1:0] fit_any;
   reg [NCLS*FORMS-1:0] own_fail;
-  reg [H*4-1:0] rd_alt;
-  reg [H*4-1:0] wr_alt;
-  reg [H-1:0] xw_alt;
-  reg route_fail;
-  reg first_taken;
+  reg [ALTS-1:0] first_pick;
+  reg class_free;
   integer pc;
   integer pa;
   integer pf;
@@ -104,119 +112,182 @@ module bv_seq_place #(
     end
   endfunction
 
+  // Lowest set bit of the alternatives, as a one-hot vector.
+  function [ALTS-1:0] first_of;
+    input [ALTS-1:0] bits;
+    integer i;
+    reg [ALTS-1:0] below;
+    begin
+      below = {bits[ALTS-2:0], 1'b0};
+      for (i = 1; i < ALTS; i = i * 2) below = below | (below << i);
+      first_of = bits & ~below;
+    end
+  endfunction
+
+  // Each test of the registered masks against the reservations is made once for every shift
+  // k = -2 to 4 of the reservations, from registers alone. A form then picks its tests by its
+  // delay, its read shift and the shift of the reads ahead, so no mask is selected on this path.
+  // The tests, the unions and the clear bits share one block, because a block is not woken by
+  // an array that another block writes.
+  reg [4:0] local_hit[0:NCLS-1];
+  reg [4:0] ahead_hit[0:NCLS-1];
+  reg [4:0] other_hit[0:NCLS-1];
+  reg [4:0] rest_hit[0:NCLS-1];
+  reg [4:0] xw_hit[0:NCLS-1];
+  reg [4:0] fu_hit[0:NCLS-1];
+  reg [6:0] unit_hit[0:NCLS-1];
+  reg [2:0] route_hit[0:NCLS-1];
+  reg [H*4-1:0] rd_view;
+  reg [H*4-1:0] wr_view;
+  reg [H-1:0] xw_view;
+  reg [H-1:0] fu_view;
+  reg local_fail;
+  reg shifted_fail;
+  reg write_fail;
+  integer pk;
+  integer ps;
+
   always @(*) begin
-    rd_alt = {H * 4{1'b0}};
-    wr_alt = {H * 4{1'b0}};
-    xw_alt = {H{1'b0}};
-    route_fail = 1'b0;
-    first_taken = 1'b0;
+    rd_view = {H * 4{1'b0}};
+    wr_view = {H * 4{1'b0}};
+    xw_view = {H{1'b0}};
+    fu_view = {H{1'b0}};
     for (pc = 0; pc < NCLS; pc = pc + 1) begin
-      rd_union[pc] = {H * 4{1'b0}};
-      wr_union[pc] = {H * 4{1'b0}};
-      for (pf = 0; pf < FORMS; pf = pf + 1) begin
-        form_delay = pf / 3;
-        form_shift = pf % 3;
-        rd_alt = ((s_rd_local_mask[pc*H*4+:H*4] << (form_delay * 4)) >> (form_shift * 4)) |
-                 (s_rd_other_mask[pc*H*4+:H*4] << (form_delay * 4));
-        xw_alt = s_xw_mask[pc*H+:H] << form_delay;
-        route_fail = 1'b0;
-        for (pch = 0; pch < 3; pch = pch + 1) begin
-          if (|(s_route_mask[(pc*3+pch)*H+:H] & (s_route_busy[(pc*3+pch)*H+:H] >> form_delay)))
-            route_fail = 1'b1;
+      for (pk = -2; pk <= 4; pk = pk + 1) begin
+        rd_view = (pk >= 0) ? (s_rd_blocked >> (pk * 4)) : (s_rd_blocked << (-pk * 4));
+        wr_view = (pk >= 0) ? (s_wr_blocked >> (pk * 4)) : (s_wr_blocked << (-pk * 4));
+        xw_view = (pk >= 0) ? (s_xw_busy[pc*H+:H] >> pk) : (s_xw_busy[pc*H+:H] << -pk);
+        fu_view = (pk >= 0) ? (s_fu_busy[pc*H+:H] >> pk) : (s_fu_busy[pc*H+:H] << -pk);
+        unit_hit[pc][pk+2] = |(s_full_unit_mask[pc*H*4+:H*4] & wr_view);
+        if (pk <= 2) begin
+          local_hit[pc][pk+2] = |(s_full_local_mask[pc*H*4+:H*4] & rd_view);
+          ahead_hit[pc][pk+2] = |(s_ahead_mask[pc*16+:16] & rd_view[15:0]);
+          other_hit[pc][pk+2] = |(s_full_other_mask[pc*H*4+:H*4] & rd_view);
+          rest_hit[pc][pk+2] = |(s_full_rest_mask[pc*H*4+:H*4] & wr_view);
+          xw_hit[pc][pk+2] = |(s_full_xw_mask[pc*H+:H] & xw_view);
+          fu_hit[pc][pk+2] = |(s_full_fu_mask[pc*H+:H] & fu_view);
         end
-        own_fail[pc*FORMS+pf] = (|(rd_alt & s_rd_blocked)) | route_fail |
-                                (|(xw_alt & s_xw_busy[pc*H+:H])) |
-                                (|(s_fu_mask[pc*H+:H] & (s_fu_busy[pc*H+:H] >> form_delay))) |
-                                ~s_forms_ok[pc*FORMS+pf];
-        for (pa = 0; pa < 3; pa = pa + 1) begin
-          wr_alt = (s_wr_unit_mask[pc*H*4+:H*4] << ((form_delay + pa) * 4)) |
-                   (s_wr_rest_mask[pc*H*4+:H*4] << (form_delay * 4));
-          fit[pc*ALTS+pf*3+pa] = s_valid[pc] & ~own_fail[pc*FORMS+pf] &
-                                 ~(s_divide[pc] & |(s_divider_busy & divider_of_class(pc))) &
-                                 ~(s_last[pc] & ~s_track_room[pc]) &
-                                 ~(|(wr_alt & s_wr_blocked)) & ((pa == 0) | s_unit_write[pc]);
-          if (fit[pc*ALTS+pf*3+pa]) begin
-            rd_union[pc] = rd_union[pc] | rd_alt;
-            wr_union[pc] = wr_union[pc] | wr_alt;
+        if (pk >= 0 && pk <= 2) begin
+          route_hit[pc][pk] = 1'b0;
+          for (pch = 0; pch < 3; pch = pch + 1) begin
+            route_hit[pc][pk] = route_hit[pc][pk] |
+                (|(s_route_mask[(pc*3+pch)*H+:H] & (s_route_busy[(pc*3+pch)*H+:H] >> pk)));
           end
         end
       end
-      fit_any[pc] = |fit[pc*ALTS+:ALTS];
+    end
+
+    local_fail = 1'b0;
+    shifted_fail = 1'b0;
+    write_fail = 1'b0;
+    class_free = 1'b0;
+    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+      rd_union[pc] = {H * 4{1'b0}};
+      wr_union[pc] = {H * 4{1'b0}};
+      class_free = s_valid[pc] & ~(s_divide[pc] & |(s_divider_busy & divider_of_class(pc))) &
+                   ~(s_last[pc] & ~s_track_room[pc]);
+      for (pf = 0; pf < FORMS; pf = pf + 1) begin
+        form_delay = pf / 3;
+        form_shift = pf % 3;
+        rd_alt[pc][pf] = ((s_rd_local_mask[pc*H*4+:H*4] << (form_delay * 4)) >> (form_shift * 4)) |
+                         (s_rd_other_mask[pc*H*4+:H*4] << (form_delay * 4));
+        local_fail = s_ahead_use[pc] ? ahead_hit[pc][form_delay-form_shift+2] :
+                                       local_hit[pc][form_delay-form_shift+2];
+        shifted_fail = 1'b0;
+        for (ps = 0; ps < 3; ps = ps + 1) begin
+          shifted_fail = shifted_fail | (s_ahead_shift[pc*3+ps] &
+              (other_hit[pc][form_delay-ps+2] | xw_hit[pc][form_delay-ps+2] |
+               fu_hit[pc][form_delay-ps+2]));
+        end
+        own_fail[pc*FORMS+pf] = local_fail | shifted_fail | route_hit[pc][form_delay] |
+                                ~s_forms_ok[pc*FORMS+pf];
+        for (pa = 0; pa < 3; pa = pa + 1) begin
+          wr_alt[pc][pf*3+pa] = (s_wr_unit_mask[pc*H*4+:H*4] << ((form_delay + pa) * 4)) |
+                                (s_wr_rest_mask[pc*H*4+:H*4] << (form_delay * 4));
+          write_fail = 1'b0;
+          for (ps = 0; ps < 3; ps = ps + 1) begin
+            write_fail = write_fail | (s_ahead_shift[pc*3+ps] &
+                (unit_hit[pc][form_delay-ps+pa+2] | rest_hit[pc][form_delay-ps+2]));
+          end
+          fit[pc*ALTS+pf*3+pa] = class_free & ~own_fail[pc*FORMS+pf] & ~write_fail &
+                                 ((pa == 0) | s_unit_write[pc]);
+        end
+      end
     end
 
     // The first class takes its first fitting form, so the others test against that form alone.
     // Later classes are tested against every form that fits.
-    for (pf = 0; pf < FORMS; pf = pf + 1) begin
-      for (pa = 0; pa < 3; pa = pa + 1) begin
-        if (!first_taken && fit[pf*3+pa]) begin
-          first_taken = 1'b1;
-          form_delay = pf / 3;
-          form_shift = pf % 3;
-          rd_union[0] = ((s_rd_local_mask[0+:H*4] << (form_delay * 4)) >> (form_shift * 4)) |
-                        (s_rd_other_mask[0+:H*4] << (form_delay * 4));
-          wr_union[0] = (s_wr_unit_mask[0+:H*4] << ((form_delay + pa) * 4)) |
-                        (s_wr_rest_mask[0+:H*4] << (form_delay * 4));
+    first_pick = first_of(fit[0+:ALTS]);
+    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+      for (pf = 0; pf < FORMS; pf = pf + 1) begin
+        for (pa = 0; pa < 3; pa = pa + 1) begin
+          if (pc == 0) begin
+            rd_union[pc] = rd_union[pc] | ({H * 4{first_pick[pf*3+pa]}} & rd_alt[pc][pf]);
+            wr_union[pc] = wr_union[pc] | ({H * 4{first_pick[pf*3+pa]}} & wr_alt[pc][pf*3+pa]);
+          end else begin
+            rd_union[pc] = rd_union[pc] | ({H * 4{fit[pc*ALTS+pf*3+pa]}} & rd_alt[pc][pf]);
+            wr_union[pc] = wr_union[pc] | ({H * 4{fit[pc*ALTS+pf*3+pa]}} & wr_alt[pc][pf*3+pa]);
+          end
         end
       end
     end
 
     for (pc = 0; pc < NCLS; pc = pc + 1) begin
       for (pf = 0; pf < FORMS; pf = pf + 1) begin
-        form_delay = pf / 3;
-        form_shift = pf % 3;
-        rd_alt = ((s_rd_local_mask[pc*H*4+:H*4] << (form_delay * 4)) >> (form_shift * 4)) |
-                 (s_rd_other_mask[pc*H*4+:H*4] << (form_delay * 4));
         for (pa = 0; pa < 3; pa = pa + 1) begin
-          wr_alt = (s_wr_unit_mask[pc*H*4+:H*4] << ((form_delay + pa) * 4)) |
-                   (s_wr_rest_mask[pc*H*4+:H*4] << (form_delay * 4));
           clear[pc*ALTS+pf*3+pa] = fit[pc*ALTS+pf*3+pa];
           for (ph = 0; ph < pc; ph = ph + 1) begin
-            if (fit_any[ph] && ((|(rd_alt & rd_union[ph])) || (|(wr_alt & wr_union[ph])))) begin
-              clear[pc*ALTS+pf*3+pa] = 1'b0;
-            end
+            clear[pc*ALTS+pf*3+pa] = clear[pc*ALTS+pf*3+pa] &
+                ~((|(rd_alt[pc][pf] & rd_union[ph])) | (|(wr_alt[pc][pf*3+pa] & wr_union[ph])));
           end
         end
       end
     end
   end
 
-  wire [NCLS*2-1:0] delay_extra;
-  wire [NCLS*2-1:0] shift_taken;
+  // TAKEN FORM
+  // The first alternative that is clear is taken: the earliest start, then the latest reads,
+  // then the earliest write. The choice is kept one-hot by delay, read shift and write lateness,
+  // and a class without a choice lays down no slot. A group-op killed in the stage is dropped
+  // here, after the tests, which may still have kept a later class off its slots for this cycle.
+  reg [NCLS*ALTS-1:0] taken;
+  reg [NCLS*3-1:0] delay_pick;
+  reg [NCLS*3-1:0] shift_pick;
+  reg [NCLS*3-1:0] late_pick;
+  reg [3:0] form_code;
+  integer kc;
+  integer ka;
+
+  always @(*) begin
+    form_code = 4'd0;
+    for (kc = 0; kc < NCLS; kc = kc + 1) begin
+      taken[kc*ALTS+:ALTS] = first_of(clear[kc*ALTS+:ALTS]) & {ALTS{~s_killed[kc]}};
+      delay_pick[kc*3+:3] = 3'd0;
+      shift_pick[kc*3+:3] = 3'd0;
+      late_pick[kc*3+:3] = 3'd0;
+      form_code = 4'd0;
+      for (ka = 0; ka < ALTS; ka = ka + 1) begin
+        delay_pick[kc*3+ka/9] = delay_pick[kc*3+ka/9] | taken[kc*ALTS+ka];
+        shift_pick[kc*3+(ka/3)%3] = shift_pick[kc*3+(ka/3)%3] | taken[kc*ALTS+ka];
+        late_pick[kc*3+ka%3] = late_pick[kc*3+ka%3] | taken[kc*ALTS+ka];
+        form_code = form_code | ({4{taken[kc*ALTS+ka]}} & (ka / 3));
+      end
+      m_form[kc*4+:4] = form_code;
+    end
+  end
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_accept
-      wire [ ALTS-1:0] ok = clear[c*ALTS+:ALTS];
-      // The last form and the latest write are taken when no earlier one fits.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [FORMS-1:0] form_ok;
-      genvar f;
-      for (f = 0; f < FORMS; f = f + 1) begin : g_form
-        assign form_ok[f] = |ok[f*3+:3];
-      end
-      reg [3:0] form;
-      integer f_pick;
-      always @(*) begin
-        form = 4'd8;
-        for (f_pick = FORMS - 1; f_pick >= 0; f_pick = f_pick - 1) begin
-          if (form_ok[f_pick]) form = f_pick[3:0];
-        end
-      end
-      wire [2:0] write_ok = ok[form*3+:3];
-      /* verilator lint_on UNUSEDSIGNAL */
-      // A group-op killed in the stage is dropped here, after the tests, which may still have
-      // kept a later class off its slots for this cycle.
-      assign m_accept[c] = (|ok) & ~s_killed[c];
-      assign m_form[c*4+:4] = form;
-      assign delay_extra[c*2+:2] = (form >= 4'd6) ? 2'd2 : (form >= 4'd3) ? 2'd1 : 2'd0;
-      assign shift_taken[c*2+:2] = (form == 4'd2 || form == 4'd5 || form == 4'd8) ? 2'd2 :
-                                   (form == 4'd1 || form == 4'd4 || form == 4'd7) ? 2'd1 : 2'd0;
-      assign m_delay[c*4+:4] = {2'd0, delay_extra[c*2+:2]};
-      assign m_late[c*2+:2] = write_ok[0] ? 2'd0 : write_ok[1] ? 2'd1 : 2'd2;
-      assign m_start[c*5+:5] = s_start[c*5+:5] + {1'b0, m_delay[c*4+:4]};
+      assign m_accept[c] = |taken[c*ALTS+:ALTS];
+      assign m_delay[c*4+:4] = {3'd0, delay_pick[c*3+1]} | {2'd0, delay_pick[c*3+2], 1'b0};
+      assign m_late[c*2+:2] = {late_pick[c*3+2], late_pick[c*3+1]};
+      assign m_start[c*5+:5] = ({5{delay_pick[c*3]}} & s_start[c*5+:5]) |
+                               ({5{delay_pick[c*3+1]}} & (s_start[c*5+:5] + 5'd1)) |
+                               ({5{delay_pick[c*3+2]}} & (s_start[c*5+:5] + 5'd2));
     end
   endgenerate
 
-  // TAKEN FORM
+  // TAKEN SLOTS
   // The pattern of each class is laid out at its base offsets, and the taken form shifts it. The
   // sources of one entry never overlap, so every payload is an OR of its sources.
   reg [H*4*6-1:0] base_rd_local_addr[0:NCLS-1];
@@ -226,8 +297,16 @@ module bv_seq_place #(
   reg [H*4*2-1:0] base_wr_old_bank[0:NCLS-1][0:2];
   reg [H*4-1:0] base_wr_wake[0:NCLS-1][0:2];
   reg [H*4*2-1:0] base_wr_age[0:NCLS-1][0:2];
-  reg [3*H-1:0] base_route_en[0:NCLS-1];
+  reg [H*4-1:0] base_wr_en[0:NCLS-1][0:2];
   reg [3*H*2-1:0] base_route_bank[0:NCLS-1];
+  reg [H*4-1:0] late_wr_en[0:NCLS-1];
+  reg [H*4*4-1:0] late_wr_src[0:NCLS-1];
+  reg [H*4-1:0] late_wr_old_en[0:NCLS-1];
+  reg [H*4*2-1:0] late_wr_old_bank[0:NCLS-1];
+  reg [H*4-1:0] late_wr_wake[0:NCLS-1];
+  reg [H*4*2-1:0] late_wr_age[0:NCLS-1];
+  reg [H*4-1:0] delay_rd_en[0:NCLS-1];
+  reg [H*4*6-1:0] delay_rd_addr[0:NCLS-1];
   reg [H*4-1:0] take_rd_en[0:NCLS-1];
   reg [H*4*6-1:0] take_rd_addr[0:NCLS-1];
   reg [H*4-1:0] take_wr_en[0:NCLS-1];
@@ -242,108 +321,143 @@ module bv_seq_place #(
   reg [H-1:0] take_xw[0:NCLS-1];
   reg [3*H-1:0] take_route_en[0:NCLS-1];
   reg [3*H*2-1:0] take_route_bank[0:NCLS-1];
+  reg hit;
   integer tc;
   integer tr;
   integer tl;
   integer te;
-  integer base_entry;
-  integer take_delay;
-  integer take_shift;
-  reg [1:0] take_late;
-  reg [5:0] class_pd;
-  reg [4:0] class_rob;
+  integer tk;
+  integer write_offset;
 
+  // Entries of each source are decoded in parallel from the staged lists. Arrays are written
+  // and read in one block, so no block waits on another's array.
   always @(*) begin
-    take_delay = 0;
-    take_shift = 0;
-    take_late  = 2'd0;
-    class_pd   = 6'd0;
-    class_rob  = 5'd0;
+    hit = 1'b0;
+    write_offset = 0;
     for (tc = 0; tc < NCLS; tc = tc + 1) begin
       base_rd_local_addr[tc] = {H * 4 * 6{1'b0}};
       base_rd_other_addr[tc] = {H * 4 * 6{1'b0}};
-      base_route_en[tc] = {3 * H{1'b0}};
       base_route_bank[tc] = {3 * H * 2{1'b0}};
-      for (tr = 0; tr < 8; tr = tr + 1) begin
-        base_entry = s_rd_off[(tc*8+tr)*5+:5] * 4 + s_rd_bank[(tc*8+tr)*2+:2];
-        if (s_rd_en[tc*8+tr] && s_rd_local[tc*8+tr]) begin
-          base_rd_local_addr[tc][base_entry*6+:6] = base_rd_local_addr[tc][base_entry*6+:6] |
-                                                     s_rd_addr[(tc*8+tr)*6+:6];
-        end
-        if (s_rd_en[tc*8+tr] && !s_rd_local[tc*8+tr]) begin
-          base_rd_other_addr[tc][base_entry*6+:6] = base_rd_other_addr[tc][base_entry*6+:6] |
-                                                     s_rd_addr[(tc*8+tr)*6+:6];
+      for (te = 0; te < H * 4; te = te + 1) begin
+        for (tr = 0; tr < 8; tr = tr + 1) begin
+          hit = s_rd_en[tc*8+tr] && s_rd_off[(tc*8+tr)*5+:5] == te / 4 &&
+                s_rd_bank[(tc*8+tr)*2+:2] == te % 4;
+          if (s_rd_local[tc*8+tr]) begin
+            base_rd_local_addr[tc][te*6+:6] = base_rd_local_addr[tc][te*6+:6] |
+                                               ({6{hit}} & s_rd_addr[(tc*8+tr)*6+:6]);
+          end else begin
+            base_rd_other_addr[tc][te*6+:6] = base_rd_other_addr[tc][te*6+:6] |
+                                               ({6{hit}} & s_rd_addr[(tc*8+tr)*6+:6]);
+          end
         end
       end
       for (tr = 0; tr < 3; tr = tr + 1) begin
-        base_entry = tr * H + s_route_off[(tc*3+tr)*5+:5];
-        if (s_route_en[tc*3+tr]) begin
-          base_route_en[tc][base_entry] = 1'b1;
-          base_route_bank[tc][base_entry*2+:2] = s_route_bank[(tc*3+tr)*2+:2];
+        for (te = 0; te < H; te = te + 1) begin
+          hit = s_route_en[tc*3+tr] && s_route_off[(tc*3+tr)*5+:5] == te;
+          base_route_bank[tc][(tr*H+te)*2+:2] = {2{hit}} & s_route_bank[(tc*3+tr)*2+:2];
         end
       end
       for (tl = 0; tl < 3; tl = tl + 1) begin
+        base_wr_en[tc][tl] = {H * 4{1'b0}};
         base_wr_src[tc][tl] = {H * 4 * 4{1'b0}};
         base_wr_old_en[tc][tl] = {H * 4{1'b0}};
         base_wr_old_bank[tc][tl] = {H * 4 * 2{1'b0}};
         base_wr_wake[tc][tl] = {H * 4{1'b0}};
         base_wr_age[tc][tl] = {H * 4 * 2{1'b0}};
-        for (tr = 0; tr < 4; tr = tr + 1) begin
-          base_entry = (s_wr_off[(tc*4+tr)*5+:5] + ((tr == 0 && s_unit_write[tc]) ? tl : 0)) * 4 +
-                       s_wr_bank[(tc*4+tr)*2+:2];
-          if (s_wr_en[tc*4+tr]) begin
-            base_wr_src[tc][tl][base_entry*4+:4] = s_wr_src[(tc*4+tr)*4+:4];
-            base_wr_old_en[tc][tl][base_entry] = s_wr_old_en[tc*4+tr];
-            base_wr_old_bank[tc][tl][base_entry*2+:2] = s_wr_old_bank[(tc*4+tr)*2+:2];
-            base_wr_wake[tc][tl][base_entry] = s_wr_wake[tc*4+tr];
-            base_wr_age[tc][tl][base_entry*2+:2] = (tr == 0 && s_unit_write[tc]) ? tl[1:0] : 2'd0;
+        for (te = 0; te < H * 4; te = te + 1) begin
+          for (tr = 0; tr < 4; tr = tr + 1) begin
+            write_offset = s_wr_off[(tc*4+tr)*5+:5] + ((tr == 0 && s_unit_write[tc]) ? tl : 0);
+            hit = s_wr_en[tc*4+tr] && write_offset == te / 4 && s_wr_bank[(tc*4+tr)*2+:2] == te % 4;
+            base_wr_en[tc][tl][te] = base_wr_en[tc][tl][te] | hit;
+            base_wr_src[tc][tl][te*4+:4] = base_wr_src[tc][tl][te*4+:4] |
+                                            ({4{hit}} & s_wr_src[(tc*4+tr)*4+:4]);
+            base_wr_old_en[tc][tl][te] = base_wr_old_en[tc][tl][te] |
+                                          (hit & s_wr_old_en[tc*4+tr]);
+            base_wr_old_bank[tc][tl][te*2+:2] = base_wr_old_bank[tc][tl][te*2+:2] |
+                                                 ({2{hit}} & s_wr_old_bank[(tc*4+tr)*2+:2]);
+            base_wr_wake[tc][tl][te] = base_wr_wake[tc][tl][te] | (hit & s_wr_wake[tc*4+tr]);
+            if (tr == 0 && tl != 0) begin
+              base_wr_age[tc][tl][te*2+:2] = base_wr_age[tc][tl][te*2+:2] |
+                                              ({2{hit & s_unit_write[tc]}} & tl[1:0]);
+            end
           end
         end
       end
     end
 
+    // The late choice and the delay of the lane-local reads are applied first, then the delay of
+    // the rest and the read shift, each as a one-hot selection of fixed shifts.
     for (tc = 0; tc < NCLS; tc = tc + 1) begin
-      take_delay = delay_extra[tc*2+:2];
-      take_shift = shift_taken[tc*2+:2];
-      take_late = m_late[tc*2+:2];
-      take_rd_en[tc] = ((s_rd_local_mask[tc*H*4+:H*4] << (take_delay * 4)) >> (take_shift * 4)) |
-                       (s_rd_other_mask[tc*H*4+:H*4] << (take_delay * 4));
-      take_rd_addr[tc] = ((base_rd_local_addr[tc] << (take_delay * 24)) >> (take_shift * 24)) |
-                         (base_rd_other_addr[tc] << (take_delay * 24));
-      take_xw[tc] = s_xw_mask[tc*H+:H] << take_delay;
-      for (tr = 0; tr < 3; tr = tr + 1) begin
-        take_route_en[tc][tr*H+:H] = base_route_en[tc][tr*H+:H] << take_delay;
-        take_route_bank[tc][tr*H*2+:H*2] = base_route_bank[tc][tr*H*2+:H*2] << (take_delay * 2);
+      late_wr_en[tc] = {H * 4{1'b0}};
+      late_wr_src[tc] = {H * 4 * 4{1'b0}};
+      late_wr_old_en[tc] = {H * 4{1'b0}};
+      late_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
+      late_wr_wake[tc] = {H * 4{1'b0}};
+      late_wr_age[tc] = {H * 4 * 2{1'b0}};
+      delay_rd_en[tc] = {H * 4{1'b0}};
+      delay_rd_addr[tc] = {H * 4 * 6{1'b0}};
+      for (tk = 0; tk < 3; tk = tk + 1) begin
+        late_wr_en[tc] = late_wr_en[tc] | ({H * 4{late_pick[tc*3+tk]}} & base_wr_en[tc][tk]);
+        late_wr_src[tc] = late_wr_src[tc] |
+                          ({H * 4 * 4{late_pick[tc*3+tk]}} & base_wr_src[tc][tk]);
+        late_wr_old_en[tc] = late_wr_old_en[tc] |
+                             ({H * 4{late_pick[tc*3+tk]}} & base_wr_old_en[tc][tk]);
+        late_wr_old_bank[tc] = late_wr_old_bank[tc] |
+                               ({H * 4 * 2{late_pick[tc*3+tk]}} & base_wr_old_bank[tc][tk]);
+        late_wr_wake[tc] = late_wr_wake[tc] |
+                           ({H * 4{late_pick[tc*3+tk]}} & base_wr_wake[tc][tk]);
+        late_wr_age[tc] = late_wr_age[tc] |
+                          ({H * 4 * 2{late_pick[tc*3+tk]}} & base_wr_age[tc][tk]);
+        delay_rd_en[tc] = delay_rd_en[tc] |
+                          ({H * 4{delay_pick[tc*3+tk]}} &
+                           (s_rd_local_mask[tc*H*4+:H*4] << (tk * 4)));
+        delay_rd_addr[tc] = delay_rd_addr[tc] |
+                            ({H * 4 * 6{delay_pick[tc*3+tk]}} & (base_rd_local_addr[tc] << (tk * 24)));
       end
-      take_fu[tc] = s_fu_mask[tc*H+:H] << take_delay;
-      take_wr_en[tc] = ((s_wr_unit_mask[tc*H*4+:H*4] << (take_late * 4)) |
-                        s_wr_rest_mask[tc*H*4+:H*4]) << (take_delay * 4);
-      take_wr_src[tc] = base_wr_src[tc][take_late] << (take_delay * 16);
-      take_wr_old_en[tc] = base_wr_old_en[tc][take_late] << (take_delay * 4);
-      take_wr_old_bank[tc] = base_wr_old_bank[tc][take_late] << (take_delay * 8);
-      take_wr_wake[tc] = base_wr_wake[tc][take_late] << (take_delay * 4);
-      take_wr_age[tc] = base_wr_age[tc][take_late] << (take_delay * 8);
-      if (!m_accept[tc]) begin
-        take_rd_en[tc] = {H * 4{1'b0}};
-        take_rd_addr[tc] = {H * 4 * 6{1'b0}};
-        take_wr_en[tc] = {H * 4{1'b0}};
-        take_wr_src[tc] = {H * 4 * 4{1'b0}};
-        take_wr_old_en[tc] = {H * 4{1'b0}};
-        take_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
-        take_wr_wake[tc] = {H * 4{1'b0}};
-        take_wr_age[tc] = {H * 4 * 2{1'b0}};
-        take_xw[tc] = {H{1'b0}};
-        take_route_en[tc] = {3 * H{1'b0}};
-        take_route_bank[tc] = {3 * H * 2{1'b0}};
-        take_fu[tc] = {H{1'b0}};
+
+      take_rd_en[tc] = {H * 4{1'b0}};
+      take_rd_addr[tc] = {H * 4 * 6{1'b0}};
+      take_wr_en[tc] = {H * 4{1'b0}};
+      take_wr_src[tc] = {H * 4 * 4{1'b0}};
+      take_wr_old_en[tc] = {H * 4{1'b0}};
+      take_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
+      take_wr_wake[tc] = {H * 4{1'b0}};
+      take_wr_age[tc] = {H * 4 * 2{1'b0}};
+      take_xw[tc] = {H{1'b0}};
+      take_fu[tc] = {H{1'b0}};
+      take_route_en[tc] = {3 * H{1'b0}};
+      take_route_bank[tc] = {3 * H * 2{1'b0}};
+      for (tk = 0; tk < 3; tk = tk + 1) begin
+        take_rd_en[tc] = take_rd_en[tc] |
+                         ({H * 4{shift_pick[tc*3+tk]}} & (delay_rd_en[tc] >> (tk * 4))) |
+                         ({H * 4{delay_pick[tc*3+tk]}} &
+                          (s_rd_other_mask[tc*H*4+:H*4] << (tk * 4)));
+        take_rd_addr[tc] = take_rd_addr[tc] |
+                           ({H * 4 * 6{shift_pick[tc*3+tk]}} & (delay_rd_addr[tc] >> (tk * 24))) |
+                           ({H * 4 * 6{delay_pick[tc*3+tk]}} & (base_rd_other_addr[tc] << (tk * 24)));
+        take_wr_en[tc] = take_wr_en[tc] | ({H * 4{delay_pick[tc*3+tk]}} & (late_wr_en[tc] << (tk * 4)));
+        take_wr_src[tc] = take_wr_src[tc] |
+                          ({H * 4 * 4{delay_pick[tc*3+tk]}} & (late_wr_src[tc] << (tk * 16)));
+        take_wr_old_en[tc] = take_wr_old_en[tc] |
+                             ({H * 4{delay_pick[tc*3+tk]}} & (late_wr_old_en[tc] << (tk * 4)));
+        take_wr_old_bank[tc] = take_wr_old_bank[tc] |
+                               ({H * 4 * 2{delay_pick[tc*3+tk]}} & (late_wr_old_bank[tc] << (tk * 8)));
+        take_wr_wake[tc] = take_wr_wake[tc] |
+                           ({H * 4{delay_pick[tc*3+tk]}} & (late_wr_wake[tc] << (tk * 4)));
+        take_wr_age[tc] = take_wr_age[tc] |
+                          ({H * 4 * 2{delay_pick[tc*3+tk]}} & (late_wr_age[tc] << (tk * 8)));
+        take_xw[tc] = take_xw[tc] | ({H{delay_pick[tc*3+tk]}} & (s_xw_mask[tc*H+:H] << tk));
+        take_fu[tc] = take_fu[tc] | ({H{delay_pick[tc*3+tk]}} & (s_fu_mask[tc*H+:H] << tk));
+        for (tr = 0; tr < 3; tr = tr + 1) begin
+          take_route_en[tc][tr*H+:H] = take_route_en[tc][tr*H+:H] |
+              ({H{delay_pick[tc*3+tk]}} & (s_route_mask[(tc*3+tr)*H+:H] << tk));
+          take_route_bank[tc][tr*H*2+:H*2] = take_route_bank[tc][tr*H*2+:H*2] |
+              ({H * 2{delay_pick[tc*3+tk]}} & (base_route_bank[tc][tr*H*2+:H*2] << (tk * 2)));
+        end
       end
-      take_wr_addr[tc] = {H * 4 * 6{1'b0}};
-      take_wr_rob[tc] = {H * 4 * 5{1'b0}};
-      class_pd = s_pd[tc*6+:6];
-      class_rob = s_rob[tc*5+:5];
       for (te = 0; te < H * 4; te = te + 1) begin
-        take_wr_addr[tc][te*6+:6] = take_wr_en[tc][te] ? class_pd : 6'd0;
-        take_wr_rob[tc][te*5+:5]  = take_wr_en[tc][te] ? class_rob : 5'd0;
+        take_wr_addr[tc][te*6+:6] = {6{take_wr_en[tc][te]}} & s_pd[tc*6+:6];
+        take_wr_rob[tc][te*5+:5]  = {5{take_wr_en[tc][te]}} & s_rob[tc*5+:5];
       end
     end
   end
