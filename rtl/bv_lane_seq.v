@@ -308,14 +308,14 @@ module bv_lane_seq (
     input [3:0] taken;  // banks already read in the cycle after the handshake
     reg [2:0] set;
     reg [5:0] phase;
-    reg found;
-    reg clash;
+    reg [7:0] clash;
+    reg [7:0] earlier;
     integer pick;
     integer i;
     integer j;
     begin
       ahead_choice = 3'd0;
-      found = 1'b0;
+      earlier = 8'd0;
       for (pick = 0; pick < 8; pick = pick + 1) begin
         case (pick)
           0: set = 3'b111;
@@ -328,20 +328,32 @@ module bv_lane_seq (
           default: set = 3'b000;
         endcase
         if (!(|chained)) set = ~set;
-        clash = |(set & ~(en & ~chained));
+        clash[pick] = |(set & ~(en & ~chained));
         for (i = 0; i < 3; i = i + 1) begin
           phase[i*2+:2] = set[i] ? bank[i*2+:2] : bank[i*2+:2] - 2'd1;
-          if (set[i] && taken[bank[i*2+:2]]) clash = 1'b1;
+          if (set[i] && taken[bank[i*2+:2]]) clash[pick] = 1'b1;
         end
         for (i = 0; i < 3; i = i + 1) begin
           for (j = i + 1; j < 3; j = j + 1) begin
-            if (en[i] && en[j] && phase[i*2+:2] == phase[j*2+:2]) clash = 1'b1;
+            if (en[i] && en[j] && phase[i*2+:2] == phase[j*2+:2]) clash[pick] = 1'b1;
           end
         end
-        if (!found && !clash) begin
-          found = 1'b1;
-          ahead_choice = set;
-        end
+      end
+      // first set without a clash, taken as an OR of one-hot terms
+      for (pick = 0; pick < 8; pick = pick + 1) begin
+        case (pick)
+          0: set = 3'b111;
+          1: set = 3'b011;
+          2: set = 3'b101;
+          3: set = 3'b110;
+          4: set = 3'b001;
+          5: set = 3'b010;
+          6: set = 3'b100;
+          default: set = 3'b000;
+        endcase
+        if (!(|chained)) set = ~set;
+        if (!clash[pick] && !(|earlier)) ahead_choice = ahead_choice | set;
+        earlier[pick] = ~clash[pick];
       end
     end
   endfunction
@@ -461,28 +473,30 @@ module bv_lane_seq (
   endgenerate
 
   // A class takes its whole read-ahead set or none of it, in class order, one read per bank.
-  reg [3:0] ahead_taken;
-  reg [3:0] ahead_need;
-  reg ahead_clash;
+  // The clashes between classes are found in parallel with the clashes against the blocked banks.
+  reg [NCLS*4-1:0] ahead_need;
+  reg [NCLS-1:0] ahead_ok;
   integer ac0;
+  integer ac1;
   integer ak;
 
   always @(*) begin
-    ahead_pick  = {NCLS * 3{1'b0}};
-    ahead_taken = ahead_blocked;
+    ahead_pick = {NCLS * 3{1'b0}};
+    ahead_need = {NCLS * 4{1'b0}};
+    ahead_ok   = {NCLS{1'b0}};
     for (ac0 = 0; ac0 < NCLS; ac0 = ac0 + 1) begin
-      ahead_need  = 4'd0;
-      ahead_clash = 1'b0;
       for (ak = 0; ak < 3; ak = ak + 1) begin
-        if (ahead_want[ac0*3+ak]) begin
-          if (ahead_taken[ahead_bank[(ac0*3+ak)*2+:2]]) ahead_clash = 1'b1;
-          ahead_need = ahead_need | (4'd1 << ahead_bank[(ac0*3+ak)*2+:2]);
-        end
+        if (ahead_want[ac0*3+ak])
+          ahead_need[ac0*4+:4] = ahead_need[ac0*4+:4] | (4'd1 << ahead_bank[(ac0*3+ak)*2+:2]);
       end
-      if (!ahead_clash) begin
-        ahead_pick[ac0*3+:3] = ahead_want[ac0*3+:3];
-        ahead_taken = ahead_taken | ahead_need;
+    end
+    for (ac0 = 0; ac0 < NCLS; ac0 = ac0 + 1) begin
+      ahead_ok[ac0] = ~|(ahead_need[ac0*4+:4] & ahead_blocked);
+      for (ac1 = 0; ac1 < ac0; ac1 = ac1 + 1) begin
+        ahead_ok[ac0] = ahead_ok[ac0] &
+                        ~(ahead_ok[ac1] & |(ahead_need[ac0*4+:4] & ahead_need[ac1*4+:4]));
       end
+      ahead_pick[ac0*3+:3] = ahead_want[ac0*3+:3] & {3{ahead_ok[ac0]}};
     end
   end
 
@@ -900,31 +914,29 @@ module bv_lane_seq (
     end
   end
 
-  // Payload fields need no reset; every use is qualified by an enable above.
+  // Payload fields need no reset; every use is qualified by an enable above. A new slot is
+  // only ever taken where none was held, and every new payload is zero outside its slots, so
+  // a payload is the new one ORed with the old one of a held slot. The held bit is a register,
+  // which keeps the late enables of placement off the payload.
   always @(posedge clk) begin
     for (ke = 0; ke < H * 4; ke = ke + 1) begin
       if (ke < (H - 1) * 4) begin
-        rd_addr_reg[ke*6+:6] <= add_rd_en[ke+4] ? add_rd_addr[(ke+4)*6+:6] :
-                                                  rd_addr_reg[(ke+4)*6+:6];
-        if (add_wr_en[ke+4]) begin
-          wr_addr_reg[ke*6+:6]     <= add_wr_addr[(ke+4)*6+:6];
-          wr_src_reg[ke*4+:4]      <= add_wr_src[(ke+4)*4+:4];
-          wr_old_en_reg[ke]        <= add_wr_old_en[ke+4];
-          wr_old_bank_reg[ke*2+:2] <= add_wr_old_bank[(ke+4)*2+:2];
-          wr_wake_reg[ke]          <= add_wr_wake[ke+4];
-          wr_age_reg[ke*2+:2]      <= add_wr_age[(ke+4)*2+:2];
-          wr_rob_reg[ke*5+:5]      <= add_wr_rob[(ke+4)*5+:5];
-          wr_killable_reg[ke]      <= add_wr_killable[ke+4];
-        end else begin
-          wr_addr_reg[ke*6+:6]     <= wr_addr_reg[(ke+4)*6+:6];
-          wr_src_reg[ke*4+:4]      <= wr_src_reg[(ke+4)*4+:4];
-          wr_old_en_reg[ke]        <= wr_old_en_reg[ke+4];
-          wr_old_bank_reg[ke*2+:2] <= wr_old_bank_reg[(ke+4)*2+:2];
-          wr_wake_reg[ke]          <= wr_wake_reg[ke+4];
-          wr_age_reg[ke*2+:2]      <= wr_age_reg[(ke+4)*2+:2];
-          wr_rob_reg[ke*5+:5]      <= wr_rob_reg[(ke+4)*5+:5];
-          wr_killable_reg[ke]      <= wr_killable_reg[ke+4];
-        end
+        rd_addr_reg[ke*6+:6] <= add_rd_addr[(ke+4)*6+:6] |
+                                ({6{rd_busy_reg[ke+4]}} & rd_addr_reg[(ke+4)*6+:6]);
+        wr_addr_reg[ke*6+:6] <= add_wr_addr[(ke+4)*6+:6] |
+                                ({6{wr_busy_reg[ke+4]}} & wr_addr_reg[(ke+4)*6+:6]);
+        wr_src_reg[ke*4+:4] <= add_wr_src[(ke+4)*4+:4] |
+                               ({4{wr_busy_reg[ke+4]}} & wr_src_reg[(ke+4)*4+:4]);
+        wr_old_en_reg[ke] <= add_wr_old_en[ke+4] | (wr_busy_reg[ke+4] & wr_old_en_reg[ke+4]);
+        wr_old_bank_reg[ke*2+:2] <= add_wr_old_bank[(ke+4)*2+:2] |
+                                    ({2{wr_busy_reg[ke+4]}} & wr_old_bank_reg[(ke+4)*2+:2]);
+        wr_wake_reg[ke] <= add_wr_wake[ke+4] | (wr_busy_reg[ke+4] & wr_wake_reg[ke+4]);
+        wr_age_reg[ke*2+:2] <= add_wr_age[(ke+4)*2+:2] |
+                               ({2{wr_busy_reg[ke+4]}} & wr_age_reg[(ke+4)*2+:2]);
+        wr_rob_reg[ke*5+:5] <= add_wr_rob[(ke+4)*5+:5] |
+                               ({5{wr_busy_reg[ke+4]}} & wr_rob_reg[(ke+4)*5+:5]);
+        wr_killable_reg[ke] <= add_wr_killable[ke+4] |
+                               (wr_busy_reg[ke+4] & wr_killable_reg[ke+4]);
       end else begin
         rd_addr_reg[ke*6+:6]     <= 6'd0;
         wr_addr_reg[ke*6+:6]     <= 6'd0;
@@ -942,10 +954,10 @@ module bv_lane_seq (
         route_bank_reg[ke*2+:2] <= 2'd0;
         route_slot_reg[ke*3+:3] <= 3'd0;
       end else begin
-        route_bank_reg[ke*2+:2] <= add_route_en[ke+1] ? add_route_bank[(ke+1)*2+:2] :
-                                                        route_bank_reg[(ke+1)*2+:2];
-        route_slot_reg[ke*3+:3] <= add_route_en[ke+1] ? add_route_slot[(ke+1)*3+:3] :
-                                                        route_slot_reg[(ke+1)*3+:3];
+        route_bank_reg[ke*2+:2] <= add_route_bank[(ke+1)*2+:2] |
+                                   ({2{route_en_reg[ke+1]}} & route_bank_reg[(ke+1)*2+:2]);
+        route_slot_reg[ke*3+:3] <= add_route_slot[(ke+1)*3+:3] |
+                                   ({3{route_en_reg[ke+1]}} & route_slot_reg[(ke+1)*3+:3]);
       end
     end
   end

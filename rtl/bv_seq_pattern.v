@@ -731,6 +731,17 @@ module bv_seq_pattern #(
   // stage keep the order of their starts, so such a start must come after the latest start of
   // its class.
   wire [2:0] held_early = staged_start[2:0] - 3'd1 + {1'b0, s_age};
+
+  // A start at start_reg + k for k = -2 to 2, against the latest start of the class, compared
+  // before the shift of the reads ahead is applied.
+  reg [4:0] start_early;
+  integer sc;
+
+  always @(*) begin
+    for (sc = 0; sc < 5; sc = sc + 1) begin
+      start_early[sc] = {1'b0, start_reg} + sc <= {1'b0, s_last_start} + 6'd2;
+    end
+  end
   reg [3*3-1:0] staged_early;
   reg [1:0] staged_d;
   reg [1:0] staged_r;
@@ -765,7 +776,9 @@ module bv_seq_pattern #(
       end else begin
         staged_ok = forms_ok_reg[sf];
       end
-      m_forms_ok[sf] = staged_ok & ~(post_reg & (staged_start + {3'd0, staged_d} <= s_last_start));
+      m_forms_ok[sf] = staged_ok & ~(post_reg & |(shift_pick & {start_early[staged_d],
+                                                                start_early[staged_d+1],
+                                                                start_early[staged_d+2]}));
     end
   end
 
