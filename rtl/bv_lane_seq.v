@@ -245,7 +245,8 @@ module bv_lane_seq (
   wire [NCLS-1:0] stage_killed;
   wire [NCLS*2-1:0] stage_age;
   wire [NCLS*`BV_GOP_W-1:0] stage_next_gop;
-  wire [NCLS*3-1:0] stage_next_ahead;
+  wire [NCLS*8-1:0] stage_next_ahead;
+  wire [NCLS-1:0] stage_ahead_chained;
   wire [NCLS-1:0] stage_ahead_take;
   wire [NCLS-1:0] stage_load;
   wire [NCLS-1:0] accept;
@@ -301,7 +302,8 @@ module bv_lane_seq (
   // group-op with a chained operand takes the largest and any other the smallest. A stream of such
   // group-ops one cycle apart then never meets itself, and a chained operand keeps its read in the
   // cycle after the write while that cycle stays free for the reads ahead of the next micro-op.
-  function [2:0] ahead_choice;
+  // The set is returned below the one-hot place of its candidate in the order above.
+  function [10:0] ahead_choice;
     input [2:0] en;
     input [2:0] chained;
     input [5:0] bank;
@@ -314,7 +316,7 @@ module bv_lane_seq (
     integer i;
     integer j;
     begin
-      ahead_choice = 3'd0;
+      ahead_choice = 11'd0;
       earlier = 8'd0;
       for (pick = 0; pick < 8; pick = pick + 1) begin
         case (pick)
@@ -352,7 +354,10 @@ module bv_lane_seq (
           default: set = 3'b000;
         endcase
         if (!(|chained)) set = ~set;
-        if (!clash[pick] && !(|earlier)) ahead_choice = ahead_choice | set;
+        if (!clash[pick] && !(|earlier)) begin
+          ahead_choice[2:0] = ahead_choice[2:0] | set;
+          ahead_choice[3+pick] = 1'b1;
+        end
         earlier[pick] = ~clash[pick];
       end
     end
@@ -458,14 +463,18 @@ module bv_lane_seq (
       wire [17:0] local_addr = {old_preg, vs2_preg, vs1_preg};
       wire [2:0] chained;
       wire [2:0] ahead_set;
+      wire [7:0] ahead_place;
       genvar k;
       for (k = 0; k < 3; k = k + 1) begin : g_operand
         wire [1:0] bank = local_bank[k*2+:2];
         assign chained[k] = wr_next_en[bank] & (wr_next_addr[bank*6+:6] == local_addr[k*6+:6]);
       end
-      assign ahead_set = ahead_choice(local_en, local_en & chained, local_bank, ahead_blocked);
+      assign {ahead_place, ahead_set} = ahead_choice(
+          local_en, local_en & chained, local_bank, ahead_blocked
+      );
       assign ahead_want[c*3+:3] = ahead_set & {3{ahead_direct[c]}};
-      assign stage_next_ahead[c*3+:3] = ahead_set;
+      assign stage_next_ahead[c*8+:8] = ahead_place;
+      assign stage_ahead_chained[c] = |(local_en & chained);
       assign stage_ahead_take[c] = |ahead_pick[c*3+:3];
       assign ahead_bank[c*6+:6] = local_bank;
       assign ahead_addr[c*18+:18] = local_addr;
@@ -556,7 +565,8 @@ module bv_lane_seq (
           .clk          (clk),
           .s_load       (stage_load[c]),
           .s_gop        (stage_next_gop[c*`BV_GOP_W+:`BV_GOP_W]),
-          .s_ahead      (stage_next_ahead[c*3+:3]),
+          .s_ahead      (stage_next_ahead[c*8+:8]),
+          .s_ahead_chained(stage_ahead_chained[c]),
           .s_ahead_take (stage_ahead_take[c]),
           .s_age        (stage_age[c*2+:2]),
           .s_last_start (last_start_reg[c]),

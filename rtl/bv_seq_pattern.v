@@ -8,7 +8,8 @@ module bv_seq_pattern #(
     input wire clk,
     input wire s_load,  // the stage takes the group-op below
     input wire [`BV_GOP_W-1:0] s_gop,
-    input wire [2:0] s_ahead,  // operands to read ahead at the handshake
+    input wire [7:0] s_ahead,  // one-hot candidate set of reads ahead, in the order below
+    input wire s_ahead_chained,  // the candidates are those of a group-op with a chained operand
     input wire s_ahead_take,  // the reads ahead are granted, late in the cycle
     input wire [1:0] s_age,  // cycles the staged group-op has waited
     input wire [4:0] s_last_start,  // latest start of the class, from now
@@ -484,6 +485,35 @@ module bv_seq_pattern #(
     end
   end
 
+  // The candidate sets are tried in this order, complemented for a group-op with no chained
+  // operand.
+  function [2:0] candidate;
+    input integer place;
+    begin
+      case (place)
+        0: candidate = 3'b111;
+        1: candidate = 3'b011;
+        2: candidate = 3'b101;
+        3: candidate = 3'b110;
+        4: candidate = 3'b001;
+        5: candidate = 3'b010;
+        6: candidate = 3'b100;
+        default: candidate = 3'b000;
+      endcase
+    end
+  endfunction
+
+  reg [7:0] variant_pick;
+  integer vp;
+
+  always @(*) begin
+    variant_pick = 8'd0;
+    for (vp = 0; vp < 8; vp = vp + 1) begin
+      variant_pick[candidate(vp)] = variant_pick[candidate(vp)] | (s_ahead[vp] & s_ahead_chained);
+      variant_pick[~candidate(vp)] = variant_pick[~candidate(vp)] | (s_ahead[vp] & ~s_ahead_chained);
+    end
+  end
+
   always @(*) begin
     next_ahead_use = 1'b0;
     next_ahead_shift = 2'd0;
@@ -492,14 +522,12 @@ module bv_seq_pattern #(
     next_ahead_early = 6'd0;
     next_ahead_mask = 16'd0;
     for (v = 0; v < 8; v = v + 1) begin
-      if (s_ahead == v[2:0]) begin
-        next_ahead_use = variant_use[v];
-        next_ahead_shift = variant_shift[v*2+:2];
-        next_ahead_spread = variant_spread[v*2+:2];
-        next_ahead_en = variant_en[v*3+:3];
-        next_ahead_early = variant_early[v*6+:6];
-        next_ahead_mask = variant_mask[v*16+:16];
-      end
+      next_ahead_use = next_ahead_use | (variant_pick[v] & variant_use[v]);
+      next_ahead_shift = next_ahead_shift | ({2{variant_pick[v]}} & variant_shift[v*2+:2]);
+      next_ahead_spread = next_ahead_spread | ({2{variant_pick[v]}} & variant_spread[v*2+:2]);
+      next_ahead_en = next_ahead_en | ({3{variant_pick[v]}} & variant_en[v*3+:3]);
+      next_ahead_early = next_ahead_early | ({6{variant_pick[v]}} & variant_early[v*6+:6]);
+      next_ahead_mask = next_ahead_mask | ({16{variant_pick[v]}} & variant_mask[v*16+:16]);
     end
     if (!s_ahead_take) begin
       next_ahead_use = 1'b0;
@@ -732,15 +760,20 @@ module bv_seq_pattern #(
   // its class.
   wire [2:0] held_early = staged_start[2:0] - 3'd1 + {1'b0, s_age};
 
-  // A start at start_reg + k for k = -2 to 2, against the latest start of the class, compared
-  // before the shift of the reads ahead is applied.
+  // A start at start_reg + k for k = -2 to 2, against the latest start of the class. The sums
+  // are held from the handshake, so placement only compares.
+  reg [4:0] start_sum_reg[0:4];
   reg [4:0] start_early;
   integer sc;
 
-  always @(*) begin
+  always @(posedge clk) begin
     for (sc = 0; sc < 5; sc = sc + 1) begin
-      start_early[sc] = {1'b0, start_reg} + sc <= {1'b0, s_last_start} + 6'd2;
+      if (s_load) start_sum_reg[sc] <= next_start + sc - 2;
     end
+  end
+
+  always @(*) begin
+    for (sc = 0; sc < 5; sc = sc + 1) start_early[sc] = start_sum_reg[sc] <= s_last_start;
   end
   reg [3*3-1:0] staged_early;
   reg [1:0] staged_d;

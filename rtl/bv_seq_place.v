@@ -250,10 +250,12 @@ module bv_seq_place #(
   // then the earliest write. The choice is kept one-hot by delay, read shift and write lateness,
   // and a class without a choice lays down no slot. A group-op killed in the stage is dropped
   // here, after the tests, which may still have kept a later class off its slots for this cycle.
+  // Its start is still reported, so the start slot is found before the kill is known.
   reg [NCLS*ALTS-1:0] taken;
   reg [NCLS*3-1:0] delay_pick;
   reg [NCLS*3-1:0] shift_pick;
   reg [NCLS*3-1:0] late_pick;
+  reg [NCLS*3-1:0] live_pick;  // delay of a group-op that is not killed
   reg [3:0] form_code;
   integer kc;
   integer ka;
@@ -261,7 +263,7 @@ module bv_seq_place #(
   always @(*) begin
     form_code = 4'd0;
     for (kc = 0; kc < NCLS; kc = kc + 1) begin
-      taken[kc*ALTS+:ALTS] = first_of(clear[kc*ALTS+:ALTS]) & {ALTS{~s_killed[kc]}};
+      taken[kc*ALTS+:ALTS] = first_of(clear[kc*ALTS+:ALTS]);
       delay_pick[kc*3+:3] = 3'd0;
       shift_pick[kc*3+:3] = 3'd0;
       late_pick[kc*3+:3] = 3'd0;
@@ -273,12 +275,13 @@ module bv_seq_place #(
         form_code = form_code | ({4{taken[kc*ALTS+ka]}} & (ka / 3));
       end
       m_form[kc*4+:4] = form_code;
+      live_pick[kc*3+:3] = delay_pick[kc*3+:3] & {3{~s_killed[kc]}};
     end
   end
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_accept
-      assign m_accept[c] = |taken[c*ALTS+:ALTS];
+      assign m_accept[c] = (|clear[c*ALTS+:ALTS]) & ~s_killed[c];
       assign m_delay[c*4+:4] = {3'd0, delay_pick[c*3+1]} | {2'd0, delay_pick[c*3+2], 1'b0};
       assign m_late[c*2+:2] = {late_pick[c*3+2], late_pick[c*3+1]};
       assign m_start[c*5+:5] = ({5{delay_pick[c*3]}} & s_start[c*5+:5]) |
@@ -409,10 +412,10 @@ module bv_seq_place #(
         late_wr_age[tc] = late_wr_age[tc] |
                           ({H * 4 * 2{late_pick[tc*3+tk]}} & base_wr_age[tc][tk]);
         delay_rd_en[tc] = delay_rd_en[tc] |
-                          ({H * 4{delay_pick[tc*3+tk]}} &
+                          ({H * 4{live_pick[tc*3+tk]}} &
                            (s_rd_local_mask[tc*H*4+:H*4] << (tk * 4)));
         delay_rd_addr[tc] = delay_rd_addr[tc] |
-                            ({H * 4 * 6{delay_pick[tc*3+tk]}} & (base_rd_local_addr[tc] << (tk * 24)));
+                            ({H * 4 * 6{live_pick[tc*3+tk]}} & (base_rd_local_addr[tc] << (tk * 24)));
       end
 
       take_rd_en[tc] = {H * 4{1'b0}};
@@ -430,29 +433,29 @@ module bv_seq_place #(
       for (tk = 0; tk < 3; tk = tk + 1) begin
         take_rd_en[tc] = take_rd_en[tc] |
                          ({H * 4{shift_pick[tc*3+tk]}} & (delay_rd_en[tc] >> (tk * 4))) |
-                         ({H * 4{delay_pick[tc*3+tk]}} &
+                         ({H * 4{live_pick[tc*3+tk]}} &
                           (s_rd_other_mask[tc*H*4+:H*4] << (tk * 4)));
         take_rd_addr[tc] = take_rd_addr[tc] |
                            ({H * 4 * 6{shift_pick[tc*3+tk]}} & (delay_rd_addr[tc] >> (tk * 24))) |
-                           ({H * 4 * 6{delay_pick[tc*3+tk]}} & (base_rd_other_addr[tc] << (tk * 24)));
-        take_wr_en[tc] = take_wr_en[tc] | ({H * 4{delay_pick[tc*3+tk]}} & (late_wr_en[tc] << (tk * 4)));
+                           ({H * 4 * 6{live_pick[tc*3+tk]}} & (base_rd_other_addr[tc] << (tk * 24)));
+        take_wr_en[tc] = take_wr_en[tc] | ({H * 4{live_pick[tc*3+tk]}} & (late_wr_en[tc] << (tk * 4)));
         take_wr_src[tc] = take_wr_src[tc] |
-                          ({H * 4 * 4{delay_pick[tc*3+tk]}} & (late_wr_src[tc] << (tk * 16)));
+                          ({H * 4 * 4{live_pick[tc*3+tk]}} & (late_wr_src[tc] << (tk * 16)));
         take_wr_old_en[tc] = take_wr_old_en[tc] |
-                             ({H * 4{delay_pick[tc*3+tk]}} & (late_wr_old_en[tc] << (tk * 4)));
+                             ({H * 4{live_pick[tc*3+tk]}} & (late_wr_old_en[tc] << (tk * 4)));
         take_wr_old_bank[tc] = take_wr_old_bank[tc] |
-                               ({H * 4 * 2{delay_pick[tc*3+tk]}} & (late_wr_old_bank[tc] << (tk * 8)));
+                               ({H * 4 * 2{live_pick[tc*3+tk]}} & (late_wr_old_bank[tc] << (tk * 8)));
         take_wr_wake[tc] = take_wr_wake[tc] |
-                           ({H * 4{delay_pick[tc*3+tk]}} & (late_wr_wake[tc] << (tk * 4)));
+                           ({H * 4{live_pick[tc*3+tk]}} & (late_wr_wake[tc] << (tk * 4)));
         take_wr_age[tc] = take_wr_age[tc] |
-                          ({H * 4 * 2{delay_pick[tc*3+tk]}} & (late_wr_age[tc] << (tk * 8)));
-        take_xw[tc] = take_xw[tc] | ({H{delay_pick[tc*3+tk]}} & (s_xw_mask[tc*H+:H] << tk));
-        take_fu[tc] = take_fu[tc] | ({H{delay_pick[tc*3+tk]}} & (s_fu_mask[tc*H+:H] << tk));
+                          ({H * 4 * 2{live_pick[tc*3+tk]}} & (late_wr_age[tc] << (tk * 8)));
+        take_xw[tc] = take_xw[tc] | ({H{live_pick[tc*3+tk]}} & (s_xw_mask[tc*H+:H] << tk));
+        take_fu[tc] = take_fu[tc] | ({H{live_pick[tc*3+tk]}} & (s_fu_mask[tc*H+:H] << tk));
         for (tr = 0; tr < 3; tr = tr + 1) begin
           take_route_en[tc][tr*H+:H] = take_route_en[tc][tr*H+:H] |
-              ({H{delay_pick[tc*3+tk]}} & (s_route_mask[(tc*3+tr)*H+:H] << tk));
+              ({H{live_pick[tc*3+tk]}} & (s_route_mask[(tc*3+tr)*H+:H] << tk));
           take_route_bank[tc][tr*H*2+:H*2] = take_route_bank[tc][tr*H*2+:H*2] |
-              ({H * 2{delay_pick[tc*3+tk]}} & (base_route_bank[tc][tr*H*2+:H*2] << (tk * 2)));
+              ({H * 2{live_pick[tc*3+tk]}} & (base_route_bank[tc][tr*H*2+:H*2] << (tk * 2)));
         end
       end
       for (te = 0; te < H * 4; te = te + 1) begin
