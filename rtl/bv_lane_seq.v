@@ -467,7 +467,14 @@ module bv_lane_seq (
       genvar k;
       for (k = 0; k < 3; k = k + 1) begin : g_operand
         wire [1:0] bank = local_bank[k*2+:2];
-        assign chained[k] = wr_next_en[bank] & (wr_next_addr[bank*6+:6] == local_addr[k*6+:6]);
+        // compared in every bank while the bank is summed
+        wire [3:0] written = {
+          wr_next_en[3] & (wr_next_addr[18+:6] == local_addr[k*6+:6]),
+          wr_next_en[2] & (wr_next_addr[12+:6] == local_addr[k*6+:6]),
+          wr_next_en[1] & (wr_next_addr[6+:6] == local_addr[k*6+:6]),
+          wr_next_en[0] & (wr_next_addr[0+:6] == local_addr[k*6+:6])
+        };
+        assign chained[k] = written[bank];
       end
       assign {ahead_place, ahead_set} = ahead_choice(
           local_en, local_en & chained, local_bank, ahead_blocked
@@ -632,6 +639,7 @@ module bv_lane_seq (
   wire [NCLS-1:0] track_room;
   wire [NCLS*4-1:0] form_taken;
   wire [NCLS*4-1:0] delay;
+  wire [NCLS*3-1:0] delay_pick;
   wire [NCLS*2-1:0] late;
   // the integer class's start above the slot ring is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -712,6 +720,7 @@ module bv_lane_seq (
       .m_accept      (accept),
       .m_form        (form_taken),
       .m_delay       (delay),
+      .m_delay_pick  (delay_pick),
       .m_late        (late),
       .m_start       (start),
       .m_rd_en       (take_rd_en),
@@ -737,7 +746,11 @@ module bv_lane_seq (
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_push
-      assign push_slot[c*3+:3] = slot_reg + start[c*5+:3];
+      // summed for every delay before the delay is known
+      wire [2:0] slot_base = slot_reg + pattern_start[c*5+:3];
+      assign push_slot[c*3+:3] = ({3{delay_pick[c*3]}} & slot_base) |
+                                 ({3{delay_pick[c*3+1]}} & (slot_base + 3'd1)) |
+                                 ({3{delay_pick[c*3+2]}} & (slot_base + 3'd2));
     end
   endgenerate
 
@@ -980,12 +993,25 @@ module bv_lane_seq (
   reg [NCLS-1:0] placed_last_reg;
   reg [NCLS-1:0] placed_held_reg;
   reg [4:0] placed_rob_reg[0:NCLS-1];
-  reg [4:0] placed_rd_last_reg[0:NCLS-1];
-  reg [4:0] placed_wr_last_reg[0:NCLS-1];
+  reg [4:0] placed_rd_base_reg[0:NCLS-1];
+  reg [4:0] placed_wr_base_reg[0:NCLS-1];
+  reg [1:0] placed_delay_reg[0:NCLS-1];
+  reg [1:0] placed_late_reg[0:NCLS-1];
+  reg [4:0] placed_rd_last[0:NCLS-1];
+  reg [4:0] placed_wr_last[0:NCLS-1];
   reg [NCLS-1:0] start_later;
   reg [NCLS*5-1:0] start_before;
   integer hc;
   integer hd;
+
+  // The last read and write of the group-op placed last cycle are summed from registers.
+  always @(*) begin
+    for (hc = 0; hc < NCLS; hc = hc + 1) begin
+      placed_rd_last[hc] = placed_rd_base_reg[hc] + {3'd0, placed_delay_reg[hc]};
+      placed_wr_last[hc] = placed_wr_base_reg[hc] + {3'd0, placed_delay_reg[hc]} +
+                           {3'd0, placed_late_reg[hc]};
+    end
+  end
 
   // The comparison is made for every delay before the delay is known.
   always @(*) begin
@@ -993,10 +1019,10 @@ module bv_lane_seq (
       start_later[hc] = 1'b0;
       start_before[hc*5+:5] = 5'd0;
       for (hd = 0; hd < 3; hd = hd + 1) begin
-        if (delay[hc*4+:4] == hd) begin
-          start_later[hc] = pattern_start[hc*5+:5] + hd > last_start_reg[hc];
-          start_before[hc*5+:5] = pattern_start[hc*5+:5] + hd - 1;
-        end
+        start_later[hc] = start_later[hc] |
+                          (delay_pick[hc*3+hd] & (pattern_start[hc*5+:5] + hd > last_start_reg[hc]));
+        start_before[hc*5+:5] = start_before[hc*5+:5] |
+                                ({5{delay_pick[hc*3+hd]}} & (pattern_start[hc*5+:5] + hd - 5'd1));
       end
     end
   end
@@ -1012,18 +1038,20 @@ module bv_lane_seq (
         if (accept[hc] && start_later[hc]) last_start_reg[hc] <= start_before[hc*5+:5];
         else if (last_start_reg[hc] != 5'd0) last_start_reg[hc] <= last_start_reg[hc] - 5'd1;
         placed_reg[hc] <= accept[hc];
-        if (placed_reg[hc] && placed_rd_last_reg[hc] > rd_last_reg[hc] + 5'd1)
-          rd_last_reg[hc] <= placed_rd_last_reg[hc] - 5'd2;
+        if (placed_reg[hc] && placed_rd_last[hc] > rd_last_reg[hc] + 5'd1)
+          rd_last_reg[hc] <= placed_rd_last[hc] - 5'd2;
         else if (rd_last_reg[hc] != 5'd0) rd_last_reg[hc] <= rd_last_reg[hc] - 5'd1;
-        if (placed_reg[hc] && placed_wr_last_reg[hc] > wr_last_reg[hc] + 5'd1)
-          wr_last_reg[hc] <= placed_wr_last_reg[hc] - 5'd2;
+        if (placed_reg[hc] && placed_wr_last[hc] > wr_last_reg[hc] + 5'd1)
+          wr_last_reg[hc] <= placed_wr_last[hc] - 5'd2;
         else if (wr_last_reg[hc] != 5'd0) wr_last_reg[hc] <= wr_last_reg[hc] - 5'd1;
       end
       placed_last_reg[hc] <= pattern_last[hc];
       placed_held_reg[hc] <= pattern_divide[hc];
       placed_rob_reg[hc] <= stage_gop[hc*`BV_GOP_W+32+:5];
-      placed_rd_last_reg[hc] <= pattern_rd_last[hc*5+:5] + delay[hc*4+:4];
-      placed_wr_last_reg[hc] <= pattern_wr_last[hc*5+:5] + delay[hc*4+:4] + {3'd0, late[hc*2+:2]};
+      placed_rd_base_reg[hc] <= pattern_rd_last[hc*5+:5];
+      placed_wr_base_reg[hc] <= pattern_wr_last[hc*5+:5];
+      placed_delay_reg[hc] <= delay[hc*4+:2];
+      placed_late_reg[hc] <= late[hc*2+:2];
     end
   end
 
@@ -1385,7 +1413,8 @@ module bv_lane_seq (
           .rst           (rst),
           .s_kill_vec    (kill_vec),
           .s_start_valid (accept[CLS] & pattern_divide[CLS]),
-          .s_start_offset(start[CLS*5+:5]),
+          .s_start_offset(pattern_start[CLS*5+:5]),
+          .s_start_delay (delay_pick[CLS*3+:3]),
           .s_sew         (sew),
           .s_rob         (div_rob),
           .s_pd          (pd),
@@ -1412,10 +1441,10 @@ module bv_lane_seq (
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_track
       // offsets of the group-op placed last cycle, seen from this cycle
-      wire [4:0] own_rdone = placed_rd_last_reg[c] + 5'd3;
+      wire [4:0] own_rdone = placed_rd_last[c] + 5'd3;
       wire [4:0] class_rdone = rd_last_reg[c] + 5'd4;
       wire [4:0] rdone_wait = (own_rdone > class_rdone) ? own_rdone : class_rdone;
-      wire [4:0] own_done = placed_wr_last_reg[c] + 5'd3;
+      wire [4:0] own_done = placed_wr_last[c] + 5'd3;
       wire [4:0] class_done = wr_last_reg[c] + 5'd4;
       wire [4:0] write_done = (own_done > class_done) ? own_done : class_done;
       wire [4:0] done_wait = (write_done > rdone_wait) ? write_done : rdone_wait + 5'd1;

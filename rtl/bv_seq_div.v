@@ -8,7 +8,8 @@ module bv_seq_div #(
     input  wire        rst,
     input  wire [31:0] s_kill_vec,
     input  wire        s_start_valid,
-    input  wire [ 4:0] s_start_offset,
+    input  wire [ 4:0] s_start_offset,  // before the delay of the taken form
+    input  wire [ 2:0] s_start_delay,   // that delay, one-hot
     input  wire [ 1:0] s_sew,
     input  wire [ 4:0] s_rob,
     input  wire [ 5:0] s_pd,
@@ -60,7 +61,11 @@ module bv_seq_div #(
   end
 
   // The request at offset 3 may go out once lane 0 holds the result at that offset.
-  wire [5:0] first_request = {1'b0, s_start_offset} + run - REQUEST_OFFSET - 6'd1;
+  // The request offset is summed for every delay before the delay is known.
+  wire [5:0] request_base = {1'b0, s_start_offset} + run - REQUEST_OFFSET - 6'd1;
+  wire [5:0] first_request = ({6{s_start_delay[0]}} & request_base) |
+                             ({6{s_start_delay[1]}} & (request_base + 6'd1)) |
+                             ({6{s_start_delay[2]}} & (request_base + 6'd2));
 
   wire killed = (state_reg != IDLE) & s_kill_vec[rob_reg];
   wire [1:0] bank = pd_reg[1:0] + gd_reg;

@@ -54,6 +54,7 @@ module bv_seq_place #(
     output wire [`BV_LANE_CLASSES-1:0] m_accept,
     output reg [`BV_LANE_CLASSES*4-1:0] m_form,
     output wire [`BV_LANE_CLASSES*4-1:0] m_delay,
+    output wire [`BV_LANE_CLASSES*3-1:0] m_delay_pick,  // the delay one-hot
     output wire [`BV_LANE_CLASSES*2-1:0] m_late,
     output wire [`BV_LANE_CLASSES*5-1:0] m_start,
     output wire [`BV_LANE_CLASSES*H*4-1:0] m_rd_en,
@@ -283,6 +284,7 @@ module bv_seq_place #(
     for (c = 0; c < NCLS; c = c + 1) begin : g_accept
       assign m_accept[c] = (|clear[c*ALTS+:ALTS]) & ~s_killed[c];
       assign m_delay[c*4+:4] = {3'd0, delay_pick[c*3+1]} | {2'd0, delay_pick[c*3+2], 1'b0};
+      assign m_delay_pick[c*3+:3] = delay_pick[c*3+:3];
       assign m_late[c*2+:2] = {late_pick[c*3+2], late_pick[c*3+1]};
       assign m_start[c*5+:5] = ({5{delay_pick[c*3]}} & s_start[c*5+:5]) |
                                ({5{delay_pick[c*3+1]}} & (s_start[c*5+:5] + 5'd1)) |

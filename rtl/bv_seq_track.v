@@ -38,47 +38,47 @@ module bv_seq_track #(
   reg [ENTRIES-1:0] done_pick;
   reg [4:0] rdone_rob;
   reg [4:0] done_rob;
-  reg found_free;
-  reg found_rdone;
-  reg found_done;
+  reg [ENTRIES-1:0] rdone_ready;
+  reg [ENTRIES-1:0] done_ready;
   integer e;
 
+  // Lowest set bit, as a one-hot vector.
+  function [ENTRIES-1:0] first_of;
+    input [ENTRIES-1:0] bits;
+    integer i;
+    reg [ENTRIES-1:0] below;
+    begin
+      below = bits << 1;
+      for (i = 1; i < ENTRIES; i = i * 2) below = below | (below << i);
+      first_of = bits & ~below;
+    end
+  endfunction
+
+  // done never overtakes the reads-done of its own micro-op
   always @(*) begin
-    free_first = {ENTRIES{1'b0}};
-    rdone_pick = {ENTRIES{1'b0}};
-    done_pick = {ENTRIES{1'b0}};
     rdone_rob = 5'd0;
     done_rob = 5'd0;
-    found_free = 1'b0;
-    found_rdone = 1'b0;
-    found_done = 1'b0;
     for (e = 0; e < ENTRIES; e = e + 1) begin
       killed[e] = used_reg[e] & s_kill_vec[rob_reg[e]];
-      if (!found_free && !used_reg[e]) begin
-        found_free = 1'b1;
-        free_first[e] = 1'b1;
-      end
-      if (!found_rdone && rdone_pending_reg[e] && rdone_count_reg[e] == 5'd0 && !killed[e]) begin
-        found_rdone = 1'b1;
-        rdone_pick[e] = 1'b1;
-        rdone_rob = rob_reg[e];
-      end
-      // done never overtakes the reads-done of its own micro-op
-      if (!found_done && done_pending_reg[e] && done_count_reg[e] == 5'd0 &&
-          !rdone_pending_reg[e] && !killed[e]) begin
-        found_done = 1'b1;
-        done_pick[e] = 1'b1;
-        done_rob = rob_reg[e];
-      end
+      rdone_ready[e] = rdone_pending_reg[e] & (rdone_count_reg[e] == 5'd0) & ~killed[e];
+      done_ready[e] = done_pending_reg[e] & (done_count_reg[e] == 5'd0) & ~rdone_pending_reg[e] &
+                      ~killed[e];
+    end
+    free_first = first_of(~used_reg);
+    rdone_pick = first_of(rdone_ready);
+    done_pick = first_of(done_ready);
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      rdone_rob = rdone_rob | ({5{rdone_pick[e]}} & rob_reg[e]);
+      done_rob = done_rob | ({5{done_pick[e]}} & rob_reg[e]);
     end
   end
 
   // Pushes come a cycle after placement, so a last group-op is placed only while two entries
   // are free.
   assign m_room = |(~used_reg & ~free_first);
-  assign m_rdone_valid = found_rdone;
+  assign m_rdone_valid = |rdone_ready;
   assign m_rdone_rob = rdone_rob;
-  assign m_done_valid = found_done;
+  assign m_done_valid = |done_ready;
   assign m_done_rob = done_rob;
   assign m_busy = |used_reg;
 
