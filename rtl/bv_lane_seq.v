@@ -302,64 +302,84 @@ module bv_lane_seq (
   // group-op with a chained operand takes the largest and any other the smallest. A stream of such
   // group-ops one cycle apart then never meets itself, and a chained operand keeps its read in the
   // cycle after the write while that cycle stays free for the reads ahead of the next micro-op.
-  // The set is returned below the one-hot place of its candidate in the order above.
+  // The set is returned below the one-hot place of its candidate in the order above. Both
+  // orders are tried in parallel, and whether an operand is chained only selects one.
   function [10:0] ahead_choice;
     input [2:0] en;
     input [2:0] chained;
     input [5:0] bank;
     input [3:0] taken;  // banks already read in the cycle after the handshake
     reg [2:0] set;
-    reg [5:0] phase;
+    reg [2:0] bank_taken;
+    reg [2:0] same;  // pairs 01, 02, 12 in one bank
+    reg [2:0] first_after;  // first of the pair one bank after the second
+    reg [2:0] second_after;
     reg [7:0] clash;
     reg [7:0] earlier;
+    reg [21:0] choice;  // without and with a chained operand
+    integer polarity;
     integer pick;
     integer i;
     integer j;
+    integer pair;
     begin
-      ahead_choice = 11'd0;
-      earlier = 8'd0;
-      for (pick = 0; pick < 8; pick = pick + 1) begin
-        case (pick)
-          0: set = 3'b111;
-          1: set = 3'b011;
-          2: set = 3'b101;
-          3: set = 3'b110;
-          4: set = 3'b001;
-          5: set = 3'b010;
-          6: set = 3'b100;
-          default: set = 3'b000;
-        endcase
-        if (!(|chained)) set = ~set;
-        clash[pick] = |(set & ~(en & ~chained));
-        for (i = 0; i < 3; i = i + 1) begin
-          phase[i*2+:2] = set[i] ? bank[i*2+:2] : bank[i*2+:2] - 2'd1;
-          if (set[i] && taken[bank[i*2+:2]]) clash[pick] = 1'b1;
+      for (i = 0; i < 3; i = i + 1) bank_taken[i] = taken[bank[i*2+:2]];
+      pair = 0;
+      for (i = 0; i < 3; i = i + 1) begin
+        for (j = i + 1; j < 3; j = j + 1) begin
+          same[pair] = en[i] & en[j] & (bank[i*2+:2] == bank[j*2+:2]);
+          first_after[pair] = en[i] & en[j] & (bank[i*2+:2] == bank[j*2+:2] + 2'd1);
+          second_after[pair] = en[i] & en[j] & (bank[j*2+:2] == bank[i*2+:2] + 2'd1);
+          pair = pair + 1;
         end
-        for (i = 0; i < 3; i = i + 1) begin
-          for (j = i + 1; j < 3; j = j + 1) begin
-            if (en[i] && en[j] && phase[i*2+:2] == phase[j*2+:2]) clash[pick] = 1'b1;
+      end
+      for (polarity = 0; polarity < 2; polarity = polarity + 1) begin
+        choice[polarity*11+:11] = 11'd0;
+        earlier = 8'd0;
+        for (pick = 0; pick < 8; pick = pick + 1) begin
+          case (pick)
+            0: set = 3'b111;
+            1: set = 3'b011;
+            2: set = 3'b101;
+            3: set = 3'b110;
+            4: set = 3'b001;
+            5: set = 3'b010;
+            6: set = 3'b100;
+            default: set = 3'b000;
+          endcase
+          if (polarity == 0) set = ~set;
+          // an operand read ahead is read one bank phase later than one read after placement
+          clash[pick] = |(set & ~(en & ~(chained & {3{polarity == 1}}))) | |(set & bank_taken);
+          pair = 0;
+          for (i = 0; i < 3; i = i + 1) begin
+            for (j = i + 1; j < 3; j = j + 1) begin
+              if (set[i] == set[j]) clash[pick] = clash[pick] | same[pair];
+              else if (set[i]) clash[pick] = clash[pick] | second_after[pair];
+              else clash[pick] = clash[pick] | first_after[pair];
+              pair = pair + 1;
+            end
           end
         end
-      end
-      // first set without a clash, taken as an OR of one-hot terms
-      for (pick = 0; pick < 8; pick = pick + 1) begin
-        case (pick)
-          0: set = 3'b111;
-          1: set = 3'b011;
-          2: set = 3'b101;
-          3: set = 3'b110;
-          4: set = 3'b001;
-          5: set = 3'b010;
-          6: set = 3'b100;
-          default: set = 3'b000;
-        endcase
-        if (!(|chained)) set = ~set;
-        if (!clash[pick] && !(|earlier)) begin
-          ahead_choice[2:0] = ahead_choice[2:0] | set;
-          ahead_choice[3+pick] = 1'b1;
+        for (pick = 0; pick < 8; pick = pick + 1) begin
+          case (pick)
+            0: set = 3'b111;
+            1: set = 3'b011;
+            2: set = 3'b101;
+            3: set = 3'b110;
+            4: set = 3'b001;
+            5: set = 3'b010;
+            6: set = 3'b100;
+            default: set = 3'b000;
+          endcase
+          if (polarity == 0) set = ~set;
+          if (!clash[pick] && !(|earlier)) begin
+            choice[polarity*11+:3] = choice[polarity*11+:3] | set;
+            choice[polarity*11+3+pick] = 1'b1;
+          end
+          earlier[pick] = ~clash[pick];
         end
-        earlier[pick] = ~clash[pick];
       end
+      ahead_choice = (|chained) ? choice[11+:11] : choice[0+:11];
     end
   endfunction
 
@@ -1092,29 +1112,42 @@ module bv_lane_seq (
         assign route_param[(c*3+ch)*15+:15] = param_mem[route_slot[ch*3+:3]];
       end
 
+      // A routed operand is kept with a flag that the push clears, so a push writes three flags
+      // and not the operands themselves.
+      reg [7:0] routed_reg[0:2];
+      integer rf;
+
       always @(posedge clk) begin
         if (route_now[0]) mask_mem[route_slot[2:0]] <= route_data[(c*3)*128+:32];
         if (route_now[1]) x1_mem[route_slot[5:3]] <= route_data[(c*3+1)*128+:128];
         if (route_now[2]) x2_mem[route_slot[8:6]] <= route_data[(c*3+2)*128+:128];
-        // A payload may be pushed into the slot whose payload starts next; the push wins
         if (accept[c]) begin
           field_mem[slot_in] <= {operands_taken, pattern_fu_field[c*FIELD_W+:FIELD_W]};
           rob_mem[slot_in]   <= stage_gop[c*`BV_GOP_W+32+:5];
           param_mem[slot_in] <= pattern_route_param[c*15+:15];
           post_mem[slot_in]  <= pattern_post_info[c*24+:24];
-          mask_mem[slot_in]  <= 32'd0;
-          x1_mem[slot_in]    <= 128'd0;
-          x2_mem[slot_in]    <= 128'd0;
+        end
+        // A payload may be pushed into the slot whose payload starts next; the push wins
+        for (rf = 0; rf < 8; rf = rf + 1) begin
+          if (accept[c] && slot_in == rf[2:0]) begin
+            routed_reg[0][rf] <= 1'b0;
+            routed_reg[1][rf] <= 1'b0;
+            routed_reg[2][rf] <= 1'b0;
+          end else begin
+            if (route_now[0] && route_slot[2:0] == rf[2:0]) routed_reg[0][rf] <= 1'b1;
+            if (route_now[1] && route_slot[5:3] == rf[2:0]) routed_reg[1][rf] <= 1'b1;
+            if (route_now[2] && route_slot[8:6] == rf[2:0]) routed_reg[2][rf] <= 1'b1;
+          end
         end
       end
 
       // Operands routed in the pop cycle bypass their slot
       wire [31:0] mask_head = (route_now[0] && route_slot[2:0] == pop_slot) ?
-          route_data[(c*3)*128+:32] : mask_mem[pop_slot];
+          route_data[(c*3)*128+:32] : ({32{routed_reg[0][pop_slot]}} & mask_mem[pop_slot]);
       wire [127:0] x1_head = (route_now[1] && route_slot[5:3] == pop_slot) ?
-          route_data[(c*3+1)*128+:128] : x1_mem[pop_slot];
+          route_data[(c*3+1)*128+:128] : ({128{routed_reg[1][pop_slot]}} & x1_mem[pop_slot]);
       wire [127:0] x2_head = (route_now[2] && route_slot[8:6] == pop_slot) ?
-          route_data[(c*3+2)*128+:128] : x2_mem[pop_slot];
+          route_data[(c*3+2)*128+:128] : ({128{routed_reg[2][pop_slot]}} & x2_mem[pop_slot]);
 
       // A start whose micro-op is killed while it waits here does not reach the lanes, so a
       // divider freed by the kill cannot be restarted under a newer run.
