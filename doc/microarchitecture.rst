@@ -371,7 +371,8 @@ Wakeups are announced two cycles ahead of every write.
    * - Module
      - Part of the sequencer
    * - ``bv_seq_pattern``
-     - the fixed pattern of one staged group-op, per class
+     - the fixed pattern of one group-op, worked out at the handshake and held
+       in the stage, per class
    * - ``bv_seq_place``
      - the form tests of the three classes and the slots of the taken forms
    * - ``bv_seq_track``
@@ -385,8 +386,10 @@ Placement
 ~~~~~~~~~
 
 Placement is a test of fixed patterns, not a search. The pattern of a
-group-op is worked out from its registered fields alone: which banks it reads
-and in which cycle, which bank its result writes and when, and its start cycle.
+group-op is worked out from its fields alone, in the handshake cycle, and held
+in the stage beside the group-op: which banks it reads and in which cycle,
+which bank its result writes and when, and its start cycle. It is held as one
+bit per reservation slot (slot masks), so placement reads only registers.
 Group g of register p sits in bank (p + g) mod 4, so an operand read at offset
 a has the bank phase (p - a) mod 4, and that phase stays the same along a
 stream of group-ops placed one a cycle. We give every operand of a group-op
@@ -406,6 +409,13 @@ made at the handshake:
 * a class reads ahead only while its starts are at most three cycles behind
   placement, and takes its whole set of reads ahead or none.
 
+The pattern of every possible set of reads ahead is worked out in parallel
+with the plain one, and the set chosen late in the handshake cycle only
+selects among them. Reads ahead leave the later slots of a group-op a cycle or
+two earlier. If the group-op then waits until the collector can no longer
+hold its operands, it reads every operand after placement again, and the stage
+switches to the plain pattern a cycle ahead.
+
 A group-op is seen one cycle before placement, so an operand can be read at
 most one cycle ahead of the others. Where no choice gives distinct phases
 (three operands in one bank, for instance), or the reads ahead of a micro-op's
@@ -415,21 +425,27 @@ group-op starts later than W+2. ``lane_seq_chain_phases`` counts these cases.
 Each class tests its pattern in 27 forms: started now or up to two cycles
 later, with the lane-local reads as patterned or up to two cycles earlier,
 and the unit write at its latency or one or two cycles late (the lane keeps
-results two cycles). A form fits when none of its read, write, lane-cross and
-start slots is reserved in the registered state and none of its reads or
-writes falls in the same slot as the pattern of a class ahead of it. The
+results two cycles). Every form is a fixed shift of the held slot masks, so
+each mask is tested once against each shift of the registered reservations,
+and a form takes the results of its own shifts. A form fits when none of its
+read, write, lane-cross and start slots is reserved in the registered state
+and none of its reads or writes falls in the same slot as the pattern of a
+class ahead of it. The
 integer class goes first, then multiply, then FP. The integer class takes
 its first fitting form, and the later classes test against that form. The FP
 class tests against every fitting form of the multiply class. A group-op that
 fits no form tries again next cycle, when every bank has rotated by one. No
-class's choice feeds another class's tests beyond that one step.
+class's choice feeds another class's tests beyond that one step. A group-op
+killed in the stage is dropped after the tests, so it can keep a later class
+off its slots for that cycle.
 
 The reservations cover 22 cycles, the longest pattern of the FP class through
 the lane-cross stage. A start more than nine cycles after placement is never
 taken, because the eight start slots per class rely on it. Results through
 the lane-cross stage (narrowing and mask-producing group-ops) start in the
 order of placement within their class, so the mask packer sees steps in
-order.
+order. Such a group-op whose start would come before the latest start of its
+class takes a later form, or waits in the stage until one fits.
 
 Reads-done and done are tracked per micro-op, in eight entries per class. A
 cycle after the last group-op of a micro-op is placed, its entry records when

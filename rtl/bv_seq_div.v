@@ -37,7 +37,7 @@ module bv_seq_div #(
   reg [5:0] count_reg;
   reg [4:0] rob_reg;
   reg [5:0] pd_reg;
-  reg [1:0] gd_reg;
+  reg [1:0] bank_reg;  // bank of the held result, summed at the start
   reg last_reg;
 
   // RUN LENGTH
@@ -68,7 +68,7 @@ module bv_seq_div #(
                              ({6{s_start_delay[2]}} & (request_base + 6'd2));
 
   wire killed = (state_reg != IDLE) & s_kill_vec[rob_reg];
-  wire [1:0] bank = pd_reg[1:0] + gd_reg;
+  wire [1:0] bank = bank_reg;
   wire grant = (state_reg == WAITING) & ~killed & ~s_bank_busy[bank];
 
   always @(posedge clk) begin
@@ -89,7 +89,7 @@ module bv_seq_div #(
       count_reg <= first_request;
       rob_reg   <= s_rob;
       pd_reg    <= s_pd;
-      gd_reg    <= s_gd;
+      bank_reg  <= s_pd[1:0] + s_gd;
       last_reg  <= s_last;
     end else if (count_reg != 6'd0) begin
       count_reg <= count_reg - 6'd1;

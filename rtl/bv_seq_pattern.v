@@ -681,6 +681,11 @@ module bv_seq_pattern #(
   // ahead are still used is decided a cycle early, so placement sees it from a register.
   reg use_ahead;
   reg [2:0] shift_pick;
+  // copies for the form tests and for the slot masks, each with a share of the loads
+  reg use_test;
+  reg [2:0] shift_test;
+  reg use_mask;
+  reg [1:0] shift_mask;
   wire [2:0] ahead_hold = {1'b0, ahead_spread_reg} + 3'd1 + {1'b0, s_age};
   wire use_next = s_load ? next_ahead_use :
                            use_ahead & ({1'b0, ahead_spread_reg} + {1'b0, s_age} + 3'd2 <= 3'd3);
@@ -689,6 +694,10 @@ module bv_seq_pattern #(
   always @(posedge clk) begin
     use_ahead <= use_next;
     shift_pick <= use_next ? (3'd1 << shift_next) : 3'b001;
+    use_test <= use_next;
+    shift_test <= use_next ? (3'd1 << shift_next) : 3'b001;
+    use_mask <= use_next;
+    shift_mask <= use_next ? shift_next : 2'd0;
   end
 
   wire [1:0] shift = {shift_pick[2], shift_pick[1]};
@@ -739,15 +748,17 @@ module bv_seq_pattern #(
   assign m_full_xw_mask = xw_mask_reg;
   assign m_full_fu_mask = fu_mask_reg;
   assign m_ahead_mask = ahead_mask_reg;
-  assign m_ahead_use = use_ahead;
-  assign m_ahead_shift = shift_pick;
+  assign m_ahead_use = use_test;
+  assign m_ahead_shift = shift_test;
 
-  assign m_rd_local_mask = use_ahead ? {{H * 4 - 16{1'b0}}, ahead_mask_reg} : rd_local_mask_reg;
-  assign m_rd_other_mask = rd_other_mask_reg >> (shift * 4);
-  assign m_wr_unit_mask = wr_unit_mask_reg >> (shift * 4);
-  assign m_wr_rest_mask = wr_rest_mask_reg >> (shift * 4);
-  assign m_xw_mask = xw_mask_reg >> shift;
-  assign m_fu_mask = fu_mask_reg >> shift;
+  wire [1:0] mask_shift = shift_mask;
+
+  assign m_rd_local_mask = use_mask ? {{H * 4 - 16{1'b0}}, ahead_mask_reg} : rd_local_mask_reg;
+  assign m_rd_other_mask = rd_other_mask_reg >> (mask_shift * 4);
+  assign m_wr_unit_mask = wr_unit_mask_reg >> (mask_shift * 4);
+  assign m_wr_rest_mask = wr_rest_mask_reg >> (mask_shift * 4);
+  assign m_xw_mask = xw_mask_reg >> mask_shift;
+  assign m_fu_mask = fu_mask_reg >> mask_shift;
   assign m_route_mask = route_mask_reg;
 
   // A local read at offset 3 or less can move to the next cycle in some form.
