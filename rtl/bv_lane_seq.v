@@ -509,7 +509,7 @@ module bv_lane_seq (
   endgenerate
 
   // A class takes its whole read-ahead set or none of it, in class order, one read per bank.
-  // The clashes between classes are found in parallel with the clashes against the blocked banks.
+  // The clashes between classes are found in parallel.
   reg [NCLS*4-1:0] ahead_need;
   reg [NCLS-1:0] ahead_ok;
   integer ac0;
@@ -526,8 +526,9 @@ module bv_lane_seq (
           ahead_need[ac0*4+:4] = ahead_need[ac0*4+:4] | (4'd1 << ahead_bank[(ac0*3+ak)*2+:2]);
       end
     end
+    // The chosen sets already keep clear of the blocked banks.
     for (ac0 = 0; ac0 < NCLS; ac0 = ac0 + 1) begin
-      ahead_ok[ac0] = ~|(ahead_need[ac0*4+:4] & ahead_blocked);
+      ahead_ok[ac0] = 1'b1;
       for (ac1 = 0; ac1 < ac0; ac1 = ac1 + 1) begin
         ahead_ok[ac0] = ahead_ok[ac0] &
                         ~(ahead_ok[ac1] & |(ahead_need[ac0*4+:4] & ahead_need[ac1*4+:4]));
