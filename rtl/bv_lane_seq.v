@@ -1043,7 +1043,7 @@ module bv_lane_seq (
         start_later[hc] = start_later[hc] |
                           (delay_pick[hc*3+hd] & (pattern_start[hc*5+:5] + hd > last_start_reg[hc]));
         start_before[hc*5+:5] = start_before[hc*5+:5] |
-                                ({5{delay_pick[hc*3+hd]}} & (pattern_start[hc*5+:5] + hd - 5'd1));
+                                ({5{delay_pick[hc*3+hd]}} & (pattern_start[hc*5+:5] + hd[4:0] - 5'd1));
       end
     end
   end

@@ -779,7 +779,7 @@ module bv_seq_pattern #(
 
   always @(posedge clk) begin
     for (sc = 0; sc < 5; sc = sc + 1) begin
-      if (s_load) start_sum_reg[sc] <= next_start + sc - 2;
+      if (s_load) start_sum_reg[sc] <= next_start + sc[4:0] - 5'd2;
     end
   end
 

@@ -257,25 +257,22 @@ module bv_seq_place #(
   reg [NCLS*3-1:0] shift_pick;
   reg [NCLS*3-1:0] late_pick;
   reg [NCLS*3-1:0] live_pick;  // delay of a group-op that is not killed
-  reg [3:0] form_code;
   integer kc;
   integer ka;
 
   always @(*) begin
-    form_code = 4'd0;
     for (kc = 0; kc < NCLS; kc = kc + 1) begin
       taken[kc*ALTS+:ALTS] = first_of(clear[kc*ALTS+:ALTS]);
       delay_pick[kc*3+:3] = 3'd0;
       shift_pick[kc*3+:3] = 3'd0;
       late_pick[kc*3+:3] = 3'd0;
-      form_code = 4'd0;
       for (ka = 0; ka < ALTS; ka = ka + 1) begin
         delay_pick[kc*3+ka/9] = delay_pick[kc*3+ka/9] | taken[kc*ALTS+ka];
         shift_pick[kc*3+(ka/3)%3] = shift_pick[kc*3+(ka/3)%3] | taken[kc*ALTS+ka];
         late_pick[kc*3+ka%3] = late_pick[kc*3+ka%3] | taken[kc*ALTS+ka];
-        form_code = form_code | ({4{taken[kc*ALTS+ka]}} & (ka / 3));
       end
-      m_form[kc*4+:4] = form_code;
+      m_form[kc*4+:4] = (({4{delay_pick[kc*3+1]}} & 4'd3) | ({4{delay_pick[kc*3+2]}} & 4'd6)) +
+                        (({4{shift_pick[kc*3+1]}} & 4'd1) | ({4{shift_pick[kc*3+2]}} & 4'd2));
       live_pick[kc*3+:3] = delay_pick[kc*3+:3] & {3{~s_killed[kc]}};
     end
   end
