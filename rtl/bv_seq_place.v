@@ -52,7 +52,7 @@ module bv_seq_place #(
     input wire [1:0] s_divider_busy,
     input wire [`BV_LANE_CLASSES-1:0] s_track_room,
     output wire [`BV_LANE_CLASSES-1:0] m_accept,
-    output reg [`BV_LANE_CLASSES*4-1:0] m_form,
+    output reg [`BV_LANE_CLASSES*9-1:0] m_form,  // the taken form one-hot
     output wire [`BV_LANE_CLASSES*4-1:0] m_delay,
     output wire [`BV_LANE_CLASSES*3-1:0] m_delay_pick,  // the delay one-hot
     output wire [`BV_LANE_CLASSES*2-1:0] m_late,
@@ -271,8 +271,7 @@ module bv_seq_place #(
         shift_pick[kc*3+(ka/3)%3] = shift_pick[kc*3+(ka/3)%3] | taken[kc*ALTS+ka];
         late_pick[kc*3+ka%3] = late_pick[kc*3+ka%3] | taken[kc*ALTS+ka];
       end
-      m_form[kc*4+:4] = (({4{delay_pick[kc*3+1]}} & 4'd3) | ({4{delay_pick[kc*3+2]}} & 4'd6)) +
-                        (({4{shift_pick[kc*3+1]}} & 4'd1) | ({4{shift_pick[kc*3+2]}} & 4'd2));
+      for (ka = 0; ka < FORMS; ka = ka + 1) m_form[kc*9+ka] = |taken[kc*ALTS+ka*3+:3];
       live_pick[kc*3+:3] = delay_pick[kc*3+:3] & {3{~s_killed[kc]}};
     end
   end
