@@ -658,7 +658,7 @@ module bv_lane_seq (
   reg [4:0] rd_last_reg[0:NCLS-1];
   reg [4:0] wr_last_reg[0:NCLS-1];
   wire [NCLS-1:0] track_room;
-  wire [NCLS*9-1:0] form_taken;
+  wire [NCLS*4-1:0] form_taken;
   wire [NCLS*4-1:0] delay;
   wire [NCLS*3-1:0] delay_pick;
   wire [NCLS*2-1:0] late;
@@ -1103,16 +1103,7 @@ module bv_lane_seq (
       wire [2:0] route_now;
       wire [8:0] route_slot;
       wire [2:0] slot_in = push_slot[c*3+:3];
-      reg [14:0] operands_taken;
-      integer ot;
-
-      always @(*) begin
-        operands_taken = 15'd0;
-        for (ot = 0; ot < FORMS; ot = ot + 1) begin
-          operands_taken = operands_taken |
-                           ({15{form_taken[c*9+ot]}} & pattern_operands[(c*FORMS+ot)*15+:15]);
-        end
-      end
+      wire [14:0] operands_taken = pattern_operands[(c*FORMS+form_taken[c*4+:4])*15+:15];
       genvar ch;
       genvar ln;
 

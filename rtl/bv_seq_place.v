@@ -52,7 +52,7 @@ module bv_seq_place #(
     input wire [1:0] s_divider_busy,
     input wire [`BV_LANE_CLASSES-1:0] s_track_room,
     output wire [`BV_LANE_CLASSES-1:0] m_accept,
-    output reg [`BV_LANE_CLASSES*9-1:0] m_form,  // the taken form one-hot
+    output reg [`BV_LANE_CLASSES*4-1:0] m_form,
     output wire [`BV_LANE_CLASSES*4-1:0] m_delay,
     output wire [`BV_LANE_CLASSES*3-1:0] m_delay_pick,  // the delay one-hot
     output wire [`BV_LANE_CLASSES*2-1:0] m_late,
@@ -110,6 +110,24 @@ module bv_seq_place #(
     input integer cls;
     begin
       divider_of_class = (cls == 1) ? 2'b01 : (cls == 2) ? 2'b10 : 2'b00;
+    end
+  endfunction
+
+  // Form of an alternative.
+  function [3:0] form_of;
+    input integer alt;
+    begin
+      case (alt / 3)
+        0: form_of = 4'd0;
+        1: form_of = 4'd1;
+        2: form_of = 4'd2;
+        3: form_of = 4'd3;
+        4: form_of = 4'd4;
+        5: form_of = 4'd5;
+        6: form_of = 4'd6;
+        7: form_of = 4'd7;
+        default: form_of = 4'd8;
+      endcase
     end
   endfunction
 
@@ -257,21 +275,25 @@ module bv_seq_place #(
   reg [NCLS*3-1:0] shift_pick;
   reg [NCLS*3-1:0] late_pick;
   reg [NCLS*3-1:0] live_pick;  // delay of a group-op that is not killed
+  reg [3:0] form_code;
   integer kc;
   integer ka;
 
   always @(*) begin
+    form_code = 4'd0;
     for (kc = 0; kc < NCLS; kc = kc + 1) begin
       taken[kc*ALTS+:ALTS] = first_of(clear[kc*ALTS+:ALTS]);
       delay_pick[kc*3+:3] = 3'd0;
       shift_pick[kc*3+:3] = 3'd0;
       late_pick[kc*3+:3] = 3'd0;
+      form_code = 4'd0;
       for (ka = 0; ka < ALTS; ka = ka + 1) begin
         delay_pick[kc*3+ka/9] = delay_pick[kc*3+ka/9] | taken[kc*ALTS+ka];
         shift_pick[kc*3+(ka/3)%3] = shift_pick[kc*3+(ka/3)%3] | taken[kc*ALTS+ka];
         late_pick[kc*3+ka%3] = late_pick[kc*3+ka%3] | taken[kc*ALTS+ka];
+        form_code = form_code | ({4{taken[kc*ALTS+ka]}} & form_of(ka));
       end
-      for (ka = 0; ka < FORMS; ka = ka + 1) m_form[kc*9+ka] = |taken[kc*ALTS+ka*3+:3];
+      m_form[kc*4+:4] = form_code;
       live_pick[kc*3+:3] = delay_pick[kc*3+:3] & {3{~s_killed[kc]}};
     end
   end
