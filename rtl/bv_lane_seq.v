@@ -235,14 +235,20 @@ module bv_lane_seq (
 
   // DIVIDER WRITE REQUESTS
   wire [1:0] divider_busy;
+  // only the integer divider's request is read here
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] divider_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] divider_waiting;
   wire [3:0] divider_request_bank;
   wire [1:0] divider_grant;
   wire [11:0] divider_pd;
   wire [9:0] divider_rob;
   wire [1:0] divider_last;
-  wire [3:0] divider_wr_request = (divider_request[0] ? (4'd1 << divider_request_bank[1:0]) : 4'd0) |
-                                  (divider_request[1] ? (4'd1 << divider_request_bank[3:2]) : 4'd0);
+  // Placement keeps clear of a waiting divider even if a kill drops its request in this cycle,
+  // so the kill stays off the placement path.
+  wire [3:0] divider_wr_request = (divider_waiting[0] ? (4'd1 << divider_request_bank[1:0]) : 4'd0) |
+                                  (divider_waiting[1] ? (4'd1 << divider_request_bank[3:2]) : 4'd0);
   wire [H*4-1:0] wr_blocked = wr_busy_reg |
                               ({{H * 4 - 4{1'b0}}, wr_hold_reg | divider_wr_request} << (CW_LAT * 4));
 
@@ -253,15 +259,20 @@ module bv_lane_seq (
   wire [NCLS*`BV_GOP_W-1:0] stage_gop;
   wire [NCLS-1:0] stage_valid;
   wire [NCLS-1:0] stage_killed;
-  wire [NCLS*3-1:0] stage_ahead;
   wire [NCLS*2-1:0] stage_age;
+  wire [NCLS*`BV_GOP_W-1:0] stage_next_gop;
+  wire [NCLS*8-1:0] stage_next_ahead;
+  wire [NCLS-1:0] stage_ahead_chained;
+  wire [NCLS-1:0] stage_ahead_take;
+  wire [NCLS-1:0] stage_load;
   wire [NCLS-1:0] accept;
   wire [NCLS*3-1:0] ahead_grant;
+  reg [NCLS*3-1:0] ahead_pick;
   wire [NCLS-1:0] ahead_direct;
   wire [NCLS*3*2-1:0] ahead_bank;
   wire [NCLS*3*6-1:0] ahead_addr;
   wire [NCLS*3-1:0] ahead_want;
-  wire [3:0] stage_rd_next;
+  reg [3:0] stage_rd_next;
   wire [3:0] ahead_blocked = rd_busy_reg[4+:4] | central_rd_request | stage_rd_next;
 
   // BANKS A STAGED GROUP-OP MAY TAKE NEXT CYCLE
@@ -307,48 +318,84 @@ module bv_lane_seq (
   // group-op with a chained operand takes the largest and any other the smallest. A stream of such
   // group-ops one cycle apart then never meets itself, and a chained operand keeps its read in the
   // cycle after the write while that cycle stays free for the reads ahead of the next micro-op.
-  function [2:0] ahead_choice;
+  // The set is returned below the one-hot place of its candidate in the order above. Both
+  // orders are tried in parallel, and whether an operand is chained only selects one.
+  function [10:0] ahead_choice;
     input [2:0] en;
     input [2:0] chained;
     input [5:0] bank;
     input [3:0] taken;  // banks already read in the cycle after the handshake
     reg [2:0] set;
-    reg [5:0] phase;
-    reg found;
-    reg clash;
+    reg [2:0] bank_taken;
+    reg [2:0] same;  // pairs 01, 02, 12 in one bank
+    reg [2:0] first_after;  // first of the pair one bank after the second
+    reg [2:0] second_after;
+    reg [7:0] clash;
+    reg [7:0] earlier;
+    reg [21:0] choice;  // without and with a chained operand
+    integer polarity;
     integer pick;
     integer i;
     integer j;
+    integer pair;
     begin
-      ahead_choice = 3'd0;
-      found = 1'b0;
-      for (pick = 0; pick < 8; pick = pick + 1) begin
-        case (pick)
-          0: set = 3'b111;
-          1: set = 3'b011;
-          2: set = 3'b101;
-          3: set = 3'b110;
-          4: set = 3'b001;
-          5: set = 3'b010;
-          6: set = 3'b100;
-          default: set = 3'b000;
-        endcase
-        if (!(|chained)) set = ~set;
-        clash = |(set & ~(en & ~chained));
-        for (i = 0; i < 3; i = i + 1) begin
-          phase[i*2+:2] = set[i] ? bank[i*2+:2] : bank[i*2+:2] - 2'd1;
-          if (set[i] && taken[bank[i*2+:2]]) clash = 1'b1;
-        end
-        for (i = 0; i < 3; i = i + 1) begin
-          for (j = i + 1; j < 3; j = j + 1) begin
-            if (en[i] && en[j] && phase[i*2+:2] == phase[j*2+:2]) clash = 1'b1;
-          end
-        end
-        if (!found && !clash) begin
-          found = 1'b1;
-          ahead_choice = set;
+      for (i = 0; i < 3; i = i + 1) bank_taken[i] = taken[bank[i*2+:2]];
+      pair = 0;
+      for (i = 0; i < 3; i = i + 1) begin
+        for (j = i + 1; j < 3; j = j + 1) begin
+          same[pair] = en[i] & en[j] & (bank[i*2+:2] == bank[j*2+:2]);
+          first_after[pair] = en[i] & en[j] & (bank[i*2+:2] == bank[j*2+:2] + 2'd1);
+          second_after[pair] = en[i] & en[j] & (bank[j*2+:2] == bank[i*2+:2] + 2'd1);
+          pair = pair + 1;
         end
       end
+      for (polarity = 0; polarity < 2; polarity = polarity + 1) begin
+        choice[polarity*11+:11] = 11'd0;
+        earlier = 8'd0;
+        for (pick = 0; pick < 8; pick = pick + 1) begin
+          case (pick)
+            0: set = 3'b111;
+            1: set = 3'b011;
+            2: set = 3'b101;
+            3: set = 3'b110;
+            4: set = 3'b001;
+            5: set = 3'b010;
+            6: set = 3'b100;
+            default: set = 3'b000;
+          endcase
+          if (polarity == 0) set = ~set;
+          // an operand read ahead is read one bank phase later than one read after placement
+          clash[pick] = |(set & ~(en & ~(chained & {3{polarity == 1}}))) | |(set & bank_taken);
+          pair = 0;
+          for (i = 0; i < 3; i = i + 1) begin
+            for (j = i + 1; j < 3; j = j + 1) begin
+              if (set[i] == set[j]) clash[pick] = clash[pick] | same[pair];
+              else if (set[i]) clash[pick] = clash[pick] | second_after[pair];
+              else clash[pick] = clash[pick] | first_after[pair];
+              pair = pair + 1;
+            end
+          end
+        end
+        for (pick = 0; pick < 8; pick = pick + 1) begin
+          case (pick)
+            0: set = 3'b111;
+            1: set = 3'b011;
+            2: set = 3'b101;
+            3: set = 3'b110;
+            4: set = 3'b001;
+            5: set = 3'b010;
+            6: set = 3'b100;
+            default: set = 3'b000;
+          endcase
+          if (polarity == 0) set = ~set;
+          if (!clash[pick] && !(|earlier)) begin
+            choice[polarity*11+:3] = choice[polarity*11+:3] | set;
+            choice[polarity*11+3+pick] = 1'b1;
+          end
+          earlier[pick] = ~clash[pick];
+        end
+      end
+      ahead_choice = (|chained) ? choice[11+:11] : choice[0+:11];
     end
   endfunction
 
@@ -358,7 +405,6 @@ module bv_lane_seq (
       reg [`BV_GOP_W-1:0] main_gop_reg;
       reg main_valid_reg;
       reg main_killed_reg;
-      reg [2:0] main_ahead_reg;
       reg [1:0] main_age_reg;
       reg [3:0] main_rd_banks_reg;
       // only the integer class writes three cycles after placement
@@ -392,7 +438,6 @@ module bv_lane_seq (
         if (main_free) begin
           main_gop_reg    <= skid_valid_reg ? skid_gop_reg : in_gop;
           main_killed_reg <= skid_valid_reg ? skid_killed : in_killed;
-          main_ahead_reg  <= skid_valid_reg ? 3'd0 : ahead_grant[c*3+:3];
           main_age_reg    <= 2'd0;
           main_rd_banks_reg <= read_banks(skid_valid_reg ? skid_gop_reg : in_gop);
           main_wr_bank_reg <= write_bank(skid_valid_reg ? skid_gop_reg : in_gop);
@@ -411,17 +456,20 @@ module bv_lane_seq (
       assign stage_gop[c*`BV_GOP_W+:`BV_GOP_W] = main_gop_reg;
       assign stage_valid[c] = main_valid_reg & ~rst;
       assign stage_killed[c] = main_killed;
-      assign stage_ahead[c*3+:3] = main_ahead_reg;
       assign stage_age[c*2+:2] = main_age_reg;
+      // The pattern of the next group-op is worked out here and held with it.
+      assign stage_next_gop[c*`BV_GOP_W+:`BV_GOP_W] = skid_valid_reg ? skid_gop_reg : in_gop;
+      assign stage_load[c] = main_free;
       assign stage_rd_banks[c*4+:4] = main_valid_reg ? main_rd_banks_reg : 4'd0;
       if (c == `BV_LCLS_INT) begin : g_int_write
         assign stage_wr_banks = main_valid_reg ? main_wr_bank_reg : 4'd0;
       end
       assign s_gop_ready[c] = ~skid_valid_reg & ~rst;
       // Reads ahead only pay off while the class's starts are close behind placement, because the
-      // collector holds an operand for three cycles at most.
-      assign ahead_direct[c] = take & main_free & ~skid_valid_reg & ~in_killed &
-                               (last_start_reg[c] <= 5'd3);
+      // collector holds an operand for three cycles at most. They are chosen before placement
+      // decides whether the stage frees, and granted only if it does.
+      assign ahead_direct[c] = take & ~skid_valid_reg & ~in_killed & (last_start_reg[c] <= 5'd3);
+      assign ahead_grant[c*3+:3] = ahead_pick[c*3+:3] & {3{main_free}};
 
       // READ AHEAD
       // Of two lane-local operands in one bank, the one not being chained is read in the next
@@ -451,46 +499,60 @@ module bv_lane_seq (
       wire [17:0] local_addr = {old_preg, vs2_preg, vs1_preg};
       wire [2:0] chained;
       wire [2:0] ahead_set;
+      wire [7:0] ahead_place;
       genvar k;
       for (k = 0; k < 3; k = k + 1) begin : g_operand
         wire [1:0] bank = local_bank[k*2+:2];
-        assign chained[k] = wr_next_en[bank] & (wr_next_addr[bank*6+:6] == local_addr[k*6+:6]);
+        // compared in every bank while the bank is summed
+        wire [3:0] written = {
+          wr_next_en[3] & (wr_next_addr[18+:6] == local_addr[k*6+:6]),
+          wr_next_en[2] & (wr_next_addr[12+:6] == local_addr[k*6+:6]),
+          wr_next_en[1] & (wr_next_addr[6+:6] == local_addr[k*6+:6]),
+          wr_next_en[0] & (wr_next_addr[0+:6] == local_addr[k*6+:6])
+        };
+        assign chained[k] = written[bank];
       end
-      assign ahead_set = ahead_choice(local_en, local_en & chained, local_bank, ahead_blocked);
+      assign {ahead_place, ahead_set} = ahead_choice(
+          local_en, local_en & chained, local_bank, ahead_blocked
+      );
       assign ahead_want[c*3+:3] = ahead_set & {3{ahead_direct[c]}};
+      assign stage_next_ahead[c*8+:8] = ahead_place;
+      assign stage_ahead_chained[c] = |(local_en & chained);
+      assign stage_ahead_take[c] = |ahead_pick[c*3+:3];
       assign ahead_bank[c*6+:6] = local_bank;
       assign ahead_addr[c*18+:18] = local_addr;
     end
   endgenerate
 
   // A class takes its whole read-ahead set or none of it, in class order, one read per bank.
-  reg [NCLS*3-1:0] ahead_pick;
-  reg [3:0] ahead_taken;
-  reg [3:0] ahead_need;
-  reg ahead_clash;
+  // The clashes between classes are found in parallel.
+  reg [NCLS*4-1:0] ahead_need;
+  reg [NCLS-1:0] ahead_ok;
   integer ac0;
+  integer ac1;
   integer ak;
 
   always @(*) begin
-    ahead_pick  = {NCLS * 3{1'b0}};
-    ahead_taken = ahead_blocked;
+    ahead_pick = {NCLS * 3{1'b0}};
+    ahead_need = {NCLS * 4{1'b0}};
+    ahead_ok   = {NCLS{1'b0}};
     for (ac0 = 0; ac0 < NCLS; ac0 = ac0 + 1) begin
-      ahead_need  = 4'd0;
-      ahead_clash = 1'b0;
       for (ak = 0; ak < 3; ak = ak + 1) begin
-        if (ahead_want[ac0*3+ak]) begin
-          if (ahead_taken[ahead_bank[(ac0*3+ak)*2+:2]]) ahead_clash = 1'b1;
-          ahead_need = ahead_need | (4'd1 << ahead_bank[(ac0*3+ak)*2+:2]);
-        end
+        if (ahead_want[ac0*3+ak])
+          ahead_need[ac0*4+:4] = ahead_need[ac0*4+:4] | (4'd1 << ahead_bank[(ac0*3+ak)*2+:2]);
       end
-      if (!ahead_clash) begin
-        ahead_pick[ac0*3+:3] = ahead_want[ac0*3+:3];
-        ahead_taken = ahead_taken | ahead_need;
+    end
+    // The chosen sets already keep clear of the blocked banks.
+    for (ac0 = 0; ac0 < NCLS; ac0 = ac0 + 1) begin
+      ahead_ok[ac0] = 1'b1;
+      for (ac1 = 0; ac1 < ac0; ac1 = ac1 + 1) begin
+        ahead_ok[ac0] = ahead_ok[ac0] &
+                        ~(ahead_ok[ac1] & |(ahead_need[ac0*4+:4] & ahead_need[ac1*4+:4]));
       end
+      ahead_pick[ac0*3+:3] = ahead_want[ac0*3+:3] & {3{ahead_ok[ac0]}};
     end
   end
 
-  assign ahead_grant = ahead_pick;
 
   // GROUP-OP PATTERNS
   localparam FORMS = 9;  // start forms per class, see bv_seq_place
@@ -509,7 +571,6 @@ module bv_lane_seq (
   wire [NCLS*8-1:0] pattern_wr_old_bank;
   wire [NCLS*4-1:0] pattern_wr_wake;
   wire [NCLS-1:0] pattern_unit_write;
-  wire [NCLS-1:0] pattern_post;
   wire [NCLS-1:0] pattern_divide;
   wire [NCLS*5-1:0] pattern_start;
   wire [NCLS*5-1:0] pattern_rd_last;
@@ -520,20 +581,39 @@ module bv_lane_seq (
   wire [NCLS*9*15-1:0] pattern_operands;
   wire [NCLS*9-1:0] pattern_forms_ok;
   wire [NCLS*8-1:0] pattern_rd_local;
-  wire [NCLS*4-1:0] pattern_base_delay;
   wire [NCLS*15-1:0] pattern_route_param;
   wire [NCLS*24-1:0] pattern_post_info;
+  wire [NCLS*H*4-1:0] pattern_rd_local_mask;
+  wire [NCLS*H*4-1:0] pattern_rd_other_mask;
+  wire [NCLS*H*4-1:0] pattern_wr_unit_mask;
+  wire [NCLS*H*4-1:0] pattern_wr_rest_mask;
+  wire [NCLS*H-1:0] pattern_xw_mask;
+  wire [NCLS*H-1:0] pattern_fu_mask;
+  wire [NCLS*3*H-1:0] pattern_route_mask;
+  wire [NCLS*4-1:0] pattern_rd_next;
+  wire [NCLS*H*4-1:0] pattern_full_local_mask;
+  wire [NCLS*H*4-1:0] pattern_full_other_mask;
+  wire [NCLS*H*4-1:0] pattern_full_unit_mask;
+  wire [NCLS*H*4-1:0] pattern_full_rest_mask;
+  wire [NCLS*H-1:0] pattern_full_xw_mask;
+  wire [NCLS*H-1:0] pattern_full_fu_mask;
+  wire [NCLS*16-1:0] pattern_ahead_mask;
+  wire [NCLS-1:0] pattern_ahead_use;
+  wire [NCLS*3-1:0] pattern_ahead_shift;
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_pattern
       bv_seq_pattern #(
           .CLS(c)
       ) u_pattern (
-          .s_gop        (stage_gop[c*`BV_GOP_W+:`BV_GOP_W]),
-          .s_ahead      (stage_ahead[c*3+:3]),
-          .s_ahead_age  (stage_age[c*2+:2]),
+          .clk          (clk),
+          .s_load       (stage_load[c]),
+          .s_gop        (stage_next_gop[c*`BV_GOP_W+:`BV_GOP_W]),
+          .s_ahead      (stage_next_ahead[c*8+:8]),
+          .s_ahead_chained(stage_ahead_chained[c]),
+          .s_ahead_take (stage_ahead_take[c]),
+          .s_age        (stage_age[c*2+:2]),
           .s_last_start (last_start_reg[c]),
-          .m_base_delay (pattern_base_delay[c*4+:4]),
           .m_rd_en      (pattern_rd_en[c*8+:8]),
           .m_rd_off     (pattern_rd_off[c*40+:40]),
           .m_rd_bank    (pattern_rd_bank[c*16+:16]),
@@ -549,7 +629,6 @@ module bv_lane_seq (
           .m_wr_old_bank(pattern_wr_old_bank[c*8+:8]),
           .m_wr_wake    (pattern_wr_wake[c*4+:4]),
           .m_unit_write (pattern_unit_write[c]),
-          .m_post       (pattern_post[c]),
           .m_divide     (pattern_divide[c]),
           .m_start      (pattern_start[c*5+:5]),
           .m_rd_last    (pattern_rd_last[c*5+:5]),
@@ -560,10 +639,36 @@ module bv_lane_seq (
           .m_forms_ok   (pattern_forms_ok[c*9+:9]),
           .m_rd_local   (pattern_rd_local[c*8+:8]),
           .m_route_param(pattern_route_param[c*15+:15]),
-          .m_post_info  (pattern_post_info[c*24+:24])
+          .m_post_info  (pattern_post_info[c*24+:24]),
+          .m_rd_local_mask(pattern_rd_local_mask[c*H*4+:H*4]),
+          .m_rd_other_mask(pattern_rd_other_mask[c*H*4+:H*4]),
+          .m_wr_unit_mask(pattern_wr_unit_mask[c*H*4+:H*4]),
+          .m_wr_rest_mask(pattern_wr_rest_mask[c*H*4+:H*4]),
+          .m_xw_mask    (pattern_xw_mask[c*H+:H]),
+          .m_fu_mask    (pattern_fu_mask[c*H+:H]),
+          .m_route_mask (pattern_route_mask[c*3*H+:3*H]),
+          .m_full_local_mask(pattern_full_local_mask[c*H*4+:H*4]),
+          .m_full_other_mask(pattern_full_other_mask[c*H*4+:H*4]),
+          .m_full_unit_mask(pattern_full_unit_mask[c*H*4+:H*4]),
+          .m_full_rest_mask(pattern_full_rest_mask[c*H*4+:H*4]),
+          .m_full_xw_mask(pattern_full_xw_mask[c*H+:H]),
+          .m_full_fu_mask(pattern_full_fu_mask[c*H+:H]),
+          .m_ahead_mask (pattern_ahead_mask[c*16+:16]),
+          .m_ahead_use  (pattern_ahead_use[c]),
+          .m_ahead_shift(pattern_ahead_shift[c*3+:3]),
+          .m_rd_next    (pattern_rd_next[c*4+:4])
       );
     end
   endgenerate
+
+  integer rn;
+
+  always @(*) begin
+    stage_rd_next = 4'd0;
+    for (rn = 0; rn < NCLS; rn = rn + 1) begin
+      if (stage_valid[rn]) stage_rd_next = stage_rd_next | pattern_rd_next[rn*4+:4];
+    end
+  end
 
   // PLACEMENT
   reg [4:0] rd_last_reg[0:NCLS-1];
@@ -571,8 +676,12 @@ module bv_lane_seq (
   wire [NCLS-1:0] track_room;
   wire [NCLS*4-1:0] form_taken;
   wire [NCLS*4-1:0] delay;
+  wire [NCLS*3-1:0] delay_pick;
   wire [NCLS*2-1:0] late;
+  // the integer class's start above the slot ring is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [NCLS*5-1:0] start;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NCLS*H*4-1:0] take_rd_en;
   wire [NCLS*H*24-1:0] take_rd_addr;
   wire [NCLS*H*4-1:0] take_wr_en;
@@ -610,6 +719,22 @@ module bv_lane_seq (
       .s_route_en    (pattern_route_en),
       .s_route_off   (pattern_route_off),
       .s_route_bank  (pattern_route_bank),
+      .s_rd_local_mask(pattern_rd_local_mask),
+      .s_rd_other_mask(pattern_rd_other_mask),
+      .s_wr_unit_mask(pattern_wr_unit_mask),
+      .s_wr_rest_mask(pattern_wr_rest_mask),
+      .s_xw_mask     (pattern_xw_mask),
+      .s_fu_mask     (pattern_fu_mask),
+      .s_route_mask  (pattern_route_mask),
+      .s_full_local_mask(pattern_full_local_mask),
+      .s_full_other_mask(pattern_full_other_mask),
+      .s_full_unit_mask(pattern_full_unit_mask),
+      .s_full_rest_mask(pattern_full_rest_mask),
+      .s_full_xw_mask(pattern_full_xw_mask),
+      .s_full_fu_mask(pattern_full_fu_mask),
+      .s_ahead_mask  (pattern_ahead_mask),
+      .s_ahead_use   (pattern_ahead_use),
+      .s_ahead_shift (pattern_ahead_shift),
       .s_wr_en       (pattern_wr_en),
       .s_wr_off      (pattern_wr_off),
       .s_wr_bank     (pattern_wr_bank),
@@ -618,11 +743,9 @@ module bv_lane_seq (
       .s_wr_old_bank (pattern_wr_old_bank),
       .s_wr_wake     (pattern_wr_wake),
       .s_unit_write  (pattern_unit_write),
-      .s_post        (pattern_post),
       .s_divide      (pattern_divide),
       .s_start       (pattern_start),
       .s_last        (pattern_last),
-      .s_base_delay  (pattern_base_delay),
       .s_forms_ok    (pattern_forms_ok),
       .s_rd_blocked  (rd_blocked),
       .s_wr_blocked  (wr_blocked),
@@ -634,9 +757,9 @@ module bv_lane_seq (
       .m_accept      (accept),
       .m_form        (form_taken),
       .m_delay       (delay),
+      .m_delay_pick  (delay_pick),
       .m_late        (late),
       .m_start       (start),
-      .m_rd_next     (stage_rd_next),
       .m_rd_en       (take_rd_en),
       .m_rd_addr     (take_rd_addr),
       .m_wr_en       (take_wr_en),
@@ -660,7 +783,11 @@ module bv_lane_seq (
 
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_push
-      assign push_slot[c*3+:3] = slot_reg + start[c*5+:3];
+      // summed for every delay before the delay is known
+      wire [2:0] slot_base = slot_reg + pattern_start[c*5+:3];
+      assign push_slot[c*3+:3] = ({3{delay_pick[c*3]}} & slot_base) |
+                                 ({3{delay_pick[c*3+1]}} & (slot_base + 3'd1)) |
+                                 ({3{delay_pick[c*3+2]}} & (slot_base + 3'd2));
     end
   endgenerate
 
@@ -694,6 +821,7 @@ module bv_lane_seq (
   reg [9*H*3-1:0] add_route_slot;
   integer ac;
   integer ap;
+  integer ab;
   integer entry;
 
   always @(*) begin
@@ -715,61 +843,58 @@ module bv_lane_seq (
     add_route_slot  = {9 * H * 3{1'b0}};
     entry           = 0;
 
-    // central ports
-    if (ld_wr_go) begin
-      entry = CW_LAT * 4 + ld_wr_bank;
-      add_wr_en[entry] = 1'b1;
-      add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_ld_wr_preg;
-      add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_LD;
-      add_wr_wake[entry] = add_wr_wake[entry] | s_ld_wr_final;
-    end
-    if (pm_wr_go) begin
-      entry = CW_LAT * 4 + pm_wr_bank;
-      add_wr_en[entry] = 1'b1;
-      add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_pm_wr_preg;
-      add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_PM;
-      add_wr_wake[entry] = add_wr_wake[entry] | s_pm_wr_final;
-      add_wr_old_en[entry] = s_pm_wr_old;
-      add_wr_old_bank[entry*2+:2] = s_pm_wr_old ? pm_old_bank : 2'd0;
-    end
-    if (pm_wr_go && s_pm_wr_old) begin
-      add_rd_en[8+pm_old_bank] = 1'b1;
-      add_rd_addr[(8+pm_old_bank)*6+:6] = add_rd_addr[(8+pm_old_bank)*6+:6] | s_pm_wr_old_preg;
-    end
-    if (ld_rd_go && !s_ld_rd_zero) begin
-      add_rd_en[4+ld_rd_bank] = 1'b1;
-      add_rd_addr[(4+ld_rd_bank)*6+:6] = add_rd_addr[(4+ld_rd_bank)*6+:6] | s_ld_rd_preg;
-    end
-    if (st_rd_go && !s_st_rd_zero) begin
-      add_rd_en[4+st_rd_bank] = 1'b1;
-      add_rd_addr[(4+st_rd_bank)*6+:6] = add_rd_addr[(4+st_rd_bank)*6+:6] | s_st_rd_preg;
-    end
-    for (ap = 0; ap < 4; ap = ap + 1) begin
-      if (pm_rd_go && !s_pm_rd_zero && pm_rd_banks[ap]) begin
-        add_rd_en[4+ap] = 1'b1;
-        add_rd_addr[(4+ap)*6+:6] = add_rd_addr[(4+ap)*6+:6] | s_pm_rd_preg;
-      end
-    end
-
-    // held divider results
-    for (ap = 0; ap < 2; ap = ap + 1) begin
-      if (divider_grant[ap]) begin
-        entry = CW_LAT * 4 + divider_request_bank[ap*2+:2];
+    // central ports, held divider results and reads ahead, bank by bank
+    for (ab = 0; ab < 4; ab = ab + 1) begin
+      entry = CW_LAT * 4 + ab;
+      if (ld_wr_go && ld_wr_bank == ab) begin
         add_wr_en[entry] = 1'b1;
-        add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | divider_pd[ap*6+:6];
-        add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | ((ap == 0) ? `BV_WSRC_DIV : `BV_WSRC_FDIV);
-        add_wr_wake[entry] = 1'b1;
-        add_wr_rob[entry*5+:5] = add_wr_rob[entry*5+:5] | divider_rob[ap*5+:5];
-        add_wr_killable[entry] = 1'b1;
+        add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_ld_wr_preg;
+        add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_LD;
+        add_wr_wake[entry] = add_wr_wake[entry] | s_ld_wr_final;
       end
-    end
+      if (pm_wr_go && pm_wr_bank == ab) begin
+        add_wr_en[entry] = 1'b1;
+        add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_pm_wr_preg;
+        add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_PM;
+        add_wr_wake[entry] = add_wr_wake[entry] | s_pm_wr_final;
+        add_wr_old_en[entry] = s_pm_wr_old;
+        add_wr_old_bank[entry*2+:2] = s_pm_wr_old ? pm_old_bank : 2'd0;
+      end
+      for (ap = 0; ap < 2; ap = ap + 1) begin
+        if (divider_grant[ap] && divider_request_bank[ap*2+:2] == ab) begin
+          add_wr_en[entry] = 1'b1;
+          add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | divider_pd[ap*6+:6];
+          add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] |
+                                   ((ap == 0) ? `BV_WSRC_DIV : `BV_WSRC_FDIV);
+          add_wr_wake[entry] = 1'b1;
+          add_wr_rob[entry*5+:5] = add_wr_rob[entry*5+:5] | divider_rob[ap*5+:5];
+          add_wr_killable[entry] = 1'b1;
+        end
+      end
 
-    // reads ahead
-    for (ap = 0; ap < NCLS * 3; ap = ap + 1) begin
-      if (ahead_grant[ap]) begin
-        entry = 4 + ahead_bank[ap*2+:2];
+      if (pm_wr_go && s_pm_wr_old && pm_old_bank == ab) begin
+        add_rd_en[8+ab] = 1'b1;
+        add_rd_addr[(8+ab)*6+:6] = add_rd_addr[(8+ab)*6+:6] | s_pm_wr_old_preg;
+      end
+
+      entry = 4 + ab;
+      if (ld_rd_go && !s_ld_rd_zero && ld_rd_bank == ab) begin
         add_rd_en[entry] = 1'b1;
-        add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | ahead_addr[ap*6+:6];
+        add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | s_ld_rd_preg;
+      end
+      if (st_rd_go && !s_st_rd_zero && st_rd_bank == ab) begin
+        add_rd_en[entry] = 1'b1;
+        add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | s_st_rd_preg;
+      end
+      if (pm_rd_go && !s_pm_rd_zero && pm_rd_banks[ab]) begin
+        add_rd_en[entry] = 1'b1;
+        add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | s_pm_rd_preg;
+      end
+      for (ap = 0; ap < NCLS * 3; ap = ap + 1) begin
+        if (ahead_grant[ap] && ahead_bank[ap*2+:2] == ab) begin
+          add_rd_en[entry] = 1'b1;
+          add_rd_addr[entry*6+:6] = add_rd_addr[entry*6+:6] | ahead_addr[ap*6+:6];
+        end
       end
     end
 
@@ -797,7 +922,16 @@ module bv_lane_seq (
   // Slots taken this cycle by each kind of source, kept apart by construction. Only the bound
   // checker reads them.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] ahead_next_banks = ahead_taken & ~ahead_blocked;
+  reg [3:0] ahead_next_banks;
+  integer an;
+
+  always @(*) begin
+    ahead_next_banks = 4'd0;
+    for (an = 0; an < NCLS * 3; an = an + 1) begin
+      if (ahead_grant[an]) ahead_next_banks = ahead_next_banks | (4'd1 << ahead_bank[an*2+:2]);
+    end
+  end
+
   wire [3:0] central_next_banks = rd_busy4 & ~rd_busy1;
   wire [3:0] placed_next_banks = take_rd_en[4+:4] | take_rd_en[H*4+4+:4] | take_rd_en[2*H*4+4+:4];
   wire [3:0] central_second_banks = (pm_wr_go & s_pm_wr_old) ? (4'd1 << pm_old_bank) : 4'd0;
@@ -849,31 +983,29 @@ module bv_lane_seq (
     end
   end
 
-  // Payload fields need no reset; every use is qualified by an enable above.
+  // Payload fields need no reset; every use is qualified by an enable above. A new slot is
+  // only ever taken where none was held, and every new payload is zero outside its slots, so
+  // a payload is the new one ORed with the old one of a held slot. The held bit is a register,
+  // which keeps the late enables of placement off the payload.
   always @(posedge clk) begin
     for (ke = 0; ke < H * 4; ke = ke + 1) begin
       if (ke < (H - 1) * 4) begin
-        rd_addr_reg[ke*6+:6] <= add_rd_en[ke+4] ? add_rd_addr[(ke+4)*6+:6] :
-                                                  rd_addr_reg[(ke+4)*6+:6];
-        if (add_wr_en[ke+4]) begin
-          wr_addr_reg[ke*6+:6]     <= add_wr_addr[(ke+4)*6+:6];
-          wr_src_reg[ke*4+:4]      <= add_wr_src[(ke+4)*4+:4];
-          wr_old_en_reg[ke]        <= add_wr_old_en[ke+4];
-          wr_old_bank_reg[ke*2+:2] <= add_wr_old_bank[(ke+4)*2+:2];
-          wr_wake_reg[ke]          <= add_wr_wake[ke+4];
-          wr_age_reg[ke*2+:2]      <= add_wr_age[(ke+4)*2+:2];
-          wr_rob_reg[ke*5+:5]      <= add_wr_rob[(ke+4)*5+:5];
-          wr_killable_reg[ke]      <= add_wr_killable[ke+4];
-        end else begin
-          wr_addr_reg[ke*6+:6]     <= wr_addr_reg[(ke+4)*6+:6];
-          wr_src_reg[ke*4+:4]      <= wr_src_reg[(ke+4)*4+:4];
-          wr_old_en_reg[ke]        <= wr_old_en_reg[ke+4];
-          wr_old_bank_reg[ke*2+:2] <= wr_old_bank_reg[(ke+4)*2+:2];
-          wr_wake_reg[ke]          <= wr_wake_reg[ke+4];
-          wr_age_reg[ke*2+:2]      <= wr_age_reg[(ke+4)*2+:2];
-          wr_rob_reg[ke*5+:5]      <= wr_rob_reg[(ke+4)*5+:5];
-          wr_killable_reg[ke]      <= wr_killable_reg[ke+4];
-        end
+        rd_addr_reg[ke*6+:6] <= add_rd_addr[(ke+4)*6+:6] |
+                                ({6{rd_busy_reg[ke+4]}} & rd_addr_reg[(ke+4)*6+:6]);
+        wr_addr_reg[ke*6+:6] <= add_wr_addr[(ke+4)*6+:6] |
+                                ({6{wr_busy_reg[ke+4]}} & wr_addr_reg[(ke+4)*6+:6]);
+        wr_src_reg[ke*4+:4] <= add_wr_src[(ke+4)*4+:4] |
+                               ({4{wr_busy_reg[ke+4]}} & wr_src_reg[(ke+4)*4+:4]);
+        wr_old_en_reg[ke] <= add_wr_old_en[ke+4] | (wr_busy_reg[ke+4] & wr_old_en_reg[ke+4]);
+        wr_old_bank_reg[ke*2+:2] <= add_wr_old_bank[(ke+4)*2+:2] |
+                                    ({2{wr_busy_reg[ke+4]}} & wr_old_bank_reg[(ke+4)*2+:2]);
+        wr_wake_reg[ke] <= add_wr_wake[ke+4] | (wr_busy_reg[ke+4] & wr_wake_reg[ke+4]);
+        wr_age_reg[ke*2+:2] <= add_wr_age[(ke+4)*2+:2] |
+                               ({2{wr_busy_reg[ke+4]}} & wr_age_reg[(ke+4)*2+:2]);
+        wr_rob_reg[ke*5+:5] <= add_wr_rob[(ke+4)*5+:5] |
+                               ({5{wr_busy_reg[ke+4]}} & wr_rob_reg[(ke+4)*5+:5]);
+        wr_killable_reg[ke] <= add_wr_killable[ke+4] |
+                               (wr_busy_reg[ke+4] & wr_killable_reg[ke+4]);
       end else begin
         rd_addr_reg[ke*6+:6]     <= 6'd0;
         wr_addr_reg[ke*6+:6]     <= 6'd0;
@@ -891,10 +1023,10 @@ module bv_lane_seq (
         route_bank_reg[ke*2+:2] <= 2'd0;
         route_slot_reg[ke*3+:3] <= 3'd0;
       end else begin
-        route_bank_reg[ke*2+:2] <= add_route_en[ke+1] ? add_route_bank[(ke+1)*2+:2] :
-                                                        route_bank_reg[(ke+1)*2+:2];
-        route_slot_reg[ke*3+:3] <= add_route_en[ke+1] ? add_route_slot[(ke+1)*3+:3] :
-                                                        route_slot_reg[(ke+1)*3+:3];
+        route_bank_reg[ke*2+:2] <= add_route_bank[(ke+1)*2+:2] |
+                                   ({2{route_en_reg[ke+1]}} & route_bank_reg[(ke+1)*2+:2]);
+        route_slot_reg[ke*3+:3] <= add_route_slot[(ke+1)*3+:3] |
+                                   ({3{route_en_reg[ke+1]}} & route_slot_reg[(ke+1)*3+:3]);
       end
     end
   end
@@ -907,9 +1039,39 @@ module bv_lane_seq (
   reg [NCLS-1:0] placed_last_reg;
   reg [NCLS-1:0] placed_held_reg;
   reg [4:0] placed_rob_reg[0:NCLS-1];
-  reg [4:0] placed_rd_last_reg[0:NCLS-1];
-  reg [4:0] placed_wr_last_reg[0:NCLS-1];
+  reg [4:0] placed_rd_base_reg[0:NCLS-1];
+  reg [4:0] placed_wr_base_reg[0:NCLS-1];
+  reg [1:0] placed_delay_reg[0:NCLS-1];
+  reg [1:0] placed_late_reg[0:NCLS-1];
+  reg [4:0] placed_rd_last[0:NCLS-1];
+  reg [4:0] placed_wr_last[0:NCLS-1];
+  reg [NCLS-1:0] start_later;
+  reg [NCLS*5-1:0] start_before;
   integer hc;
+  integer hd;
+
+  // The last read and write of the group-op placed last cycle are summed from registers.
+  always @(*) begin
+    for (hc = 0; hc < NCLS; hc = hc + 1) begin
+      placed_rd_last[hc] = placed_rd_base_reg[hc] + {3'd0, placed_delay_reg[hc]};
+      placed_wr_last[hc] = placed_wr_base_reg[hc] + {3'd0, placed_delay_reg[hc]} +
+                           {3'd0, placed_late_reg[hc]};
+    end
+  end
+
+  // The comparison is made for every delay before the delay is known.
+  always @(*) begin
+    for (hc = 0; hc < NCLS; hc = hc + 1) begin
+      start_later[hc] = 1'b0;
+      start_before[hc*5+:5] = 5'd0;
+      for (hd = 0; hd < 3; hd = hd + 1) begin
+        start_later[hc] = start_later[hc] |
+                          (delay_pick[hc*3+hd] & (pattern_start[hc*5+:5] + hd > last_start_reg[hc]));
+        start_before[hc*5+:5] = start_before[hc*5+:5] |
+                                ({5{delay_pick[hc*3+hd]}} & (pattern_start[hc*5+:5] + hd[4:0] - 5'd1));
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (hc = 0; hc < NCLS; hc = hc + 1) begin
@@ -919,22 +1081,23 @@ module bv_lane_seq (
         wr_last_reg[hc] <= 5'd0;
         placed_reg[hc] <= 1'b0;
       end else begin
-        if (accept[hc] && start[hc*5+:5] > last_start_reg[hc])
-          last_start_reg[hc] <= start[hc*5+:5] - 5'd1;
+        if (accept[hc] && start_later[hc]) last_start_reg[hc] <= start_before[hc*5+:5];
         else if (last_start_reg[hc] != 5'd0) last_start_reg[hc] <= last_start_reg[hc] - 5'd1;
         placed_reg[hc] <= accept[hc];
-        if (placed_reg[hc] && placed_rd_last_reg[hc] > rd_last_reg[hc] + 5'd1)
-          rd_last_reg[hc] <= placed_rd_last_reg[hc] - 5'd2;
+        if (placed_reg[hc] && placed_rd_last[hc] > rd_last_reg[hc] + 5'd1)
+          rd_last_reg[hc] <= placed_rd_last[hc] - 5'd2;
         else if (rd_last_reg[hc] != 5'd0) rd_last_reg[hc] <= rd_last_reg[hc] - 5'd1;
-        if (placed_reg[hc] && placed_wr_last_reg[hc] > wr_last_reg[hc] + 5'd1)
-          wr_last_reg[hc] <= placed_wr_last_reg[hc] - 5'd2;
+        if (placed_reg[hc] && placed_wr_last[hc] > wr_last_reg[hc] + 5'd1)
+          wr_last_reg[hc] <= placed_wr_last[hc] - 5'd2;
         else if (wr_last_reg[hc] != 5'd0) wr_last_reg[hc] <= wr_last_reg[hc] - 5'd1;
       end
       placed_last_reg[hc] <= pattern_last[hc];
       placed_held_reg[hc] <= pattern_divide[hc];
       placed_rob_reg[hc] <= stage_gop[hc*`BV_GOP_W+32+:5];
-      placed_rd_last_reg[hc] <= pattern_rd_last[hc*5+:5] + delay[hc*4+:4];
-      placed_wr_last_reg[hc] <= pattern_wr_last[hc*5+:5] + delay[hc*4+:4] + {3'd0, late[hc*2+:2]};
+      placed_rd_base_reg[hc] <= pattern_rd_last[hc*5+:5];
+      placed_wr_base_reg[hc] <= pattern_wr_last[hc*5+:5];
+      placed_delay_reg[hc] <= delay[hc*4+:2];
+      placed_late_reg[hc] <= late[hc*2+:2];
     end
   end
 
@@ -975,29 +1138,42 @@ module bv_lane_seq (
         assign route_param[(c*3+ch)*15+:15] = param_mem[route_slot[ch*3+:3]];
       end
 
+      // A routed operand is kept with a flag that the push clears, so a push writes three flags
+      // and not the operands themselves.
+      reg [7:0] routed_reg[0:2];
+      integer rf;
+
       always @(posedge clk) begin
         if (route_now[0]) mask_mem[route_slot[2:0]] <= route_data[(c*3)*128+:32];
         if (route_now[1]) x1_mem[route_slot[5:3]] <= route_data[(c*3+1)*128+:128];
         if (route_now[2]) x2_mem[route_slot[8:6]] <= route_data[(c*3+2)*128+:128];
-        // A payload may be pushed into the slot whose payload starts next; the push wins
         if (accept[c]) begin
           field_mem[slot_in] <= {operands_taken, pattern_fu_field[c*FIELD_W+:FIELD_W]};
           rob_mem[slot_in]   <= stage_gop[c*`BV_GOP_W+32+:5];
           param_mem[slot_in] <= pattern_route_param[c*15+:15];
           post_mem[slot_in]  <= pattern_post_info[c*24+:24];
-          mask_mem[slot_in]  <= 32'd0;
-          x1_mem[slot_in]    <= 128'd0;
-          x2_mem[slot_in]    <= 128'd0;
+        end
+        // A payload may be pushed into the slot whose payload starts next; the push wins
+        for (rf = 0; rf < 8; rf = rf + 1) begin
+          if (accept[c] && slot_in == rf[2:0]) begin
+            routed_reg[0][rf] <= 1'b0;
+            routed_reg[1][rf] <= 1'b0;
+            routed_reg[2][rf] <= 1'b0;
+          end else begin
+            if (route_now[0] && route_slot[2:0] == rf[2:0]) routed_reg[0][rf] <= 1'b1;
+            if (route_now[1] && route_slot[5:3] == rf[2:0]) routed_reg[1][rf] <= 1'b1;
+            if (route_now[2] && route_slot[8:6] == rf[2:0]) routed_reg[2][rf] <= 1'b1;
+          end
         end
       end
 
       // Operands routed in the pop cycle bypass their slot
       wire [31:0] mask_head = (route_now[0] && route_slot[2:0] == pop_slot) ?
-          route_data[(c*3)*128+:32] : mask_mem[pop_slot];
+          route_data[(c*3)*128+:32] : ({32{routed_reg[0][pop_slot]}} & mask_mem[pop_slot]);
       wire [127:0] x1_head = (route_now[1] && route_slot[5:3] == pop_slot) ?
-          route_data[(c*3+1)*128+:128] : x1_mem[pop_slot];
+          route_data[(c*3+1)*128+:128] : ({128{routed_reg[1][pop_slot]}} & x1_mem[pop_slot]);
       wire [127:0] x2_head = (route_now[2] && route_slot[8:6] == pop_slot) ?
-          route_data[(c*3+2)*128+:128] : x2_mem[pop_slot];
+          route_data[(c*3+2)*128+:128] : ({128{routed_reg[2][pop_slot]}} & x2_mem[pop_slot]);
 
       // A start whose micro-op is killed while it waits here does not reach the lanes, so a
       // divider freed by the kill cannot be restarted under a newer run.
@@ -1308,7 +1484,8 @@ module bv_lane_seq (
           .rst           (rst),
           .s_kill_vec    (kill_vec),
           .s_start_valid (accept[CLS] & pattern_divide[CLS]),
-          .s_start_offset(start[CLS*5+:5]),
+          .s_start_offset(pattern_start[CLS*5+:5]),
+          .s_start_delay (delay_pick[CLS*3+:3]),
           .s_sew         (sew),
           .s_rob         (div_rob),
           .s_pd          (pd),
@@ -1317,6 +1494,7 @@ module bv_lane_seq (
           .s_bank_busy   (divider_slot_busy | ahead_request),
           .m_busy        (divider_busy[c]),
           .m_request     (divider_request[c]),
+          .m_waiting     (divider_waiting[c]),
           .m_request_bank(divider_request_bank[c*2+:2]),
           .m_grant       (divider_grant[c]),
           .m_pd          (divider_pd[c*6+:6]),
@@ -1334,10 +1512,10 @@ module bv_lane_seq (
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_track
       // offsets of the group-op placed last cycle, seen from this cycle
-      wire [4:0] own_rdone = placed_rd_last_reg[c] + 5'd3;
+      wire [4:0] own_rdone = placed_rd_last[c] + 5'd3;
       wire [4:0] class_rdone = rd_last_reg[c] + 5'd4;
       wire [4:0] rdone_wait = (own_rdone > class_rdone) ? own_rdone : class_rdone;
-      wire [4:0] own_done = placed_wr_last_reg[c] + 5'd3;
+      wire [4:0] own_done = placed_wr_last[c] + 5'd3;
       wire [4:0] class_done = wr_last_reg[c] + 5'd4;
       wire [4:0] write_done = (own_done > class_done) ? own_done : class_done;
       wire [4:0] done_wait = (write_done > rdone_wait) ? write_done : rdone_wait + 5'd1;

@@ -8,7 +8,8 @@ module bv_seq_div #(
     input  wire        rst,
     input  wire [31:0] s_kill_vec,
     input  wire        s_start_valid,
-    input  wire [ 4:0] s_start_offset,
+    input  wire [ 4:0] s_start_offset,  // before the delay of the taken form
+    input  wire [ 2:0] s_start_delay,   // that delay, one-hot
     input  wire [ 1:0] s_sew,
     input  wire [ 4:0] s_rob,
     input  wire [ 5:0] s_pd,
@@ -17,6 +18,7 @@ module bv_seq_div #(
     input  wire [ 3:0] s_bank_busy,     // write slots taken at the request offset
     output wire        m_busy,
     output wire        m_request,
+    output wire        m_waiting,          // m_request before a kill in this cycle
     output wire [ 1:0] m_request_bank,
     output wire        m_grant,
     output wire [ 5:0] m_pd,
@@ -35,7 +37,7 @@ module bv_seq_div #(
   reg [5:0] count_reg;
   reg [4:0] rob_reg;
   reg [5:0] pd_reg;
-  reg [1:0] gd_reg;
+  reg [1:0] bank_reg;  // bank of the held result, summed at the start
   reg last_reg;
 
   // RUN LENGTH
@@ -59,10 +61,14 @@ module bv_seq_div #(
   end
 
   // The request at offset 3 may go out once lane 0 holds the result at that offset.
-  wire [5:0] first_request = {1'b0, s_start_offset} + run - REQUEST_OFFSET - 6'd1;
+  // The request offset is summed for every delay before the delay is known.
+  wire [5:0] request_base = {1'b0, s_start_offset} + run - REQUEST_OFFSET - 6'd1;
+  wire [5:0] first_request = ({6{s_start_delay[0]}} & request_base) |
+                             ({6{s_start_delay[1]}} & (request_base + 6'd1)) |
+                             ({6{s_start_delay[2]}} & (request_base + 6'd2));
 
   wire killed = (state_reg != IDLE) & s_kill_vec[rob_reg];
-  wire [1:0] bank = pd_reg[1:0] + gd_reg;
+  wire [1:0] bank = bank_reg;
   wire grant = (state_reg == WAITING) & ~killed & ~s_bank_busy[bank];
 
   always @(posedge clk) begin
@@ -83,7 +89,7 @@ module bv_seq_div #(
       count_reg <= first_request;
       rob_reg   <= s_rob;
       pd_reg    <= s_pd;
-      gd_reg    <= s_gd;
+      bank_reg  <= s_pd[1:0] + s_gd;
       last_reg  <= s_last;
     end else if (count_reg != 6'd0) begin
       count_reg <= count_reg - 6'd1;
@@ -92,6 +98,7 @@ module bv_seq_div #(
 
   assign m_busy = (state_reg != IDLE);
   assign m_request = (state_reg == WAITING) & ~killed;
+  assign m_waiting = (state_reg == WAITING);
   assign m_request_bank = bank;
   assign m_grant = grant;
   assign m_pd = pd_reg;
