@@ -18,6 +18,12 @@ module seq_div_bench #(
   reg [31:0] kill_vec = 0;
   reg start_valid = 0;
   reg [4:0] start_offset = 0;
+  // The unit takes the offset before the placement delay and the delay one-hot; their sum is the
+  // offset the model uses.
+  reg [1:0] start_delay = 0;
+  wire [4:0] start_base = start_offset - {3'd0, start_delay};
+  wire [2:0] start_delay_hot = 3'd1 << start_delay;
+  wire waiting;
   reg [1:0] sew = 0;
   reg [4:0] rob = 0;
   reg [5:0] pd = 0;
@@ -39,7 +45,8 @@ module seq_div_bench #(
       .rst           (rst),
       .s_kill_vec    (kill_vec),
       .s_start_valid (start_valid),
-      .s_start_offset(start_offset),
+      .s_start_offset(start_base),
+      .s_start_delay (start_delay_hot),
       .s_sew         (sew),
       .s_rob         (rob),
       .s_pd          (pd),
@@ -48,6 +55,7 @@ module seq_div_bench #(
       .s_bank_busy   (bank_busy),
       .m_busy        (busy),
       .m_request     (request),
+      .m_waiting     (waiting),
       .m_request_bank(request_bank),
       .m_grant       (grant),
       .m_pd          (grant_pd),
@@ -103,6 +111,7 @@ module seq_div_bench #(
 
     if (busy !== model_busy) report("m_busy", model_busy, busy);
     if (request !== want_request) report("m_request", want_request, request);
+    if (request && waiting !== 1'b1) report("m_waiting", 1, waiting);
     if (grant !== want_grant) report("m_grant", want_grant, grant);
     if (want_request) begin
       if (request_bank !== bank) report("m_request_bank", bank, request_bank);
@@ -151,6 +160,7 @@ module seq_div_bench #(
     if (!rst && !busy && $urandom % 3 == 0) begin
       start_valid = 1;
       start_offset = $urandom % 12;
+      start_delay = (start_offset < 2) ? start_offset[1:0] : 2'($urandom % 3);
       sew = (FP != 0) ? 2'd1 + 2'($urandom % 3) : 2'($urandom);
       rob = $urandom;
       pd = $urandom;
