@@ -10,6 +10,7 @@ module tb_lane_seq;
 
   int cycle = 0;
   int errors = 0;
+  bit check_done_timing = $test$plusargs("check_done_timing");
   int seed = 1;
 
   localparam NCLS = 3;
@@ -310,6 +311,8 @@ module tb_lane_seq;
     bit [4:0] fflags;
     bit done_seen;
     int writes_seen;
+    int last_lane0_write = -1;
+    int rdone_cycle = -1;
     int last_start3;
     bit vxsat;
     bit [1023:0] mbits;
@@ -726,7 +729,10 @@ module tb_lane_seq;
           errors++;
           $display("ERROR cycle %0d class %0d: unexpected rdone rob %0d", cycle, c,
                    rdone_rob[c*5+:5]);
-        end else u.rdone_seen = 1;
+        end else begin
+          u.rdone_seen  = 1;
+          u.rdone_cycle = cycle;
+        end
       end
       if (done_valid[c]) begin
         Uop u = find_uop(c, done_rob[c*5+:5]);
@@ -735,6 +741,16 @@ module tb_lane_seq;
           $display("ERROR cycle %0d class %0d: unexpected done rob %0d (writes %0d)", cycle, c,
                    done_rob[c*5+:5], (u == null) ? -1 : u.writes_seen);
         end else begin
+          // done comes four cycles after the last lane 0 write, or later only to follow
+          // reads-done; divides are always held to it, other classes with +check_done_timing
+          int due = u.last_lane0_write + 4;
+          if (u.rdone_cycle + 1 > due) due = u.rdone_cycle + 1;
+          if ((u.divide || check_done_timing) &&
+              (cycle < u.last_lane0_write + 4 || cycle > due)) begin
+            errors++;
+            $display("ERROR cycle %0d class %0d: done of rob %0d, last lane 0 write %0d, rdone %0d",
+                     cycle, c, u.rob, u.last_lane0_write, u.rdone_cycle);
+          end
           u.done_seen = 1;
           if (done_vxsat[c] !== u.vxsat || done_fflags[c*5+:5] !== u.fflags) begin
             errors++;
@@ -768,6 +784,7 @@ module tb_lane_seq;
             end
             rf[p][g][l*64+:64] = (rf[p][g][l*64+:64] & ~e.mask) | (e.data & e.mask);
             if (e.uid >= 0) all_uops[e.uid].writes_seen++;
+            if (e.uid >= 0 && l == 0) all_uops[e.uid].last_lane0_write = cycle;
             for (int d = 0; d < 2; d++) begin
               if (e.uid >= 0 && div_uid[l][d] == e.uid) begin
                 div_uid[l][d] = -1;
