@@ -131,8 +131,8 @@ module bv_dispatch #(
 
   // DECODE AT ACCEPTANCE
   // The incoming instruction is decoded against the current vtype and vl and the result is held
-  // with it, which keeps decode off the renaming path. The port is closed for one cycle after a
-  // vsetvl so that the next instruction sees its vtype.
+  // with it, which keeps decode off the renaming path. A vsetvl sets the speculative vtype and vl
+  // when it is accepted, so the instruction behind it is decoded against them in the next cycle.
   localparam DECODED_W = 59;
   wire in_illegal;
   wire in_cfg;
@@ -297,9 +297,7 @@ module bv_dispatch #(
     if (finish) ff_tag_reg <= d_tag_reg;
   end
 
-  wire cfg_held = d_valid_reg & cfg & ~illegal;
-  assign s_insn_ready = open & ~recovering & ~ff_wait_reg &
-                        (~d_valid_reg | (finish & ~cfg_held & ~ff_held));
+  assign s_insn_ready = open & ~recovering & ~ff_wait_reg & (~d_valid_reg | (finish & ~ff_held));
   wire accept = s_insn_valid & s_insn_ready;
 
   always @(posedge clk) begin
@@ -642,14 +640,17 @@ module bv_dispatch #(
 
   // VTYPE AND VL
   wire legal_cfg = cfg & ~illegal;
+  reg [8:0] d_cfg_vtype_reg;
+  reg [10:0] d_cfg_vl_reg;
+
   bv_vcfg u_vcfg (
       .clk           (clk),
       .rst           (rst),
-      .s_cfg_bits    (d_insn_reg[31:15]),
-      .s_rd          (vd),
-      .s_rs1         (d_rs1_reg),
-      .s_rs2         (d_rs2_reg),
-      .s_set_valid   (finish & legal_cfg & ~s_kill),
+      .s_cfg_bits    (s_insn_bits[31:15]),
+      .s_rd          (s_insn_bits[`BV_VD]),
+      .s_rs1         (s_insn_rs1),
+      .s_rs2         (s_insn_rs2),
+      .s_set_valid   (accept & in_cfg & ~in_illegal & ~s_kill),
       .s_trim_valid  (ff_status & m_status_vl_valid & ~s_kill),
       .s_trim_vl     (m_status_vl),
       .s_commit_valid(commit_valid),
@@ -661,6 +662,14 @@ module bv_dispatch #(
       .m_new_vtype   (new_vtype),
       .m_new_vl      (new_vl)
   );
+
+  // The vsetvl's own result, kept for its ROB entry and m_result.
+  always @(posedge clk) begin
+    if (accept) begin
+      d_cfg_vtype_reg <= new_vtype;
+      d_cfg_vl_reg <= new_vl;
+    end
+  end
 
   // RENAME
   bv_rename u_rename (
@@ -698,8 +707,8 @@ module bv_dispatch #(
       .s_alloc_tval        ({32'd0, d_insn_reg}),
       .s_alloc_vstart      (illegal ? d_vstart_reg : 11'd0),
       .s_alloc_vd          (vd),
-      .s_alloc_vtype       (legal_cfg ? new_vtype : vtype),
-      .s_alloc_vl          (legal_cfg ? new_vl : vl),
+      .s_alloc_vtype       (legal_cfg ? d_cfg_vtype_reg : vtype),
+      .s_alloc_vl          (legal_cfg ? d_cfg_vl_reg : vl),
       .s_alloc_result      (~illegal & (cls == `BV_CLS_PERM) & has_uop & ~vd_write),
       .m_room              (rob_room),
       .m_tail              (rob_tail),
@@ -820,8 +829,8 @@ module bv_dispatch #(
   always @(posedge clk) begin
     if (finish) begin
       cfg_result_tag_reg <= d_tag_reg;
-      cfg_result_vtype_reg <= new_vtype;
-      cfg_result_vl_reg <= new_vl;
+      cfg_result_vtype_reg <= d_cfg_vtype_reg;
+      cfg_result_vl_reg <= d_cfg_vl_reg;
     end
     if (cfg_send) begin
       result_tag_reg <= cfg_result_tag_reg;
