@@ -12,7 +12,7 @@ module tb_dispatch;
   integer seed;
   integer errors = 0;
   integer cycle = 0;
-  integer mode;  // 0 random, 1 directed, 2 kills placed on releases, 3 acceptance rate
+  integer mode;  // 0 random, 1 directed, 2 kills placed on releases, 3 acceptance rate, 4 the same with vsetvli
 
   // DUT PORTS
   reg s_insn_valid;
@@ -1400,7 +1400,7 @@ module tb_dispatch;
   endfunction
 
   function automatic int delay(int id);
-    if (mode == 3) return 2;
+    if (mode >= 3) return 2;
     if (ins_long[id]) return 150 + rnd(150);
     return (rnd(8) == 0) ? 5 + rnd(40) : 1 + rnd(4);
   endfunction
@@ -1517,6 +1517,17 @@ module tb_dispatch;
         o.flags = 0;
         o.bits = {1'b0, 11'b00000011000, 5'd0, 3'b111, 5'd1, `BV_OP_V};
       end
+    end else if (mode == 4) begin
+      // every third instruction a vsetvli that flips between e32 and e64 at m1, the rest vadd.vv
+      if (id % 3 == 0) begin
+        o = make_cfg();
+        o.name = "vsetvli";
+        o.flags = 0;
+        o.bits = {1'b0, 5'd0, (id % 2 == 0) ? 3'b011 : 3'b010, 3'b000, 5'd0, 3'b111, 5'd1, `BV_OP_V};
+      end else begin
+        o = make_op(0, 0);
+        o.bits[25] = 1'b1;
+      end
     end else if (wide_phase) begin
       // vsetvli x1, x0, e8, m8 then vadd.vv v8, v16, v24 style traffic that drains the free list
       if (!spec_vill && spec_lmul == 3 && spec_sew == 0) begin
@@ -1546,7 +1557,7 @@ module tb_dispatch;
         {$urandom, $urandom} : {56'd0, 1'b0, 1'b0, rnd(25) == 0 ? 3'd4 + 3'(rnd(4)) : 3'(rnd(4)),
                                 (rnd(8) == 0) ? 3'd4 : 3'(rnd(4))};
     ins_frs1[id] = {$urandom, $urandom};
-    ins_vstart[id] = (rnd(8) == 0 && !wide_phase && mode != 3) ? rnd(300) : 0;
+    ins_vstart[id] = (rnd(8) == 0 && !wide_phase && mode < 3) ? rnd(300) : 0;
     ins_tag[id] = next_tag;
     next_tag = (next_tag + 1) % 256;
     ins_state[id] = 0;
@@ -1838,7 +1849,7 @@ module tb_dispatch;
     end
 
     // accepted instruction
-    if (mode == 3 && cycle >= 200 && cycle < 2200) begin
+    if (mode >= 3 && cycle >= 200 && cycle < 2200) begin
       rate_cycles++;
       if (s_insn_valid && s_insn_ready) rate_accepts++;
     end
@@ -2063,18 +2074,18 @@ module tb_dispatch;
     else if (mode == 0 && rnd(400) == 0) s_kill = 1;
 
     // retire the oldest reported instruction
-    if (!hold_retire && !(stop_send && !s_kill) && (mode == 3 || rnd(3) != 0)) begin
+    if (!hold_retire && !(stop_send && !s_kill) && (mode >= 3 || rnd(3) != 0)) begin
       id = next_retire;
       while (id < n_ins && ins_state[id] == 4) id++;
       if (id < n_ins && ins_state[id] == 1) s_retire_valid = 1;
     end
     if (stop_send && !s_kill) s_retire_valid = 0;
 
-    m_status_ready = (mode == 3) || (rnd(5) != 0);
+    m_status_ready = (mode >= 3) || (rnd(5) != 0);
     if (mode == 0 && m_status_valid && rnd(60) == 0) s_kill = 1;
-    m_uop_ready = (uop_stall > 0) ? 0 : (mode == 3 || rnd(6) != 0);
+    m_uop_ready = (uop_stall > 0) ? 0 : (mode >= 3 || rnd(6) != 0);
     if (uop_stall > 0) uop_stall--;
-    else if (mode != 3 && rnd(300) == 0) uop_stall = 30 + rnd(60);
+    else if (mode < 3 && rnd(300) == 0) uop_stall = 30 + rnd(60);
 
     // instruction stream
     if (s_kill) begin
@@ -2082,7 +2093,7 @@ module tb_dispatch;
       if (pending_id >= 0) ins_state[pending_id] = 4;
       pending_id = -1;
     end else if (!s_insn_valid || pending_id < 0) begin
-      if (!stop_send && n_ins < sent_limit && (mode == 3 || rnd(5) != 0)) begin
+      if (!stop_send && n_ins < sent_limit && (mode >= 3 || rnd(5) != 0)) begin
         new_instruction();
         s_insn_valid = 1;
         s_insn_bits = ins_op[pending_id].bits;
@@ -2290,8 +2301,9 @@ module tb_dispatch;
              cov_release_recovery);
     if (mode == 2 && (cov_release_kill == 0 || cov_release_recovery == 0 || cov_kill_retire == 0))
       fail("a kill never met a release in its kill or recovery cycle, or a retirement");
-    if (mode == 3) begin
-      $display("MEASURE dispatch_rate %0d instructions in %0d cycles", rate_accepts, rate_cycles);
+    if (mode >= 3) begin
+      $display("MEASURE dispatch_rate%s %0d instructions in %0d cycles", (mode == 4) ? "_vsetvl" : "",
+               rate_accepts, rate_cycles);
       if (rate_cycles == 0 || rate_accepts * 100 < rate_cycles * 95)
         fail("fewer than 0.95 instructions accepted a cycle");
     end
