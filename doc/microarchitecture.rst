@@ -82,8 +82,11 @@ and on the occupancy of the output stage, never on the scheduler's ready in
 the same cycle. A micro-op reaches its queue one cycle after it leaves the
 decode stage.
 
-* After a legal vsetvl the port stays closed for one cycle, so that the next
-  instruction is decoded against the new vtype.
+* A legal vsetvl sets the speculative vtype and vl in the cycle it is
+  accepted, from the operands on the port, and keeps them for its ROB entry
+  and its m_result. The next instruction can be accepted in the following
+  cycle and is decoded against them (``dispatch_rate_vsetvl``, one
+  instruction a cycle with a vsetvli every third instruction).
 * After a fault-only-first load the port stays closed until the load's status
   has been transferred to the core. A trimmed vl from that status becomes the
   speculative vl in the same cycle, and the ROB entry keeps it as the vl to
