@@ -4,10 +4,14 @@ ${BV_ROOT}/rtl/bv_fifo.v
 ${BV_ROOT}/rtl/bv_skid.v
 ${BV_ROOT}/rtl/bv_arb_oldest.v
 ${BV_ROOT}/rtl/bv_decode.v
+${BV_ROOT}/rtl/bv_decode_class.v
 ${BV_ROOT}/rtl/bv_vcfg.v
 ${BV_ROOT}/rtl/bv_rename.v
 ${BV_ROOT}/rtl/bv_rob.v
 ${BV_ROOT}/rtl/bv_dispatch.v
+${BV_ROOT}/rtl/bv_dispatch_out.v
+${BV_ROOT}/rtl/bv_dispatch_result.v
+${BV_ROOT}/rtl/bv_dispatch_uop.v
 ${BV_ROOT}/rtl/bv_sched_queue.v
 ${BV_ROOT}/rtl/bv_sched.v
 ${BV_ROOT}/rtl/bv_seq_pattern.v
