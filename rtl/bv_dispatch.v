@@ -99,35 +99,28 @@ module bv_dispatch #(
   always @(posedge clk) begin
     rst_done_reg <= ~rst;
   end
-  wire                   open = ~rst & rst_done_reg;
+  wire                 open = ~rst & rst_done_reg;
 
   // DECODE STAGE
-  reg                    d_valid_reg;
-  reg  [           31:0] d_insn_reg;
-  reg  [      TAG_W-1:0] d_tag_reg;
-  reg  [           63:0] d_rs1_reg;
-  reg  [           63:0] d_rs2_reg;
-  reg  [           63:0] d_frs1_reg;
-  reg  [            2:0] d_frm_reg;
-  reg  [            1:0] d_vxrm_reg;
-  reg  [           10:0] d_vstart_reg;
-  reg  [            1:0] d_priv_reg;
-  reg                    d_sum_reg;
-  reg                    d_mxr_reg;
-  reg                    d_rob_valid_reg;  // ROB entry already taken
-  reg  [  `BV_ROB_W-1:0] d_rob_reg;
-  reg  [            7:0] d_sent_reg;  // micro-ops already sent
-  reg  [            7:0] d_alloc_reg;  // load registers allocated ahead of the micro-op
-  reg  [`BV_PLIST_W-1:0] d_pd_reg;
-  reg  [`BV_PLIST_W-1:0] d_pold_reg;
-  reg  [            7:0] d_zold_reg;
-  reg  [ `BV_PREG_W-1:0] d_pm_reg;  // v0 as seen before the first load allocation
-  reg                    d_zm_reg;
-  reg  [`BV_PLIST_W-1:0] d_p2_reg;  // index registers, likewise
-  reg  [            7:0] d_z2_reg;
+  reg                  d_valid_reg;
+  reg  [         31:0] d_insn_reg;
+  reg  [    TAG_W-1:0] d_tag_reg;
+  reg  [         63:0] d_rs1_reg;
+  reg  [         63:0] d_rs2_reg;
+  reg  [         63:0] d_frs1_reg;
+  reg  [          2:0] d_frm_reg;
+  reg  [          1:0] d_vxrm_reg;
+  reg  [         10:0] d_vstart_reg;
+  reg  [          1:0] d_priv_reg;
+  reg                  d_sum_reg;
+  reg                  d_mxr_reg;
+  reg                  d_rob_valid_reg;  // ROB entry already taken
+  reg  [`BV_ROB_W-1:0] d_rob_reg;
+  reg  [          7:0] d_sent_reg;  // micro-ops already sent
+  reg  [          7:0] d_alloc_reg;  // load registers allocated ahead of the micro-op
 
-  wire [            8:0] vtype;
-  wire [           10:0] vl;
+  wire [          8:0] vtype;
+  wire [         10:0] vl;
 
   // DECODE AT ACCEPTANCE
   // The incoming instruction is decoded against the current vtype and vl and the result is held
@@ -228,12 +221,9 @@ module bv_dispatch #(
   wire [8:0] new_vtype;
   wire [10:0] new_vl;
   wire pm_take;
-  reg cfg_result_valid_reg;
 
   // SEQUENCING
   wire [4:0] vd = d_insn_reg[`BV_VD];
-  wire [4:0] vs1 = d_insn_reg[`BV_VS1];
-  wire [4:0] vs2 = d_insn_reg[`BV_VS2];
   wire entry_ok = d_rob_valid_reg | rob_room;
   wire [`BV_ROB_W-1:0] rob_index = d_rob_valid_reg ? d_rob_reg : rob_tail;
   wire has_uop = (uop_mask != 8'd0);
@@ -388,238 +378,91 @@ module bv_dispatch #(
     end
   end
 
-  // RENAME LOOKUPS
-  function [`BV_PREG_W-1:0] lookup;
-    input [`BV_AREGS*`BV_PREG_W-1:0] table_bits;
-    input [4:0] areg;
-    begin
-      lookup = table_bits[areg*`BV_PREG_W+:`BV_PREG_W];
-    end
-  endfunction
-
-  wire [`BV_PREG_W-1:0] alloc_old = lookup(map, alloc_areg);
-  wire alloc_zold = ~map_written[alloc_areg];
-
-  always @(posedge clk) begin
-    if (alloc_fire && many && d_alloc_reg == 8'd0) begin
-      d_pm_reg <= lookup(map, 5'd0);
-      d_zm_reg <= ~map_written[0];
-    end
-    if (alloc_fire && many) begin
-      d_pd_reg[alloc_j*`BV_PREG_W+:`BV_PREG_W] <= cand;
-      d_pold_reg[alloc_j*`BV_PREG_W+:`BV_PREG_W] <= alloc_old;
-      d_zold_reg[alloc_j] <= alloc_zold;
-    end
-  end
-
-  // MICRO-OP LISTS
-  reg [`BV_PLIST_W-1:0] pd_list;
-  reg [`BV_PLIST_W-1:0] pold_list;
-  reg [7:0] zold_list;
-  reg [`BV_PLIST_W-1:0] p1_list;
-  reg [7:0] z1_list;
-  reg [`BV_PLIST_W-1:0] p2_list;
-  reg [7:0] z2_list;
-  reg [`BV_PLIST_W-1:0] p3_list;
-  reg [7:0] z3_list;
-  reg [4:0] p1_base;
-  reg [4:0] p2_base;
-  integer j;
-
-  always @(*) begin
-    pd_list   = {`BV_PLIST_W{1'b0}};
-    pold_list = {`BV_PLIST_W{1'b0}};
-    zold_list = 8'd0;
-    if (many) begin
-      pd_list   = d_pd_reg;
-      pold_list = d_pold_reg;
-      zold_list = d_zold_reg;
-      for (j = 0; j < 8; j = j + 1) begin
-        if (j >= nreg) begin
-          pd_list[j*`BV_PREG_W+:`BV_PREG_W] = {`BV_PREG_W{1'b0}};
-          pold_list[j*`BV_PREG_W+:`BV_PREG_W] = {`BV_PREG_W{1'b0}};
-          zold_list[j] = 1'b0;
-        end
-      end
-      if (load_left != 8'd0) begin
-        pd_list[load_j*`BV_PREG_W+:`BV_PREG_W] = cand;
-        pold_list[load_j*`BV_PREG_W+:`BV_PREG_W] = alloc_old;
-        zold_list[load_j] = alloc_zold;
-      end
-    end else if (vd_write) begin
-      pd_list[`BV_PREG_W-1:0] = cand;
-      pold_list[`BV_PREG_W-1:0] = alloc_old;
-      zold_list[0] = alloc_zold;
-    end
-
-    p1_base = vs1 + {2'b00, cur_k >> p1_shift};
-    p2_base = p2_pair ? (vs2 + {1'b0, cur_k, 1'b0}) : (vs2 + {2'b00, cur_k >> p2_shift});
-    p1_list = {`BV_PLIST_W{1'b0}};
-    z1_list = 8'd0;
-    p2_list = {`BV_PLIST_W{1'b0}};
-    z2_list = 8'd0;
-    p3_list = {`BV_PLIST_W{1'b0}};
-    z3_list = 8'd0;
-    for (j = 0; j < 8; j = j + 1) begin
-      if (j < p1_count) begin
-        p1_list[j*`BV_PREG_W+:`BV_PREG_W] = lookup(map, p1_base + j[4:0]);
-        z1_list[j] = ~map_written[p1_base+j[4:0]];
-      end
-      if (j < p2_count) begin
-        p2_list[j*`BV_PREG_W+:`BV_PREG_W] = lookup(map, p2_base + j[4:0]);
-        z2_list[j] = ~map_written[p2_base+j[4:0]];
-      end
-      if (j < p3_count) begin
-        p3_list[j*`BV_PREG_W+:`BV_PREG_W] = lookup(map, vd + j[4:0]);
-        z3_list[j] = ~map_written[vd+j[4:0]];
-      end
-    end
-  end
-
   // MICRO-OP
-  wire [63:0] scalar = (scalar_sel == 2'd0) ? d_rs1_reg :
-                       (scalar_sel == 2'd1) ? d_frs1_reg :
-                       (scalar_sel == 2'd2) ? {{59{vs1[4]}}, vs1} : {59'd0, vs1};
-  // A load may have renamed v0 or its index registers during its own allocation cycles, and a
-  // vslidedown its source group.
-  wire early_mask = many & (d_alloc_reg != 8'd0);
-  wire [`BV_PREG_W-1:0] pm = early_mask ? d_pm_reg : lookup(map, 5'd0);
-  wire zm = early_mask ? d_zm_reg : ~map_written[0];
-  always @(posedge clk) begin
-    if (alloc_fire && many && d_alloc_reg == 8'd0) begin
-      d_p2_reg <= p2_list;
-      d_z2_reg <= z2_list;
-    end
-  end
+  wire [`BV_UOP_W-1:0] uop;
+  wire [`BV_PREG_W-1:0] alloc_old;
+  wire read_valid;
+  wire [`BV_ROB_W-1:0] read_rob;
+  wire [`BV_PREGS-1:0] read_set;
 
-  wire [`BV_PLIST_W-1:0] p2_sent = early_mask ? d_p2_reg : p2_list;
-  wire [7:0] z2_sent = early_mask ? d_z2_reg : z2_list;
-
-  reg [`BV_UOP_W-1:0] uop;
-  always @(*) begin
-    uop = {`BV_UOP_W{1'b0}};
-    uop[`BV_UOP_INSN] = d_insn_reg;
-    uop[`BV_UOP_ROB] = rob_index;
-    uop[`BV_UOP_CLS] = cls;
-    uop[`BV_UOP_SHAPE] = shape;
-    uop[`BV_UOP_SEW] = vtype[`BV_VSEW];
-    uop[`BV_UOP_EEW] = eew;
-    uop[`BV_UOP_LMUL] = lmul;
-    uop[`BV_UOP_VL] = vl_eff;
-    uop[`BV_UOP_VSTART] = d_vstart_reg;
-    uop[`BV_UOP_IDX] = cur_k;
-    uop[`BV_UOP_NREG] = nreg;
-    uop[`BV_UOP_NIDX] = (load | store) ? p2_count : 4'd0;
-    uop[`BV_UOP_NF] = (load | store) ? d_insn_reg[`BV_NF] : 3'd0;
-    uop[`BV_UOP_SCALAR] = scalar;
-    uop[`BV_UOP_RS2] = d_rs2_reg;
-    uop[`BV_UOP_FRM] = d_frm_reg;
-    uop[`BV_UOP_VXRM] = d_vxrm_reg;
-    uop[`BV_UOP_PRIV] = d_priv_reg;
-    uop[`BV_UOP_SUM] = d_sum_reg;
-    uop[`BV_UOP_MXR] = d_mxr_reg;
-    uop[`BV_UOP_PD] = pd_list;
-    uop[`BV_UOP_POLD] = pold_list;
-    uop[`BV_UOP_P1] = p1_list;
-    uop[`BV_UOP_P2] = p2_sent;
-    uop[`BV_UOP_P3] = p3_list;
-    uop[`BV_UOP_PM] = pm;
-    uop[`BV_UOP_ZOLD] = zold_list;
-    uop[`BV_UOP_Z1] = z1_list;
-    uop[`BV_UOP_Z2] = z2_sent;
-    uop[`BV_UOP_Z3] = z3_list;
-    uop[`BV_UOP_ZM] = zm;
-  end
+  bv_dispatch_uop u_uop (
+      .clk          (clk),
+      .rst          (rst),
+      .s_insn       (d_insn_reg),
+      .s_rs1        (d_rs1_reg),
+      .s_frs1       (d_frs1_reg),
+      .s_rs2        (d_rs2_reg),
+      .s_frm        (d_frm_reg),
+      .s_vxrm       (d_vxrm_reg),
+      .s_vstart     (d_vstart_reg),
+      .s_priv       (d_priv_reg),
+      .s_sum        (d_sum_reg),
+      .s_mxr        (d_mxr_reg),
+      .s_rob        (rob_index),
+      .s_cls        (cls),
+      .s_shape      (shape),
+      .s_sew        (vtype[`BV_VSEW]),
+      .s_eew        (eew),
+      .s_lmul       (lmul),
+      .s_vl         (vl_eff),
+      .s_load       (load),
+      .s_store      (store),
+      .s_vd_write   (vd_write),
+      .s_scalar_sel (scalar_sel),
+      .s_nreg       (nreg),
+      .s_cur_k      (cur_k),
+      .s_p1_count   (p1_count),
+      .s_p1_shift   (p1_shift),
+      .s_p2_count   (p2_count),
+      .s_p2_shift   (p2_shift),
+      .s_p2_pair    (p2_pair),
+      .s_p3_count   (p3_count),
+      .s_many       (many),
+      .s_alloc_fire (alloc_fire),
+      .s_alloc_j    (alloc_j),
+      .s_alloc_areg (alloc_areg),
+      .s_alloc_done (d_alloc_reg),
+      .s_load_left  (load_left),
+      .s_load_j     (load_j),
+      .s_cand       (cand),
+      .s_map        (map),
+      .s_map_written(map_written),
+      .s_fire       (uop_fire),
+      .m_uop        (uop),
+      .m_alloc_old  (alloc_old),
+      .m_read_valid (read_valid),
+      .m_read_rob   (read_rob),
+      .m_read_set   (read_set)
+  );
 
   // OUTPUT STAGE
   // Two registers between dispatch and the queues, so the instruction port never waits on the
-  // scheduler's ready in the same cycle. Killed micro-ops are dropped here in the cycle of the
+  // scheduler's ready in the same cycle. Killed micro-ops are dropped there in the cycle of the
   // kill broadcast, as the queues drop them at their input. An instruction counts as dispatched
-  // when its last micro-op leaves this stage, so it is never reported, or retired, while a
-  // micro-op of it is still held here.
-  reg out_valid_reg;
-  reg [`BV_UOP_W-1:0] out_uop_reg;
-  reg out_last_reg;
-  reg out_known_reg;  // trap-free at dispatch
-  reg spare_valid_reg;
-  reg [`BV_UOP_W-1:0] spare_uop_reg;
-  reg spare_last_reg;
-  reg spare_known_reg;
-  wire out_kill = m_kill & m_kill_mask[out_uop_reg[`BV_UOP_ROB]];
-  wire spare_kill = m_kill & m_kill_mask[spare_uop_reg[`BV_UOP_ROB]];
-  wire out_live = out_valid_reg & ~out_kill;
-  wire spare_live = spare_valid_reg & ~spare_kill;
-  wire out_free = ~out_live | m_uop_ready;
+  // when its last micro-op leaves the stage, so it is never reported, or retired, while a
+  // micro-op of it is still held there.
+  wire out_last;
+  wire out_known;
+  wire out_busy;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      out_valid_reg   <= 1'b0;
-      spare_valid_reg <= 1'b0;
-    end else if (out_free) begin
-      out_valid_reg   <= spare_live | uop_fire;
-      spare_valid_reg <= 1'b0;
-    end else begin
-      spare_valid_reg <= spare_live | uop_fire;
-    end
-  end
+  bv_dispatch_out u_out (
+      .clk        (clk),
+      .rst        (rst),
+      .s_kill     (m_kill),
+      .s_kill_mask(m_kill_mask),
+      .s_valid    (uop_fire),
+      .s_ready    (stage_ready),
+      .s_uop      (uop),
+      .s_last     (last_uop),
+      .s_known    (~(load | store)),
+      .m_valid    (m_uop_valid),
+      .m_ready    (m_uop_ready),
+      .m_uop      (m_uop),
+      .m_last     (out_last),
+      .m_known    (out_known),
+      .m_busy     (out_busy)
+  );
 
-  always @(posedge clk) begin
-    if (out_free) begin
-      out_uop_reg   <= spare_valid_reg ? spare_uop_reg : uop;
-      out_last_reg  <= spare_valid_reg ? spare_last_reg : last_uop;
-      out_known_reg <= spare_valid_reg ? spare_known_reg : ~(load | store);
-    end
-    if (!out_free && uop_fire) begin
-      spare_uop_reg   <= uop;
-      spare_last_reg  <= last_uop;
-      spare_known_reg <= ~(load | store);
-    end
-  end
-
-  assign stage_ready = ~spare_valid_reg;
-  assign m_uop_valid = out_live;
-  assign m_uop = out_uop_reg;
-
-  // READ RECORD
-  // The registers a micro-op reads go into its ROB entry's read set one cycle after it leaves
-  // the decode stage. Its instruction cannot retire, and so cannot put its own old registers
-  // up for release, before then.
-  localparam READ_SLOTS = 4 * `BV_MAXREG + 1;
-  reg [READ_SLOTS-1:0] read_use;
-  always @(*) begin
-    for (j = 0; j < `BV_MAXREG; j = j + 1) begin
-      read_use[j] = (j < p1_count);
-      read_use[`BV_MAXREG+j] = (j < p2_count);
-      read_use[2*`BV_MAXREG+j] = (j < p3_count);
-      read_use[3*`BV_MAXREG+j] = many ? (j < nreg) : (vd_write & (j == 0));
-    end
-    read_use[4*`BV_MAXREG] = ~d_insn_reg[`BV_VM];
-  end
-
-  reg read_valid_reg;
-  reg [`BV_ROB_W-1:0] read_rob_reg;
-  reg [READ_SLOTS-1:0] read_use_reg;
-  reg [6*READ_SLOTS-1:0] read_regs_reg;
-  always @(posedge clk) begin
-    if (rst) begin
-      read_valid_reg <= 1'b0;
-    end else begin
-      read_valid_reg <= uop_fire;
-    end
-    if (uop_fire) begin
-      read_rob_reg  <= rob_index;
-      read_use_reg  <= read_use;
-      read_regs_reg <= {pm, pold_list, p3_list, p2_sent, p1_list};
-    end
-  end
-
-  reg [`BV_PREGS-1:0] read_set;
-  always @(*) begin
-    read_set = {`BV_PREGS{1'b0}};
-    for (j = 0; j < READ_SLOTS; j = j + 1) begin
-      if (read_use_reg[j]) read_set[read_regs_reg[6*j+:6]] = 1'b1;
-    end
-  end
   // SCOREBOARD CLEAR
   // The clear leaves a cycle after the allocation, together with the earliest micro-op that can
   // carry the register, and still ahead of any micro-op that reads it. A register allocated in
@@ -636,7 +479,7 @@ module bv_dispatch #(
   end
 
   assign m_sbclr_valid = sbclr_valid_reg;
-  assign m_sbclr_preg = sbclr_preg_reg;
+  assign m_sbclr_preg  = sbclr_preg_reg;
 
   // VTYPE AND VL
   wire legal_cfg = cfg & ~illegal;
@@ -673,25 +516,25 @@ module bv_dispatch #(
 
   // RENAME
   bv_rename u_rename (
-      .clk               (clk),
-      .rst               (rst),
-      .s_alloc_valid     (alloc_fire),
-      .s_alloc_areg      (alloc_areg),
-      .s_alloc_rob       (rob_index),
-      .m_cand_valid      (cand_valid),
-      .m_cand            (cand),
-      .s_retire_valid    (commit_valid),
-      .s_retire_vd       (commit_vd),
-      .s_retire_mask     (commit_mask),
-      .s_retire_new      (commit_new),
-      .s_retire_old      (commit_old),
-      .s_rob_done        (rob_done),
-      .s_reading         (reading),
-      .s_kill            (s_kill),
-      .m_recovering      (recovering),
-      .m_map             (map),
-      .m_map_written     (map_written),
-      .m_awaiting_count  (awaiting_count)
+      .clk             (clk),
+      .rst             (rst),
+      .s_alloc_valid   (alloc_fire),
+      .s_alloc_areg    (alloc_areg),
+      .s_alloc_rob     (rob_index),
+      .m_cand_valid    (cand_valid),
+      .m_cand          (cand),
+      .s_retire_valid  (commit_valid),
+      .s_retire_vd     (commit_vd),
+      .s_retire_mask   (commit_mask),
+      .s_retire_new    (commit_new),
+      .s_retire_old    (commit_old),
+      .s_rob_done      (rob_done),
+      .s_reading       (reading),
+      .s_kill          (s_kill),
+      .m_recovering    (recovering),
+      .m_map           (map),
+      .m_map_written   (map_written),
+      .m_awaiting_count(awaiting_count)
   );
 
   // REORDER BUFFER
@@ -722,11 +565,11 @@ module bv_dispatch #(
       .s_finish_valid      (finish & (illegal | ~has_uop)),
       .s_finish_rob        (rob_index),
       .s_finish_known      (illegal | ~(load | store)),
-      .s_last_valid        (m_uop_valid & m_uop_ready & out_last_reg),
-      .s_last_rob          (out_uop_reg[`BV_UOP_ROB]),
-      .s_last_known        (out_known_reg),
-      .s_read_valid        (read_valid_reg),
-      .s_read_rob          (read_rob_reg),
+      .s_last_valid        (m_uop_valid & m_uop_ready & out_last),
+      .s_last_rob          (m_uop[`BV_UOP_ROB]),
+      .s_last_known        (out_known),
+      .s_read_valid        (read_valid),
+      .s_read_rob          (read_rob),
       .s_read_set          (read_set),
       .m_status_valid      (m_status_valid),
       .m_status_ready      (m_status_ready),
@@ -800,65 +643,37 @@ module bv_dispatch #(
   );
 
   // SCALAR RESULTS
-  // A vsetvl result waits one cycle in its own register and has priority over the permute unit.
-  reg [TAG_W-1:0] cfg_result_tag_reg;
-  reg [      8:0] cfg_result_vtype_reg;
-  reg [     10:0] cfg_result_vl_reg;
-  reg             result_valid_reg;
-  reg [TAG_W-1:0] result_tag_reg;
-  reg             result_fp_reg;
-  reg [     63:0] result_data_reg;
-  reg             result_vcfg_reg;
-  reg [     10:0] result_vl_reg;
-  reg [      8:0] result_vtype_reg;
+  wire result_busy;
 
-  assign s_pm_result_ready = open & ~cfg_result_valid_reg;
-  assign pm_take = s_pm_result_valid & s_pm_result_ready & lookup_live;
-  wire cfg_send = cfg_result_valid_reg & ~s_kill;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cfg_result_valid_reg <= 1'b0;
-      result_valid_reg <= 1'b0;
-    end else begin
-      cfg_result_valid_reg <= finish & legal_cfg & ~s_kill;
-      result_valid_reg <= cfg_send | pm_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (finish) begin
-      cfg_result_tag_reg <= d_tag_reg;
-      cfg_result_vtype_reg <= d_cfg_vtype_reg;
-      cfg_result_vl_reg <= d_cfg_vl_reg;
-    end
-    if (cfg_send) begin
-      result_tag_reg <= cfg_result_tag_reg;
-      result_fp_reg <= 1'b0;
-      result_data_reg <= {53'd0, cfg_result_vl_reg};
-      result_vcfg_reg <= 1'b1;
-      result_vl_reg <= cfg_result_vl_reg;
-      result_vtype_reg <= cfg_result_vtype_reg;
-    end else begin
-      result_tag_reg <= lookup_tag;
-      result_fp_reg <= s_pm_result_fp;
-      result_data_reg <= s_pm_result_data;
-      result_vcfg_reg <= 1'b0;
-      result_vl_reg <= 11'd0;
-      result_vtype_reg <= 9'd0;
-    end
-  end
-
-  assign m_result_valid = result_valid_reg;
-  assign m_result_tag = result_tag_reg;
-  assign m_result_fp = result_fp_reg;
-  assign m_result_data = result_data_reg;
-  assign m_result_vcfg = result_vcfg_reg;
-  assign m_result_vl = result_vl_reg;
-  assign m_result_vtype = {result_vtype_reg[8], 55'd0, result_vtype_reg[7:0]};
+  bv_dispatch_result #(
+      .TAG_W(TAG_W)
+  ) u_result (
+      .clk           (clk),
+      .rst           (rst),
+      .s_open        (open),
+      .s_kill        (s_kill),
+      .s_cfg_valid   (finish & legal_cfg),
+      .s_cfg_tag     (d_tag_reg),
+      .s_cfg_vtype   (d_cfg_vtype_reg),
+      .s_cfg_vl      (d_cfg_vl_reg),
+      .s_pm_valid    (s_pm_result_valid),
+      .s_pm_ready    (s_pm_result_ready),
+      .s_pm_live     (lookup_live),
+      .s_pm_tag      (lookup_tag),
+      .s_pm_fp       (s_pm_result_fp),
+      .s_pm_data     (s_pm_result_data),
+      .m_pm_take     (pm_take),
+      .m_result_valid(m_result_valid),
+      .m_result_tag  (m_result_tag),
+      .m_result_fp   (m_result_fp),
+      .m_result_data (m_result_data),
+      .m_result_vcfg (m_result_vcfg),
+      .m_result_vl   (m_result_vl),
+      .m_result_vtype(m_result_vtype),
+      .m_busy        (result_busy)
+  );
 
   // IDLE
-  assign m_idle = rob_empty & ~d_valid_reg & ~cfg_result_valid_reg & ~result_valid_reg &
-                  ~recovering & ~m_kill & ~out_valid_reg & ~spare_valid_reg;
+  assign m_idle = rob_empty & ~d_valid_reg & ~result_busy & ~recovering & ~m_kill & ~out_busy;
 
 endmodule
