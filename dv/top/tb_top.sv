@@ -387,6 +387,14 @@ module tb_top;
       .cycle(cycle)
   );
 
+  bv_chain_banks chain_banks ();
+
+  bv_insn_rate insn_rate (
+      .clk  (clk),
+      .rst  (rst),
+      .cycle(cycle)
+  );
+
   always @(satp) walker.set_satp(satp);
 
   // The reference model takes v0 while the instruction is still on offer
@@ -649,7 +657,7 @@ module tb_top;
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
     measures_missing = measure.report() + issue_latency.report() + perm_rate.report() +
-                       slide_rate.report();
+                       slide_rate.report() + chain_banks.report() + insn_rate.report();
     timing_errors = timing.report();
     walk_errors = check_walks();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
