@@ -389,6 +389,12 @@ module tb_top;
 
   bv_chain_banks chain_banks ();
 
+  bv_store_rate store_rate (
+      .clk  (clk),
+      .rst  (rst),
+      .cycle(cycle)
+  );
+
   bv_insn_rate insn_rate (
       .clk  (clk),
       .rst  (rst),
@@ -657,7 +663,8 @@ module tb_top;
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
     measures_missing = measure.report() + issue_latency.report() + perm_rate.report() +
-                       slide_rate.report() + chain_banks.report() + insn_rate.report();
+                       slide_rate.report() + chain_banks.report() + store_rate.report() +
+                       insn_rate.report();
     timing_errors = timing.report();
     walk_errors = check_walks();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
