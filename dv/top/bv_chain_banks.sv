@@ -15,7 +15,7 @@ module bv_chain_banks;
   end
 
   function automatic int offset(int from, int to);
-    return (to - from + 4) % 4;
+    return ((to - from) % 4 + 4) % 4;
   endfunction
 
   function automatic int report();
