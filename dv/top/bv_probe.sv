@@ -91,6 +91,11 @@ module bv_probe;
     return tb_top.dut.pmq_valid && tb_top.dut.pmq_ready;
   endfunction
 
+  // micro-op handed from dispatch to the scheduler this cycle
+  function automatic bit uop_transfer();
+    return tb_top.dut.uop_valid && tb_top.dut.uop_ready;
+  endfunction
+
   // group-ops handed to the lane sequencer this cycle, one bit a class
   function automatic bit [31:0] groups_issued();
     return 32'(tb_top.dut.gop_valid & tb_top.dut.gop_ready);
