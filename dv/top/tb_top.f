@@ -10,7 +10,9 @@ ${BV_ROOT}/dv/top/bv_issue_latency.sv
 ${BV_ROOT}/dv/top/bv_slide_rate.sv
 ${BV_ROOT}/dv/top/bv_chain_banks.sv
 ${BV_ROOT}/dv/top/bv_store_rate.sv
+${BV_ROOT}/dv/top/bv_scalar_traffic.sv
 ${BV_ROOT}/dv/top/bv_insn_rate.sv
+${BV_ROOT}/dv/top/bv_kill_sweep.sv
 ${BV_ROOT}/dv/top/bv_core_model.sv
 ${BV_ROOT}/dv/top/tb_top.sv
 -f ${BV_ROOT}/dv/top/checkers.f

@@ -395,7 +395,19 @@ module tb_top;
       .cycle(cycle)
   );
 
+  bv_scalar_traffic scalar_traffic (
+      .clk  (clk),
+      .rst  (rst),
+      .cycle(cycle)
+  );
+
   bv_insn_rate insn_rate (
+      .clk  (clk),
+      .rst  (rst),
+      .cycle(cycle)
+  );
+
+  bv_kill_sweep kill_sweep (
       .clk  (clk),
       .rst  (rst),
       .cycle(cycle)
@@ -664,7 +676,7 @@ module tb_top;
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
     measures_missing = measure.report() + issue_latency.report() + perm_rate.report() +
                        slide_rate.report() + chain_banks.report() + store_rate.report() +
-                       insn_rate.report();
+                       scalar_traffic.report() + insn_rate.report() + kill_sweep.report();
     timing_errors = timing.report();
     walk_errors = check_walks();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
