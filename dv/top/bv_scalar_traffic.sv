@@ -16,31 +16,32 @@ module bv_scalar_traffic (
   localparam int TRAFFIC = 4;  // FMA, gather, store, slide
 
   typedef struct {
-    string  name;
-    bit     masked;
-    int     tag;
-    bit [31:0] bits;
-    longint accepted;
-    longint issued;
-    longint ended;
-    int     vs2;
-    int     vs1;
-    int     mask;
-    int     vd;
-    int     others;
+    string            name;
+    bit               masked;
+    int               tag;
+    bit [31:0]        bits;
+    longint           accepted;
+    longint           issued;
+    longint           ended;
+    int               vs2;
+    int               vs1;
+    int               mask;
+    int               vd;
+    int               others;
     bit [TRAFFIC-1:0] traffic;
   } timed_t;
 
-  bit              enabled;
-  string           prefix;
-  int              limit = 12;
-  string           need_text = "";
-  bit [TRAFFIC-1:0] need;
-  timed_t          timed[$];
-  longint          last_fp_group = -100;
-  longint          last_slide_issue = -100;
-  int              errors;
-  string           traffic_names[TRAFFIC] = '{"FMA", "gather", "store", "slide"};
+  bit                   enabled;
+  string                prefix;
+  int                   limit = 12;
+  string                need_text = "";
+  bit     [TRAFFIC-1:0] need;
+  timed_t               timed[$];
+  int                   waiting[$];  // accepted, not yet issued
+  int                   running[$];  // issued, not yet ended
+  longint               last_fp_group = -100;
+  longint               last_slide_issue = -100;
+  int                   errors;
 
   initial begin
     enabled = $value$plusargs("measure_scalar_traffic=%s", prefix);
@@ -114,6 +115,8 @@ module bv_scalar_traffic (
     if (!enabled) begin
     end else if (rst) begin
       timed.delete();
+      waiting.delete();
+      running.delete();
       last_fp_group = -100;
       last_slide_issue = -100;
     end else begin
@@ -122,19 +125,25 @@ module bv_scalar_traffic (
 
       // results and group 0 writes of this cycle, then the issue of this cycle
       if (tb_top.m_result_valid)
-        foreach (timed[index])
-        if (timed[index].issued >= 0 && timed[index].ended < 0 &&
-            timed[index].tag == int'(tb_top.m_result_tag) && timed[index].name != "vredsum_vs")
-          timed[index].ended = cycle;
+        foreach (running[position])
+        if (timed[running[position]].tag == int'(tb_top.m_result_tag) &&
+            timed[running[position]].name != "vredsum_vs") begin
+          timed[running[position]].ended = cycle;
+          running.delete(position);
+          break;
+        end
       for (int bank = 0; bank < 4; bank++) begin
         bit [6:0] write;
         write = tb_top.probe.lane0_write(bank);
         if (write[6])
-          foreach (timed[index])
-          if (timed[index].name == "vredsum_vs" && timed[index].issued >= 0 &&
-              timed[index].ended < 0 && timed[index].vd == int'(write[5:0]) &&
-              timed[index].vd % 4 == bank)
-            timed[index].ended = cycle;
+          foreach (running[position])
+          if (timed[running[position]].name == "vredsum_vs" &&
+              timed[running[position]].vd == int'(write[5:0]) &&
+              timed[running[position]].vd % 4 == bank) begin
+            timed[running[position]].ended = cycle;
+            running.delete(position);
+            break;
+          end
       end
 
       if (tb_top.probe.groups_issued() >> `BV_LCLS_FP & 1) last_fp_group = cycle;
@@ -142,14 +151,18 @@ module bv_scalar_traffic (
       if (tb_top.probe.perm_issue()) begin
         uop = tb_top.probe.perm_issue_uop();
         if (traffic_of(uop[31:0]) >> 3 & 1) last_slide_issue = cycle;
-        foreach (timed[index])
-        if (timed[index].issued < 0 && timed[index].bits == uop[31:0]) begin
+        foreach (waiting[position])
+        if (timed[waiting[position]].bits == uop[31:0]) begin
+          int index;
+          index = waiting[position];
           timed[index].issued = cycle;
           timed[index].vs2    = int'(uop[`BV_UOP_P2] & 48'h3f);
           timed[index].vs1    = int'(uop[`BV_UOP_P1] & 48'h3f);
           timed[index].vd     = int'(uop[`BV_UOP_PD] & 48'h3f);
           timed[index].mask   = int'(uop[`BV_UOP_PM]);
           timed[index].traffic = traffic_now(timed[index].others);
+          waiting.delete(position);
+          running.push_back(index);
           break;
         end
       end
@@ -161,6 +174,7 @@ module bv_scalar_traffic (
                             tag: int'(tb_top.s_insn_tag), bits: tb_top.s_insn_bits,
                             accepted: cycle, issued: -1, ended: -1, vs2: 0, vs1: 0, mask: 0,
                             vd: 0, others: 0, traffic: '0});
+        if (name != "") waiting.push_back(timed.size() - 1);
       end
     end
   end
