@@ -19,15 +19,30 @@
 //               +l2_slow_lines=A,B slow lines (hex addresses), every access
 //               +l2_slow_read=N    extra cycles before the first R beat
 //               +l2_slow_write=N   extra cycles before the B response
+//               +l2_hold_write=A,B the first write to the beat of each listed
+//                                  address waits +l2_hold_cycles=N more
+//                                  cycles (default 400); list an address
+//                                  twice to hold two writes to its beat
+//               +l2_error_permille=P  SLVERR or DECERR on P per mille of
+//               +l2_error_reads=P     reads and writes, or on reads or
+//               +l2_error_writes=P    writes only (default none)
+//               +l2_range=B,S      a further memory window (hex base, size)
 //
 //   Tasks       set_fixed(lat), set_random(lat_min, lat_max, stall),
 //               delay_line(addr, cycles), slow_line(addr, read, write),
 //               write_byte, read_byte, load_image, dump_image, report.
 //
+//   Errors      Every transaction answered with SLVERR or DECERR, injected or
+//               out of range, is logged in error_log when its last R beat or
+//               its B response is handed over, stamped with that clock edge.
+//               An injected error changes only the response: reads return the
+//               memory data, and writes are performed.
+//
 //   A read samples memory when its AR is accepted. W beats may be taken ahead
 //   of their AW and are paired with addresses in the order both arrive. A
 //   write reaches memory when its B response is first presented. Reset
-//   abandons every transaction.
+//   abandons every transaction. Writes of one AXI ID are performed in issue
+//   order, and in random mode writes of different IDs in any order.
 module bv_l2_model #(
     parameter PA_W = 48,
     parameter longint unsigned MEM_BASE = 64'h8000_0000,
@@ -85,6 +100,7 @@ module bv_l2_model #(
   import bv_mem_pkg::*;
 
   localparam bit [1:0] RESP_OKAY = 2'b00;
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
   localparam bit [1:0] RESP_DECERR = 2'b11;
   localparam bit [1:0] BURST_INCR = 2'b01;
   localparam int W_BEATS_AHEAD = 8;  // W beats taken before their AW
@@ -96,7 +112,7 @@ module bv_l2_model #(
     bit [1:0]   sent;
     bit [63:0]  due;
     bit [511:0] data;
-    bit [1:0]   resp;
+    bit [3:0]   resp;  // per beat
   } read_t;
 
   typedef struct packed {
@@ -104,6 +120,13 @@ module bv_l2_model #(
     bit [63:0] addr;
     bit [1:0]  beats;
   } write_addr_t;
+
+  typedef struct {
+    time             stamp;  // clock edge of the last handshake
+    bit              write;
+    longint unsigned addr;
+    bit [1:0]        resp;
+  } error_t;
 
   typedef struct packed {
     bit [255:0] data;
@@ -134,6 +157,10 @@ module bv_l2_model #(
   int              line_delay                                                [longint unsigned];
   int              slow_read                                                 [longint unsigned];
   int              slow_write                                                [longint unsigned];
+  int              hold_beats                                                [longint unsigned];
+  int unsigned     hold_cycles = 400;
+  int unsigned     error_read_permille = 0;
+  int unsigned     error_write_permille = 0;
 
   // STATE
   longint unsigned cycle = 0;
@@ -143,6 +170,7 @@ module bv_l2_model #(
   write_t          writes                                                    [$];
   int              read_current = -1;  // burst being returned, no interleave
   int              write_current = -1;  // write whose B is presented
+  error_t          error_log                                                 [$];
 
   // STATISTICS
   longint unsigned stat_reads = 0;
@@ -150,6 +178,9 @@ module bv_l2_model #(
   longint unsigned stat_writes = 0;
   longint unsigned stat_write_beats = 0;
   longint unsigned stat_errors = 0;
+  longint unsigned stat_injected_reads = 0;
+  longint unsigned stat_injected_writes = 0;
+  longint unsigned stat_held_writes = 0;
   int              stat_max_reads = 0;
 
   // RANDOM STREAM
@@ -204,6 +235,30 @@ module bv_l2_model #(
     return extra;
   endfunction
 
+  // The next write to the beat of this address waits the extra cycles.
+  task automatic hold_write(longint unsigned addr);
+    longint unsigned beat = addr >> 5;
+    if (hold_beats.exists(beat)) hold_beats[beat]++;
+    else hold_beats[beat] = 1;
+  endtask
+
+  function automatic int hold_extra(longint unsigned addr, int beats);
+    for (int b = 0; b < beats; b++) begin
+      longint unsigned beat = (addr >> 5) + b;
+      if (hold_beats.exists(beat)) begin
+        if (--hold_beats[beat] == 0) hold_beats.delete(beat);
+        stat_held_writes++;
+        return hold_cycles;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit [1:0] injected(int unsigned permille);
+    if (permille == 0 || random_below(1000) >= permille) return RESP_OKAY;
+    return random_below(2) == 0 ? RESP_SLVERR : RESP_DECERR;
+  endfunction
+
   task automatic write_byte(longint unsigned addr, bit [7:0] data);
     mem_write_byte(addr, data);
   endtask
@@ -227,23 +282,32 @@ module bv_l2_model #(
              stat_writes, stat_write_beats);
     $display("l2: %0d out-of-range accesses, %0d reads in flight at most", stat_errors,
              stat_max_reads);
+    $display("l2: %0d read and %0d write error responses injected, %0d writes held",
+             stat_injected_reads, stat_injected_writes, stat_held_writes);
   endtask
 
   // START-UP
-  task automatic parse_slow_lines(string list, int read_cycles, int write_cycles);
-    longint unsigned addr = 0;
+  // Hex numbers of a plusarg, split at any other character
+  function automatic void parse_hex_list(string list, ref longint unsigned values[$]);
+    longint unsigned value = 0;
     bit digits = 1'b0;
     for (int i = 0; i <= list.len(); i++) begin
       int digit = i < list.len() ? hex_digit(list.getc(i)) : -1;
       if (digit >= 0) begin
-        addr   = (addr << 4) | longint'(digit);
+        value  = (value << 4) | longint'(digit);
         digits = 1'b1;
       end else begin
-        if (digits) slow_line(addr, read_cycles, write_cycles);
-        addr   = 0;
+        if (digits) values.push_back(value);
+        value  = 0;
         digits = 1'b0;
       end
     end
+  endfunction
+
+  task automatic parse_slow_lines(string list, int read_cycles, int write_cycles);
+    longint unsigned addrs[$];
+    parse_hex_list(list, addrs);
+    foreach (addrs[i]) slow_line(addrs[i], read_cycles, write_cycles);
   endtask
 
   initial begin
@@ -273,6 +337,23 @@ module bv_l2_model #(
       if (!$value$plusargs("l2_slow_read=%d", read_cycles)) read_cycles = 0;
       if (!$value$plusargs("l2_slow_write=%d", write_cycles)) write_cycles = 0;
       parse_slow_lines(path, read_cycles, write_cycles);
+    end
+    if ($value$plusargs("l2_hold_cycles=%d", value)) hold_cycles = value;
+    if ($value$plusargs("l2_hold_write=%s", path)) begin
+      longint unsigned addrs[$];
+      parse_hex_list(path, addrs);
+      foreach (addrs[i]) hold_write(addrs[i]);
+    end
+    if ($value$plusargs("l2_error_permille=%d", value)) begin
+      error_read_permille  = value;
+      error_write_permille = value;
+    end
+    if ($value$plusargs("l2_error_reads=%d", value)) error_read_permille = value;
+    if ($value$plusargs("l2_error_writes=%d", value)) error_write_permille = value;
+    if ($value$plusargs("l2_range=%s", path)) begin
+      longint unsigned values[$];
+      parse_hex_list(path, values);
+      for (int i = 0; i + 1 < values.size(); i += 2) mem_add_range(values[i], values[i+1]);
     end
     if ($value$plusargs("l2_image=%s", path)) load_image(path);
   end
@@ -323,10 +404,16 @@ module bv_l2_model #(
     read.due   = cycle + latency();
     read.data  = 0;
     void'(legal_request("AR", read.addr, s_axi_arlen, s_axi_arsize, s_axi_arburst));
-    read.resp = range_response("AR", read.addr, read.beats);
-    if (read.resp == RESP_OKAY)
-      for (int b = 0; b < read.beats; b++)
+    read.resp = 0;
+    if (range_response("AR", read.addr, read.beats) != RESP_OKAY) begin
+      read.resp = {RESP_DECERR, RESP_DECERR};
+    end else begin
+      for (int b = 0; b < read.beats; b++) begin
         read.data[256*b+:256] = mem_read_beat(read.addr + 32 * b);
+        read.resp[2*b+:2] = injected(error_read_permille);
+      end
+      if (read.resp != 0) stat_injected_reads++;
+    end
 
     line = read.addr >> 6;
     if (line_delay.exists(line)) begin
@@ -360,7 +447,7 @@ module bv_l2_model #(
     s_axi_rvalid <= 1'b1;
     s_axi_rid    <= read.id;
     s_axi_rdata  <= read.data[256*read.sent+:256];
-    s_axi_rresp  <= read.resp;
+    s_axi_rresp  <= read.resp[2*read.sent+:2];
     s_axi_rlast  <= read.sent + 1 == read.beats;
   endtask
 
@@ -372,7 +459,8 @@ module bv_l2_model #(
       write.id      = request.id;
       write.addr    = request.addr;
       write.beats   = request.beats;
-      write.due     = cycle + latency() + slow_cycles(0, request.addr, request.beats);
+      write.due     = cycle + latency() + slow_cycles(0, request.addr, request.beats) +
+          hold_extra(request.addr, request.beats);
       write.data    = 0;
       write.strobes = 0;
       for (int b = 0; b < request.beats; b++) begin
@@ -390,6 +478,10 @@ module bv_l2_model #(
         write.strobes[32*b+:32] = beat.strobes;
       end
       write.resp = range_response("AW", write.addr, write.beats);
+      if (write.resp == RESP_OKAY) begin
+        write.resp = injected(error_write_permille);
+        if (write.resp != RESP_OKAY) stat_injected_writes++;
+      end
       writes.push_back(write);
       stat_writes++;
     end
@@ -411,7 +503,7 @@ module bv_l2_model #(
 
   task automatic commit_write(int index);
     write_t write = writes[index];
-    if (write.resp == RESP_OKAY)
+    if (mem_in_range(write.addr, 32 * write.beats))
       for (int b = 0; b < write.beats; b++)
         mem_write_beat(write.addr + 32 * b, write.data[256*b+:256], write.strobes[32*b+:32]);
     s_axi_bvalid <= 1'b1;
@@ -419,10 +511,20 @@ module bv_l2_model #(
     s_axi_bresp  <= write.resp;
   endtask
 
+  task automatic log_error(bit write, longint unsigned addr, bit [1:0] resp);
+    error_t entry;
+    entry.stamp = $time;
+    entry.write = write;
+    entry.addr  = addr;
+    entry.resp  = resp;
+    error_log.push_back(entry);
+  endtask
+
   // CLOCKED BEHAVIOUR
   always @(posedge clk) begin
     if (rst) begin
       reads.delete();
+      error_log.delete();
       write_addrs.delete();
       write_beats.delete();
       writes.delete();
@@ -474,6 +576,9 @@ module bv_l2_model #(
         end
         reads[index].sent++;
         if (reads[index].sent == reads[index].beats) begin
+          if (reads[index].resp != 0)
+            log_error(1'b0, reads[index].addr,
+                      reads[index].resp[1:0] != 0 ? reads[index].resp[1:0] : reads[index].resp[3:2]);
           reads.delete(index);
           read_current = -1;
         end else if (!interleave || fixed_mode) begin
@@ -483,6 +588,7 @@ module bv_l2_model #(
 
       // write response handed over
       if (s_axi_bvalid && s_axi_bready) begin
+        if (s_axi_bresp != RESP_OKAY) log_error(1'b1, writes[write_current].addr, s_axi_bresp);
         writes.delete(write_current);
         write_current = -1;
       end

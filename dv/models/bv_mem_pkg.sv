@@ -5,6 +5,10 @@ package bv_mem_pkg;
   longint unsigned mem_base = 64'h8000_0000;
   longint unsigned mem_bytes = 64'h8000_0000;
 
+  // further windows, such as memory above 2^38 for M-mode tests
+  longint unsigned mem_extra_base[$];
+  longint unsigned mem_extra_bytes[$];
+
   // Bytes never written read as zero, as in Spike.
   bit [7:0] mem_image[longint unsigned];
 
@@ -14,8 +18,21 @@ package bv_mem_pkg;
     mem_bytes = bytes;
   endfunction
 
+  function automatic void mem_add_range(longint unsigned base, longint unsigned bytes);
+    mem_extra_base.push_back(base);
+    mem_extra_bytes.push_back(bytes);
+  endfunction
+
+  function automatic bit mem_in_window(longint unsigned addr, longint unsigned bytes,
+                                       longint unsigned base, longint unsigned size);
+    return addr >= base && bytes <= size && addr - base <= size - bytes;
+  endfunction
+
   function automatic bit mem_in_range(longint unsigned addr, longint unsigned bytes);
-    return addr >= mem_base && bytes <= mem_bytes && addr - mem_base <= mem_bytes - bytes;
+    if (mem_in_window(addr, bytes, mem_base, mem_bytes)) return 1'b1;
+    foreach (mem_extra_base[i])
+      if (mem_in_window(addr, bytes, mem_extra_base[i], mem_extra_bytes[i])) return 1'b1;
+    return 1'b0;
   endfunction
 
   // BYTE ACCESS
