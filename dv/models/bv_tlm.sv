@@ -52,6 +52,10 @@ package bv_tlm_pkg;
     bit done;
     bit killed;
     bit frozen;  // element addresses fixed at the status report
+    int run_low;  // stores: first elements the next write may start at
+    int run_high;
+    longint unsigned last_beat;  // loads: cycle of the latest R beat
+    longint unsigned passed_at[$];  // loads: cycles of younger writes before its last beat
 
     longint signed pa[];  // per element, -1 while untranslated
     byte issued[];  // loads: reads covering the element
@@ -111,6 +115,7 @@ package bv_tlm_pkg;
     bit                    second;  // second beat of a line write
     insn_record            insn;
     longint unsigned       bytes[$];
+    int                    claims[$];  // offsets into the store's written bytes
   endclass
 
 endpackage
@@ -210,6 +215,15 @@ module bv_tlm
   localparam bit BUILT_SEGMENT = 1'b1;
   localparam bit BUILT_FAULT_FIRST = 1'b1;
 
+  // Writes share an ID while earlier ones await B, and an ordered scatter
+  // keeps to one ID. Without this the unit waits for B responses instead,
+  // and only the overlap rule is checked.
+`ifdef BV_SAME_ID_WRITES
+  localparam bit SAME_ID_WRITES = 1'b1;
+`else
+  localparam bit SAME_ID_WRITES = 1'b0;
+`endif
+
   typedef struct {
     bit [PA_W-13:0] ppn;
     bit             mega;
@@ -232,8 +246,7 @@ module bv_tlm
   write_record aw_waiting[$];
   bit [31:0] w_waiting[$];  // strobes taken ahead of their AW
   bit w_last_waiting[$];  // WLAST of each of them
-  write_record writes[16];
-  bit [15:0] write_busy;
+  write_record pending[$];  // writes awaiting B, in issue order
   translation_t pages[bit [26:0]];
   translation_t mega_pages[bit [17:0]];
   bit [1:0] page_faults[bit [26:0]];
@@ -264,6 +277,11 @@ module bv_tlm
   int unsigned stat_ghost_beats = 0;  // beats of reads whose load was killed earlier
   int unsigned stat_kill_cycle_beats = 0;  // beats of a load killed in that cycle
   int unsigned stat_w_first = 0;  // write data taken ahead of its address
+  int unsigned stat_rewrites = 0;  // writes of bytes the store had written already
+  int unsigned stat_beat_two_ids = 0;  // writes to a beat pending on another ID
+  int unsigned stat_max_pending = 0;
+  int unsigned stat_passed_loads = 0;  // writes while an older load still reads
+  longint unsigned stat_pass_lead = 0;  // most cycles from such a write to that load's last beat
 
   // REPORTING
   function automatic void violation(string message);
@@ -298,6 +316,12 @@ module bv_tlm
              stat_elements_read, stat_bytes_written, stat_ghost_reads, violations);
     $display("tlm: %0d beats after their load was killed, %0d in the kill cycle, %0d W before AW",
              stat_ghost_beats, stat_kill_cycle_beats, stat_w_first);
+    $display("tlm: %0d rewrites, %0d writes beside a write to their beat on another ID, %0d writes awaiting B at most",
+             stat_rewrites, stat_beat_two_ids, stat_max_pending);
+    $display("tlm: %0d loads passed by a younger store's write, by %0d cycles at most",
+             stat_passed_loads, stat_pass_lead);
+    if ($test$plusargs("measure_mem"))
+      $display("MEASURE store_write_before_older_load_end %0d", stat_pass_lead);
   endfunction
 
   // VTYPE
@@ -514,8 +538,8 @@ module bv_tlm
     longint unsigned vaddr;
     if (insn.frozen || insn.pa[element] >= 0) return insn.pa[element];
     vaddr = insn.vaddr(element);
-    // The TLB maps M-privilege accesses to VA bits 38:0 itself, with no walk.
-    if (insn.priv == `BV_PRIV_M) return longint'({25'd0, vaddr[38:0]});
+    // M-privilege accesses use the address itself, up to the physical width.
+    if (insn.priv == `BV_PRIV_M) return longint'(vaddr[PA_W-1:0]);
     if (!translated(vaddr, page) || !permitted(insn, page)) return -1;
     if (page.mega) return longint'({page.ppn[PA_W-13:9], vaddr[20:0]});
     return longint'({page.ppn, vaddr[11:0]});
@@ -714,6 +738,8 @@ module bv_tlm
       insn.pa[e] = insn.may_read(e) ? physical(insn, e) : -1;
     end
     insn.frozen = 1'b1;
+    insn.run_low = insn.vstart;
+    insn.run_high = insn.vstart;
 
     if (insn.kind == KIND_STORE) check_younger_loads(insn);
   endtask
@@ -741,7 +767,8 @@ module bv_tlm
       if (base + store.eew_bytes <= addr || addr + bytes <= base) continue;
       if (!pending_only) return 1'b1;
       for (int b = 0; b < store.eew_bytes; b++) begin
-        if (base + b >= addr && base + b < addr + bytes && !store.completed[e*store.eew_bytes+b])
+        if (base + b >= addr && base + b < addr + bytes &&
+            (!store.completed[e*store.eew_bytes+b] || pending_write_of(store, base + b)))
           return 1'b1;
       end
     end
@@ -852,6 +879,7 @@ module bv_tlm
     end
     read = reads[m_axi_rid];
     read.got++;
+    if (read.insn != null) read.insn.last_beat = cycle;
     if (read.ghost || read.insn != null && read.insn.killed) stat_ghost_beats++;
     else if (s_kill && !read.insn.retired && !(s_retire_valid && read.insn == next_unretired()))
       stat_kill_cycle_beats++;
@@ -866,7 +894,8 @@ module bv_tlm
   // WRITES
   // The L2 may take W ahead of its AW. Addresses and data are paired in
   // arrival order, and the write is judged once it has both. A line write is
-  // judged beat by beat and answered by one B response.
+  // judged beat by beat and answered by one B response. Writes awaiting B are
+  // kept in issue order, and a B response answers the oldest on its ID.
   task automatic pair_writes();
     while (aw_waiting.size() != 0 && w_waiting.size() != 0) begin
       void'(w_last_waiting.pop_front());
@@ -874,16 +903,20 @@ module bv_tlm
     end
   endtask
 
+  // Elements of one store that share a beat may leave as one write, later
+  // elements overwriting earlier ones, so a write carries the claims of a run
+  // of elements on its bytes. An unordered scatter's write carries every claim
+  // still owed on its bytes. A write whose bytes the store has already
+  // written is a rewrite of them, which carries no claim.
   task automatic accept_write(write_record write, bit [31:0] strobes);
     insn_record      store = null;
     longint unsigned strobed               [$];
-    int              lowest = MAX_ELEMENTS;
-    bit              ordered;
+    bit              rewrite = 1'b0;
 
-    ordered = 1'b1;
     for (int b = 0; b < 32; b++) if (strobes[b]) strobed.push_back(write.addr + b);
 
-    // the oldest store owing all of these bytes, else the oldest owing any
+    // the oldest store owing all of these bytes, else the oldest owing any,
+    // else the youngest that has written all of them
     for (int pass = 0; pass < 2 && store == null; pass++) begin
       foreach (insns[i]) begin
         int owed = 0;
@@ -892,6 +925,18 @@ module bv_tlm
         if (owed != 0 && (pass == 1 || owed == strobed.size())) begin
           store = insns[i];
           break;
+        end
+      end
+    end
+    if (store == null && strobed.size() != 0) begin
+      for (int i = insns.size() - 1; i >= 0 && store == null; i--) begin
+        int held = 0;
+        if (insns[i].kind != KIND_STORE || !insns[i].reported) continue;
+        foreach (strobed[k]) held += element_at(insns[i], strobed[k]) >= 0;
+        if (held == strobed.size()) begin
+          store   = insns[i];
+          rewrite = 1'b1;
+          stat_rewrites++;
         end
       end
     end
@@ -905,42 +950,98 @@ module bv_tlm
       if (!store.retired)
         flag(store, $sformatf("bytes at %h written before it retired", write.addr));
 
-      foreach (strobed[k]) begin
-        int e = element_at(store, strobed[k]);
-        int offset;
-        if (e < 0) begin
-          flag(store, $sformatf("byte %h written, not in any active element", strobed[k]));
-          continue;
+      if (order_free(store)) begin
+        // every claim still owed on the bytes
+        foreach (strobed[k]) begin
+          for (int e = store.vstart; e < store.limit; e++) begin
+            int offset;
+            if (!covers(store, e, strobed[k])) continue;
+            offset = byte_offset(store, e, strobed[k]);
+            if (store.written[offset] != 0) continue;
+            store.written[offset]++;
+            write.claims.push_back(offset);
+            stat_bytes_written++;
+          end
+          if (element_at(store, strobed[k]) < 0)
+            flag(store, $sformatf("byte %h written, not in any active element", strobed[k]));
+          write.bytes.push_back(strobed[k]);
         end
-        offset = byte_offset(store, e, strobed[k]);
-        if (store.written[offset] != 0)
-          flag(store, $sformatf("byte %h of element %0d written twice", strobed[k], e));
-        store.written[offset]++;
-        stat_bytes_written++;
-        if (e < lowest) lowest = e;
-        write.bytes.push_back(strobed[k]);
+      end else begin
+        carry_run(store, write, strobes);
+        foreach (strobed[k]) write.bytes.push_back(strobed[k]);
       end
-
-      // element order within the store
-      for (int e = store.vstart; e < lowest && !order_free(store); e++) begin
-        if (!store.sure(e) || store.pa[e] < 0) continue;
-        for (int b = 0; b < store.eew_bytes; b++) begin
-          if (store.written[e*store.eew_bytes+b] == 0) ordered = 1'b0;
-        end
-      end
-      if (!ordered) flag(store, $sformatf("element %0d written before a lower element", lowest));
 
       check_order_against_older(store, write);
+      note_passed_loads(store);
     end
     write.insn = store;
-    if (write.second && write_busy[write.id]) begin
-      foreach (write.bytes[k]) writes[write.id].bytes.push_back(write.bytes[k]);
-      if (writes[write.id].insn == null) writes[write.id].insn = store;
-      else if (store != null && writes[write.id].insn != store)
+    check_write_id(write);
+    if (write.second && last_pending(write.id) >= 0) begin
+      write_record first_beat = pending[last_pending(write.id)];
+      foreach (write.bytes[k]) first_beat.bytes.push_back(write.bytes[k]);
+      foreach (write.claims[k]) first_beat.claims.push_back(write.claims[k]);
+      if (first_beat.insn == null) first_beat.insn = store;
+      else if (store != null && first_beat.insn != store)
         violation($sformatf("line write to %h serves two stores", write.addr));
     end else begin
-      writes[write.id] = write;
-      write_busy[write.id] = 1'b1;
+      pending.push_back(write);
+      if (pending.size() > stat_max_pending) stat_max_pending = pending.size();
+    end
+  endtask
+
+  // Stores other than unordered scatters write runs of consecutive elements
+  // in element order. Elements whose bytes a write already holds can ride
+  // along or not, so the model keeps the range [run_low, run_high] of
+  // elements the next write may start at. A write is legal when some start in
+  // that range gives a run whose bytes are exactly its strobes. Inactive
+  // elements belong to any run. Every claim such a run could carry is taken.
+  task automatic carry_run(insn_record store, write_record write, bit [31:0] strobes);
+    int new_low = -1;
+    int new_high = -1;
+    int start = store.run_low;
+    while (start <= store.run_high && start < store.limit) begin
+      bit [31:0] bytes = 0;
+      int stop = start;
+      int fit = -1;  // first element at which the run holds every strobe
+      while (stop < store.limit && element_inside(store, stop, strobes, write.addr)) begin
+        bytes |= element_strobes(store, stop, write.addr);
+        if (fit < 0 && bytes == strobes) fit = stop;
+        stop++;
+      end
+      if (fit >= 0) begin
+        if (new_low < 0) new_low = fit + 1;
+        new_high = stop;
+        for (int e = start; e < stop; e++) claim_element(store, e, write);
+      end
+      start = stop + 1;
+    end
+    if (new_low < 0) begin
+      flag(store, $sformatf(
+           "write to %h (strobes %h) is no run of elements starting at %0d to %0d", write.addr,
+           strobes, store.run_low, store.run_high));
+      return;
+    end
+    store.run_low  = new_low;
+    store.run_high = new_high;
+  endtask
+
+  function automatic bit [31:0] element_strobes(insn_record store, int element,
+                                                longint unsigned beat);
+    longint signed base = store.pa[element];
+    bit [31:0] bytes = 0;
+    if (!store.maybe(element) || base < 0) return 0;
+    for (int b = 0; b < store.eew_bytes; b++) bytes[base-beat+b] = 1'b1;
+    return bytes;
+  endfunction
+
+  task automatic claim_element(insn_record store, int element, write_record write);
+    if (!store.maybe(element) || store.pa[element] < 0) return;
+    for (int b = 0; b < store.eew_bytes; b++) begin
+      int offset = element * store.eew_bytes + b;
+      if (store.written[offset] != 0) continue;
+      store.written[offset]++;
+      write.claims.push_back(offset);
+      stat_bytes_written++;
     end
   endtask
 
@@ -948,13 +1049,27 @@ module bv_tlm
     return store.mode == MODE_INDEXED_UNORDERED;
   endfunction
 
+  function automatic bit covers(insn_record store, int element, longint unsigned addr);
+    longint signed base = store.pa[element];
+    return store.maybe(element) && base >= 0 && addr >= base && addr < base + store.eew_bytes;
+  endfunction
+
+  // Every byte of the element is strobed in this beat, or the element is inactive.
+  function automatic bit element_inside(insn_record store, int element, bit [31:0] strobes,
+                                        longint unsigned beat);
+    longint signed base = store.pa[element];
+    if (!store.maybe(element)) return 1'b1;
+    if (base < 0 || base < beat || base + store.eew_bytes > beat + 32) return 1'b0;
+    for (int b = 0; b < store.eew_bytes; b++) if (!strobes[base-beat+b]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Elements that share a byte (a zero stride, repeated indices) owe it in
   // element order: the lowest that has not written it yet.
   function automatic int element_at(insn_record store, longint unsigned addr);
     int first = -1;
     for (int e = store.vstart; e < store.limit; e++) begin
-      longint signed base = store.pa[e];
-      if (store.maybe(e) && base >= 0 && addr >= base && addr < base + store.eew_bytes) begin
+      if (covers(store, e, addr)) begin
         if (store.written[byte_offset(store, e, addr)] == 0) return e;
         if (first < 0) first = e;
       end
@@ -974,8 +1089,69 @@ module bv_tlm
     return store.written[byte_offset(store, e, addr)] == 0;
   endfunction
 
-  // Older overlapping stores must be complete, and older loads must have
-  // every read of this line answered.
+  function automatic int last_pending(bit [3:0] id);
+    for (int i = pending.size() - 1; i >= 0; i--) if (pending[i].id == id) return i;
+    return -1;
+  endfunction
+
+  function automatic bit pending_write_of(insn_record store, longint unsigned addr);
+    foreach (pending[i]) begin
+      if (pending[i].insn != store) continue;
+      foreach (pending[i].bytes[k]) if (pending[i].bytes[k] == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A write may go out behind writes that await B only on their own ID, so
+  // that the L2 performs it after them: every pending write that shares a
+  // byte with it, and every pending write of the same ordered scatter. A
+  // write that overlaps nothing takes an ID with nothing pending, where a
+  // write to the same line counts as overlapping.
+  task automatic check_write_id(write_record write);
+    bit shares_id = 1'b0;
+    bit two_ids = 1'b0;
+    foreach (pending[i]) begin
+      write_record other = pending[i];
+      bit overlaps = 1'b0;
+      if (write.second && i == last_pending(write.id)) continue;
+      foreach (write.bytes[k])
+        foreach (other.bytes[j]) if (write.bytes[k] == other.bytes[j]) overlaps = 1'b1;
+      if (other.id == write.id) begin
+        if (overlaps || other.addr >> 6 == write.addr >> 6 ||
+            write.insn != null && other.insn == write.insn &&
+            write.insn.mode == MODE_INDEXED_ORDERED)
+          shares_id = 1'b1;
+        continue;
+      end
+      if (other.addr >> 5 == write.addr >> 5) two_ids = 1'b1;
+      if (overlaps && !(write.insn != null && other.insn == write.insn && order_free(write.insn)))
+        violation($sformatf(
+                  "write to %h on ID %0d overlaps a write to %h still awaiting B on ID %0d",
+                  write.addr,
+                  write.id,
+                  other.addr,
+                  other.id
+                  ));
+      else if (SAME_ID_WRITES && write.insn != null && other.insn == write.insn &&
+               write.insn.mode == MODE_INDEXED_ORDERED)
+        flag(write.insn, $sformatf(
+             "ordered scatter writes %h on ID %0d while its write to %h awaits B on ID %0d",
+             write.addr,
+             write.id,
+             other.addr,
+             other.id
+             ));
+    end
+    if (SAME_ID_WRITES && !write.second && !shares_id && last_pending(write.id) >= 0)
+      violation($sformatf(
+                "write to %h takes ID %0d, busy with writes it does not overlap", write.addr, write.id
+                ));
+    if (two_ids && !write.second) stat_beat_two_ids++;
+  endtask
+
+  // Older stores must have written every byte of this write, and older loads
+  // must have every read of this line answered. Pending writes of those
+  // bytes are checked by ID above.
   task automatic check_order_against_older(insn_record store, write_record write);
     longint unsigned line = write.addr >> 6;
     foreach (insns[i]) begin
@@ -984,8 +1160,8 @@ module bv_tlm
       if (older.kind == KIND_STORE) begin
         string who = describe(older);
         foreach (write.bytes[k]) begin
-          if (store_covers(older, write.bytes[k], 1, 1'b1)) begin
-            flag(store, $sformatf("byte %h written before %s completed it", write.bytes[k], who));
+          if (store_owes(older, write.bytes[k])) begin
+            flag(store, $sformatf("byte %h written before %s wrote it", write.bytes[k], who));
             break;
           end
         end
@@ -1004,26 +1180,49 @@ module bv_tlm
     end
   endtask
 
+  // A younger store's write that leaves while an older load still has reads
+  // to issue or answer has passed that load.
+  task automatic note_passed_loads(insn_record store);
+    foreach (insns[i]) begin
+      insn_record older = insns[i];
+      bit open = 1'b0;
+      if (older.seq >= store.seq) break;
+      if (older.kind != KIND_LOAD) continue;
+      for (int e = older.vstart; e < older.read_limit && !open; e++)
+        if (older.maybe(e) && !older.answered[e] && (older.sure(e) || older.issued[e] != 0))
+          open = 1'b1;
+      if (open) begin
+        if (older.passed_at.size() == 0) stat_passed_loads++;
+        older.passed_at.push_back(cycle);
+      end
+    end
+  endtask
+
   task automatic accept_write_response();
     write_record write;
-    if (!write_busy[m_axi_bid]) begin
+    int index = -1;
+    foreach (pending[i]) begin
+      if (pending[i].id == m_axi_bid) begin
+        index = i;
+        break;
+      end
+    end
+    if (index < 0) begin
       violation($sformatf("write response for idle ID %0d", m_axi_bid));
       return;
     end
-    write = writes[m_axi_bid];
-    if (write.insn != null)
-      foreach (write.bytes[k]) begin
-        int e = element_at(write.insn, write.bytes[k]);
-        if (e >= 0) write.insn.completed[byte_offset(write.insn, e, write.bytes[k])] = 1'b1;
-      end
-    write_busy[m_axi_bid] = 1'b0;
+    write = pending[index];
+    if (write.insn != null) foreach (write.claims[k]) write.insn.completed[write.claims[k]] = 1'b1;
+    pending.delete(index);
   endtask
-
   // DONE
   task automatic check_done(insn_record insn);
     if (m_done_tag != insn.tag[TAG_W-1:0])
       flag(insn, $sformatf("done carries tag %0h", m_done_tag));
     insn.done = 1'b1;
+    if (insn.kind == KIND_LOAD && insn.passed_at.size() != 0 &&
+        insn.last_beat - insn.passed_at[0] > stat_pass_lead)
+      stat_pass_lead = insn.last_beat - insn.passed_at[0];
     if (insn.kind == KIND_LOAD) begin
       for (int e = insn.vstart; e < insn.read_limit; e++) begin
         string problem = "";
@@ -1049,6 +1248,14 @@ module bv_tlm
             problem = $sformatf("done before the write of element %0d was answered", e);
         end
       end
+      if (problem == "" && !order_free(insn)) begin
+        int e = insn.run_high;
+        while (e < insn.limit && !insn.sure(e)) e++;
+        if (e < insn.limit) problem = $sformatf("no write carried element %0d", e);
+      end
+      foreach (pending[i])
+        if (problem == "" && pending[i].insn == insn)
+          problem = $sformatf("done before the write to %h was answered", pending[i].addr);
       if (problem != "") flag(insn, problem);
     end
   endtask
@@ -1081,7 +1288,7 @@ module bv_tlm
     read_busy = 0;
     ar_matched = 1'b0;
     walk_busy = 0;
-    write_busy = 0;
+    pending.delete();
     spec_vl = 0;
     spec_vtype = 64'h8000_0000_0000_0000;
     committed_vl = 0;
@@ -1090,7 +1297,7 @@ module bv_tlm
 
   function automatic bit anything_open();
     foreach (insns[i]) if (!insns[i].done) return 1'b1;
-    return read_busy != 0 || write_busy != 0 || aw_waiting.size() != 0 ||
+    return read_busy != 0 || pending.size() != 0 || aw_waiting.size() != 0 ||
         w_waiting.size() != 0 || walk_busy != 0;
   endfunction
 

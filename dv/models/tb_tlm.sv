@@ -109,6 +109,16 @@ module tb_tlm;
     return {3'd1, 1'b0, 2'b00, 1'b1, 5'd0, rs1, 3'b110, vs3, 7'b0100111};
   endfunction
 
+  function automatic bit [31:0] strided_store(bit [2:0] width, bit [4:0] vs3, bit [4:0] rs1,
+                                             bit [4:0] rs2);
+    return {3'd0, 1'b0, 2'b10, 1'b1, rs2, rs1, width, vs3, 7'b0100111};
+  endfunction
+
+  function automatic bit [31:0] ordered_scatter(bit [2:0] width, bit [4:0] vs3, bit [4:0] rs1,
+                                               bit [4:0] vs2);
+    return {3'd0, 1'b0, 2'b11, 1'b1, vs2, rs1, width, vs3, 7'b0100111};
+  endfunction
+
   // PORT EVENTS, ONE CYCLE EACH
   task automatic step();
     @(posedge clk);
@@ -273,6 +283,23 @@ module tb_tlm;
     retire();
     done(tag);
     walk(0, 27'h40000, 1, 36'h80200, PERM_USER_RW);
+  endtask
+
+  task automatic set_vl(bit [7:0] tag, int vl);
+    send(tag, vsetvli(5'd1, 5'd2, 11'h010), 64'(vl));
+    vcfg_result(tag, vl, 64'h10);
+    status(tag);
+    retire();
+    done(tag);
+  endtask
+
+  // Ordered scatter of e32 elements at byte offsets {0, 64, 0} from 0x8020_0080
+  task automatic send_scatter(bit [7:0] tag);
+    longint unsigned offsets[] = '{0, 64, 0};
+    u_tlm.set_indices(32'(tag), offsets);
+    send(tag, ordered_scatter(3'b110, 5'd4, 5'd10, 5'd8), 64'h4000_0080);
+    status(tag);
+    retire();
   endtask
 
   // RANDOM LEGAL TRAFFIC
@@ -473,6 +500,62 @@ module tb_tlm;
     random_traffic(300);
     expect_clean("random legal traffic");
 
+    // overlapping stores on one ID, the second behind the first's B
+    restart();
+    set_up(40);
+    send(41, unit_store(3'b110, 5'd4, 5'd10, 1), 64'h4000_0000);
+    send(42, unit_store(3'b110, 5'd5, 5'd10, 1), 64'h4000_0000);
+    status(41);
+    status(42);
+    retire();
+    retire();
+    write(1, 48'h8020_0000, 32'hffff_ffff);
+    write(1, 48'h8020_0000, 32'hffff_ffff);
+    response(1);
+    done(41);
+    response(1);
+    done(42);
+    expect_clean("overlapping stores on one ID");
+
+    // zero-stride store merged into one beat, then rewritten
+    send(43, strided_store(3'b110, 5'd4, 5'd10, 5'd11), 64'h4000_0040);
+    status(43);
+    retire();
+    write(2, 48'h8020_0040, 32'h0000_000f);
+    write(2, 48'h8020_0040, 32'h0000_000f);
+    response(2);
+    response(2);
+    done(43);
+    expect_clean("zero-stride store in one beat");
+
+    // ordered scatter with a repeated index, three writes on one ID
+    set_vl(44, 3);
+    send_scatter(45);
+    write(3, 48'h8020_0080, 32'h0000_000f);
+    write(3, 48'h8020_00c0, 32'h0000_000f);
+    write(3, 48'h8020_0080, 32'h0000_000f);
+    response(3);
+    response(3);
+    response(3);
+    done(45);
+    expect_clean("ordered scatter on one ID");
+
+    // ordered scatter with repeats, one element a write, each behind the last B
+    set_vl(46, 8);
+    begin
+      longint unsigned offsets[] = '{0, 8, 0, 16, 16, 24, 8, 248};
+      u_tlm.set_indices(32'd47, offsets);
+      send(47, ordered_scatter(3'b110, 5'd4, 5'd10, 5'd8), 64'h4000_0100);
+      status(47);
+      retire();
+      foreach (offsets[e]) begin
+        write(4'(e), 48'h8020_0100 + 48'(offsets[e] & ~64'h1f), 32'hf << (offsets[e] & 31));
+        response(4'(e));
+      end
+      done(47);
+    end
+    expect_clean("ordered scatter one element a write");
+
     // VIOLATIONS
     u_tlm.report_as_error = 1'b0;
     seen_before = u_tlm.violations;
@@ -562,6 +645,63 @@ module tb_tlm;
     m_axi_wready  = 1;
     step();
     expect_violation("two write beats ahead of their address");
+
+    // third store overlapping two others that await B on two IDs
+    restart();
+    set_up(50);
+    set_vl(51, 4);
+    send(52, unit_store(3'b110, 5'd4, 5'd10, 1), 64'h4000_0100);
+    send(53, unit_store(3'b110, 5'd5, 5'd10, 1), 64'h4000_0110);
+    send(54, unit_store(3'b110, 5'd6, 5'd10, 1), 64'h4000_0108);
+    status(52);
+    status(53);
+    status(54);
+    retire();
+    retire();
+    retire();
+    write(1, 48'h8020_0100, 32'h0000_ffff);
+    write(2, 48'h8020_0100, 32'hffff_0000);
+    write(1, 48'h8020_0100, 32'h00ff_ff00);
+    expect_violation("overlapping writes pending on two IDs");
+    restart();
+
+    // ordered scatter merging elements 0 and 2 around element 1
+    set_up(55);
+    set_vl(56, 3);
+    send_scatter(57);
+    write(3, 48'h8020_0080, 32'h0000_000f);
+    write(3, 48'h8020_00c0, 32'h0000_000f);
+    response(3);
+    response(3);
+    done(57);
+    expect_violation("ordered scatter merging elements that are not consecutive");
+    restart();
+
+    // rules of same-ID writes
+    if (u_tlm.SAME_ID_WRITES) begin
+      set_up(58);
+      set_vl(59, 3);
+      send_scatter(60);
+      write(3, 48'h8020_0080, 32'h0000_000f);
+      write(4, 48'h8020_00c0, 32'h0000_000f);
+      expect_violation("ordered scatter on two IDs");
+      restart();
+
+      set_up(61);
+      send(62, unit_store(3'b110, 5'd4, 5'd10, 1), 64'h4000_0000);
+      send(63, unit_store(3'b110, 5'd5, 5'd10, 1), 64'h4000_0200);
+      status(62);
+      status(63);
+      retire();
+      retire();
+      write(5, 48'h8020_0000, 32'hffff_ffff);
+      write(5, 48'h8020_0200, 32'hffff_ffff);
+      expect_violation("busy ID for a write that overlaps nothing");
+      restart();
+    end else begin
+      $display("same-ID write rules not built in (BV_SAME_ID_WRITES), their cases skipped");
+    end
+    set_up(64);
 
     // wrong vl from vsetvli
     send(25, vsetvli(5'd1, 5'd2, 11'h010), 64'd100);
