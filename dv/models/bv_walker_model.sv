@@ -104,6 +104,8 @@ module bv_walker_model #(
 
   // STATISTICS
   longint unsigned        stat_walks = 0;
+  int                     stat_max_in_flight = 0;
+  longint unsigned        stat_cycles_at[5];  // cycles with 0 to 4 walks in flight
   longint unsigned        stat_page_faults = 0;
   longint unsigned        stat_access_faults = 0;
   longint unsigned        stat_ad_updates = 0;
@@ -156,6 +158,10 @@ module bv_walker_model #(
   task automatic report();
     $display("walker: %0d walks, %0d page faults, %0d access faults, %0d A/D updates", stat_walks,
              stat_page_faults, stat_access_faults, stat_ad_updates);
+    $display("walker: %0d walks in flight at most, cycles with 1 to 4 in flight: %0d %0d %0d %0d",
+             stat_max_in_flight, stat_cycles_at[1], stat_cycles_at[2], stat_cycles_at[3],
+             stat_cycles_at[4]);
+    if ($test$plusargs("measure_mem")) $display("MEASURE walks_in_flight %0d", stat_max_in_flight);
   endtask
 
   // START-UP
@@ -322,9 +328,11 @@ module bv_walker_model #(
         end
         if (pending.size() >= 4) $error("walker: more than four walks in flight");
         pending.push_back(request);
+        if (pending.size() > stat_max_in_flight) stat_max_in_flight = pending.size();
       end
 
       cycle++;
+      stat_cycles_at[pending.size() > 4 ? 4 : pending.size()]++;
 
       // next cycle's outputs
       s_req_ready  <= fixed_mode || random_below(100) >= stall_percent;
