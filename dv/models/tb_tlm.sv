@@ -543,7 +543,8 @@ module tb_tlm;
     // ordered scatter with repeats, one element a write, each behind the last B
     set_vl(46, 8);
     begin
-      longint unsigned offsets[] = '{0, 8, 0, 16, 16, 24, 8, 248};
+      longint unsigned offsets[];
+      offsets = '{0, 8, 0, 16, 16, 24, 8, 248};
       u_tlm.set_indices(32'd47, offsets);
       send(47, ordered_scatter(3'b110, 5'd4, 5'd10, 5'd8), 64'h4000_0100);
       status(47);
