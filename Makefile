@@ -150,8 +150,11 @@ random: $(RANDOM_SEEDS:%=$(PROGRAM_DIR)/$(RANDOM_KIND)_%.trace)
 $(PROGRAM_DIR)/%.init.hex: $(PROGRAM_DIR)/%.elf
 	$(RISCV_PREFIX)objcopy -O verilog $< $@
 
+# A program that needs memory outside Spike's default window names it here.
+SPIKE_MEMORY_mmode_high_pa = -m0x80000000:0x80000000,0x4000000000:0x40000,0x800000000000:0x40000,0xfffffffc0000:0x40000
+
 $(PROGRAM_DIR)/%.log: $(PROGRAM_DIR)/%.elf
-	timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) -l --log-commits --log=$@ $<
+	timeout 120 $(SPIKE) --isa=$(SPIKE_ISA) $(SPIKE_MEMORY_$*) -l --log-commits --log=$@ $<
 
 $(PROGRAM_DIR)/%.trace: $(PROGRAM_DIR)/%.log $(PROGRAM_DIR)/%.init.hex dv/scripts/spike_trace.py
 	python3 dv/scripts/spike_trace.py $< $(PROGRAM_DIR)/$*.init.hex $@ $(PROGRAM_DIR)/$*.final.hex
