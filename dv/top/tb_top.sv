@@ -109,6 +109,15 @@ module tb_top;
   wire             [      3:0] m_axi_bid;
   wire             [      1:0] m_axi_bresp;
 
+`ifdef BV_HAS_M_ERROR
+  // BUS ERROR PORT
+  wire                         m_error_valid;
+  wire                         m_error_write;
+  wire             [ PA_W-1:0] m_error_addr;
+  wire             [      7:0] m_error_count;
+  wire                         s_error_clear;
+`endif
+
   // TESTBENCH STATE
   wire             [     63:0] satp;
   wire             [   1023:0] insn_mask;
@@ -170,6 +179,13 @@ module tb_top;
       .m_done_fflags    (m_done_fflags),
       .m_done_vxsat     (m_done_vxsat),
       .idle             (idle),
+`ifdef BV_HAS_M_ERROR
+      .m_error_valid    (m_error_valid),
+      .m_error_write    (m_error_write),
+      .m_error_addr     (m_error_addr),
+      .m_error_count    (m_error_count),
+      .s_error_clear    (s_error_clear),
+`endif
       .m_ptw_valid      (m_ptw_valid),
       .m_ptw_ready      (m_ptw_ready),
       .m_ptw_id         (m_ptw_id),
@@ -344,6 +360,20 @@ module tb_top;
   );
 
   bv_axi_chk #(.PA_W(PA_W)) axi_chk (.*);
+
+`ifdef BV_HAS_M_ERROR
+  bv_error_chk #(
+      .PA_W(PA_W)
+  ) error_chk (
+      .clk          (clk),
+      .rst          (rst),
+      .m_error_valid(m_error_valid),
+      .m_error_write(m_error_write),
+      .m_error_addr (m_error_addr),
+      .m_error_count(m_error_count),
+      .s_error_clear(s_error_clear)
+  );
+`endif
 
   bv_tlm #(
       .PA_W (PA_W),
@@ -628,6 +658,7 @@ module tb_top;
     int measures_missing;
     int timing_errors;
     int walk_errors;
+    int error_port_errors;
     repeat (4) @(posedge clk);
     foreach (settling[index]) settling[index].due = cycle;
     finish_write_checks();
@@ -652,9 +683,11 @@ module tb_top;
                        slide_rate.report();
     timing_errors = timing.report();
     walk_errors = check_walks();
+    error_port_errors = check_error_port();
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
         memory_mismatches == 0 && events_missing == 0 && write_errors == 0 &&
         measures_missing == 0 && timing_errors == 0 && walk_errors == 0 &&
+        error_port_errors == 0 &&
         write_checks.size() == 0)
       $display("PASS %s", program_path);
     else
@@ -785,6 +818,10 @@ module tb_top;
     events["load_waits_store"] = core.load_after_store;
     events["batch_kill"]       = core.batch_kills;
     events["store_before_drain"] = core.stores_before_drain;
+    events["beat_two_ids"]     = tlm.stat_beat_two_ids;
+    events["store_passes_load"] = tlm.stat_passed_loads;
+    events["four_walks"]       = walker.stat_max_in_flight >= 4;
+    events["held_writes"]      = l2.stat_held_writes;
     foreach (events[key]) $display("tb: event %s %0d", key, events[key]);
     if (!$value$plusargs("expect=%s", list)) return 0;
     list  = {list, ","};
@@ -904,6 +941,17 @@ module tb_top;
     $display("tb: scatter accepted at cycle %0d, killed at %0d after %0d store walks with %0d in flight, %0d writes before its copy retired",
              scatter_accepted, scatter_kill_cycle, store_answers, walks_at_kill, scatter_writes);
     return failures;
+  endfunction
+
+  // Error responses can only be checked on the bus error port.
+  function automatic int check_error_port();
+`ifdef BV_HAS_M_ERROR
+    return error_chk.report();
+`else
+    if (l2.stat_injected_reads + l2.stat_injected_writes == 0) return 0;
+    $error("tb: the L2 gave error responses, and the unit has no bus error port to check");
+    return 1;
+`endif
   endfunction
 
   always @(posedge clk)
