@@ -54,6 +54,7 @@ package bv_tlm_pkg;
     bit frozen;  // element addresses fixed at the status report
     int run_low;  // stores: first elements the next write may start at
     int run_high;
+    longint unsigned accepted_at;
     longint unsigned last_beat;  // loads: cycle of the latest R beat
     longint unsigned passed_at[$];  // loads: cycles of younger writes before its last beat
 
@@ -282,6 +283,9 @@ module bv_tlm
   int unsigned stat_max_pending = 0;
   int unsigned stat_passed_loads = 0;  // writes while an older load still reads
   longint unsigned stat_pass_lead = 0;  // most cycles from such a write to that load's last beat
+  bit measures_printed = 1'b0;
+  int unsigned stat_long_store_elements = 0;  // the store with the most active elements
+  longint unsigned stat_long_store_cycles = 0;  // from its acceptance to its done report
 
   // REPORTING
   function automatic void violation(string message);
@@ -320,8 +324,14 @@ module bv_tlm
              stat_rewrites, stat_beat_two_ids, stat_max_pending);
     $display("tlm: %0d loads passed by a younger store's write, by %0d cycles at most",
              stat_passed_loads, stat_pass_lead);
-    if ($test$plusargs("measure_mem"))
+    if ($test$plusargs("measure_mem") && !measures_printed) begin
+      measures_printed = 1'b1;
       $display("MEASURE store_write_before_older_load_end %0d", stat_pass_lead);
+      if (stat_long_store_elements != 0)
+        $display("MEASURE longest_store_cycles_per_element %0.2f (%0d elements)",
+                 real'(stat_long_store_cycles) / stat_long_store_elements,
+                 stat_long_store_elements);
+    end
   endfunction
 
   // VTYPE
@@ -550,6 +560,7 @@ module bv_tlm
     insn_record insn = decode(s_insn_bits);
 
     insn.seq    = seq_next++;
+    insn.accepted_at = cycle;
     insn.tag    = 32'(s_insn_tag);
     insn.bits   = s_insn_bits;
     insn.rs1    = s_insn_rs1;
@@ -1239,6 +1250,12 @@ module bv_tlm
       end
     end else if (insn.kind == KIND_STORE) begin
       string problem = "";
+      int active = 0;
+      for (int e = insn.vstart; e < insn.limit; e++) active += insn.sure(e);
+      if (active > stat_long_store_elements) begin
+        stat_long_store_elements = active;
+        stat_long_store_cycles   = cycle - insn.accepted_at;
+      end
       for (int e = insn.vstart; e < insn.limit && problem == ""; e++) begin
         for (int b = 0; b < insn.eew_bytes; b++) begin
           int offset = e * insn.eew_bytes + b;

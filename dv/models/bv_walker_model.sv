@@ -105,6 +105,7 @@ module bv_walker_model #(
   // STATISTICS
   longint unsigned        stat_walks = 0;
   int                     stat_max_in_flight = 0;
+  bit                     measures_printed = 1'b0;
   longint unsigned        stat_cycles_at[5];  // cycles with 0 to 4 walks in flight
   longint unsigned        stat_page_faults = 0;
   longint unsigned        stat_access_faults = 0;
@@ -161,7 +162,10 @@ module bv_walker_model #(
     $display("walker: %0d walks in flight at most, cycles with 1 to 4 in flight: %0d %0d %0d %0d",
              stat_max_in_flight, stat_cycles_at[1], stat_cycles_at[2], stat_cycles_at[3],
              stat_cycles_at[4]);
-    if ($test$plusargs("measure_mem")) $display("MEASURE walks_in_flight %0d", stat_max_in_flight);
+    if ($test$plusargs("measure_mem") && !measures_printed) begin
+      measures_printed = 1'b1;
+      $display("MEASURE walks_in_flight %0d", stat_max_in_flight);
+    end
   endtask
 
   // START-UP
