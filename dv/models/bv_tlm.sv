@@ -281,7 +281,7 @@ module bv_tlm
   int unsigned stat_rewrites = 0;  // writes of bytes the store had written already
   int unsigned stat_beat_two_ids = 0;  // writes to a beat pending on another ID
   int unsigned stat_max_pending = 0;
-  int unsigned stat_passed_loads = 0;  // writes while an older load still reads
+  int unsigned stat_passed_loads = 0;  // gathers passed by a younger store's write
   longint unsigned stat_pass_lead = 0;  // most cycles from such a write to that load's last beat
   bit measures_printed = 1'b0;
   int unsigned stat_long_store_elements = 0;  // the store with the most active elements
@@ -322,11 +322,11 @@ module bv_tlm
              stat_ghost_beats, stat_kill_cycle_beats, stat_w_first);
     $display("tlm: %0d rewrites, %0d writes beside a write to their beat on another ID, %0d writes awaiting B at most",
              stat_rewrites, stat_beat_two_ids, stat_max_pending);
-    $display("tlm: %0d loads passed by a younger store's write, by %0d cycles at most",
+    $display("tlm: %0d gathers passed by a younger store's write, by %0d cycles at most",
              stat_passed_loads, stat_pass_lead);
     if ($test$plusargs("measure_mem") && !measures_printed) begin
       measures_printed = 1'b1;
-      $display("MEASURE store_write_before_older_load_end %0d", stat_pass_lead);
+      $display("MEASURE store_write_before_gather_end %0d", stat_pass_lead);
       if (stat_long_store_elements != 0)
         $display("MEASURE longest_store_cycles_per_element %0.2f (%0d elements)",
                  real'(stat_long_store_cycles) / stat_long_store_elements,
@@ -1191,14 +1191,16 @@ module bv_tlm
     end
   endtask
 
-  // A younger store's write that leaves while an older load still has reads
-  // to issue or answer has passed that load.
+  // A younger store's write that leaves while an older gather still has
+  // reads to issue or answer has passed that gather.
   task automatic note_passed_loads(insn_record store);
     foreach (insns[i]) begin
       insn_record older = insns[i];
       bit open = 1'b0;
       if (older.seq >= store.seq) break;
-      if (older.kind != KIND_LOAD) continue;
+      if (older.kind != KIND_LOAD ||
+          !(older.mode inside {MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED}))
+        continue;
       for (int e = older.vstart; e < older.read_limit && !open; e++)
         if (older.maybe(e) && !older.answered[e] && (older.sure(e) || older.issued[e] != 0))
           open = 1'b1;
