@@ -117,6 +117,8 @@ package bv_tlm_pkg;
     insn_record            insn;
     longint unsigned       bytes[$];
     int                    claims[$];  // offsets into the store's written bytes
+    bit              [31:0] strobes;
+    bit                    answered;
   endclass
 
 endpackage
@@ -248,6 +250,7 @@ module bv_tlm
   bit [31:0] w_waiting[$];  // strobes taken ahead of their AW
   bit w_last_waiting[$];  // WLAST of each of them
   write_record pending[$];  // writes awaiting B, in issue order
+  write_record spare[$];  // writes that carried no new claim of their store
   translation_t pages[bit [26:0]];
   translation_t mega_pages[bit [17:0]];
   bit [1:0] page_faults[bit [26:0]];
@@ -278,7 +281,7 @@ module bv_tlm
   int unsigned stat_ghost_beats = 0;  // beats of reads whose load was killed earlier
   int unsigned stat_kill_cycle_beats = 0;  // beats of a load killed in that cycle
   int unsigned stat_w_first = 0;  // write data taken ahead of its address
-  int unsigned stat_rewrites = 0;  // writes of bytes the store had written already
+  int unsigned stat_rewrites = 0;  // unordered scatter writes of bytes written already
   int unsigned stat_beat_two_ids = 0;  // writes to a beat pending on another ID
   int unsigned stat_max_pending = 0;
   int unsigned stat_passed_loads = 0;  // gathers passed by a younger store's write
@@ -320,7 +323,7 @@ module bv_tlm
              stat_elements_read, stat_bytes_written, stat_ghost_reads, violations);
     $display("tlm: %0d beats after their load was killed, %0d in the kill cycle, %0d W before AW",
              stat_ghost_beats, stat_kill_cycle_beats, stat_w_first);
-    $display("tlm: %0d rewrites, %0d writes beside a write to their beat on another ID, %0d writes awaiting B at most",
+    $display("tlm: %0d scatter rewrites, %0d writes beside a write to their beat on another ID, %0d writes awaiting B at most",
              stat_rewrites, stat_beat_two_ids, stat_max_pending);
     $display("tlm: %0d gathers passed by a younger store's write, by %0d cycles at most",
              stat_passed_loads, stat_pass_lead);
@@ -917,23 +920,34 @@ module bv_tlm
   // Elements of one store that share a beat may leave as one write, later
   // elements overwriting earlier ones, so a write carries the claims of a run
   // of elements on its bytes. An unordered scatter's write carries every claim
-  // still owed on its bytes. A write whose bytes the store has already
-  // written is a rewrite of them, which carries no claim.
+  // still owed on its bytes, and one whose bytes it has written already
+  // carries none.
   task automatic accept_write(write_record write, bit [31:0] strobes);
     insn_record      store = null;
     longint unsigned strobed               [$];
-    bit              rewrite = 1'b0;
 
     for (int b = 0; b < 32; b++) if (strobes[b]) strobed.push_back(write.addr + b);
 
-    // the oldest store owing all of these bytes, else the oldest owing any,
-    // else the youngest that has written all of them
-    for (int pass = 0; pass < 2 && store == null; pass++) begin
+    // The write goes to the oldest store whose next run fits it (an
+    // unordered scatter that owes all of its bytes), then to the oldest
+    // unordered scatter owing any of them, then to the oldest store owing
+    // any, whose write is then reported, and last to the youngest unordered
+    // scatter that has written all of them. Strobes alone cannot tell a
+    // store's second write of bytes it may have carried already from a
+    // younger store's write of the same bytes, so such a write is kept as a
+    // spare that a younger store can take at a done report (see
+    // settle_spares).
+    write.strobes = strobes;
+    for (int pass = 0; pass < 3 && store == null; pass++) begin
       foreach (insns[i]) begin
         int owed = 0;
+        bit fits;
         if (insns[i].kind != KIND_STORE || !insns[i].reported) continue;
         foreach (strobed[k]) owed += store_owes(insns[i], strobed[k]);
-        if (owed != 0 && (pass == 1 || owed == strobed.size())) begin
+        if (order_free(insns[i])) fits = owed != 0 && (owed == strobed.size() || pass == 1);
+        else if (pass == 2) fits = owed != 0;
+        else fits = pass == 0 && strobed.size() != 0 && carry_run(insns[i], write, strobes, 1'b0);
+        if (fits) begin
           store = insns[i];
           break;
         end
@@ -942,11 +956,10 @@ module bv_tlm
     if (store == null && strobed.size() != 0) begin
       for (int i = insns.size() - 1; i >= 0 && store == null; i--) begin
         int held = 0;
-        if (insns[i].kind != KIND_STORE || !insns[i].reported) continue;
+        if (insns[i].kind != KIND_STORE || !insns[i].reported || !order_free(insns[i])) continue;
         foreach (strobed[k]) held += element_at(insns[i], strobed[k]) >= 0;
         if (held == strobed.size()) begin
-          store   = insns[i];
-          rewrite = 1'b1;
+          store = insns[i];
           stat_rewrites++;
         end
       end
@@ -978,8 +991,12 @@ module bv_tlm
           write.bytes.push_back(strobed[k]);
         end
       end else begin
-        carry_run(store, write, strobes);
+        void'(carry_run(store, write, strobes, 1'b1));
         foreach (strobed[k]) write.bytes.push_back(strobed[k]);
+        if (write.claims.size() == 0 && !write.second) begin
+          spare.push_back(write);
+          if (spare.size() > 64) void'(spare.pop_front());
+        end
       end
 
       check_order_against_older(store, write);
@@ -1005,8 +1022,10 @@ module bv_tlm
   // along or not, so the model keeps the range [run_low, run_high] of
   // elements the next write may start at. A write is legal when some start in
   // that range gives a run whose bytes are exactly its strobes. Inactive
-  // elements belong to any run. Every claim such a run could carry is taken.
-  task automatic carry_run(insn_record store, write_record write, bit [31:0] strobes);
+  // elements belong to any run. Every claim such a run could carry is taken,
+  // unless the call only asks whether a run fits.
+  function automatic bit carry_run(insn_record store, write_record write, bit [31:0] strobes,
+                                   bit apply);
     int new_low = -1;
     int new_high = -1;
     int start = store.run_low;
@@ -1022,19 +1041,21 @@ module bv_tlm
       if (fit >= 0) begin
         if (new_low < 0) new_low = fit + 1;
         new_high = stop;
-        for (int e = start; e < stop; e++) claim_element(store, e, write);
+        if (apply) for (int e = start; e < stop; e++) claim_element(store, e, write);
       end
       start = stop + 1;
     end
+    if (!apply) return new_low >= 0;
     if (new_low < 0) begin
       flag(store, $sformatf(
            "write to %h (strobes %h) is no run of elements starting at %0d to %0d", write.addr,
            strobes, store.run_low, store.run_high));
-      return;
+      return 1'b0;
     end
     store.run_low  = new_low;
     store.run_high = new_high;
-  endtask
+    return 1'b1;
+  endfunction
 
   function automatic bit [31:0] element_strobes(insn_record store, int element,
                                                 longint unsigned beat);
@@ -1045,7 +1066,7 @@ module bv_tlm
     return bytes;
   endfunction
 
-  task automatic claim_element(insn_record store, int element, write_record write);
+  function automatic void claim_element(insn_record store, int element, write_record write);
     if (!store.maybe(element) || store.pa[element] < 0) return;
     for (int b = 0; b < store.eew_bytes; b++) begin
       int offset = element * store.eew_bytes + b;
@@ -1054,7 +1075,7 @@ module bv_tlm
       write.claims.push_back(offset);
       stat_bytes_written++;
     end
-  endtask
+  endfunction
 
   function automatic bit order_free(insn_record store);
     return store.mode == MODE_INDEXED_UNORDERED;
@@ -1225,13 +1246,54 @@ module bv_tlm
       return;
     end
     write = pending[index];
+    write.answered = 1'b1;
     if (write.insn != null) foreach (write.claims[k]) write.insn.completed[write.claims[k]] = 1'b1;
     pending.delete(index);
   endtask
   // DONE
+  // At a store's done report, a spare write of its own that still awaits B
+  // goes to a younger store whose run fits it, and a store with elements
+  // still to carry takes a spare of an older store that fits its run.
+  task automatic settle_spares(insn_record store);
+    write_record kept[$];
+    foreach (spare[i]) begin
+      write_record write = spare[i];
+      bit moved = 1'b0;
+      if (write.insn == store && !write.answered) begin
+        foreach (insns[k]) begin
+          insn_record younger = insns[k];
+          if (younger.seq <= store.seq || younger.kind != KIND_STORE || !younger.reported ||
+              order_free(younger))
+            continue;
+          if (carry_run(younger, write, write.strobes, 1'b0)) begin
+            write.insn = younger;
+            void'(carry_run(younger, write, write.strobes, 1'b1));
+            moved = 1'b1;
+            break;
+          end
+        end
+      end else if (write.insn != null && write.insn.seq < store.seq &&
+                   store_unfinished(store) && carry_run(store, write, write.strobes, 1'b0)) begin
+        write.insn = store;
+        void'(carry_run(store, write, write.strobes, 1'b1));
+        if (write.answered) foreach (write.claims[k]) store.completed[write.claims[k]] = 1'b1;
+        moved = 1'b1;
+      end
+      if (!moved) kept.push_back(write);
+    end
+    spare = kept;
+  endtask
+
+  function automatic bit store_unfinished(insn_record store);
+    int e = store.run_high;
+    while (e < store.limit && !store.sure(e)) e++;
+    return e < store.limit;
+  endfunction
+
   task automatic check_done(insn_record insn);
     if (m_done_tag != insn.tag[TAG_W-1:0])
       flag(insn, $sformatf("done carries tag %0h", m_done_tag));
+    if (insn.kind == KIND_STORE && !order_free(insn)) settle_spares(insn);
     insn.done = 1'b1;
     if (insn.kind == KIND_LOAD && insn.passed_at.size() != 0 &&
         insn.last_beat - insn.passed_at[0] > stat_pass_lead)
@@ -1267,11 +1329,8 @@ module bv_tlm
             problem = $sformatf("done before the write of element %0d was answered", e);
         end
       end
-      if (problem == "" && !order_free(insn)) begin
-        int e = insn.run_high;
-        while (e < insn.limit && !insn.sure(e)) e++;
-        if (e < insn.limit) problem = $sformatf("no write carried element %0d", e);
-      end
+      if (problem == "" && !order_free(insn) && store_unfinished(insn))
+        problem = $sformatf("no write carried element %0d", insn.run_high);
       foreach (pending[i])
         if (problem == "" && pending[i].insn == insn)
           problem = $sformatf("done before the write to %h was answered", pending[i].addr);
@@ -1308,6 +1367,7 @@ module bv_tlm
     ar_matched = 1'b0;
     walk_busy = 0;
     pending.delete();
+    spare.delete();
     spec_vl = 0;
     spec_vtype = 64'h8000_0000_0000_0000;
     committed_vl = 0;

@@ -528,6 +528,23 @@ module tb_tlm;
     done(43);
     expect_clean("zero-stride store in one beat");
 
+    // zero-stride store written twice, then a younger store of the same bytes
+    send(49, strided_store(3'b110, 5'd4, 5'd10, 5'd11), 64'h4000_0060);
+    send(39, strided_store(3'b110, 5'd5, 5'd10, 5'd11), 64'h4000_0060);
+    status(49);
+    status(39);
+    retire();
+    retire();
+    write(6, 48'h8020_0060, 32'h0000_000f);
+    write(6, 48'h8020_0060, 32'h0000_000f);
+    write(6, 48'h8020_0060, 32'h0000_000f);
+    response(6);
+    response(6);
+    done(49);
+    response(6);
+    done(39);
+    expect_clean("split zero-stride store, then a store of the same bytes");
+
     // ordered scatter with a repeated index, three writes on one ID
     set_vl(44, 3);
     send_scatter(45);
