@@ -40,6 +40,7 @@ module bv_store #(
     output wire [31:0] m_wr_strb,
     output wire [4:0] m_wr_tag,
     output wire m_wr_two,
+    output wire m_wr_ordered,
     input wire s_wr_done_valid,
     input wire [4:0] s_wr_done_tag,
     input wire s_wr_done_two,
@@ -385,6 +386,7 @@ module bv_store #(
   reg [10:0] data_pair_end_reg;
   reg [PPN_W-1:0] data_ppn_reg[0:REQS-1];
   reg data_first_reg;  // no data read issued yet
+  reg data_ordered_reg;
   reg data_elem_start_reg;
 
   wire data_idle = (data_state_reg == DATA_IDLE);
@@ -630,6 +632,7 @@ module bv_store #(
   wire [BEAT_W-1:0] write_beat = sc_beat_valid ? sc_beat_addr : beat_addr;
   wire [255:0] write_data = sc_beat_valid ? sc_beat_data : beat_data;
   wire [31:0] write_strb = sc_beat_valid ? sc_beat_strb : beat_en;
+  wire write_ordered = sc_beat_valid & data_ordered_reg;
 
   // HULL
   // The hull is the span of lines the store may write, in up to two pages.
@@ -697,6 +700,7 @@ module bv_store #(
       .s_push_data    (write_data),
       .s_push_strb    (write_strb),
       .s_push_pair    (beat_pair & ~sc_beat_valid),
+      .s_push_ordered (write_ordered),
       .s_push_open    (~data_idle | resp_busy),
       .m_push_ready   (fifo_ready),
       .m_queue_count  (fifo_count),
@@ -707,6 +711,7 @@ module bv_store #(
       .m_wr_strb      (m_wr_strb),
       .m_wr_tag       (m_wr_tag),
       .m_wr_two       (m_wr_two),
+      .m_wr_ordered   (m_wr_ordered),
       .s_wr_done_valid(s_wr_done_valid),
       .s_wr_done_tag  (s_wr_done_tag),
       .s_wr_done_two  (s_wr_done_two),
@@ -963,6 +968,7 @@ module bv_store #(
       group_issue_reg <= {1'b0, group_first};
       data_first_reg <= 1'b1;
       data_rob_reg <= rob_reg;
+      data_ordered_reg <= (uop_mop == `BV_MOP_IDX_ORD);
       data_slot_reg <= leave_slot;
       data_base_reg <= base_reg;
       data_eew_log_reg <= eew_log_reg;

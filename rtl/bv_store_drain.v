@@ -15,6 +15,7 @@ module bv_store_drain #(
     input wire [255:0] s_push_data,
     input wire [31:0] s_push_strb,
     input wire s_push_pair,
+    input wire s_push_ordered,
     input wire s_push_open,
     output wire m_push_ready,
     output wire [3:0] m_queue_count,
@@ -25,6 +26,7 @@ module bv_store_drain #(
     output wire [31:0] m_wr_strb,
     output wire [4:0] m_wr_tag,
     output wire m_wr_two,
+    output wire m_wr_ordered,
     input wire s_wr_done_valid,
     input wire [4:0] s_wr_done_tag,
     input wire s_wr_done_two,
@@ -78,6 +80,7 @@ module bv_store_drain #(
   reg [255:0] queue_data_reg[0:FIFO_DEPTH-1];
   reg [31:0] queue_strb_reg[0:FIFO_DEPTH-1];
   reg [FIFO_DEPTH-1:0] queue_pair_reg;
+  reg [FIFO_DEPTH-1:0] queue_ordered_reg;
   reg [QUEUE_W-1:0] queue_head_reg;
   reg [QUEUE_W-1:0] queue_tail_reg;
   reg [QUEUE_W:0] queue_count_reg;
@@ -109,6 +112,7 @@ module bv_store_drain #(
       queue_data_reg[queue_tail_reg] <= s_push_data;
       queue_strb_reg[queue_tail_reg] <= s_push_strb;
       queue_pair_reg[queue_tail_reg] <= s_push_pair;
+      queue_ordered_reg[queue_tail_reg] <= s_push_ordered;
     end
   end
 
@@ -142,6 +146,7 @@ module bv_store_drain #(
   assign m_wr_strb = queue_strb_reg[queue_head_reg];
   assign m_wr_tag = head_rob;
   assign m_wr_two = head_two;
+  assign m_wr_ordered = queue_ordered_reg[queue_head_reg];
 
   // DRAIN TABLE
   // An entry opens when its store starts its data reads and is sealed once every beat

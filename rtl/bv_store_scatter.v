@@ -124,8 +124,8 @@ module bv_store_scatter #(
   wire [63:0] el_value = group_wide[{1'b0, el_byte, 3'd0}+:64];
 
   // BEAT MERGE
-  // Elements that share a beat are merged in element order, so a later
-  // element's bytes win and the memory port sees one write per beat.
+  // Consecutive written elements that share a beat are merged in element order, so a later
+  // element's bytes win, also where they overlap, and the memory port sees one write per run.
   reg open_valid_reg;
   reg [BEAT_W-1:0] open_addr_reg;
   reg [255:0] open_data_reg;
@@ -156,7 +156,7 @@ module bv_store_scatter #(
     endcase
   end
 
-  wire s1_same = open_valid_reg & (open_addr_reg == s1_addr[PA_W-1:5]) & ~|(open_strb_reg & s1_strb);
+  wire s1_same = open_valid_reg & (open_addr_reg == s1_addr[PA_W-1:5]);
   reg [255:0] merged_data;
 
   always @(*) begin

@@ -56,6 +56,7 @@ module tb_store;
   wire [            255:0] wr_data;
   wire [             31:0] wr_strb;
   wire [              4:0] wr_tag;
+  wire                     wr_ordered;
   wire                     wr_done_valid;
   wire [              4:0] wr_done_tag;
   wire                     wr_two;
@@ -157,6 +158,7 @@ module tb_store;
       .m_wr_strb      (wr_strb),
       .m_wr_tag       (wr_tag),
       .m_wr_two       (wr_two),
+      .m_wr_ordered   (wr_ordered),
       .s_wr_done_valid(wr_done_valid),
       .s_wr_done_tag  (wr_done_tag),
       .s_wr_done_two  (wr_done_two),
@@ -1016,6 +1018,8 @@ module tb_store;
         if (i < 0) fail($sformatf("write for unknown rob %0d", wr_tag));
         else if (!stores[i].retired) fail($sformatf("write for rob %0d before retirement", wr_tag));
         if (wr_strb == 0) fail("write with no strobe");
+        if (i >= 0 && wr_ordered != (stores[i].kind == 5))
+          fail($sformatf("write for rob %0d with ordered %0d, kind %0d", wr_tag, wr_ordered, stores[i].kind));
         if (measuring) begin
           if (measure_beats == 0) measure_first_write = cycle;
           measure_last_write = cycle;
