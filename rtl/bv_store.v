@@ -403,12 +403,17 @@ module bv_store #(
   wire issue_last = (group_issue_reg[4:0] == group_last);
   wire fifo_ready;
   wire [3:0] fifo_count;
-  wire [3:0] credit = fifo_count + inflight_reg + 4'd2;
   wire tag_room;
+
+  // Queue credit counts the beats owed by reads in flight and the tails still to come, so it
+  // never grows while a read waits to be taken.
+  reg [3:0] tails_owed_reg;
+  wire [5:0] credit = {2'd0, fifo_count} + {2'd0, inflight_reg} + {2'd0, tails_owed_reg} + 6'd2;
 
   assign data_read = (data_state_reg == DATA_READ) & (credit <= FIFO_DEPTH) & tag_room &
       data_reads_ok;
   wire data_fire = data_read & rf_fire;
+  wire tail_owed = data_fire & issue_last & (data_offset != 5'd0);
 
   wire sc_rd_valid;
   wire [2:0] sc_rd_reg;
@@ -427,9 +432,9 @@ module bv_store #(
 
   // READ TAGS
   // Every data read queues the byte enables and the address of the memory beat that its
-  // answer completes, so the answers of one store still form beats after the next store
-  // has started its reads.
-  localparam TAG_W = 5 + 2 + 5 + 3 + 32 + BEAT_W;
+  // answer completes, and the page of the beat after it for a tail, so the answers of one
+  // store still form beats after the next store has started its reads.
+  localparam TAG_W = 5 + 2 + 5 + 3 + 32 + BEAT_W + PPN_W;
 
   reg [31:0] issue_en;
 
@@ -468,7 +473,9 @@ module bv_store #(
   wire tag_valid;
   wire [TAG_W-1:0] tag_head;
   wire [3:0] tag_count;
-  wire data_resp = data_rf_valid & ~data_elem_busy;
+  // Answers come in read order, so those of an older unit-stride store, which still hold
+  // tags, come before the first answer of an element store.
+  wire data_resp = data_rf_valid & (tag_valid | ~data_elem_busy);
 
   bv_fifo #(
       .WIDTH  (TAG_W),
@@ -480,7 +487,7 @@ module bv_store #(
       .s_valid(data_fire),
       .s_ready(tag_room),
       .s_data ({data_rob_reg, data_slot_reg, data_offset, data_first_reg, issue_last, issue_pair,
-                issue_en, issue_ppn, issue_va[6:0]}),
+                issue_en, issue_ppn, issue_va[6:0], tail_ppn}),
       .m_valid(tag_valid),
       .m_ready(data_resp),
       .m_data (tag_head),
@@ -490,11 +497,13 @@ module bv_store #(
   wire [4:0] tag_rob = tag_head[TAG_W-1-:5];
   wire [1:0] tag_slot = tag_head[TAG_W-6-:2];
   wire [4:0] tag_offset = tag_head[TAG_W-8-:5];
-  wire tag_first = tag_head[32+BEAT_W+2];
-  wire tag_last = tag_head[32+BEAT_W+1];
-  wire tag_pair = tag_head[32+BEAT_W];
-  wire [31:0] tag_en = tag_head[BEAT_W+:32];
-  wire [BEAT_W-1:0] tag_beat = tag_head[BEAT_W-1:0];
+  wire tag_first = tag_head[PPN_W+32+BEAT_W+2];
+  wire tag_last = tag_head[PPN_W+32+BEAT_W+1];
+  wire tag_pair = tag_head[PPN_W+32+BEAT_W];
+  wire [31:0] tag_en = tag_head[PPN_W+BEAT_W+:32];
+  wire [BEAT_W-1:0] tag_beat = tag_head[PPN_W+:BEAT_W];
+  wire [PPN_W-1:0] tag_tail_ppn = tag_head[PPN_W-1:0];
+  wire [6:0] tag_tail_index = tag_beat[6:0] + 7'd1;
 
   // BEAT FORMING
   // Memory beat j takes the top of group j-1 and the bottom of group j,
@@ -526,8 +535,10 @@ module bv_store #(
   always @(posedge clk) begin
     if (rst) begin
       tail_pending_reg <= 1'b0;
+      tails_owed_reg <= 4'd0;
     end else begin
       tail_pending_reg <= data_last_resp & (tag_offset != 5'd0);
+      tails_owed_reg <= tails_owed_reg + {3'd0, tail_owed} - {3'd0, tail_beat};
     end
   end
 
@@ -539,8 +550,8 @@ module bv_store #(
       tail_slot_reg <= tag_slot;
       tail_offset_reg <= tag_offset;
     end
-    if (data_fire && issue_last) begin
-      tail_addr_reg <= {tail_ppn, tail_va[6:0]};
+    if (data_last_resp) begin
+      tail_addr_reg <= {tag_tail_ppn, tag_tail_index};
     end
   end
 
@@ -575,7 +586,8 @@ module bv_store #(
       .s_start            (start_reg),
       .s_end              (end_reg),
       .s_mask             (mask_reg),
-      .s_walk_wait        (walk_wait_reg),
+      .s_walk_done        (s_tlb_walk_done),
+      .s_walk_seen        (walk_seen),
       .s_answer_pending   (answer_reg),
       .m_lookup           (el_lookup),
       .m_vpn              (el_vpn),
@@ -588,6 +600,7 @@ module bv_store #(
       .m_idx_want         (idx_want),
       .m_idx_reg          (idx_reg_index),
       .m_idx_group        (idx_group),
+      .s_idx_offer        (idx_read),
       .s_idx_fire         (rf_fire & idx_read),
       .s_idx_resp_valid   (front_rf_valid),
       .s_resp_data        (s_rf_rd_data),
@@ -614,7 +627,8 @@ module bv_store #(
       .m_data_reg         (sc_rd_reg),
       .m_data_group       (sc_rd_group),
       .s_data_fire        (rf_fire & scatter_read),
-      .s_data_resp_valid  (data_rf_valid & data_elem_busy),
+      .s_data_resp_valid  (data_rf_valid & data_elem_busy & ~tag_valid),
+      .s_write_hold       (resp_busy),
       .m_beat_valid       (sc_beat_valid),
       .m_beat_addr        (sc_beat_addr),
       .m_beat_data        (sc_beat_data),
@@ -661,17 +675,20 @@ module bv_store #(
   wire [5:0] hull_b_high = hull_last_line[5:0];
 
   // HANDOFF
-  // A unit-stride store may start its reads while the answers of older ones are on their
-  // way, unless one of those has a tail beat, because the tail takes a cycle of its own.
-  // Element and empty stores wait until every answer is in.
-  reg resp_tail_reg;  // a store with a tail beat has data reads in flight
+  // A store may start its reads while the answers of older ones are on their way. Behind a
+  // store with a tail beat, a unit-stride store starts no earlier than the cycle after the
+  // last read, because the register file answers at a fixed latency and the tail takes the
+  // answer slot of that cycle. An element store writes only once every older answer is in.
+  // Empty stores wait until every answer is in.
+  reg resp_tail_reg;  // the last store to start its reads has a tail beat
   wire resp_busy = tag_valid | tail_pending_reg;
-  wire overlap_ok = ~elem_reg & ~body_empty & ~resp_tail_reg;
+  wire overlap_ok = ~body_empty;
+  wire handoff_ok = ~body_empty & (elem_reg | ~resp_tail_reg);
   wire leave_ready;
   wire [1:0] leave_slot;
   wire leave_open = (state_reg == ST_RETIRE) & retired_reg &
       ((data_idle & (~resp_busy | overlap_ok)) |
-       ((data_state_reg == DATA_READ) & data_fire & issue_last & overlap_ok));
+       ((data_state_reg == DATA_READ) & data_fire & issue_last & handoff_ok));
   wire leave = leave_open & leave_ready;
   wire seal = (data_last_resp & (tag_offset == 5'd0)) | tail_beat | sc_done;
   wire [1:0] seal_slot = sc_done ? data_slot_reg : beat_slot;
@@ -780,7 +797,7 @@ module bv_store #(
       walk_prev_reg <= s_tlb_walk_done;
       status_valid_reg <= 1'b0;
       answer_reg <= lookup_fire;
-      squash_reg <= lookup_fire & (answer_miss | answer_fault);
+      squash_reg <= lookup_fire & ~elem_reg & (answer_miss | answer_fault);
       if (retire_now) begin
         retired_reg <= 1'b1;
       end
@@ -830,12 +847,6 @@ module bv_store #(
 
         ST_XLATE: begin
           if (elem_reg) begin
-            if (walk_wait_reg && s_tlb_walk_done) begin
-              walk_wait_reg <= 1'b0;
-            end
-            if (answer_miss) begin
-              walk_wait_reg <= ~walk_seen;
-            end
             if (el_trap) begin
               status_valid_reg <= 1'b1;
               status_trap_reg <= 1'b1;
@@ -1047,7 +1058,7 @@ module bv_store #(
 
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
       scan_pos, head_rob, data_start_byte[11:10], data_end_byte[11],
-      issue_va[33:7], tail_va[33:7], tag_count, uop_first_pos, sc_busy, uop_sew[2]};
+      issue_va[33:7], tail_va, tag_count, uop_first_pos, sc_busy, uop_sew[2]};
 
   assign m_idle = ~front_busy & data_idle & ~drain_busy &
       (inflight_reg == 4'd0);

@@ -22,7 +22,8 @@ module bv_store_element #(
     input wire [11:0] s_start,
     input wire [11:0] s_end,
     input wire [1023:0] s_mask,
-    input wire s_walk_wait,
+    input wire s_walk_done,
+    input wire s_walk_seen,  // a walk ended in this cycle or the one before
     input wire s_answer_pending,
     output wire m_lookup,
     output wire [26:0] m_vpn,
@@ -35,6 +36,7 @@ module bv_store_element #(
     output wire m_idx_want,
     output wire [2:0] m_idx_reg,
     output wire [1:0] m_idx_group,
+    input wire s_idx_offer,
     input wire s_idx_fire,
     input wire s_idx_resp_valid,
     input wire [255:0] s_resp_data,
@@ -62,6 +64,7 @@ module bv_store_element #(
     output wire [1:0] m_data_group,
     input wire s_data_fire,
     input wire s_data_resp_valid,
+    input wire s_write_hold,
     output wire m_beat_valid,
     output wire [PA_W-6:0] m_beat_addr,
     output wire [255:0] m_beat_data,
@@ -74,6 +77,9 @@ module bv_store_element #(
 );
 
   localparam LINE_W = PA_W - 6;
+  localparam [2:0] PROBE_MISSES = `BV_WALKS;
+
+  integer i;
 
   // CURSOR STATE
   // Every active element is looked up, one a cycle, in element order. The cursor always holds
@@ -109,6 +115,15 @@ module bv_store_element #(
   reg [LINE_W-1:0] hull_high_reg;
   reg hull_update_reg;  // the line of the last answer joins the hull a cycle later
   reg [LINE_W-1:0] hull_line_reg;
+  reg probe_reg;
+  reg idx_hold_reg;  // an index read was offered and not taken
+  reg probe_walk_reg;  // a walk has ended since the probe began
+  reg [2:0] probe_misses_reg;
+  reg [26:0] probe_vpn_reg[0:PROBE_MISSES-1];  // pages that missed in this probe
+  reg [10:0] rewind_el_reg;
+  reg [2:0] rewind_field_reg;
+  reg [10:0] rewind_pair_reg;
+  reg [63:0] rewind_va_reg;
 
   function [63:0] index_at;
     input [255:0] data;
@@ -152,12 +167,31 @@ module bv_store_element #(
   // translation cycle and then a cycle ahead of each step.
   reg el_active_reg;
   reg el_active_valid_reg;
-  wire el_ready = s_active & (el_reg < s_end) & el_va_valid_reg & el_active_valid_reg &
-      ~s_walk_wait;
-  wire el_lookup = el_ready & el_active_reg & el_aligned & el_canonical;
-  wire el_fault = el_ready & el_active_reg & ~(el_aligned & el_canonical) & ~s_answer_pending;
+  // PROBE AHEAD
+  // After a miss the cursor goes on looking up later elements, so that the TLB starts walks
+  // for their pages, until four pages have missed. Answers in this probe are dropped. Once
+  // a walk has ended, the cursor returns to the element that missed first.
+  wire probe_full = probe_reg & (probe_misses_reg == PROBE_MISSES);
+  wire [26:0] answer_vpn = answer_va_reg[38:12];
+  reg probe_known;
+
+  always @(*) begin
+    probe_known = 1'b0;
+    for (i = 0; i < PROBE_MISSES; i = i + 1) begin
+      if ((i[2:0] < probe_misses_reg) && (probe_vpn_reg[i] == answer_vpn)) begin
+        probe_known = 1'b1;
+      end
+    end
+  end
+  wire rewind = probe_reg & probe_walk_reg & ~idx_hold_reg;
+  wire answer_live = s_active & ~probe_reg;
+
+  wire el_ready = s_active & (el_reg < s_end) & el_va_valid_reg & el_active_valid_reg & ~rewind;
+  wire el_lookup = el_ready & el_active_reg & el_aligned & el_canonical & ~probe_full;
+  wire el_fault = el_ready & el_active_reg & ~(el_aligned & el_canonical) & ~s_answer_pending &
+      ~probe_reg;
   wire el_skip = el_ready & ~el_active_reg;
-  wire el_pass_end = s_active & (el_reg >= s_end) & ~s_answer_pending;
+  wire el_pass_end = s_active & (el_reg >= s_end) & ~s_answer_pending & ~probe_reg;
 
   // A segment's fields are looked up in turn at consecutive addresses. A masked-off segment
   // is skipped whole from its first field.
@@ -169,9 +203,10 @@ module bv_store_element #(
   wire el_next_valid = ~indexed_reg | next_group_loaded | ~(el_last_field | el_skip);
   wire [10:0] el_next_pair = el_pair_reg + (el_skip ? ({8'd0, fields_reg} + 11'd1) : 11'd1);
 
-  // An index read waits for the answer in flight, so that a rewind never moves the request.
+  // An index read is offered again unchanged until taken, so it waits for an answer that could
+  // end the pass, and a return from a probe waits for it.
   wire idx_want = s_active & indexed_reg & ~el_va_valid_reg & ~idx_pending_reg &
-      ~el_group_loaded & (el_reg < s_end) & ~s_answer_pending;
+      ~el_group_loaded & (el_reg < s_end) & (~s_answer_pending | probe_reg) & ~rewind;
 
   assign m_prep_last = (prep_bit_reg == 4'd10);
   assign m_lookup = el_lookup;
@@ -188,7 +223,7 @@ module bv_store_element #(
   // TRAP
   // A fault in a segment keeps the fields below it, as Spike does, so the write pass ends at
   // the faulting field and the data groups of its segment are still read.
-  wire answer_fault = s_active & s_answer_fault;
+  wire answer_fault = answer_live & s_answer_fault;
   wire [10:0] trap_el = el_fault ? el_reg[10:0] : answer_el_reg;
   wire [2:0] trap_field = el_fault ? el_field_reg : answer_field_reg;
 
@@ -216,12 +251,16 @@ module bv_store_element #(
       hull_update_reg <= 1'b0;
       idx_pending_reg <= 1'b0;
       entered_reg <= 1'b0;
+      probe_reg <= 1'b0;
+      idx_hold_reg <= 1'b0;
     end else begin
       entered_reg <= s_enter;
-      hull_update_reg <= s_answer_hit & s_active;
+      idx_hold_reg <= s_idx_offer & ~s_idx_fire;
+      hull_update_reg <= s_answer_hit & answer_live;
       hull_line_reg <= {s_answer_ppn, answer_va_reg[11:6]};
 
       if (s_take) begin
+        probe_reg <= 1'b0;
         prep_bit_reg <= 4'd0;
         idx_loaded_reg <= 1'b0;
         idx_pending_reg <= 1'b0;
@@ -299,12 +338,32 @@ module bv_store_element #(
           el_va_reg <= el_fill_va;
           el_va_valid_reg <= 1'b1;
         end
-        if (s_answer_miss) begin
-          el_reg <= {1'b0, answer_el_reg};
-          el_next_pos_reg <= next_pos(answer_el_reg[4:0], idx_eew_log_reg);
-          el_field_reg <= answer_field_reg;
-          el_pair_reg <= answer_pair_reg;
-          el_va_reg <= answer_va_reg;
+        if (s_answer_miss && !probe_reg) begin
+          probe_reg <= 1'b1;
+          probe_walk_reg <= s_walk_seen;
+          probe_misses_reg <= 3'd1;
+          probe_vpn_reg[0] <= answer_vpn;
+          rewind_el_reg <= answer_el_reg;
+          rewind_field_reg <= answer_field_reg;
+          rewind_pair_reg <= answer_pair_reg;
+          rewind_va_reg <= answer_va_reg;
+        end
+        if (probe_reg) begin
+          if (s_walk_done) begin
+            probe_walk_reg <= 1'b1;
+          end
+          if (s_answer_miss && !probe_full && !probe_known) begin
+            probe_misses_reg <= probe_misses_reg + 3'd1;
+            probe_vpn_reg[probe_misses_reg[1:0]] <= answer_vpn;
+          end
+        end
+        if (rewind) begin
+          probe_reg <= 1'b0;
+          el_reg <= {1'b0, rewind_el_reg};
+          el_next_pos_reg <= next_pos(rewind_el_reg[4:0], idx_eew_log_reg);
+          el_field_reg <= rewind_field_reg;
+          el_pair_reg <= rewind_pair_reg;
+          el_va_reg <= rewind_va_reg;
           el_va_valid_reg <= 1'b1;
           el_active_reg <= 1'b1;
         end
@@ -343,7 +402,7 @@ module bv_store_element #(
       .s_fields       (s_write_fields),
       .s_field_log    (s_write_field_log),
       .s_eew_log      (s_write_eew_log),
-      .s_req_valid    (s_answer_hit & s_active),
+      .s_req_valid    (s_answer_hit & answer_live),
       .s_req_el       (answer_pair_reg[9:0]),
       .s_req_addr     ({s_answer_ppn, answer_va_reg[11:0]}),
       .m_rd_valid     (m_data_read),
@@ -352,6 +411,7 @@ module bv_store_element #(
       .m_rd_group     (m_data_group),
       .s_rd_resp_valid(s_data_resp_valid),
       .s_rd_resp_data (s_resp_data),
+      .s_hold         (s_write_hold),
       .m_el           (write_el),
       .s_el_active    (s_write_mask[write_el[9:0]]),
       .m_beat_valid   (m_beat_valid),

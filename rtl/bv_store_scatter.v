@@ -24,6 +24,7 @@ module bv_store_scatter #(
     output wire [1:0] m_rd_group,
     input wire s_rd_resp_valid,
     input wire [255:0] s_rd_resp_data,
+    input wire s_hold,  // an older store still forms beats
     output wire [10:0] m_el,
     input wire s_el_active,
     output wire m_beat_valid,
@@ -111,7 +112,7 @@ module bv_store_scatter #(
   wire el_group_end = ((el_byte | size_low) == 5'd31) | (el_reg + 11'd1 == end_reg);
   wire el_last_field = (field_reg == fields_reg);
   wire el_have = (ready_slots > {1'b0, field_reg});
-  wire el_open = running_reg & (pair_reg < end_pair_reg) & el_have &
+  wire el_open = running_reg & ~s_hold & (pair_reg < end_pair_reg) & el_have &
       (({1'b0, s_beat_count} + {4'd0, s1_valid_reg}) < BEAT_DEPTH);
   wire el_write = el_open & s_el_active;
   wire group_free = el_open & el_last_field & el_group_end;

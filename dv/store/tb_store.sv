@@ -795,20 +795,41 @@ module tb_store;
   endtask
 
   // FAKE TLB
-  int walk_left = 0;
-  int walk_page = -1;
+  // Four walk slots as in the TLB. A miss on a page not being walked takes a free slot, and
+  // at most one walk ends in a cycle.
+  localparam int WALKS = 4;
+  int walk_left[WALKS];
+  int walk_page[WALKS];
+  int walk_ending = -1;
+  int walks_busy = 0;
+  int walks_peak = 0;
+  int walks_expect = 0;
   bit lookup_pending = 0;
   bit [26:0] lookup_vpn;
+
+  function automatic int walk_slot_of(int page);
+    foreach (walk_page[w]) if (walk_page[w] == page) return w;
+    return -1;
+  endfunction
+
+  function automatic int walk_slot_free();
+    foreach (walk_page[w]) if (walk_page[w] < 0) return w;
+    return -1;
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
       tlb_resp_valid <= 1'b0;
       walk_done <= 1'b0;
       tlb_ready <= 1'b0;
-      walk_left = 0;
-      walk_page = -1;
+      foreach (walk_page[w]) begin
+        walk_page[w] = -1;
+        walk_left[w] = 0;
+      end
+      walk_ending = -1;
     end else begin
       int page;
+      int slot;
 
       // lookups see the table as it was before this edge
       tlb_resp_valid <= 1'b0;
@@ -820,11 +841,12 @@ module tb_store;
         if (page < 0 || page >= PAGES) begin
           fail($sformatf("lookup of unmapped vpn %h", tlb_vpn));
         end else if (!page_cached[page]) begin
-          // a miss starts a walk only when the slot is free, else it waits on the one in flight
+          // a miss starts a walk when no slot walks the page and one is free
           tlb_resp_result <= `BV_TLB_MISS;
-          if (walk_page < 0) begin
-            walk_page = page;
-            walk_left = $urandom_range(walk_min, walk_max);
+          slot = walk_slot_free();
+          if (walk_slot_of(page) < 0 && slot >= 0) begin
+            walk_page[slot] = page;
+            walk_left[slot] = $urandom_range(walk_min, walk_max);
           end
           if (walk_done) stat_walk_race++;
         end else if (page_kind[page] != 0) begin
@@ -837,20 +859,32 @@ module tb_store;
 
       // the walk answer is installed at the edge that ends the pulse
       if (walk_done) begin
-        page_cached[walk_page] = 1'b1;
-        walk_page = -1;
+        page_cached[walk_page[walk_ending]] = 1'b1;
+        walk_page[walk_ending] = -1;
+        walk_ending = -1;
       end
       walk_done <= 1'b0;
-      if (walk_page < 0 && !walk_done && background_walks && $urandom_range(99) == 0) begin
+      slot = walk_slot_free();
+      if (slot >= 0 && background_walks && $urandom_range(99) == 0) begin
         // a walk for the load port, which the store may have to wait behind
-        walk_page = $urandom_range(PAGES - 1);
-        walk_left = $urandom_range(walk_min, walk_max);
-        stat_background++;
+        page = $urandom_range(PAGES - 1);
+        if (walk_slot_of(page) < 0) begin
+          walk_page[slot] = page;
+          walk_left[slot] = $urandom_range(walk_min, walk_max);
+          stat_background++;
+        end
       end
-      if (walk_page >= 0 && !walk_done) begin
-        walk_left--;
-        if (walk_left == 0) walk_done <= 1'b1;
+      walks_busy = 0;
+      foreach (walk_page[w]) begin
+        if (walk_page[w] < 0 || w == walk_ending) continue;
+        walks_busy++;
+        if (walk_left[w] > 0) walk_left[w]--;
+        if (walk_left[w] == 0 && walk_ending < 0) begin
+          walk_ending = w;
+          walk_done <= 1'b1;
+        end
       end
+      if (walks_busy > walks_peak) walks_peak = walks_busy;
 
       tlb_ready <= measuring || $urandom_range(9) != 0;
     end
@@ -1081,7 +1115,7 @@ module tb_store;
       if (dut.front_busy && !dut.data_idle) stat_front_overlap++;
 
       // A store that got MISS must not wait while no walk is in flight.
-      if (oldest_waiting() >= 0 && walk_page < 0 && !walk_done && !tlb_valid &&
+      if (oldest_waiting() >= 0 && walks_busy == 0 && !walk_done && !tlb_valid &&
           !(dut.elem_reg && !dut.walk_wait_reg)) stuck_cycles++;
       else stuck_cycles = 0;
       if (stuck_cycles == 64) fail("store waits for translation with no walk in flight");
@@ -1145,6 +1179,7 @@ module tb_store;
     void'($value$plusargs("kill_odds=%d", kill_odds));
     void'($value$plusargs("walk_min=%d", walk_min));
     if ($test$plusargs("no_background")) background_walks = 1'b0;
+    void'($value$plusargs("walks_expect=%d", walks_expect));
     void'($value$plusargs("walk_max=%d", walk_max));
     void'($urandom(seed));
     for (int p = 0; p < 64; p++) for (int w = 0; w < 32; w++) rf[p][32*w+:32] = $urandom();
@@ -1244,6 +1279,8 @@ module tb_store;
              stat_outside);
     $display("line writes %0d, stores reading behind an older one %0d, cycles translating beside a data phase %0d",
              stat_line_writes, stat_reads_overlap, stat_front_overlap);
+    $display("walks in flight at most %0d", walks_peak);
+    if (walks_peak < walks_expect) fail($sformatf("at most %0d walks in flight, %0d expected", walks_peak, walks_expect));
     if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
     if (only_segments && stat_field_traps == 0) fail("no trap at a field above the first");
     if (errors == 0) $display("PASS tb_store seed %0d", seed);
