@@ -126,7 +126,9 @@ module bv_store #(
   wire [1:0] uop_field_log = ({2'd0, uop_nreg} >= (uop_fields << 2)) ? 2'd2 :
       ({2'd0, uop_nreg} >= (uop_fields << 1)) ? 2'd1 : 2'd0;
   wire [11:0] uop_field_total = uop_seg ? (12'd128 << uop_field_log) : uop_total;
-  wire [11:0] uop_first_pos = {6'd0, uop_base[5:0]} + (uop_start << uop_eew_log);
+  // The first line is taken from vstart as it is, off the clamp to the body. A vstart past
+  // the body leaves the body empty, and then no line is looked up.
+  wire [13:0] uop_first_pos = {8'd0, uop_base[5:0]} + ({3'd0, uop_vstart} << uop_eew_log);
 
   always @(*) begin
     case (uop_width)

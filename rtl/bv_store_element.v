@@ -95,6 +95,7 @@ module bv_store_element #(
   reg indexed_reg;
   reg [63:0] stride_reg;
   reg [63:0] step_last_reg;  // from the last field to the next segment
+  reg [5:0] field_span_reg;  // bytes from the first field to the last
   reg entered_reg;
   reg [2:0] fields_reg;
   reg [10:0] pair_start_reg;
@@ -272,7 +273,6 @@ module bv_store_element #(
         el_reg <= s_enter_start;
         el_next_pos_reg <= next_pos(s_enter_start[4:0], s_enter_idx_eew_log);
         el_field_reg <= 3'd0;
-        el_pair_reg <= s_enter_start[10:0] * ({8'd0, s_enter_fields} + 11'd1);
         el_va_reg <= s_base;
         el_va_valid_reg <= ~s_enter_indexed;
         el_active_valid_reg <= 1'b0;
@@ -282,13 +282,15 @@ module bv_store_element #(
         stride_reg <= s_enter_stride;
         prep_stride_reg <= s_enter_stride;
         fields_reg <= s_enter_fields;
-        pair_start_reg <= s_enter_start[10:0] * ({8'd0, s_enter_fields} + 11'd1);
+        field_span_reg <= {3'd0, s_enter_fields} << s_enter_eew_log;
       end
 
-      // The step from the last field is formed a cycle after entry, off the decode path. The
-      // first lookup comes no earlier than the second translation cycle.
+      // The step from the last field and the first pair are formed a cycle after entry, off
+      // the decode path. The first lookup comes no earlier than the second translation cycle.
       if (entered_reg) begin
-        step_last_reg <= stride_reg - ({61'd0, fields_reg} << eew_log_reg);
+        step_last_reg <= stride_reg - {58'd0, field_span_reg};
+        el_pair_reg <= el_reg[10:0] * ({8'd0, fields_reg} + 11'd1);
+        pair_start_reg <= el_reg[10:0] * ({8'd0, fields_reg} + 11'd1);
       end
 
       // The first address of a strided store resumed at vstart is base + vstart * stride,
