@@ -534,8 +534,14 @@ module tb_store;
   longint unsigned measure_last_write = 0;
   longint unsigned measure_first_accept = 0;
   longint unsigned measure_last_done = 0;
+  int measure_elements = 0;
+  string measure_shape = "aligned";
+  int measure_latency = 20;
 
   // Unit-stride store of eight registers at VLMAX from a line-aligned base in a mapped page.
+  // Other shapes: "unaligned" moves the base 8 bytes up, "strided" stores the same bytes
+  // element by element with a stride of one element, and "stride_zero" is a vsse8.v of 369
+  // elements with a zero stride to the last byte of a page.
   function automatic store_t measured_store();
     store_t s;
     s.rob = 5'(next_rob);
@@ -549,6 +555,19 @@ module tb_store;
     s.masked = 1'b0;
     s.base = VIRT_BASE + 64'(measure_page) * 4096 + 64'd1024;
     measure_page = measure_page == 40 ? 2 : measure_page + 1;
+    if (measure_shape == "unaligned") s.base += 8;
+    if (measure_shape == "strided") begin
+      s.kind = 3;
+      s.stride = 64'd1 << measure_eew;
+    end
+    if (measure_shape == "stride_zero") begin
+      s.kind = 3;
+      s.stride = 0;
+      s.eew_log = 0;
+      s.nreg = 4;
+      s.vl = 369;
+      s.base = s.base - 64'd1024 + 64'd4095;
+    end
     for (int r = 0; r < 8; r++) begin
       s.data_preg[r] = 6'(8 * measure_eew + r);
       s.data_zero[r] = 1'b0;
@@ -1149,11 +1168,17 @@ module tb_store;
     end
     if (waited >= 20000) fail($sformatf("measured stores at EEW %0d never finished", 8 << eew_log));
     $display(
-        "MEASURE store_bw_e%0d stores=%0d beats=%0d write_cycles=%0d beats_per_cycle=%.2f store_cycles=%0d stream_beats_per_cycle=%.2f memory_latency=20",
-        8 << eew_log, count, measure_beats, measure_last_write - measure_first_write + 1,
+        "MEASURE store_bw_%s_e%0d stores=%0d beats=%0d write_cycles=%0d beats_per_cycle=%.2f store_cycles=%0d stream_beats_per_cycle=%.2f memory_latency=%0d",
+        measure_shape, 8 << eew_log, count, measure_beats, measure_last_write - measure_first_write + 1,
         real'(measure_beats) / real'(measure_last_write - measure_first_write + 1),
         measure_last_done - measure_first_accept,
-        real'(measure_beats) / real'(measure_last_done - measure_first_accept));
+        real'(measure_beats) / real'(measure_last_done - measure_first_accept), measure_latency);
+    if (measure_shape == "strided" || measure_shape == "stride_zero") begin
+      measure_elements = measure_shape == "stride_zero" ? 369 * count : (1024 >> eew_log) * count;
+      $display("MEASURE store_elements_%s_e%0d stores=%0d elements=%0d cycles_per_element=%.2f", measure_shape,
+               8 << eew_log, count, measure_elements,
+               real'(measure_last_done - measure_first_accept) / real'(measure_elements));
+    end
     if (checked && measure_beats != measure_last_write - measure_first_write + 1)
       fail($sformatf("%0d stores at EEW %0d wrote %0d beats in %0d cycles, below one beat a cycle", count,
                      8 << eew_log, measure_beats, measure_last_write - measure_first_write + 1));
@@ -1204,7 +1229,9 @@ module tb_store;
       stores_total = 0;
       kill_enable = 1'b0;
       background_walks = 1'b0;
-      l2.set_fixed(20);
+      void'($value$plusargs("measure_shape=%s", measure_shape));
+      void'($value$plusargs("measure_latency=%d", measure_latency));
+      l2.set_fixed(measure_latency);
       for (int p = 0; p < PAGES; p++) begin
         page_kind[p] = 2'd0;
         page_cached[p] = 1'b1;
@@ -1238,9 +1265,13 @@ module tb_store;
     if (measuring) begin
       automatic string target = "all";
       void'($value$plusargs("measure_target=%s", target));
-      for (int eew_log = 0; eew_log < 4; eew_log++) begin
-        measure(eew_log, 1, target != "none");
-        measure(eew_log, 4, target == "all");
+      if (measure_shape == "stride_zero") begin
+        measure(0, 1, 1'b0);
+      end else begin
+        for (int eew_log = 0; eew_log < 4; eew_log++) begin
+          measure(eew_log, 1, target != "none");
+          measure(eew_log, 4, target == "all");
+        end
       end
     end
 
