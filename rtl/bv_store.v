@@ -98,74 +98,48 @@ module bv_store #(
   reg [10:0] entry_vstart_reg;
   reg [2:0] entry_nf_reg;
 
-  wire [2:0] uop_width = entry_width_reg;
-  wire [4:0] uop_sumop = entry_sumop_reg;
-  wire [1:0] uop_mop = entry_mop_reg;
-  wire uop_unit = (uop_mop == `BV_MOP_UNIT);
-  wire uop_whole = uop_unit & (uop_sumop == `BV_LUMOP_WHOLE);
-  wire uop_maskst = uop_unit & (uop_sumop == `BV_LUMOP_MASK);
-  // Unit-stride segments run as strided ones with a stride of one segment.
-  wire uop_unit_seg = uop_unit & ~uop_whole & ~uop_maskst & (entry_nf_reg != 3'd0);
-  wire uop_elem = ~uop_unit | uop_unit_seg;
-  wire uop_indexed = uop_mop[0];
-  wire uop_seg = uop_elem & (entry_nf_reg != 3'd0);
-  wire uop_masked = ~uop_whole & ~uop_maskst & ~entry_vm_reg;
-  wire [2:0] uop_sew = entry_sew_reg;
-  wire [3:0] uop_nreg = (entry_nreg_reg == 4'd0) ? 4'd1 : entry_nreg_reg;
-  wire [10:0] uop_vl = entry_vl_reg;
-  wire [10:0] uop_vstart = entry_vstart_reg;
   wire [63:0] uop_base = {base_high_reg, base_reg};
-  reg [1:0] uop_eew_log;
-  reg [1:0] uop_width_log;
-  reg [11:0] uop_end;
-  reg [11:0] uop_start;
-  reg uop_misaligned;
-  wire [11:0] uop_total = {1'b0, uop_nreg, 7'd0};
-  wire [5:0] uop_fields = {3'd0, entry_nf_reg} + 6'd1;
-  // registers per field of a segment store, which holds nf + 1 fields of 1, 2 or 4 registers
-  wire [1:0] uop_field_log = ({2'd0, uop_nreg} >= (uop_fields << 2)) ? 2'd2 :
-      ({2'd0, uop_nreg} >= (uop_fields << 1)) ? 2'd1 : 2'd0;
-  wire [11:0] uop_field_total = uop_seg ? (12'd128 << uop_field_log) : uop_total;
-  // The first line is taken from vstart as it is, off the clamp to the body. A vstart past
-  // the body leaves the body empty, and then no line is looked up.
-  wire [13:0] uop_first_pos = {8'd0, uop_base[5:0]} + ({3'd0, uop_vstart} << uop_eew_log);
+  wire [1:0] uop_mop = entry_mop_reg;
+  wire [2:0] uop_sew = entry_sew_reg;
+  wire uop_unit_seg;
+  wire uop_elem;
+  wire uop_indexed;
+  wire uop_seg;
+  wire uop_masked;
+  wire [1:0] uop_eew_log;
+  wire [1:0] uop_width_log;
+  wire [11:0] uop_end;
+  wire [11:0] uop_start;
+  wire uop_misaligned;
+  wire [5:0] uop_fields;
+  wire [1:0] uop_field_log;
+  wire [13:0] uop_first_pos;
 
-  always @(*) begin
-    case (uop_width)
-      `BV_WIDTH_E16: uop_width_log = 2'd1;
-      `BV_WIDTH_E32: uop_width_log = 2'd2;
-      `BV_WIDTH_E64: uop_width_log = 2'd3;
-      default: uop_width_log = 2'd0;
-    endcase
-    // indexed data elements are SEW wide, the width field sizes the indices
-    uop_eew_log = uop_indexed ? uop_sew[1:0] : uop_width_log;
-    if (uop_whole | uop_maskst) begin
-      uop_eew_log = 2'd0;
-    end
-    if (uop_whole) begin
-      uop_end = uop_total;
-    end else if (uop_maskst) begin
-      uop_end = ({1'b0, uop_vl} + 12'd7) >> 3;
-    end else begin
-      uop_end = {1'b0, uop_vl};
-    end
-    if (uop_end > (uop_field_total >> uop_eew_log)) begin
-      uop_end = uop_field_total >> uop_eew_log;
-    end
-    uop_start = {1'b0, uop_vstart};
-    if (uop_start > uop_end) begin
-      uop_start = uop_end;
-    end
-    case (uop_eew_log)
-      2'd1: uop_misaligned = uop_base[0];
-      2'd2: uop_misaligned = |uop_base[1:0];
-      2'd3: uop_misaligned = |uop_base[2:0];
-      default: uop_misaligned = 1'b0;
-    endcase
-    if (uop_elem) begin
-      uop_misaligned = 1'b0;
-    end
-  end
+  bv_store_decode u_decode (
+      .s_width       (entry_width_reg),
+      .s_sumop       (entry_sumop_reg),
+      .s_mop         (entry_mop_reg),
+      .s_vm          (entry_vm_reg),
+      .s_sew         (entry_sew_reg),
+      .s_nreg        (entry_nreg_reg),
+      .s_vl          (entry_vl_reg),
+      .s_vstart      (entry_vstart_reg),
+      .s_nf          (entry_nf_reg),
+      .s_base_low    (base_reg[5:0]),
+      .m_unit_seg    (uop_unit_seg),
+      .m_elem        (uop_elem),
+      .m_indexed     (uop_indexed),
+      .m_seg         (uop_seg),
+      .m_masked      (uop_masked),
+      .m_eew_log     (uop_eew_log),
+      .m_width_log   (uop_width_log),
+      .m_end         (uop_end),
+      .m_start       (uop_start),
+      .m_misaligned  (uop_misaligned),
+      .m_fields      (uop_fields),
+      .m_field_log   (uop_field_log),
+      .m_first_pos   (uop_first_pos)
+  );
 
   // FRONT ENTRY
   reg [3:0] state_reg;
@@ -386,36 +360,85 @@ module bv_store #(
   reg [1:0] data_field_log_reg;
   reg [10:0] data_pair_start_reg;
   reg [10:0] data_pair_end_reg;
-  reg [PPN_W-1:0] data_ppn_reg[0:REQS-1];
-  reg data_first_reg;  // no data read issued yet
   reg data_ordered_reg;
   reg data_elem_start_reg;
 
   wire data_idle = (data_state_reg == DATA_IDLE);
   wire data_elem_busy = (data_state_reg == DATA_ELEM);
-  wire [11:0] data_start_byte = data_start_reg << data_eew_log_reg;
-  wire [11:0] data_end_byte = data_end_reg << data_eew_log_reg;
-  wire [4:0] data_offset = data_base_reg[4:0];
 
   // DATA READS
-  reg [5:0] group_issue_reg;
-  wire [4:0] group_first = start_byte[9:5];
-  wire [4:0] group_last = data_end_byte[9:5] - {4'd0, ~|data_end_byte[4:0]};
-  wire [2:0] issue_reg_index = group_issue_reg[4:2];
-  wire issue_last = (group_issue_reg[4:0] == group_last);
+  wire leave;
+  wire resp_busy;
   wire fifo_ready;
   wire [3:0] fifo_count;
-  wire tag_room;
+  wire [2:0] issue_reg_index;
+  wire [1:0] issue_group;
+  wire data_last_fire;
+  wire data_resp;
+  wire tag_valid;
+  wire tail_beat;
+  wire beat_push;
+  wire beat_pair;
+  wire [4:0] beat_rob;
+  wire [1:0] beat_slot;
+  wire [BEAT_W-1:0] beat_addr;
+  wire [255:0] beat_data;
+  wire [31:0] beat_en;
+  wire data_last_resp;
+  wire [4:0] tag_rob;
+  wire data_seal;
+  reg [REQS*PPN_W-1:0] leave_ppn;
 
-  // Queue credit counts the beats owed by reads in flight and the tails still to come, so it
-  // never grows while a read waits to be taken.
-  reg [3:0] tails_owed_reg;
-  wire [5:0] credit = {2'd0, fifo_count} + {2'd0, inflight_reg} + {2'd0, tails_owed_reg} + 6'd2;
+  always @(*) begin
+    for (i = 0; i < REQS; i = i + 1) begin
+      leave_ppn[i*PPN_W+:PPN_W] = ppn_reg[i];
+    end
+  end
 
-  assign data_read = (data_state_reg == DATA_READ) & (credit <= FIFO_DEPTH) & tag_room &
-      data_reads_ok;
-  wire data_fire = data_read & rf_fire;
-  wire tail_owed = data_fire & issue_last & (data_offset != 5'd0);
+  bv_store_data #(
+      .PA_W      (PA_W),
+      .REQS      (REQS),
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_data (
+      .clk            (clk),
+      .rst            (rst),
+      .s_start        (leave),
+      .s_start_group  (start_byte[9:5]),
+      .s_start_ppn    (leave_ppn),
+      .s_reading      (data_state_reg == DATA_READ),
+      .s_rob          (data_rob_reg),
+      .s_slot         (data_slot_reg),
+      .s_base         (data_base_reg),
+      .s_eew_log      (data_eew_log_reg),
+      .s_start_el     (data_start_reg),
+      .s_end_el       (data_end_reg),
+      .s_masked       (data_masked_reg),
+      .s_mask         (data_mask_reg),
+      .s_reads_ok     (data_reads_ok),
+      .s_rd_ready     (m_rf_rd_ready),
+      .s_inflight     (inflight_reg),
+      .s_queue_count  (fifo_count),
+      .s_resp_valid   (data_rf_valid),
+      .s_resp_untagged(data_elem_busy),
+      .s_resp_data    (s_rf_rd_data),
+      .m_rd_valid     (data_read),
+      .m_rd_index     (issue_reg_index),
+      .m_rd_group     (issue_group),
+      .m_last_fire    (data_last_fire),
+      .m_resp         (data_resp),
+      .m_tag_valid    (tag_valid),
+      .m_tail_beat    (tail_beat),
+      .m_beat_valid   (beat_push),
+      .m_beat_pair    (beat_pair),
+      .m_beat_rob     (beat_rob),
+      .m_beat_slot    (beat_slot),
+      .m_beat_addr    (beat_addr),
+      .m_beat_data    (beat_data),
+      .m_beat_strb    (beat_en),
+      .m_last_resp    (data_last_resp),
+      .m_last_rob     (tag_rob),
+      .m_seal         (data_seal)
+  );
 
   wire sc_rd_valid;
   wire [2:0] sc_rd_reg;
@@ -428,134 +451,9 @@ module bv_store #(
       scatter_read ? data_pregs_reg[sc_rd_reg*6+:6] :
       data_pregs_reg[issue_reg_index*6+:6];
   assign m_rf_rd_group = mask_read ? mask_issue_reg[1:0] : idx_read ? idx_group :
-      scatter_read ? sc_rd_group : group_issue_reg[1:0];
+      scatter_read ? sc_rd_group : issue_group;
   assign m_rf_rd_zero = mask_read ? 1'b0 : idx_read ? idx_zero_reg[idx_reg_index] :
       scatter_read ? data_zero_reg[sc_rd_reg] : data_zero_reg[issue_reg_index];
-
-  // READ TAGS
-  // Every data read queues the byte enables and the address of the memory beat that its
-  // answer completes, and the page of the beat after it for a tail, so the answers of one
-  // store still form beats after the next store has started its reads.
-  localparam TAG_W = 5 + 2 + 5 + 3 + 32 + BEAT_W + PPN_W;
-
-  reg [31:0] issue_en;
-
-  always @(*) begin
-    for (i = 0; i < 32; i = i + 1) begin
-      issue_en[i] = ({group_issue_reg[4:0], i[4:0]} >= data_start_byte[9:0]) &
-          ({1'b0, group_issue_reg[4:0], i[4:0]} < data_end_byte[10:0]) &
-          (~data_masked_reg | data_mask_reg[{group_issue_reg[4:0], i[4:0]}>>data_eew_log_reg]);
-    end
-  end
-
-  // memory beat j is completed by group j, and the tail beat follows the last group
-  wire [33:0] issue_va = data_base_reg[38:5] + {28'd0, group_issue_reg};
-  wire [33:0] tail_va = issue_va + 34'd1;
-  wire [4:0] issue_req = issue_va[5:1] - data_base_reg[10:6];
-  wire [4:0] tail_req = tail_va[5:1] - data_base_reg[10:6];
-  reg [PPN_W-1:0] issue_ppn;
-  reg [PPN_W-1:0] tail_ppn;
-
-  always @(*) begin
-    issue_ppn = {PPN_W{1'b0}};
-    tail_ppn  = {PPN_W{1'b0}};
-    for (i = 0; i < REQS; i = i + 1) begin
-      if (issue_req == i[4:0]) begin
-        issue_ppn = data_ppn_reg[i];
-      end
-      if (tail_req == i[4:0]) begin
-        tail_ppn = data_ppn_reg[i];
-      end
-    end
-  end
-
-  // the other half of an even beat's line may follow from this store
-  wire issue_pair = ~issue_va[0] & (~issue_last | (data_offset != 5'd0));
-
-  wire tag_valid;
-  wire [TAG_W-1:0] tag_head;
-  wire [3:0] tag_count;
-  // Answers come in read order, so those of an older unit-stride store, which still hold
-  // tags, come before the first answer of an element store.
-  wire data_resp = data_rf_valid & (tag_valid | ~data_elem_busy);
-
-  bv_fifo #(
-      .WIDTH  (TAG_W),
-      .DEPTH  (FIFO_DEPTH),
-      .DEPTH_W(3)
-  ) u_tags (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(data_fire),
-      .s_ready(tag_room),
-      .s_data ({data_rob_reg, data_slot_reg, data_offset, data_first_reg, issue_last, issue_pair,
-                issue_en, issue_ppn, issue_va[6:0], tail_ppn}),
-      .m_valid(tag_valid),
-      .m_ready(data_resp),
-      .m_data (tag_head),
-      .m_count(tag_count)
-  );
-
-  wire [4:0] tag_rob = tag_head[TAG_W-1-:5];
-  wire [1:0] tag_slot = tag_head[TAG_W-6-:2];
-  wire [4:0] tag_offset = tag_head[TAG_W-8-:5];
-  wire tag_first = tag_head[PPN_W+32+BEAT_W+2];
-  wire tag_last = tag_head[PPN_W+32+BEAT_W+1];
-  wire tag_pair = tag_head[PPN_W+32+BEAT_W];
-  wire [31:0] tag_en = tag_head[PPN_W+BEAT_W+:32];
-  wire [BEAT_W-1:0] tag_beat = tag_head[PPN_W+:BEAT_W];
-  wire [PPN_W-1:0] tag_tail_ppn = tag_head[PPN_W-1:0];
-  wire [6:0] tag_tail_index = tag_beat[6:0] + 7'd1;
-
-  // BEAT FORMING
-  // Memory beat j takes the top of group j-1 and the bottom of group j,
-  // rotated by the base offset within the beat.
-  reg [255:0] prev_data_reg;
-  reg [31:0] prev_en_reg;
-  reg tail_pending_reg;  // the tail beat of the last answered store goes out now
-  reg [4:0] tail_rob_reg;
-  reg [1:0] tail_slot_reg;
-  reg [4:0] tail_offset_reg;
-  reg [BEAT_W-1:0] tail_addr_reg;
-  wire tail_beat = tail_pending_reg;
-  wire [255:0] cur_data = tail_beat ? 256'd0 : s_rf_rd_data;
-  wire [31:0] cur_en = tail_beat ? 32'd0 : tag_en;
-  wire [31:0] last_en = (tag_first & ~tail_beat) ? 32'd0 : prev_en_reg;
-  wire [4:0] offset = tail_beat ? tail_offset_reg : tag_offset;
-  wire [511:0] pair_data = {cur_data, prev_data_reg};
-  wire [63:0] pair_en = {cur_en, last_en};
-  wire [255:0] beat_data = pair_data[{6'd32-{1'b0, offset}, 3'd0}+:256];
-  wire [31:0] beat_en = pair_en[6'd32-{1'b0, offset}+:32];
-  wire [BEAT_W-1:0] beat_addr = tail_beat ? tail_addr_reg : tag_beat;
-  wire [4:0] beat_rob = tail_beat ? tail_rob_reg : tag_rob;
-  wire [1:0] beat_slot = tail_beat ? tail_slot_reg : tag_slot;
-
-  wire beat_push = (data_resp | tail_beat) & (|beat_en);
-  wire beat_pair = data_resp & tag_pair;
-  wire data_last_resp = data_resp & tag_last;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tail_pending_reg <= 1'b0;
-      tails_owed_reg <= 4'd0;
-    end else begin
-      tail_pending_reg <= data_last_resp & (tag_offset != 5'd0);
-      tails_owed_reg <= tails_owed_reg + {3'd0, tail_owed} - {3'd0, tail_beat};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (data_resp) begin
-      prev_data_reg <= s_rf_rd_data;
-      prev_en_reg <= cur_en;
-      tail_rob_reg <= tag_rob;
-      tail_slot_reg <= tag_slot;
-      tail_offset_reg <= tag_offset;
-    end
-    if (data_last_resp) begin
-      tail_addr_reg <= {tag_tail_ppn, tag_tail_index};
-    end
-  end
 
   // ELEMENT WRITES
   wire sc_start = data_elem_start_reg;
@@ -683,16 +581,16 @@ module bv_store #(
   // answer slot of that cycle. An element store writes only once every older answer is in.
   // Empty stores wait until every answer is in.
   reg resp_tail_reg;  // the last store to start its reads has a tail beat
-  wire resp_busy = tag_valid | tail_pending_reg;
+  assign resp_busy = tag_valid | tail_beat;
   wire overlap_ok = ~body_empty;
   wire handoff_ok = ~body_empty & (elem_reg | ~resp_tail_reg);
   wire leave_ready;
   wire [1:0] leave_slot;
   wire leave_open = (state_reg == ST_RETIRE) & retired_reg &
       ((data_idle & (~resp_busy | overlap_ok)) |
-       ((data_state_reg == DATA_READ) & data_fire & issue_last & handoff_ok));
-  wire leave = leave_open & leave_ready;
-  wire seal = (data_last_resp & (tag_offset == 5'd0)) | tail_beat | sc_done;
+       ((data_state_reg == DATA_READ) & data_last_fire & handoff_ok));
+  assign leave = leave_open & leave_ready;
+  wire seal = data_seal | sc_done;
   wire [1:0] seal_slot = sc_done ? data_slot_reg : beat_slot;
 
   // READS DONE
@@ -968,7 +866,7 @@ module bv_store #(
       if (leave) begin
         data_state_reg <= body_empty ? DATA_IDLE : elem_reg ? DATA_ELEM : DATA_READ;
         resp_tail_reg <= ~elem_reg & ~body_empty & (base_reg[4:0] != 5'd0);
-      end else if (data_fire && issue_last) begin
+      end else if (data_last_fire) begin
         data_state_reg <= DATA_IDLE;
       end else if (sc_done) begin
         data_state_reg <= DATA_IDLE;
@@ -978,8 +876,6 @@ module bv_store #(
 
   always @(posedge clk) begin
     if (leave) begin
-      group_issue_reg <= {1'b0, group_first};
-      data_first_reg <= 1'b1;
       data_rob_reg <= rob_reg;
       data_ordered_reg <= (uop_mop == `BV_MOP_IDX_ORD);
       data_slot_reg <= leave_slot;
@@ -995,12 +891,6 @@ module bv_store #(
       data_field_log_reg <= uop_field_log;
       data_pair_start_reg <= el_pair_start;
       data_pair_end_reg <= el_pair_end;
-      for (i = 0; i < REQS; i = i + 1) begin
-        data_ppn_reg[i] <= ppn_reg[i];
-      end
-    end else if (data_fire) begin
-      group_issue_reg <= group_issue_reg + 6'd1;
-      data_first_reg <= 1'b0;
     end
   end
 
@@ -1059,8 +949,8 @@ module bv_store #(
   end
 
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
-      scan_pos, head_rob, data_start_byte[11:10], data_end_byte[11],
-      issue_va[33:7], tail_va, tag_count, uop_first_pos, sc_busy, uop_sew[2]};
+      scan_pos, head_rob,
+      uop_first_pos, sc_busy, uop_sew[2]};
 
   assign m_idle = ~front_busy & data_idle & ~drain_busy &
       (inflight_reg == 4'd0);

@@ -5,6 +5,8 @@ ${BV_ROOT}/rtl/bv_axi.v
 ${BV_ROOT}/rtl/bv_store_scatter.v
 ${BV_ROOT}/rtl/bv_store_element.v
 ${BV_ROOT}/rtl/bv_store_drain.v
+${BV_ROOT}/rtl/bv_store_data.v
+${BV_ROOT}/rtl/bv_store_decode.v
 ${BV_ROOT}/rtl/bv_store.v
 -f ${BV_ROOT}/dv/models/bv_models.f
 ${BV_ROOT}/dv/common/bv_fifo_chk.sv
