@@ -296,6 +296,7 @@ module bv_vpu #(
   wire [            31:0] mem_wr_strb;
   wire [             4:0] mem_wr_tag;
   wire                    mem_wr_two;
+  wire                    mem_wr_ordered;
   wire                    mem_wr_done_valid;
   wire [             4:0] mem_wr_done_tag;
   wire                    mem_wr_done_two;
@@ -667,6 +668,7 @@ module bv_vpu #(
       .m_wr_strb       (mem_wr_strb),
       .m_wr_tag        (mem_wr_tag),
       .m_wr_two        (mem_wr_two),
+      .m_wr_ordered    (mem_wr_ordered),
       .s_wr_done_valid (mem_wr_done_valid),
       .s_wr_done_tag   (mem_wr_done_tag),
       .s_wr_done_two   (mem_wr_done_two),
