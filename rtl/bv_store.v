@@ -949,8 +949,7 @@ module bv_store #(
   end
 
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
-      scan_pos, head_rob,
-      uop_first_pos, sc_busy, uop_sew[2]};
+      scan_pos, head_rob, data_resp, uop_first_pos, sc_busy, uop_sew[2]};
 
   assign m_idle = ~front_busy & data_idle & ~drain_busy &
       (inflight_reg == 4'd0);
