@@ -1517,7 +1517,7 @@ Store unit
 
 The store unit sends writes in program order after retirement. Its front
 takes, translates and reports one store at a time. It registers each micro-op as it is taken and decodes
-it in the next cycle, because the micro-op arrives late from the scheduler's
+it in the next cycle (``bv_store_decode``), because the micro-op arrives late from the scheduler's
 select. A fault scan result is registered before it is acted on. Unit-stride, whole-register and mask stores are
 translated by line, and the physical page of each of their up to 17 lines is
 kept in registers. Strided, indexed and segment stores run in element mode,
@@ -1526,9 +1526,16 @@ in ``bv_store_element``:
 * The cursor holds the virtual address of one element in a register and
   looks up every active element, one a cycle. The next address is the
   current one plus the stride, or the base plus the next index. Indices are
-  read one group at a time, and a read waits until no lookup answer is
-  outstanding, so that a miss can rewind the cursor by one element without
-  moving the read.
+  read one group at a time. A read offered to the register file is offered
+  again unchanged until taken, so it waits for a lookup answer that could
+  end the pass, and a return of the cursor waits for it.
+* After a miss the cursor probes ahead. It goes on looking up later
+  elements, so that the TLB starts walks for their pages, until four
+  distinct pages have missed, and drops every answer of the probe. Once a
+  walk has ended it returns to the element that missed first. Up to four
+  walks are then in flight for one store, and pages whose walks have ended
+  hit at once when the cursor comes back. A probe never traps, and a
+  misaligned or non-canonical element stops it.
 * An indexed store takes its data EEW from the micro-op's SEW, its index
   EEW from the width field and its index registers from the P2 list.
 * A strided store resumed at a nonzero vstart first forms base + vstart x
@@ -1552,9 +1559,14 @@ in ``bv_store_element``:
   of eight 256-bit slots, group g of every field in turn (field f sits
   f x EMUL registers above the first, a fractional EMUL counting as one).
   It frees a group's slots together once its last segment is written, reads
-  the request RAM for one pair a cycle and merges consecutive elements of
-  one beat while their bytes do not overlap. A store of eight fields
-  therefore reads no group ahead.
+  the request RAM for one pair a cycle and merges consecutive written
+  elements that fall in one beat into a single write with byte strobes, a
+  later element's bytes replacing an earlier one's. A zero stride or a run
+  of repeated indices therefore writes its beat once. Only such runs merge,
+  so the beats of an ordered scatter still leave in element order, and
+  every write of an ordered scatter carries ``ordered`` to the memory port,
+  which keeps the store on one ID. A store of eight fields reads no group
+  ahead.
 
 The line range of an element-mode store is the span from its lowest to its
 highest translated physical line, so its load check is two compares.
@@ -1564,13 +1576,20 @@ page numbers, mask, registers and byte span, and the front takes the next
 store while the data phase reads and writes. An element store also copies
 its pair range, field count and registers per field, and the write side of
 ``bv_store_element`` works only from these copies, because the cursor is
-loaded again as soon as the next store enters. Each data read queues the byte
-enables and beat address of the memory beat its answer completes, so the
-next unit-stride store starts its reads in the cycle after the last read of
-the one before. Element and empty stores, and any store behind one with a
-tail beat (a base not aligned to 32 bytes), wait until all answers are in.
-An element store also waits before translating while an older one reads the
-request RAM. The write queue (``bv_store_drain``) holds eight beats and is
+loaded again as soon as the next store enters. The unit-stride reads and
+beats are formed in ``bv_store_data``. Each data read queues the byte
+enables and beat address of the memory beat its answer completes, and the
+page of the beat after it, so the next store starts its reads in the cycle
+after the last read of the one before. Behind a store with a tail beat (a
+base not aligned to 32 bytes) a unit-stride store starts one cycle later.
+The register file answers six cycles after the grant, so that gap leaves
+the tail beat a cycle with no answer. An element store starts its reads
+behind any older store and writes its first element once every older
+answer is in, so its beats never meet the older store's. Empty stores wait
+until all answers are in. The credit for the write queue counts the beats
+owed by reads in flight and the tails still to come, so it never grows
+while a read waits to be taken. An element store also waits before
+translating while an older one reads the request RAM. The write queue (``bv_store_drain``) holds eight beats and is
 read at its head and at the entry behind it. It sends the two halves of a
 line of one store as a two-beat write, and a beat marked as the first half
 waits while its store may still send the second.
