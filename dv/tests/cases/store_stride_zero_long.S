@@ -1,7 +1,6 @@
 // vsse8.v with a zero stride at e8 and LMUL 4, vl = 369, so that every
 // element writes the last byte of a page, followed by a unit-stride store.
-// Each write waits for the B of the one before, so with 60-cycle memory the
-// store runs for over 20,000 cycles.
+// The elements merge into one beat write, which must hold the last element.
 #include "bv_test.h"
 
 TEST_BEGIN(PRIV_S)
