@@ -100,7 +100,6 @@ module bv_store #(
 
   wire [63:0] uop_base = {base_high_reg, base_reg};
   wire [1:0] uop_mop = entry_mop_reg;
-  wire [2:0] uop_sew = entry_sew_reg;
   wire uop_unit_seg;
   wire uop_elem;
   wire uop_indexed;
@@ -949,7 +948,7 @@ module bv_store #(
   end
 
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
-      scan_pos, head_rob, data_resp, uop_first_pos, sc_busy, uop_sew[2]};
+      scan_pos, head_rob, data_resp, uop_first_pos, sc_busy};
 
   assign m_idle = ~front_busy & data_idle & ~drain_busy &
       (inflight_reg == 4'd0);
