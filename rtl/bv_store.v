@@ -785,7 +785,8 @@ module bv_store #(
             if (answer_fault | outside) begin
               scan_misaligned_reg <= 1'b0;
               scan_from_reg <= fault_from;
-              scan_chunk_reg <= {1'b0, fault_from[9:6]} | {(fault_from >= end_reg), 4'd0};
+              // The faulting line lies in the body, so the scan always has a chunk to read.
+              scan_chunk_reg <= {1'b0, fault_from[9:6]};
               scan_req_reg <= fault_req;
               scan_cause_reg <= (answer_fault & s_tlb_access) ? `BV_CAUSE_ST_ACCESS :
                   `BV_CAUSE_ST_PAGE;
