@@ -267,6 +267,9 @@ module bv_store #(
   // A line outside the Sv39 range faults without a lookup, once every older line has its answer.
   wire outside = req_open & ~req_canonical & ~answer_reg;
   wire lookup_fire = lookup & m_tlb_ready & ~front_kill;
+  // The element cursor sees only its own lookups, which keeps the line path of unit-stride
+  // stores off its loop.
+  wire el_lookup_fire = el_lookup & m_tlb_ready & ~front_kill;
   wire answer = s_tlb_valid & answer_reg & ~squash_reg & (state_reg == ST_XLATE);
   wire answer_hit = answer & (s_tlb_result == `BV_TLB_HIT);
   wire answer_miss = answer & (s_tlb_result == `BV_TLB_MISS);
@@ -490,7 +493,7 @@ module bv_store #(
       .s_answer_pending   (answer_reg),
       .m_lookup           (el_lookup),
       .m_vpn              (el_vpn),
-      .s_lookup_fire      (lookup_fire),
+      .s_lookup_fire      (el_lookup_fire),
       .s_answer_hit       (answer_hit),
       .s_answer_miss      (answer_miss),
       .s_answer_fault     (answer_fault),

@@ -97,6 +97,7 @@ module bv_store_element #(
   reg [63:0] step_last_reg;  // from the last field to the next segment
   reg [5:0] field_span_reg;  // bytes from the first field to the last
   reg entered_reg;
+  reg step_borrow_reg;  // the upper bits of the step still owe a borrow
   reg [2:0] fields_reg;
   reg [10:0] pair_start_reg;
   reg [10:0] pair_end_reg;
@@ -252,6 +253,7 @@ module bv_store_element #(
       hull_update_reg <= 1'b0;
       idx_pending_reg <= 1'b0;
       entered_reg <= 1'b0;
+      step_borrow_reg <= 1'b0;
       probe_reg <= 1'b0;
       idx_hold_reg <= 1'b0;
     end else begin
@@ -287,8 +289,16 @@ module bv_store_element #(
 
       // The step from the last field and the first pair are formed a cycle after entry, off
       // the decode path. The first lookup comes no earlier than the second translation cycle.
+      // The step's low bits are formed first and its upper bits take the borrow a cycle
+      // later, which is in time because a segment's last field is looked up no earlier
+      // than the third cycle, and a store of one field has a span of zero.
+      step_borrow_reg <= 1'b0;
+      if (step_borrow_reg) begin
+        step_last_reg[63:6] <= step_last_reg[63:6] - 58'd1;
+      end
       if (entered_reg) begin
-        step_last_reg <= stride_reg - {58'd0, field_span_reg};
+        step_last_reg[63:6] <= stride_reg[63:6];
+        {step_borrow_reg, step_last_reg[5:0]} <= {1'b0, stride_reg[5:0]} - {1'b0, field_span_reg};
         el_pair_reg <= el_reg[10:0] * ({8'd0, fields_reg} + 11'd1);
         pair_start_reg <= el_reg[10:0] * ({8'd0, fields_reg} + 11'd1);
       end
