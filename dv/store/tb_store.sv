@@ -56,6 +56,7 @@ module tb_store;
   wire [            255:0] wr_data;
   wire [             31:0] wr_strb;
   wire [              4:0] wr_tag;
+  wire                     wr_ordered;
   wire                     wr_done_valid;
   wire [              4:0] wr_done_tag;
   wire                     wr_two;
@@ -157,6 +158,7 @@ module tb_store;
       .m_wr_strb      (wr_strb),
       .m_wr_tag       (wr_tag),
       .m_wr_two       (wr_two),
+      .m_wr_ordered   (wr_ordered),
       .s_wr_done_valid(wr_done_valid),
       .s_wr_done_tag  (wr_done_tag),
       .s_wr_done_two  (wr_done_two),
@@ -532,8 +534,14 @@ module tb_store;
   longint unsigned measure_last_write = 0;
   longint unsigned measure_first_accept = 0;
   longint unsigned measure_last_done = 0;
+  int measure_elements = 0;
+  string measure_shape = "aligned";
+  int measure_latency = 20;
 
   // Unit-stride store of eight registers at VLMAX from a line-aligned base in a mapped page.
+  // Other shapes: "unaligned" moves the base 8 bytes up, "strided" stores the same bytes
+  // element by element with a stride of one element, and "stride_zero" is a vsse8.v of 369
+  // elements with a zero stride to the last byte of a page.
   function automatic store_t measured_store();
     store_t s;
     s.rob = 5'(next_rob);
@@ -547,6 +555,19 @@ module tb_store;
     s.masked = 1'b0;
     s.base = VIRT_BASE + 64'(measure_page) * 4096 + 64'd1024;
     measure_page = measure_page == 40 ? 2 : measure_page + 1;
+    if (measure_shape == "unaligned") s.base += 8;
+    if (measure_shape == "strided") begin
+      s.kind = 3;
+      s.stride = 64'd1 << measure_eew;
+    end
+    if (measure_shape == "stride_zero") begin
+      s.kind = 3;
+      s.stride = 0;
+      s.eew_log = 0;
+      s.nreg = 4;
+      s.vl = 369;
+      s.base = s.base - 64'd1024 + 64'd4095;
+    end
     for (int r = 0; r < 8; r++) begin
       s.data_preg[r] = 6'(8 * measure_eew + r);
       s.data_zero[r] = 1'b0;
@@ -793,20 +814,41 @@ module tb_store;
   endtask
 
   // FAKE TLB
-  int walk_left = 0;
-  int walk_page = -1;
+  // Four walk slots as in the TLB. A miss on a page not being walked takes a free slot, and
+  // at most one walk ends in a cycle.
+  localparam int WALKS = 4;
+  int walk_left[WALKS];
+  int walk_page[WALKS];
+  int walk_ending = -1;
+  int walks_busy = 0;
+  int walks_peak = 0;
+  int walks_expect = 0;
   bit lookup_pending = 0;
   bit [26:0] lookup_vpn;
+
+  function automatic int walk_slot_of(int page);
+    foreach (walk_page[w]) if (walk_page[w] == page) return w;
+    return -1;
+  endfunction
+
+  function automatic int walk_slot_free();
+    foreach (walk_page[w]) if (walk_page[w] < 0) return w;
+    return -1;
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
       tlb_resp_valid <= 1'b0;
       walk_done <= 1'b0;
       tlb_ready <= 1'b0;
-      walk_left = 0;
-      walk_page = -1;
+      foreach (walk_page[w]) begin
+        walk_page[w] = -1;
+        walk_left[w] = 0;
+      end
+      walk_ending = -1;
     end else begin
       int page;
+      int slot;
 
       // lookups see the table as it was before this edge
       tlb_resp_valid <= 1'b0;
@@ -818,11 +860,12 @@ module tb_store;
         if (page < 0 || page >= PAGES) begin
           fail($sformatf("lookup of unmapped vpn %h", tlb_vpn));
         end else if (!page_cached[page]) begin
-          // a miss starts a walk only when the slot is free, else it waits on the one in flight
+          // a miss starts a walk when no slot walks the page and one is free
           tlb_resp_result <= `BV_TLB_MISS;
-          if (walk_page < 0) begin
-            walk_page = page;
-            walk_left = $urandom_range(walk_min, walk_max);
+          slot = walk_slot_free();
+          if (walk_slot_of(page) < 0 && slot >= 0) begin
+            walk_page[slot] = page;
+            walk_left[slot] = $urandom_range(walk_min, walk_max);
           end
           if (walk_done) stat_walk_race++;
         end else if (page_kind[page] != 0) begin
@@ -835,20 +878,32 @@ module tb_store;
 
       // the walk answer is installed at the edge that ends the pulse
       if (walk_done) begin
-        page_cached[walk_page] = 1'b1;
-        walk_page = -1;
+        page_cached[walk_page[walk_ending]] = 1'b1;
+        walk_page[walk_ending] = -1;
+        walk_ending = -1;
       end
       walk_done <= 1'b0;
-      if (walk_page < 0 && !walk_done && background_walks && $urandom_range(99) == 0) begin
+      slot = walk_slot_free();
+      if (slot >= 0 && background_walks && $urandom_range(99) == 0) begin
         // a walk for the load port, which the store may have to wait behind
-        walk_page = $urandom_range(PAGES - 1);
-        walk_left = $urandom_range(walk_min, walk_max);
-        stat_background++;
+        page = $urandom_range(PAGES - 1);
+        if (walk_slot_of(page) < 0) begin
+          walk_page[slot] = page;
+          walk_left[slot] = $urandom_range(walk_min, walk_max);
+          stat_background++;
+        end
       end
-      if (walk_page >= 0 && !walk_done) begin
-        walk_left--;
-        if (walk_left == 0) walk_done <= 1'b1;
+      walks_busy = 0;
+      foreach (walk_page[w]) begin
+        if (walk_page[w] < 0 || w == walk_ending) continue;
+        walks_busy++;
+        if (walk_left[w] > 0) walk_left[w]--;
+        if (walk_left[w] == 0 && walk_ending < 0) begin
+          walk_ending = w;
+          walk_done <= 1'b1;
+        end
       end
+      if (walks_busy > walks_peak) walks_peak = walks_busy;
 
       tlb_ready <= measuring || $urandom_range(9) != 0;
     end
@@ -1016,6 +1071,8 @@ module tb_store;
         if (i < 0) fail($sformatf("write for unknown rob %0d", wr_tag));
         else if (!stores[i].retired) fail($sformatf("write for rob %0d before retirement", wr_tag));
         if (wr_strb == 0) fail("write with no strobe");
+        if (i >= 0 && wr_ordered != (stores[i].kind == 5))
+          fail($sformatf("write for rob %0d with ordered %0d, kind %0d", wr_tag, wr_ordered, stores[i].kind));
         if (measuring) begin
           if (measure_beats == 0) measure_first_write = cycle;
           measure_last_write = cycle;
@@ -1077,7 +1134,7 @@ module tb_store;
       if (dut.front_busy && !dut.data_idle) stat_front_overlap++;
 
       // A store that got MISS must not wait while no walk is in flight.
-      if (oldest_waiting() >= 0 && walk_page < 0 && !walk_done && !tlb_valid &&
+      if (oldest_waiting() >= 0 && walks_busy == 0 && !walk_done && !tlb_valid &&
           !(dut.elem_reg && !dut.walk_wait_reg)) stuck_cycles++;
       else stuck_cycles = 0;
       if (stuck_cycles == 64) fail("store waits for translation with no walk in flight");
@@ -1111,11 +1168,17 @@ module tb_store;
     end
     if (waited >= 20000) fail($sformatf("measured stores at EEW %0d never finished", 8 << eew_log));
     $display(
-        "MEASURE store_bw_e%0d stores=%0d beats=%0d write_cycles=%0d beats_per_cycle=%.2f store_cycles=%0d stream_beats_per_cycle=%.2f memory_latency=20",
-        8 << eew_log, count, measure_beats, measure_last_write - measure_first_write + 1,
+        "MEASURE store_bw_%s_e%0d stores=%0d beats=%0d write_cycles=%0d beats_per_cycle=%.2f store_cycles=%0d stream_beats_per_cycle=%.2f memory_latency=%0d",
+        measure_shape, 8 << eew_log, count, measure_beats, measure_last_write - measure_first_write + 1,
         real'(measure_beats) / real'(measure_last_write - measure_first_write + 1),
         measure_last_done - measure_first_accept,
-        real'(measure_beats) / real'(measure_last_done - measure_first_accept));
+        real'(measure_beats) / real'(measure_last_done - measure_first_accept), measure_latency);
+    if (measure_shape == "strided" || measure_shape == "stride_zero") begin
+      measure_elements = measure_shape == "stride_zero" ? 369 * count : (1024 >> eew_log) * count;
+      $display("MEASURE store_elements_%s_e%0d stores=%0d elements=%0d cycles_per_element=%.2f", measure_shape,
+               8 << eew_log, count, measure_elements,
+               real'(measure_last_done - measure_first_accept) / real'(measure_elements));
+    end
     if (checked && measure_beats != measure_last_write - measure_first_write + 1)
       fail($sformatf("%0d stores at EEW %0d wrote %0d beats in %0d cycles, below one beat a cycle", count,
                      8 << eew_log, measure_beats, measure_last_write - measure_first_write + 1));
@@ -1141,6 +1204,7 @@ module tb_store;
     void'($value$plusargs("kill_odds=%d", kill_odds));
     void'($value$plusargs("walk_min=%d", walk_min));
     if ($test$plusargs("no_background")) background_walks = 1'b0;
+    void'($value$plusargs("walks_expect=%d", walks_expect));
     void'($value$plusargs("walk_max=%d", walk_max));
     void'($urandom(seed));
     for (int p = 0; p < 64; p++) for (int w = 0; w < 32; w++) rf[p][32*w+:32] = $urandom();
@@ -1165,7 +1229,9 @@ module tb_store;
       stores_total = 0;
       kill_enable = 1'b0;
       background_walks = 1'b0;
-      l2.set_fixed(20);
+      void'($value$plusargs("measure_shape=%s", measure_shape));
+      void'($value$plusargs("measure_latency=%d", measure_latency));
+      l2.set_fixed(measure_latency);
       for (int p = 0; p < PAGES; p++) begin
         page_kind[p] = 2'd0;
         page_cached[p] = 1'b1;
@@ -1199,9 +1265,13 @@ module tb_store;
     if (measuring) begin
       automatic string target = "all";
       void'($value$plusargs("measure_target=%s", target));
-      for (int eew_log = 0; eew_log < 4; eew_log++) begin
-        measure(eew_log, 1, target != "none");
-        measure(eew_log, 4, target == "all");
+      if (measure_shape == "stride_zero") begin
+        measure(0, 1, 1'b0);
+      end else begin
+        for (int eew_log = 0; eew_log < 4; eew_log++) begin
+          measure(eew_log, 1, target != "none");
+          measure(eew_log, 4, target == "all");
+        end
       end
     end
 
@@ -1240,6 +1310,8 @@ module tb_store;
              stat_outside);
     $display("line writes %0d, stores reading behind an older one %0d, cycles translating beside a data phase %0d",
              stat_line_writes, stat_reads_overlap, stat_front_overlap);
+    $display("walks in flight at most %0d", walks_peak);
+    if (walks_peak < walks_expect) fail($sformatf("at most %0d walks in flight, %0d expected", walks_peak, walks_expect));
     if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
     if (only_segments && stat_field_traps == 0) fail("no trap at a field above the first");
     if (errors == 0) $display("PASS tb_store seed %0d", seed);
