@@ -88,13 +88,45 @@ module bv_rename (
   // FREE LIST
   wire [`BV_PREGS-1:0] awaiting_next = (awaiting_reg & ~release_ok) | retire_old_hit;
 
+  // COOLING
+  // A register freed by kill recovery can still take bank writes of its killed owner, because a
+  // load or permute write granted before the kill reaches lane 3 up to six cycles after it. Such
+  // a register is picked only COOL_CYCLES after recovery, so every write between its allocation
+  // and its release belongs to its new owner. A register released in normal operation has no
+  // write left, since its writer reported done after its last write in every lane.
+  localparam COOL_CYCLES = 3'd7;
+  reg [2:0] cool_reg[0:`BV_PREGS-1];
+  reg [`BV_PREGS-1:0] cold_reg;  // free long enough to be picked
+  wire [`BV_PREGS-1:0] free_next;
+
+  generate
+    genvar c;
+    for (c = 0; c < `BV_PREGS; c = c + 1) begin : g_cool
+      wire becomes_free = recover_reg & free_next[c] & ~free_reg[c];
+      always @(posedge clk) begin
+        if (rst) begin
+          cool_reg[c] <= 3'd0;
+          cold_reg[c] <= 1'b1;
+        end else if (becomes_free) begin
+          cool_reg[c] <= COOL_CYCLES;
+          cold_reg[c] <= 1'b0;
+        end else if (cool_reg[c] != 3'd0) begin
+          cool_reg[c] <= cool_reg[c] - 3'd1;
+          cold_reg[c] <= (cool_reg[c] == 3'd1);
+        end
+      end
+    end
+  endgenerate
+
+  wire [`BV_PREGS-1:0] pickable = free_reg & cold_reg;
+
   reg pick_valid;
   reg [`BV_PREG_W-1:0] pick;
   always @(*) begin
     pick_valid = 1'b0;
     pick = {`BV_PREG_W{1'b0}};
     for (i = `BV_PREGS - 1; i >= 0; i = i - 1) begin
-      if (free_reg[i]) begin
+      if (pickable[i]) begin
         pick_valid = 1'b1;
         pick = i[`BV_PREG_W-1:0];
       end
@@ -105,6 +137,10 @@ module bv_rename (
   wire [`BV_PREGS-1:0] pick_hit = refill ? ({{(`BV_PREGS - 1) {1'b0}}, 1'b1} << pick) :
                                            {`BV_PREGS{1'b0}};
 
+  // Recovery rebuilds the list as the complement of committed and awaiting.
+  assign free_next = recover_reg ? ~(committed_next | awaiting_next) :
+                                   ((free_reg & ~pick_hit) | release_ok);
+
   always @(posedge clk) begin
     if (rst) begin
       free_reg <= {{(`BV_PREGS - `BV_AREGS) {1'b1}}, {`BV_AREGS{1'b0}}};
@@ -113,12 +149,10 @@ module bv_rename (
       recover_reg <= 1'b0;
     end else begin
       recover_reg <= s_kill;
+      free_reg <= free_next;
       if (recover_reg) begin
-        // rebuild as the complement of committed and awaiting
-        free_reg <= ~(committed_next | awaiting_next);
         cand_valid_reg <= 1'b0;
       end else begin
-        free_reg <= (free_reg & ~pick_hit) | release_ok;
         if (s_kill) begin
           cand_valid_reg <= 1'b0;
         end else if (refill) begin
