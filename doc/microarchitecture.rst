@@ -616,6 +616,14 @@ A release or retirement in the kill cycle or in the recovery cycle is
 therefore kept. The instruction port is ready again two cycles after the kill
 (``top_perf_kill``).
 
+The sequencer does not drop a load or permute write that was granted before
+the kill, and such a write reaches lane 3 up to six cycles after it. A
+register that recovery returns to the free list is therefore not picked for
+seven cycles, so no write of its killed owner lands after its next
+allocation. The register-write counter of the top-level testbench checks
+this. Registers released in normal operation are picked at once, because
+their writer reports done only after its last write in every lane.
+
 Multiply-divide unit
 --------------------
 
