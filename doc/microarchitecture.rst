@@ -521,6 +521,87 @@ bank, and the functional-unit start of a killed group-op that has not yet
 reached lane 0. Lanes 1 to 3 still start a group-op that lane 0 started
 before the kill, because lanes have no kill input.
 
+Chaining budget
+~~~~~~~~~~~~~~~
+
+The chaining kernel is vle64.v, vfmacc.vv and vse64.v at e64 and LMUL 4, with
+a memory that answers in order 20 cycles after each request. The FMA micro-op
+k reads the loaded register Lk as vs1 (chained), Ak as vs2 and the old
+accumulator Ck, and writes Dk. In cycle T of lane 0 we call bank
+(T + k) mod 4 phase k. Phase 0 is the central phase, so the load writes and
+the store reads there, and the lane classes use phases 1 to 3. Lane l runs
+the same timeline l cycles later, with its central bank (T - l) mod 4.
+
+The streams of the kernel take these slots in every lane:
+
+* The load writes one group a cycle in the central phase. Group g of Lk sits
+  in bank (Lk + g) mod 4, so once its first group is aligned the other three
+  follow in the next three cycles. The first group of the next register waits
+  (L(k+1) - Lk) mod 4 cycles for its bank.
+* The FMA group g of micro-op k is placed in the write cycle W, reads Lk
+  group g at W+1 in bank W mod 4, which is phase 3 then, and starts at W+2.
+  Nothing else reads in phase 3.
+* Each micro-op reads Ak and Ck ahead into the collector, Ak in phase 1 and Ck
+  in phase 2, one group each per cycle. The phase k bank walks through all
+  four banks in four cycles, and the collector takes the groups in any order,
+  so both registers are read in four cycles whatever their banks. Micro-op 0
+  reads them while it waits for memory, and micro-op k+1 in the four cycles
+  in which micro-op k starts its groups.
+* The FMA result is written at start+5. When that bank is central, which
+  happens for every group of the micro-op when (Dk - Lk) mod 4 is 3, the lane
+  holds the result one cycle in its write register and writes it in phase 3.
+* The store reads Dk in the central phase once each group is written, in the
+  order in which the banks come round.
+
+The timeline below is for L0 = p32, L1 = p36, A1 = p45, C1 = p54, D0 = p35
+and D1 = p39, starting at the first load write. Entries are register, group
+and bank. The FMA results are held a cycle because Dk is three banks past Lk,
+as in the case that the design review found.
+
+=== ======= ======== ======== ======== ======== ======== ======== ======== ========
+T   central load     chained  vs2      old vd   FMA      FMA      store    entries
+    bank    write    read     ahead    ahead    start    write    read     vs2, vd
+=== ======= ======== ======== ======== ======== ======== ======== ======== ========
+0   0       L0.0 b0                                                        4, 4
+1   1       L0.1 b1  L0.0 b0                                               4, 4
+2   2       L0.2 b2  L0.1 b1  A1.2 b3  C1.2 b0  op0.0                      4, 4
+3   3       L0.3 b3  L0.2 b2  A1.3 b0  C1.3 b1  op0.1                      4, 4
+4   0       L1.0 b0  L0.3 b3  A1.0 b1  C1.0 b2  op0.2                      4, 4
+5   1       L1.1 b1  L1.0 b0  A1.1 b2  C1.1 b3  op0.3                      4, 4
+6   2       L1.2 b2  L1.1 b1  A2.2 b3  C2.2 b0  op1.0                      4, 4
+7   3       L1.3 b3  L1.2 b2  A2.3 b0  C2.3 b1  op1.1                      4, 4
+8   0                L1.3 b3  A2.0 b1  C2.0 b2  op1.2    D0.0 b3           4, 4
+9   1                         A2.1 b2  C2.1 b3  op1.3    D0.1 b0           4, 4
+10  2                                                    D0.2 b1
+11  3                                                    D0.3 b2  D0.0 b3
+12  0                                                    D1.0 b3  D0.1 b0
+13  1                                                    D1.1 b0  D0.2 b1
+14  2                                                    D1.2 b1  D0.3 b2
+15  3                                                    D1.3 b2  D1.0 b3
+=== ======= ======== ======== ======== ======== ======== ======== ======== ========
+
+A group read ahead in cycle T fills its entry from T+1, and a start in cycle T
+frees its entry from T+1, so the read ahead of micro-op k+1 refills exactly the
+entries that micro-op k frees. Each of the two buffers of the FP class holds
+four groups while the stream runs and never more. From cycle 2 every lane makes
+three lane reads a cycle (phases 1, 2 and 3) and one central read, and one
+lane write and one central write.
+
+The two-cycle bound holds for every bank offset of the three registers:
+
+* Lk. The load writes in the central phase, so the chained read at W+1 is in
+  phase 3 whatever the bank of Lk. An offset between Lk and L(k+1) only delays
+  the load writes, never the start after a write.
+* Ak and Ck. Reads ahead take whole registers in any group order, one phase
+  each, so their offsets change only the order in which groups arrive. All
+  eight groups are in the collector by the end of micro-op k's last start,
+  which is no later than the cycle of micro-op k+1's first chained read.
+* Dk. The result is written at start+5 or held one cycle. The hold is the same
+  for every group of the micro-op, so the write register holds one result at
+  most, and placement never waits for a write slot.
+* The FMA takes one group a cycle, and the load writes one group a cycle at
+  most, so the previous group has started before W+2.
+
 Dividers
 ~~~~~~~~
 
