@@ -1697,10 +1697,11 @@ module tb_lane_seq;
     @(negedge clk);
     rst = 1'b0;
 
-    // fill every register through the load write port
+    // fill every register through the load write port, which takes a bank only in its turn
     for (int p = 0; p < 64; p++) begin
       set_fresh(p);
       for (int g = 0; g < 4; g++) begin
+        int taken_before;
         wr_valid[0] = 1'b1;
         wr_preg[0] = p;
         wr_group[0] = g;
@@ -1709,11 +1710,14 @@ module tb_lane_seq;
         };
         wr_strb[0] = '1;
         wr_final[0] = 1'b1;
-        @(posedge clk);
-        cycle++;
-        monitor();
-        central_accepts();
-        @(negedge clk);
+        do begin
+          taken_before = central_wr_count;
+          @(posedge clk);
+          cycle++;
+          monitor();
+          central_accepts();
+          @(negedge clk);
+        end while (central_wr_count == taken_before);
       end
     end
     wr_valid = '0;
