@@ -686,11 +686,7 @@ module bv_lane_seq (
   wire [NCLS*H*24-1:0] take_rd_addr;
   wire [NCLS*H*4-1:0] take_wr_en;
   wire [NCLS*H*24-1:0] take_wr_addr;
-  wire [NCLS*H*16-1:0] take_wr_src;
-  wire [NCLS*H*4-1:0] take_wr_old_en;
-  wire [NCLS*H*8-1:0] take_wr_old_bank;
   wire [NCLS*H*4-1:0] take_wr_wake;
-  wire [NCLS*H*8-1:0] take_wr_age;
   wire [NCLS*H*20-1:0] take_wr_rob;
   wire [NCLS*H-1:0] take_fu;
   wire [NCLS*H-1:0] take_xw;
@@ -738,9 +734,6 @@ module bv_lane_seq (
       .s_wr_en       (pattern_wr_en),
       .s_wr_off      (pattern_wr_off),
       .s_wr_bank     (pattern_wr_bank),
-      .s_wr_src      (pattern_wr_src),
-      .s_wr_old_en   (pattern_wr_old_en),
-      .s_wr_old_bank (pattern_wr_old_bank),
       .s_wr_wake     (pattern_wr_wake),
       .s_unit_write  (pattern_unit_write),
       .s_divide      (pattern_divide),
@@ -764,11 +757,7 @@ module bv_lane_seq (
       .m_rd_addr     (take_rd_addr),
       .m_wr_en       (take_wr_en),
       .m_wr_addr     (take_wr_addr),
-      .m_wr_src      (take_wr_src),
-      .m_wr_old_en   (take_wr_old_en),
-      .m_wr_old_bank (take_wr_old_bank),
       .m_wr_wake     (take_wr_wake),
-      .m_wr_age      (take_wr_age),
       .m_wr_rob      (take_wr_rob),
       .m_fu          (take_fu),
       .m_xw          (take_xw),
@@ -807,11 +796,7 @@ module bv_lane_seq (
   reg [H*4*6-1:0] add_rd_addr;
   reg [H*4-1:0] add_wr_en;
   reg [H*4*6-1:0] add_wr_addr;
-  reg [H*4*4-1:0] add_wr_src;
-  reg [H*4-1:0] add_wr_old_en;
-  reg [H*4*2-1:0] add_wr_old_bank;
   reg [H*4-1:0] add_wr_wake;
-  reg [H*4*2-1:0] add_wr_age;
   reg [H*4*5-1:0] add_wr_rob;
   reg [H*4-1:0] add_wr_killable;
   reg [NCLS*H-1:0] add_fu;
@@ -829,11 +814,7 @@ module bv_lane_seq (
     add_rd_addr     = {H * 4 * 6{1'b0}};
     add_wr_en       = {H * 4{1'b0}};
     add_wr_addr     = {H * 4 * 6{1'b0}};
-    add_wr_src      = {H * 4 * 4{1'b0}};
-    add_wr_old_en   = {H * 4{1'b0}};
-    add_wr_old_bank = {H * 4 * 2{1'b0}};
     add_wr_wake     = {H * 4{1'b0}};
-    add_wr_age      = {H * 4 * 2{1'b0}};
     add_wr_rob      = {H * 4 * 5{1'b0}};
     add_wr_killable = {H * 4{1'b0}};
     add_fu          = {NCLS * H{1'b0}};
@@ -849,23 +830,17 @@ module bv_lane_seq (
       if (ld_wr_go && ld_wr_bank == ab) begin
         add_wr_en[entry] = 1'b1;
         add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_ld_wr_preg;
-        add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_LD;
         add_wr_wake[entry] = add_wr_wake[entry] | s_ld_wr_final;
       end
       if (pm_wr_go && pm_wr_bank == ab) begin
         add_wr_en[entry] = 1'b1;
         add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | s_pm_wr_preg;
-        add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] | `BV_WSRC_PM;
         add_wr_wake[entry] = add_wr_wake[entry] | s_pm_wr_final;
-        add_wr_old_en[entry] = s_pm_wr_old;
-        add_wr_old_bank[entry*2+:2] = s_pm_wr_old ? pm_old_bank : 2'd0;
       end
       for (ap = 0; ap < 2; ap = ap + 1) begin
         if (divider_grant[ap] && divider_request_bank[ap*2+:2] == ab) begin
           add_wr_en[entry] = 1'b1;
           add_wr_addr[entry*6+:6] = add_wr_addr[entry*6+:6] | divider_pd[ap*6+:6];
-          add_wr_src[entry*4+:4] = add_wr_src[entry*4+:4] |
-                                   ((ap == 0) ? `BV_WSRC_DIV : `BV_WSRC_FDIV);
           add_wr_wake[entry] = 1'b1;
           add_wr_rob[entry*5+:5] = add_wr_rob[entry*5+:5] | divider_rob[ap*5+:5];
           add_wr_killable[entry] = 1'b1;
@@ -904,11 +879,7 @@ module bv_lane_seq (
       add_rd_addr     = add_rd_addr | take_rd_addr[ac*H*24+:H*24];
       add_wr_en       = add_wr_en | take_wr_en[ac*H*4+:H*4];
       add_wr_addr     = add_wr_addr | take_wr_addr[ac*H*24+:H*24];
-      add_wr_src      = add_wr_src | take_wr_src[ac*H*16+:H*16];
-      add_wr_old_en   = add_wr_old_en | take_wr_old_en[ac*H*4+:H*4];
-      add_wr_old_bank = add_wr_old_bank | take_wr_old_bank[ac*H*8+:H*8];
       add_wr_wake     = add_wr_wake | take_wr_wake[ac*H*4+:H*4];
-      add_wr_age      = add_wr_age | take_wr_age[ac*H*8+:H*8];
       add_wr_rob      = add_wr_rob | take_wr_rob[ac*H*20+:H*20];
       add_wr_killable = add_wr_killable | take_wr_en[ac*H*4+:H*4];
     end
@@ -987,6 +958,108 @@ module bv_lane_seq (
   // only ever taken where none was held, and every new payload is zero outside its slots, so
   // a payload is the new one ORed with the old one of a held slot. The held bit is a register,
   // which keeps the late enables of placement off the payload.
+  //
+  // The source, old-word and age fields are read only when the write reaches lane 0, and no
+  // write is taken less than three cycles ahead. They are therefore laid out a cycle after the
+  // slot is taken, from registers of that cycle's choices, which keeps them off the placement
+  // path.
+  reg [NCLS-1:0] pay_accept_reg;
+  reg [NCLS*3-1:0] pay_delay_reg;  // one-hot
+  reg [NCLS*2-1:0] pay_late_reg;  // unit write one or two cycles late
+  reg [NCLS-1:0] pay_unit_reg;
+  reg [NCLS*4-1:0] pay_en_reg;
+  reg [NCLS*20-1:0] pay_off_reg;
+  reg [NCLS*8-1:0] pay_bank_reg;
+  reg [NCLS*16-1:0] pay_src_reg;
+  reg [NCLS*4-1:0] pay_old_en_reg;
+  reg [NCLS*8-1:0] pay_old_bank_reg;
+  reg pay_ld_reg;
+  reg [1:0] pay_ld_bank_reg;
+  reg pay_pm_reg;
+  reg [1:0] pay_pm_bank_reg;
+  reg pay_pm_old_reg;
+  reg [1:0] pay_pm_old_bank_reg;
+  reg [1:0] pay_div_reg;
+  reg [3:0] pay_div_bank_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pay_accept_reg <= {NCLS{1'b0}};
+      pay_ld_reg     <= 1'b0;
+      pay_pm_reg     <= 1'b0;
+      pay_div_reg    <= 2'd0;
+    end else begin
+      pay_accept_reg <= accept;
+      pay_ld_reg     <= ld_wr_go;
+      pay_pm_reg     <= pm_wr_go;
+      pay_div_reg    <= divider_grant;
+    end
+    pay_delay_reg       <= delay_pick;
+    pay_late_reg        <= late;
+    pay_unit_reg        <= pattern_unit_write;
+    pay_en_reg          <= pattern_wr_en;
+    pay_off_reg         <= pattern_wr_off;
+    pay_bank_reg        <= pattern_wr_bank;
+    pay_src_reg         <= pattern_wr_src;
+    pay_old_en_reg      <= pattern_wr_old_en;
+    pay_old_bank_reg    <= pattern_wr_old_bank;
+    pay_ld_bank_reg     <= ld_wr_bank;
+    pay_pm_bank_reg     <= pm_wr_bank;
+    pay_pm_old_reg      <= s_pm_wr_old;
+    pay_pm_old_bank_reg <= pm_old_bank;
+    pay_div_bank_reg    <= divider_request_bank;
+  end
+
+  // Fields of last cycle's new slots, at their offsets of last cycle.
+  reg [H*4*4-1:0] pend_src;
+  reg [H*4-1:0] pend_old_en;
+  reg [H*4*2-1:0] pend_old_bank;
+  reg [H*4*2-1:0] pend_age;
+  reg [4:0] pay_offset;
+  reg [1:0] pay_lateness;
+  integer pc;
+  integer pw;
+  integer pe;
+
+  always @(*) begin
+    pend_src      = {H * 4 * 4{1'b0}};
+    pend_old_en   = {H * 4{1'b0}};
+    pend_old_bank = {H * 4 * 2{1'b0}};
+    pend_age      = {H * 4 * 2{1'b0}};
+    pay_offset    = 5'd0;
+    pay_lateness  = 2'd0;
+    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+      for (pw = 0; pw < 4; pw = pw + 1) begin
+        pay_lateness = (pw == 0 && pay_unit_reg[pc]) ?
+            ({1'b0, pay_late_reg[pc*2]} | {pay_late_reg[pc*2+1], 1'b0}) : 2'd0;
+        pay_offset = pay_off_reg[(pc*4+pw)*5+:5] + {3'd0, pay_lateness} +
+                     {3'd0, pay_delay_reg[pc*3+2], pay_delay_reg[pc*3+1]};
+        for (pe = 0; pe < H * 4; pe = pe + 1) begin
+          if (pay_accept_reg[pc] && pay_en_reg[pc*4+pw] && pay_offset == pe / 4 &&
+              pay_bank_reg[(pc*4+pw)*2+:2] == pe % 4) begin
+            pend_src[pe*4+:4] = pend_src[pe*4+:4] | pay_src_reg[(pc*4+pw)*4+:4];
+            pend_old_en[pe] = pend_old_en[pe] | pay_old_en_reg[pc*4+pw];
+            pend_old_bank[pe*2+:2] = pend_old_bank[pe*2+:2] | pay_old_bank_reg[(pc*4+pw)*2+:2];
+            pend_age[pe*2+:2] = pend_age[pe*2+:2] | pay_lateness;
+          end
+        end
+      end
+    end
+    for (pe = CW_LAT * 4; pe < CW_LAT * 4 + 4; pe = pe + 1) begin
+      if (pay_ld_reg && pay_ld_bank_reg == pe % 4)
+        pend_src[pe*4+:4] = pend_src[pe*4+:4] | `BV_WSRC_LD;
+      if (pay_pm_reg && pay_pm_bank_reg == pe % 4) begin
+        pend_src[pe*4+:4] = pend_src[pe*4+:4] | `BV_WSRC_PM;
+        pend_old_en[pe] = pay_pm_old_reg;
+        pend_old_bank[pe*2+:2] = pay_pm_old_reg ? pay_pm_old_bank_reg : 2'd0;
+      end
+      if (pay_div_reg[0] && pay_div_bank_reg[1:0] == pe % 4)
+        pend_src[pe*4+:4] = pend_src[pe*4+:4] | `BV_WSRC_DIV;
+      if (pay_div_reg[1] && pay_div_bank_reg[3:2] == pe % 4)
+        pend_src[pe*4+:4] = pend_src[pe*4+:4] | `BV_WSRC_FDIV;
+    end
+  end
+
   always @(posedge clk) begin
     for (ke = 0; ke < H * 4; ke = ke + 1) begin
       if (ke < (H - 1) * 4) begin
@@ -994,14 +1067,21 @@ module bv_lane_seq (
                                 ({6{rd_busy_reg[ke+4]}} & rd_addr_reg[(ke+4)*6+:6]);
         wr_addr_reg[ke*6+:6] <= add_wr_addr[(ke+4)*6+:6] |
                                 ({6{wr_busy_reg[ke+4]}} & wr_addr_reg[(ke+4)*6+:6]);
-        wr_src_reg[ke*4+:4] <= add_wr_src[(ke+4)*4+:4] |
-                               ({4{wr_busy_reg[ke+4]}} & wr_src_reg[(ke+4)*4+:4]);
-        wr_old_en_reg[ke] <= add_wr_old_en[ke+4] | (wr_busy_reg[ke+4] & wr_old_en_reg[ke+4]);
-        wr_old_bank_reg[ke*2+:2] <= add_wr_old_bank[(ke+4)*2+:2] |
-                                    ({2{wr_busy_reg[ke+4]}} & wr_old_bank_reg[(ke+4)*2+:2]);
+        if (ke < (H - 2) * 4) begin
+          wr_src_reg[ke*4+:4] <= {4{wr_busy_reg[ke+4]}} &
+                                 (pend_src[(ke+8)*4+:4] | wr_src_reg[(ke+4)*4+:4]);
+          wr_old_en_reg[ke] <= wr_busy_reg[ke+4] & (pend_old_en[ke+8] | wr_old_en_reg[ke+4]);
+          wr_old_bank_reg[ke*2+:2] <= {2{wr_busy_reg[ke+4]}} &
+                                      (pend_old_bank[(ke+8)*2+:2] | wr_old_bank_reg[(ke+4)*2+:2]);
+          wr_age_reg[ke*2+:2] <= {2{wr_busy_reg[ke+4]}} &
+                                 (pend_age[(ke+8)*2+:2] | wr_age_reg[(ke+4)*2+:2]);
+        end else begin
+          wr_src_reg[ke*4+:4]      <= 4'd0;
+          wr_old_en_reg[ke]        <= 1'b0;
+          wr_old_bank_reg[ke*2+:2] <= 2'd0;
+          wr_age_reg[ke*2+:2]      <= 2'd0;
+        end
         wr_wake_reg[ke] <= add_wr_wake[ke+4] | (wr_busy_reg[ke+4] & wr_wake_reg[ke+4]);
-        wr_age_reg[ke*2+:2] <= add_wr_age[(ke+4)*2+:2] |
-                               ({2{wr_busy_reg[ke+4]}} & wr_age_reg[(ke+4)*2+:2]);
         wr_rob_reg[ke*5+:5] <= add_wr_rob[(ke+4)*5+:5] |
                                ({5{wr_busy_reg[ke+4]}} & wr_rob_reg[(ke+4)*5+:5]);
         wr_killable_reg[ke] <= add_wr_killable[ke+4] |

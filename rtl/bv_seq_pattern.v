@@ -684,8 +684,6 @@ module bv_seq_pattern #(
   // copies for the form tests and for the slot masks, each with a share of the loads
   reg use_test;
   reg [2:0] shift_test;
-  reg use_mask;
-  reg [1:0] shift_mask;
   wire [2:0] ahead_hold = {1'b0, ahead_spread_reg} + 3'd1 + {1'b0, s_age};
   wire use_next = s_load ? next_ahead_use :
                            use_ahead & ({1'b0, ahead_spread_reg} + {1'b0, s_age} + 3'd2 <= 3'd3);
@@ -696,8 +694,6 @@ module bv_seq_pattern #(
     shift_pick <= use_next ? (3'd1 << shift_next) : 3'b001;
     use_test <= use_next;
     shift_test <= use_next ? (3'd1 << shift_next) : 3'b001;
-    use_mask <= use_next;
-    shift_mask <= use_next ? shift_next : 2'd0;
   end
 
   wire [1:0] shift = {shift_pick[2], shift_pick[1]};
@@ -751,14 +747,70 @@ module bv_seq_pattern #(
   assign m_ahead_use = use_test;
   assign m_ahead_shift = shift_test;
 
-  wire [1:0] mask_shift = shift_mask;
+  // SHIFTED MASKS
+  // The masks that placement lays down are held already shifted by the reads ahead, so the
+  // choice of the shift stays off the placement path. A loaded group-op takes its masks shifted
+  // three ways, selected by the granted reads ahead; a waiting one shifts its own.
+  reg [1:0] hold_shift;
+  reg [3:0] load_pick;  // shift of a loaded group-op, one-hot
+  reg [H*4-1:0] local_view_reg;
+  reg [H*4-1:0] other_view_reg;
+  reg [H*4-1:0] unit_view_reg;
+  reg [H*4-1:0] rest_view_reg;
+  reg [H-1:0] xw_view_reg;
+  reg [H-1:0] fu_view_reg;
+  integer lv;
 
-  assign m_rd_local_mask = use_mask ? {{H * 4 - 16{1'b0}}, ahead_mask_reg} : rd_local_mask_reg;
-  assign m_rd_other_mask = rd_other_mask_reg >> (mask_shift * 4);
-  assign m_wr_unit_mask = wr_unit_mask_reg >> (mask_shift * 4);
-  assign m_wr_rest_mask = wr_rest_mask_reg >> (mask_shift * 4);
-  assign m_xw_mask = xw_mask_reg >> mask_shift;
-  assign m_fu_mask = fu_mask_reg >> mask_shift;
+  always @(*) begin
+    hold_shift = (use_ahead & ({1'b0, ahead_spread_reg} + {1'b0, s_age} + 3'd2 <= 3'd3)) ?
+                 ahead_shift_reg : 2'd0;
+    load_pick  = 4'd0;
+    for (lv = 0; lv < 8; lv = lv + 1) begin
+      load_pick = load_pick | ({4{variant_pick[lv] & variant_use[lv] & s_ahead_take}} &
+                               (4'd1 << variant_shift[lv*2+:2]));
+    end
+    if (load_pick == 4'd0) load_pick = 4'd1;
+  end
+
+  always @(posedge clk) begin
+    if (s_load) begin
+      local_view_reg <= next_ahead_use ? {{H * 4 - 16{1'b0}}, next_ahead_mask} : next_rd_local_mask;
+      other_view_reg <= ({H * 4{load_pick[0]}} & next_rd_other_mask) |
+                        ({H * 4{load_pick[1]}} & (next_rd_other_mask >> 4)) |
+                        ({H * 4{load_pick[2]}} & (next_rd_other_mask >> 8)) |
+                        ({H * 4{load_pick[3]}} & (next_rd_other_mask >> 12));
+      unit_view_reg  <= ({H * 4{load_pick[0]}} & next_wr_unit_mask) |
+                        ({H * 4{load_pick[1]}} & (next_wr_unit_mask >> 4)) |
+                        ({H * 4{load_pick[2]}} & (next_wr_unit_mask >> 8)) |
+                        ({H * 4{load_pick[3]}} & (next_wr_unit_mask >> 12));
+      rest_view_reg  <= ({H * 4{load_pick[0]}} & next_wr_rest_mask) |
+                        ({H * 4{load_pick[1]}} & (next_wr_rest_mask >> 4)) |
+                        ({H * 4{load_pick[2]}} & (next_wr_rest_mask >> 8)) |
+                        ({H * 4{load_pick[3]}} & (next_wr_rest_mask >> 12));
+      xw_view_reg    <= ({H{load_pick[0]}} & next_xw_mask) |
+                        ({H{load_pick[1]}} & (next_xw_mask >> 1)) |
+                        ({H{load_pick[2]}} & (next_xw_mask >> 2)) |
+                        ({H{load_pick[3]}} & (next_xw_mask >> 3));
+      fu_view_reg    <= ({H{load_pick[0]}} & next_fu_mask) |
+                        ({H{load_pick[1]}} & (next_fu_mask >> 1)) |
+                        ({H{load_pick[2]}} & (next_fu_mask >> 2)) |
+                        ({H{load_pick[3]}} & (next_fu_mask >> 3));
+    end else begin
+      local_view_reg <= use_next ? {{H * 4 - 16{1'b0}}, ahead_mask_reg} : rd_local_mask_reg;
+      other_view_reg <= rd_other_mask_reg >> (hold_shift * 4);
+      unit_view_reg  <= wr_unit_mask_reg >> (hold_shift * 4);
+      rest_view_reg  <= wr_rest_mask_reg >> (hold_shift * 4);
+      xw_view_reg    <= xw_mask_reg >> hold_shift;
+      fu_view_reg    <= fu_mask_reg >> hold_shift;
+    end
+  end
+
+  assign m_rd_local_mask = local_view_reg;
+  assign m_rd_other_mask = other_view_reg;
+  assign m_wr_unit_mask = unit_view_reg;
+  assign m_wr_rest_mask = rest_view_reg;
+  assign m_xw_mask = xw_view_reg;
+  assign m_fu_mask = fu_view_reg;
   assign m_route_mask = route_mask_reg;
 
   // A local read at offset 3 or less can move to the next cycle in some form.

@@ -35,9 +35,6 @@ module bv_seq_place #(
     input wire [`BV_LANE_CLASSES*4-1:0] s_wr_en,
     input wire [`BV_LANE_CLASSES*20-1:0] s_wr_off,
     input wire [`BV_LANE_CLASSES*8-1:0] s_wr_bank,
-    input wire [`BV_LANE_CLASSES*16-1:0] s_wr_src,
-    input wire [`BV_LANE_CLASSES*4-1:0] s_wr_old_en,
-    input wire [`BV_LANE_CLASSES*8-1:0] s_wr_old_bank,
     input wire [`BV_LANE_CLASSES*4-1:0] s_wr_wake,
     input wire [`BV_LANE_CLASSES-1:0] s_unit_write,
     input wire [`BV_LANE_CLASSES-1:0] s_divide,
@@ -61,11 +58,7 @@ module bv_seq_place #(
     output wire [`BV_LANE_CLASSES*H*24-1:0] m_rd_addr,
     output wire [`BV_LANE_CLASSES*H*4-1:0] m_wr_en,
     output wire [`BV_LANE_CLASSES*H*24-1:0] m_wr_addr,
-    output wire [`BV_LANE_CLASSES*H*16-1:0] m_wr_src,
-    output wire [`BV_LANE_CLASSES*H*4-1:0] m_wr_old_en,
-    output wire [`BV_LANE_CLASSES*H*8-1:0] m_wr_old_bank,
     output wire [`BV_LANE_CLASSES*H*4-1:0] m_wr_wake,
-    output wire [`BV_LANE_CLASSES*H*8-1:0] m_wr_age,
     output wire [`BV_LANE_CLASSES*H*20-1:0] m_wr_rob,
     output wire [`BV_LANE_CLASSES*H-1:0] m_fu,
     output wire [`BV_LANE_CLASSES*H-1:0] m_xw,
@@ -88,19 +81,14 @@ module bv_seq_place #(
   // Alternative a = form * 3 + late.
   localparam FORMS = 9;
   localparam ALTS = FORMS * 3;
-  reg [H*4-1:0] rd_alt[0:NCLS-1][0:FORMS-1];
-  reg [H*4-1:0] wr_alt[0:NCLS-1][0:ALTS-1];
   reg [NCLS*ALTS-1:0] fit;
   reg [NCLS*ALTS-1:0] clear;
-  reg [H*4-1:0] rd_union[0:NCLS-1];
-  reg [H*4-1:0] wr_union[0:NCLS-1];
   reg [NCLS*FORMS-1:0] own_fail;
   reg [ALTS-1:0] first_pick;
   reg class_free;
   integer pc;
   integer pa;
   integer pf;
-  integer ph;
   integer pch;
   integer form_delay;
   integer form_shift;
@@ -143,10 +131,81 @@ module bv_seq_place #(
     end
   endfunction
 
+  // CLASHES BETWEEN CLASSES
+  // Every form of a class is compared with every form of each class ahead of it from the staged
+  // masks alone, so the earlier classes' fitting forms only select these bits late in the cycle.
+  // A write form is the unit write shifted by its delay and lateness beside the rest shifted by
+  // its delay, and each pair of parts is compared once. Pair 0 is integer and multiply, pair 1
+  // integer and FP, pair 2 multiply and FP.
+  localparam PAIRS = 3;
+  localparam US = 5;  // unit write shifts, delay plus lateness
+  localparam RS = 3;  // shifts of the other writes
+  reg [PAIRS*FORMS*FORMS-1:0] rd_clash;
+  reg [PAIRS*ALTS*ALTS-1:0] wr_clash;
+  reg [H*4-1:0] ahead_rd;
+  reg [H*4-1:0] behind_rd;
+  reg [PAIRS*US*US-1:0] unit_unit;
+  reg [PAIRS*US*RS-1:0] unit_rest;
+  reg [PAIRS*RS*US-1:0] rest_unit;
+  reg [PAIRS*RS*RS-1:0] rest_rest;
+  integer xq;
+  integer xa;
+  integer xb;
+  integer xf;
+  integer xg;
+  integer xs;
+  integer xt;
+
+  always @(*) begin
+    ahead_rd  = {H * 4{1'b0}};
+    behind_rd = {H * 4{1'b0}};
+    for (xq = 0; xq < PAIRS; xq = xq + 1) begin
+      xa = (xq == 2) ? 1 : 0;
+      xb = (xq == 0) ? 1 : 2;
+      for (xf = 0; xf < FORMS; xf = xf + 1) begin
+        ahead_rd = ((s_rd_local_mask[xa*H*4+:H*4] << ((xf / 3) * 4)) >> ((xf % 3) * 4)) |
+                   (s_rd_other_mask[xa*H*4+:H*4] << ((xf / 3) * 4));
+        for (xg = 0; xg < FORMS; xg = xg + 1) begin
+          behind_rd = ((s_rd_local_mask[xb*H*4+:H*4] << ((xg / 3) * 4)) >> ((xg % 3) * 4)) |
+                      (s_rd_other_mask[xb*H*4+:H*4] << ((xg / 3) * 4));
+          rd_clash[(xq*FORMS+xf)*FORMS+xg] = |(ahead_rd & behind_rd);
+        end
+      end
+      for (xs = 0; xs < US; xs = xs + 1) begin
+        for (xt = 0; xt < US; xt = xt + 1) begin
+          unit_unit[(xq*US+xs)*US+xt] = |((s_wr_unit_mask[xa*H*4+:H*4] << (xs * 4)) &
+                                          (s_wr_unit_mask[xb*H*4+:H*4] << (xt * 4)));
+        end
+        for (xt = 0; xt < RS; xt = xt + 1) begin
+          unit_rest[(xq*US+xs)*RS+xt] = |((s_wr_unit_mask[xa*H*4+:H*4] << (xs * 4)) &
+                                          (s_wr_rest_mask[xb*H*4+:H*4] << (xt * 4)));
+          rest_unit[(xq*RS+xt)*US+xs] = |((s_wr_rest_mask[xa*H*4+:H*4] << (xt * 4)) &
+                                          (s_wr_unit_mask[xb*H*4+:H*4] << (xs * 4)));
+        end
+      end
+      for (xs = 0; xs < RS; xs = xs + 1) begin
+        for (xt = 0; xt < RS; xt = xt + 1) begin
+          rest_rest[(xq*RS+xs)*RS+xt] = |((s_wr_rest_mask[xa*H*4+:H*4] << (xs * 4)) &
+                                          (s_wr_rest_mask[xb*H*4+:H*4] << (xt * 4)));
+        end
+      end
+      // alternative a = form * 3 + late, with delay form / 3
+      for (xf = 0; xf < ALTS; xf = xf + 1) begin
+        for (xg = 0; xg < ALTS; xg = xg + 1) begin
+          wr_clash[(xq*ALTS+xf)*ALTS+xg] =
+              unit_unit[(xq*US+xf/9+xf%3)*US+xg/9+xg%3] |
+              unit_rest[(xq*US+xf/9+xf%3)*RS+xg/9] |
+              rest_unit[(xq*RS+xf/9)*US+xg/9+xg%3] |
+              rest_rest[(xq*RS+xf/9)*RS+xg/9];
+        end
+      end
+    end
+  end
+
   // Each test of the registered masks against the reservations is made once for every shift
   // k = -2 to 4 of the reservations, from registers alone. A form then picks its tests by its
   // delay, its read shift and the shift of the reads ahead, so no mask is selected on this path.
-  // The tests, the unions and the clear bits share one block, because a block is not woken by
+  // The tests and the clear bits share one block, because a block is not woken by
   // an array that another block writes.
   reg [4:0] local_hit[0:NCLS-1];
   reg [4:0] ahead_hit[0:NCLS-1];
@@ -201,15 +260,11 @@ module bv_seq_place #(
     write_fail = 1'b0;
     class_free = 1'b0;
     for (pc = 0; pc < NCLS; pc = pc + 1) begin
-      rd_union[pc] = {H * 4{1'b0}};
-      wr_union[pc] = {H * 4{1'b0}};
       class_free = s_valid[pc] & ~(s_divide[pc] & |(s_divider_busy & divider_of_class(pc))) &
                    ~(s_last[pc] & ~s_track_room[pc]);
       for (pf = 0; pf < FORMS; pf = pf + 1) begin
         form_delay = pf / 3;
         form_shift = pf % 3;
-        rd_alt[pc][pf] = ((s_rd_local_mask[pc*H*4+:H*4] << (form_delay * 4)) >> (form_shift * 4)) |
-                         (s_rd_other_mask[pc*H*4+:H*4] << (form_delay * 4));
         local_fail = s_ahead_use[pc] ? ahead_hit[pc][form_delay-form_shift+2] :
                                        local_hit[pc][form_delay-form_shift+2];
         shifted_fail = 1'b0;
@@ -221,8 +276,6 @@ module bv_seq_place #(
         own_fail[pc*FORMS+pf] = local_fail | shifted_fail | route_hit[pc][form_delay] |
                                 ~s_forms_ok[pc*FORMS+pf];
         for (pa = 0; pa < 3; pa = pa + 1) begin
-          wr_alt[pc][pf*3+pa] = (s_wr_unit_mask[pc*H*4+:H*4] << ((form_delay + pa) * 4)) |
-                                (s_wr_rest_mask[pc*H*4+:H*4] << (form_delay * 4));
           write_fail = 1'b0;
           for (ps = 0; ps < 3; ps = ps + 1) begin
             write_fail = write_fail | (s_ahead_shift[pc*3+ps] &
@@ -235,33 +288,25 @@ module bv_seq_place #(
     end
 
     // The first class takes its first fitting form, so the others test against that form alone.
-    // Later classes are tested against every form that fits.
+    // The FP class is also tested against every form of the multiply class that fits.
     first_pick = first_of(fit[0+:ALTS]);
-    for (pc = 0; pc < NCLS; pc = pc + 1) begin
-      for (pf = 0; pf < FORMS; pf = pf + 1) begin
-        for (pa = 0; pa < 3; pa = pa + 1) begin
-          if (pc == 0) begin
-            rd_union[pc] = rd_union[pc] | ({H * 4{first_pick[pf*3+pa]}} & rd_alt[pc][pf]);
-            wr_union[pc] = wr_union[pc] | ({H * 4{first_pick[pf*3+pa]}} & wr_alt[pc][pf*3+pa]);
-          end else begin
-            rd_union[pc] = rd_union[pc] | ({H * 4{fit[pc*ALTS+pf*3+pa]}} & rd_alt[pc][pf]);
-            wr_union[pc] = wr_union[pc] | ({H * 4{fit[pc*ALTS+pf*3+pa]}} & wr_alt[pc][pf*3+pa]);
-          end
-        end
-      end
-    end
-
-    for (pc = 0; pc < NCLS; pc = pc + 1) begin
+    for (pc = 1; pc < NCLS; pc = pc + 1) begin
       for (pf = 0; pf < FORMS; pf = pf + 1) begin
         for (pa = 0; pa < 3; pa = pa + 1) begin
           clear[pc*ALTS+pf*3+pa] = fit[pc*ALTS+pf*3+pa];
-          for (ph = 0; ph < pc; ph = ph + 1) begin
-            clear[pc*ALTS+pf*3+pa] = clear[pc*ALTS+pf*3+pa] &
-                ~((|(rd_alt[pc][pf] & rd_union[ph])) | (|(wr_alt[pc][pf*3+pa] & wr_union[ph])));
+          for (pk = 0; pk < ALTS; pk = pk + 1) begin
+            clear[pc*ALTS+pf*3+pa] = clear[pc*ALTS+pf*3+pa] & ~(first_pick[pk] &
+                (rd_clash[((pc-1)*FORMS+pk/3)*FORMS+pf] |
+                 wr_clash[((pc-1)*ALTS+pk)*ALTS+pf*3+pa]));
+            if (pc == 2) begin
+              clear[pc*ALTS+pf*3+pa] = clear[pc*ALTS+pf*3+pa] & ~(fit[ALTS+pk] &
+                  (rd_clash[(2*FORMS+pk/3)*FORMS+pf] | wr_clash[(2*ALTS+pk)*ALTS+pf*3+pa]));
+            end
           end
         end
       end
     end
+    clear[0+:ALTS] = fit[0+:ALTS];
   end
 
   // TAKEN FORM
@@ -315,30 +360,18 @@ module bv_seq_place #(
   // sources of one entry never overlap, so every payload is an OR of its sources.
   reg [H*4*6-1:0] base_rd_local_addr[0:NCLS-1];
   reg [H*4*6-1:0] base_rd_other_addr[0:NCLS-1];
-  reg [H*4*4-1:0] base_wr_src[0:NCLS-1][0:2];
-  reg [H*4-1:0] base_wr_old_en[0:NCLS-1][0:2];
-  reg [H*4*2-1:0] base_wr_old_bank[0:NCLS-1][0:2];
   reg [H*4-1:0] base_wr_wake[0:NCLS-1][0:2];
-  reg [H*4*2-1:0] base_wr_age[0:NCLS-1][0:2];
   reg [H*4-1:0] base_wr_en[0:NCLS-1][0:2];
   reg [3*H*2-1:0] base_route_bank[0:NCLS-1];
   reg [H*4-1:0] late_wr_en[0:NCLS-1];
-  reg [H*4*4-1:0] late_wr_src[0:NCLS-1];
-  reg [H*4-1:0] late_wr_old_en[0:NCLS-1];
-  reg [H*4*2-1:0] late_wr_old_bank[0:NCLS-1];
   reg [H*4-1:0] late_wr_wake[0:NCLS-1];
-  reg [H*4*2-1:0] late_wr_age[0:NCLS-1];
   reg [H*4-1:0] delay_rd_en[0:NCLS-1];
   reg [H*4*6-1:0] delay_rd_addr[0:NCLS-1];
   reg [H*4-1:0] take_rd_en[0:NCLS-1];
   reg [H*4*6-1:0] take_rd_addr[0:NCLS-1];
   reg [H*4-1:0] take_wr_en[0:NCLS-1];
   reg [H*4*6-1:0] take_wr_addr[0:NCLS-1];
-  reg [H*4*4-1:0] take_wr_src[0:NCLS-1];
-  reg [H*4-1:0] take_wr_old_en[0:NCLS-1];
-  reg [H*4*2-1:0] take_wr_old_bank[0:NCLS-1];
   reg [H*4-1:0] take_wr_wake[0:NCLS-1];
-  reg [H*4*2-1:0] take_wr_age[0:NCLS-1];
   reg [H*4*5-1:0] take_wr_rob[0:NCLS-1];
   reg [H-1:0] take_fu[0:NCLS-1];
   reg [H-1:0] take_xw[0:NCLS-1];
@@ -382,27 +415,13 @@ module bv_seq_place #(
       end
       for (tl = 0; tl < 3; tl = tl + 1) begin
         base_wr_en[tc][tl] = {H * 4{1'b0}};
-        base_wr_src[tc][tl] = {H * 4 * 4{1'b0}};
-        base_wr_old_en[tc][tl] = {H * 4{1'b0}};
-        base_wr_old_bank[tc][tl] = {H * 4 * 2{1'b0}};
         base_wr_wake[tc][tl] = {H * 4{1'b0}};
-        base_wr_age[tc][tl] = {H * 4 * 2{1'b0}};
         for (te = 0; te < H * 4; te = te + 1) begin
           for (tr = 0; tr < 4; tr = tr + 1) begin
             write_offset = s_wr_off[(tc*4+tr)*5+:5] + ((tr == 0 && s_unit_write[tc]) ? tl : 0);
             hit = s_wr_en[tc*4+tr] && write_offset == te / 4 && s_wr_bank[(tc*4+tr)*2+:2] == te % 4;
             base_wr_en[tc][tl][te] = base_wr_en[tc][tl][te] | hit;
-            base_wr_src[tc][tl][te*4+:4] = base_wr_src[tc][tl][te*4+:4] |
-                                            ({4{hit}} & s_wr_src[(tc*4+tr)*4+:4]);
-            base_wr_old_en[tc][tl][te] = base_wr_old_en[tc][tl][te] |
-                                          (hit & s_wr_old_en[tc*4+tr]);
-            base_wr_old_bank[tc][tl][te*2+:2] = base_wr_old_bank[tc][tl][te*2+:2] |
-                                                 ({2{hit}} & s_wr_old_bank[(tc*4+tr)*2+:2]);
             base_wr_wake[tc][tl][te] = base_wr_wake[tc][tl][te] | (hit & s_wr_wake[tc*4+tr]);
-            if (tr == 0 && tl != 0) begin
-              base_wr_age[tc][tl][te*2+:2] = base_wr_age[tc][tl][te*2+:2] |
-                                              ({2{hit & s_unit_write[tc]}} & tl[1:0]);
-            end
           end
         end
       end
@@ -412,25 +431,13 @@ module bv_seq_place #(
     // the rest and the read shift, each as a one-hot selection of fixed shifts.
     for (tc = 0; tc < NCLS; tc = tc + 1) begin
       late_wr_en[tc] = {H * 4{1'b0}};
-      late_wr_src[tc] = {H * 4 * 4{1'b0}};
-      late_wr_old_en[tc] = {H * 4{1'b0}};
-      late_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
       late_wr_wake[tc] = {H * 4{1'b0}};
-      late_wr_age[tc] = {H * 4 * 2{1'b0}};
       delay_rd_en[tc] = {H * 4{1'b0}};
       delay_rd_addr[tc] = {H * 4 * 6{1'b0}};
       for (tk = 0; tk < 3; tk = tk + 1) begin
         late_wr_en[tc] = late_wr_en[tc] | ({H * 4{late_pick[tc*3+tk]}} & base_wr_en[tc][tk]);
-        late_wr_src[tc] = late_wr_src[tc] |
-                          ({H * 4 * 4{late_pick[tc*3+tk]}} & base_wr_src[tc][tk]);
-        late_wr_old_en[tc] = late_wr_old_en[tc] |
-                             ({H * 4{late_pick[tc*3+tk]}} & base_wr_old_en[tc][tk]);
-        late_wr_old_bank[tc] = late_wr_old_bank[tc] |
-                               ({H * 4 * 2{late_pick[tc*3+tk]}} & base_wr_old_bank[tc][tk]);
         late_wr_wake[tc] = late_wr_wake[tc] |
                            ({H * 4{late_pick[tc*3+tk]}} & base_wr_wake[tc][tk]);
-        late_wr_age[tc] = late_wr_age[tc] |
-                          ({H * 4 * 2{late_pick[tc*3+tk]}} & base_wr_age[tc][tk]);
         delay_rd_en[tc] = delay_rd_en[tc] |
                           ({H * 4{live_pick[tc*3+tk]}} &
                            (s_rd_local_mask[tc*H*4+:H*4] << (tk * 4)));
@@ -441,11 +448,7 @@ module bv_seq_place #(
       take_rd_en[tc] = {H * 4{1'b0}};
       take_rd_addr[tc] = {H * 4 * 6{1'b0}};
       take_wr_en[tc] = {H * 4{1'b0}};
-      take_wr_src[tc] = {H * 4 * 4{1'b0}};
-      take_wr_old_en[tc] = {H * 4{1'b0}};
-      take_wr_old_bank[tc] = {H * 4 * 2{1'b0}};
       take_wr_wake[tc] = {H * 4{1'b0}};
-      take_wr_age[tc] = {H * 4 * 2{1'b0}};
       take_xw[tc] = {H{1'b0}};
       take_fu[tc] = {H{1'b0}};
       take_route_en[tc] = {3 * H{1'b0}};
@@ -459,16 +462,8 @@ module bv_seq_place #(
                            ({H * 4 * 6{shift_pick[tc*3+tk]}} & (delay_rd_addr[tc] >> (tk * 24))) |
                            ({H * 4 * 6{live_pick[tc*3+tk]}} & (base_rd_other_addr[tc] << (tk * 24)));
         take_wr_en[tc] = take_wr_en[tc] | ({H * 4{live_pick[tc*3+tk]}} & (late_wr_en[tc] << (tk * 4)));
-        take_wr_src[tc] = take_wr_src[tc] |
-                          ({H * 4 * 4{live_pick[tc*3+tk]}} & (late_wr_src[tc] << (tk * 16)));
-        take_wr_old_en[tc] = take_wr_old_en[tc] |
-                             ({H * 4{live_pick[tc*3+tk]}} & (late_wr_old_en[tc] << (tk * 4)));
-        take_wr_old_bank[tc] = take_wr_old_bank[tc] |
-                               ({H * 4 * 2{live_pick[tc*3+tk]}} & (late_wr_old_bank[tc] << (tk * 8)));
         take_wr_wake[tc] = take_wr_wake[tc] |
                            ({H * 4{live_pick[tc*3+tk]}} & (late_wr_wake[tc] << (tk * 4)));
-        take_wr_age[tc] = take_wr_age[tc] |
-                          ({H * 4 * 2{live_pick[tc*3+tk]}} & (late_wr_age[tc] << (tk * 8)));
         take_xw[tc] = take_xw[tc] | ({H{live_pick[tc*3+tk]}} & (s_xw_mask[tc*H+:H] << tk));
         take_fu[tc] = take_fu[tc] | ({H{live_pick[tc*3+tk]}} & (s_fu_mask[tc*H+:H] << tk));
         for (tr = 0; tr < 3; tr = tr + 1) begin
@@ -492,11 +487,7 @@ module bv_seq_place #(
       assign m_rd_addr[c*H*24+:H*24] = take_rd_addr[c];
       assign m_wr_en[c*H*4+:H*4] = take_wr_en[c];
       assign m_wr_addr[c*H*24+:H*24] = take_wr_addr[c];
-      assign m_wr_src[c*H*16+:H*16] = take_wr_src[c];
-      assign m_wr_old_en[c*H*4+:H*4] = take_wr_old_en[c];
-      assign m_wr_old_bank[c*H*8+:H*8] = take_wr_old_bank[c];
       assign m_wr_wake[c*H*4+:H*4] = take_wr_wake[c];
-      assign m_wr_age[c*H*8+:H*8] = take_wr_age[c];
       assign m_wr_rob[c*H*20+:H*20] = take_wr_rob[c];
       assign m_fu[c*H+:H] = take_fu[c];
       assign m_xw[c*H+:H] = take_xw[c];

@@ -41,6 +41,10 @@ module bv_lane_seq_chk #(
   a_wr_slot_free :
   assert property (@(posedge clk) disable iff (rst) (add_wr_en & wr_busy) == '0);
 
+  // The source and old-word fields of a write are merged a cycle after its slot is taken.
+  a_wr_slot_ahead :
+  assert property (@(posedge clk) disable iff (rst) add_wr_en[11:0] == '0);
+
   // Reads taken in one cycle for the next cycle, and writes taken three cycles ahead, come from
   // sources that never meet in one bank.
   a_next_reads_apart :
