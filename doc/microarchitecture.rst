@@ -454,7 +454,10 @@ and none of its reads or writes falls in the same slot as the pattern of a
 class ahead of it. The
 integer class goes first, then multiply, then FP. The integer class takes
 its first fitting form, and the later classes test against that form. The FP
-class tests against every fitting form of the multiply class. A group-op that
+class tests against every fitting form of the multiply class. The slots of
+every pair of forms of two classes are compared from the staged masks at the
+start of the cycle, so an earlier class's fitting forms only select those
+clash bits. The masks are staged already shifted by the reads ahead. A group-op that
 fits no form tries again next cycle, when every bank has rotated by one. No
 class's choice feeds another class's tests beyond that one step. A group-op
 killed in the stage is dropped after the tests, so it can keep a later class
@@ -601,6 +604,13 @@ The two-cycle bound holds for every bank offset of the three registers:
   most, and placement never waits for a write slot.
 * The FMA takes one group a cycle, and the load writes one group a cycle at
   most, so the previous group has started before W+2.
+
+The sequencer does not yet keep the central phase or read ahead by a whole
+micro-op. It reads ahead at most one cycle before placement, so the bound is
+not met for every offset (``lane_seq_chain_phases``, ``top_perf_chain``).
+The central phase takes one bank a cycle from the lane classes, so it must
+come together with the reads ahead in any group order, which let the lane
+classes use all three remaining banks.
 
 Dividers
 ~~~~~~~~
