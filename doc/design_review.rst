@@ -254,3 +254,17 @@ says so, and its rule is already in the specification.
      - ``lane_seq_chain_phases`` (every phase pair of two chained micro-ops;
        known: 462 of 1,024 pairs start late, see the README);
        ``top_perf_chain`` (known)
+   * - 25
+     - e64, m4: ``vle64 v8``; ``vfmacc.vv v16,v8,v24``; ``vse64 v16`` with
+       the new v16 three banks past v8. With a central phase the FMA placed
+       at W would write at W+7 into the central bank, so every group starts
+       at W+3. A load write in a free lane slot at W into the bank that is
+       central at W+1 makes the chained read wait, so the FMA starts at W+4.
+     - high
+     - A unit result that would land in the central bank waits one or two
+       cycles in the lane's write register, and a central write outside the
+       central phase keeps off the bank that is central one cycle later. Not
+       built in this release: the sequencer has no central phase yet, because
+       it needs the reads ahead by a whole micro-op beside it.
+     - ``lane_seq_chain_phases`` (known); ``top_perf_chain`` (known); the
+       chaining budget in the microarchitecture notes
