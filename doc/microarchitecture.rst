@@ -1108,19 +1108,6 @@ that reads as zero is written with zeros and full strobes instead. The old
 register is released only after the micro-op's done report, so the lanes'
 reads of it may follow the reads-done report.
 
-At LMUL 1 unmasked in an idle unit, the vs2 read is granted in the issue
-cycle and its words arrive 5 cycles later. The fourth stage's last fold
-comes 3 cycles after that, the late write is granted in that cycle, and it
-reaches lane 0 3 cycles after the grant. The last lane 0 word of vd then
-changes 12 cycles after the micro-op leaves the permute queue
-(``top_scalar_issue_alone``), and element 0 is written 11 cycles after it
-(``top_perf_scalar_issue``). With a gather on slow memory, two vfmacc.vv at
-e64 m8 and a store in flight, it takes 18 cycles
-(``top_scalar_issue_busy``). There the whole read of vs2 waits 3 cycles
-until group-op reads already placed have left all four banks, and the write
-of group 0 then waits up to 3 cycles for a free read of the old group two
-cycles ahead.
-
 The slide engine streams. A slide by a fixed offset of d bytes (the offset
 in elements times the element size) builds destination group j from at most
 two consecutive source groups in the group's linear byte order: groups j + b
@@ -1414,6 +1401,167 @@ Limits of this release:
   move between engines from run to run: the run before the slide engine's
   shifter controls were registered failed in the slide engine (120), the
   reduction tree (17), the FP reduction adders (17) and the core engine (4).
+
+Scalar-result budget
+~~~~~~~~~~~~~~~~~~~~
+
+vmv.x.s, vfmv.f.s, vcpop.m, vfirst.m and integer reductions at LMUL 1 or
+less (masked or not, at every SEW, vwredsum and vwredsumu included) are
+scalar-result micro-ops. Each must reach the core on ``m_result``, or write
+element 0 of vd group 0 and set its ready bit, within 12 cycles of leaving
+the permute queue, whatever else is in flight. The tables give the path we
+are building toward. Cycle 0 is the handshake that takes the micro-op out of
+the permute queue, and every cycle is counted in lane 0's time. The vs2
+reads use the central phase in every lane at once, so lane 3 reads in the
+same cycles as lane 0 and the fold waits for no lane skew.
+
+Integer reduction (vredsum and the other integer reductions), the longest
+of the three:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - Worst
+     - Built in
+   * - The core engine takes the micro-op, even while another engine holds
+       micro-ops, and offers its read group-op in the same cycle
+     - 0
+     - 0
+     - permute unit
+   * - The sequencer accepts the scalar-result group-op ahead of every other
+       central reader and writer, and places its single-word reads
+     - 0
+     - 0
+     - sequencer
+   * - vs2 reads, one group per lane a cycle in the central phase: lane l
+       reads bank (c - l) mod 4 in cycle c, so every lane has read all four
+       groups after four cycles, in its own group order
+     - 1 to 4
+     - 4
+     - sequencer, lanes
+   * - v0 word read (lanes 0 and 1 of v0 group 0, which hold every mask bit
+       at LMUL 1), in a lane-phase slot of cycle 1, or of cycle 2 in a lane
+       whose central bank in cycle 1 is v0's bank
+     - 1 to 2
+     - 2
+     - sequencer, lanes
+   * - vs1 element 0 read (lane 0, group 0), in a lane-phase slot not taken
+       by the v0 read
+     - 1 to 4
+     - 4
+     - sequencer, lanes
+   * - Mask bits of each lane's elements reach its fold, one cycle after the
+       v0 read
+     - 2 to 3
+     - 3
+     - lanes
+   * - Lane fold: in the cycle after each vs2 read, the lane reduces the
+       word's enabled elements (body and mask) to one element and combines it
+       with its accumulator. A word that waits for its mask bits is folded
+       with the next one, two words in a cycle at most
+     - 2 to 5
+     - 5
+     - lanes
+   * - Combine: the four lane accumulators and vs1 element 0 meet in one
+       five-input node in the permute unit, straight from the lane registers,
+       into the result register
+     - 6
+     - 6
+     - permute unit
+   * - The result reaches lane 0's write register
+     - 7
+     - 7
+     - permute unit, sequencer
+   * - Wait for the central cycle of the bank of vd group 0 in lane 0, a slot
+       reserved for this write when the reads started
+     - 8 to 11
+     - 0 to 3 cycles
+     - sequencer
+   * - Element write of vd element 0 with the bank's byte mask, over vd
+       group 0 that already holds a copy of the old group; the ready bit of
+       group 0 is set with it
+     - 8 to 11
+     - 11
+     - lanes
+
+The worst case is 11 cycles, at every SEW, masked and unmasked, which leaves
+one cycle of margin. The copies of old vd groups 1 to 3, and of group 0
+before the element write, use central or free slots after cycle 4, and each
+sets its own ready bit. They are not on this path.
+
+vcpop.m and vfirst.m read and fold like a reduction, with a population count
+or a first-set search over each enabled word in place of the element
+function. The combine adds the four counts, or takes the lowest index found,
+and the result register drives ``m_result`` in cycle 7. vmv.x.s and
+vfmv.f.s read one word (lane 0 of vs2 group 0) in cycle 1, in the central
+slot when its bank is central then and in a lane-phase slot otherwise. The
+word reaches the unit in cycle 2, is extended or NaN-boxed into the result
+register, and drives ``m_result`` in cycle 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Worst, cycles from leaving the permute queue
+     - Ends at
+   * - Integer reduction, LMUL 1 or less
+     - 11
+     - lane 0 write of vd element 0
+   * - vcpop.m, vfirst.m
+     - 7
+     - ``m_result``
+   * - vmv.x.s, vfmv.f.s
+     - 3
+     - ``m_result``
+
+The budget needs the following from the sequencer, the lanes and the
+scheduler. The permute unit offers the rest.
+
+* Priority. A read or write group-op marked as scalar-result is accepted in
+  the cycle it is offered, ahead of the load, store and other permute
+  requests, and is never refused.
+* Central phase for vs2. Lane l reads bank (c - l) mod 4 of vs2 in cycles 1
+  to 4, which is the bank the central phase gives it in lane-0 time, so all
+  four lanes read in the same cycles. The word of each lane goes to the
+  lane's own fold, not through the lane-cross stage.
+* Single-word reads. The v0 and vs1 words are placed at cycle 0 as one
+  group-op of the highest priority in lane-phase slots. Lane-class reads
+  are reserved up to three cycles ahead of their placement (a form started
+  two cycles late), so slots in cycles 1 to 3 can be held already when the
+  micro-op leaves the queue. The scheduler must pass the permute queue's
+  candidate to the sequencer one cycle early, and placement must then leave
+  the v0 and vs1 banks free of new lane-class reads, for the slots to be
+  free. Until this is built, the v0 word can wait until cycle 4, and a
+  masked reduction then misses the budget.
+* Mask bits. The two v0 words are sent to every lane in the cycle after
+  their read, and each lane takes the bits of its own elements (8 bits per
+  word at SEW 8, 1 at SEW 64).
+* Lane fold. Each lane keeps one 64-bit accumulator, takes the function,
+  SEW, widening, vl and vstart with the group-op, and delivers its partial in
+  cycle 6 beside a valid bit. Partials are keys for min and max (top bit
+  inverted for signed compares, every bit for a maximum), so the combine
+  needs no function decode.
+* Element write. The write of vd element 0 is placed in the first central
+  cycle of vd group 0's bank in lane 0 from cycle 8, with the data one cycle
+  before in the lane's write register, and no other writer can take that
+  slot. The old group's copy is written before it.
+
+Where the unit stands. The lanes do not fold yet, and the central port reads
+whole registers with a latency of five cycles, so the unit still folds in its
+own four-stage tree. At LMUL 1 unmasked in an idle unit, the vs2 read is
+granted in the issue cycle and its words arrive 5 cycles later. The fourth
+stage's last fold comes 3 cycles after that, the late write is granted in
+that cycle, and it reaches lane 0 3 cycles after the grant. The last lane 0
+word of vd then changes 12 cycles after the micro-op leaves the permute queue
+(``top_scalar_issue_alone``), and element 0 is written 11 cycles after it
+(``top_perf_scalar_issue``). With a gather on slow memory, two vfmacc.vv at
+e64 m8 and a store in flight, it takes 18 cycles
+(``top_scalar_issue_busy``). There the whole read of vs2 waits 3 cycles
+until group-op reads already placed have left all four banks, and the write
+of group 0 then waits up to 3 cycles for a free read of the old group two
+cycles ahead.
 
 Memory units
 ------------
