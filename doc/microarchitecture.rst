@@ -1053,7 +1053,7 @@ and only the busy one drives them:
      - Module
      - Instructions
    * - Core
-     - ``bv_perm``, ``bv_perm_reduce``
+     - ``bv_perm_core``, ``bv_perm_reduce``
      - scalar moves, vcpop, vfirst, vmsbf/sif/sof, integer reductions
        (vwredsum and vwredsumu included)
    * - Slide

@@ -11,6 +11,7 @@ ${BV_ROOT}/rtl/bv_fpu_fma_lzc.v
 ${BV_ROOT}/rtl/bv_fpu_fma_path.v
 ${BV_ROOT}/rtl/bv_perm_fred.v
 ${BV_ROOT}/rtl/bv_perm_mask.v
+${BV_ROOT}/rtl/bv_perm_core.v
 ${BV_ROOT}/rtl/bv_perm.v
 ${BV_ROOT}/dv/perm/bv_perm_chk.sv
 ${BV_ROOT}/dv/perm/tb_perm.sv
