@@ -351,7 +351,8 @@ module bv_perm (
   assign m_wr_late = ~slide_busy & ~shuffle_busy & ~fred_busy & ~mask_busy & core_wr_late;
   assign m_wr_final = ~shuffle_busy | shuffle_wr_final;
   assign m_rdone_valid = slide_busy ? slide_rdone_valid : shuffle_busy ? shuffle_rdone_valid :
-                         fred_busy ? fred_rdone_valid : mask_busy ? mask_rdone_valid : core_rdone_valid;
+                         fred_busy ? fred_rdone_valid : mask_busy ? mask_rdone_valid :
+                         core_rdone_valid;
   assign m_rdone_rob = slide_busy ? slide_rdone_rob : shuffle_busy ? shuffle_rdone_rob :
                        fred_busy ? fred_rdone_rob : mask_busy ? mask_rdone_rob : core_rob;
   wire done_any = slide_busy ? slide_done_valid : shuffle_busy ? shuffle_done_valid :

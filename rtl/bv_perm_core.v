@@ -518,7 +518,8 @@ module bv_perm_core (
   wire element_late = (op_reg == OP_REDUCE) & element_group0 & ~folded;
   wire element0_now = element_result & element0_write;
   wire [255:0] element_data = {192'd0, element0_now ? element0_value & element0_enable : 64'd0};
-  wire [31:0] element_strb = old_zero ? {32{1'b1}} : element0_now ? {24'd0, element0_bytes} : 32'd0;
+  wire [31:0] element_strb = old_zero ? {32{1'b1}} :
+                             element0_now ? {24'd0, element0_bytes} : 32'd0;
 
   // WRITE PORT
   bv_fifo #(
