@@ -1057,7 +1057,7 @@ and only the busy one drives them:
      - scalar moves, vcpop, vfirst, vmsbf/sif/sof, integer reductions
        (vwredsum and vwredsumu included)
    * - Slide
-     - ``bv_perm_slide``
+     - ``bv_perm_slide``, ``bv_perm_slide_plan``, ``bv_perm_slide_merge``
      - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
        vfslide1down
    * - Shuffle

@@ -88,7 +88,6 @@ module bv_perm_slide (
   endfunction
 
   integer i;
-  integer b;
 
   // DECODE STAGE
   // An accepted micro-op waits here one cycle while its read plan is worked out.
@@ -347,19 +346,12 @@ module bv_perm_slide (
   end
 
   // OLD AND MASK REGISTERS
-  // Each holds one register, filled by a whole read or by a single group.
-  reg [1023:0] old_data[0:OLD_SLOTS-1];
+  // Each holds one register, filled by a whole read or by a single group. The data sit in the
+  // merge stage.
   reg [3:0] old_have[0:OLD_SLOTS-1];
   reg [1:0] old_ctx[0:OLD_SLOTS-1];
-  reg [1023:0] mask_data[0:MASK_SLOTS-1];
   reg [MASK_SLOTS-1:0] mask_have;
   reg [1:0] mask_ctx[0:MASK_SLOTS-1];
-  always @(posedge clk) begin
-    if (arrive_old & tag_whole) old_data[tag_slot] <= {s_rd_upper, s_rd_data};
-    if (arrive_old & ~tag_whole) old_data[tag_slot][256*tag_group+:256] <= s_rd_data;
-    if (arrive_mask & tag_whole) mask_data[tag_slot] <= {s_rd_upper, s_rd_data};
-    if (arrive_mask & ~tag_whole) mask_data[tag_slot][256*tag_group+:256] <= s_rd_data;
-  end
 
   // COMBINE
   // Destination group j of the oldest uncombined context takes source groups j + base and
@@ -433,57 +425,6 @@ module bv_perm_slide (
   wire old_release = (comb_fire & (comb_group[1:0] == 2'd3) & register_old) | drain_old;
   wire mask_release = (comb_fire & group_last & ctx_has_mask[comb_ctx]) | drain_mask;
 
-  // SHIFT
-  wire [255:0] shifted;
-  genvar quarter;
-  generate
-    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_shift
-      wire [255:0] low_group = step_low[quarter] ? source_first : 256'd0;
-      wire [255:0] high_group = step_high[quarter] ?
-                                (step_low[quarter] ? source_second : source_first) : 256'd0;
-      wire [127:0] narrow_cut = step_narrow[quarter] ? 128'd0 : {128{1'b1}};
-      wire [511:0] pair = {narrow_cut & high_group[255:128], high_group[127:0],
-                           narrow_cut & low_group[255:128], low_group[127:0]};
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [511:0] shifted_wide = pair >> {step_shift[quarter], 3'b000};
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign shifted[64*quarter+:64] = shifted_wide[64*quarter+:64];
-    end
-  endgenerate
-
-  // BYTE ENABLES
-  // body: at or past the low bound (vstart, or the offset of vslideup), below vl, and active
-  reg [1023:0] mask_bits_all;
-  reg [31:0] mask_bits;
-  always @(*) begin
-    mask_bits_all = mask_data[mask_free];
-    case (c_sew)
-      `BV_SEW_8: mask_bits = mask_bits_all[{comb_group, 5'd0}+:32];
-      `BV_SEW_16: mask_bits = {16'd0, mask_bits_all[{1'b0, comb_group, 4'd0}+:16]};
-      `BV_SEW_32: mask_bits = {24'd0, mask_bits_all[{2'b0, comb_group, 3'd0}+:8]};
-      default: mask_bits = {28'd0, mask_bits_all[{3'b0, comb_group, 2'd0}+:4]};
-    endcase
-  end
-  reg [31:0] body_bytes;
-  reg [31:0] insert_bytes;
-  reg [4:0] byte_element;
-  reg [4:0] insert_element;
-  always @(*) begin
-    insert_element = c_insert_byte[4:0] >> c_sew;
-    for (b = 0; b < 32; b = b + 1) begin
-      byte_element = b[4:0] >> c_sew;
-      body_bytes[b] = ctx_body[comb_ctx] &
-                      ((comb_group > c_low_bytes[9:5]) |
-                       ((comb_group == c_low_bytes[9:5]) & (b[4:0] >= c_low_bytes[4:0]))) &
-                      (({1'b0, comb_group} < c_high_bytes[10:5]) |
-                       (({1'b0, comb_group} == c_high_bytes[10:5]) &
-                        (b[4:0] < c_high_bytes[4:0]))) &
-                      (~ctx_masked[comb_ctx] | mask_bits[byte_element]);
-      insert_bytes[b] = ctx_insert[comb_ctx] & (comb_group == c_insert_byte[9:5]) &
-                        (byte_element == insert_element);
-    end
-  end
-
   // COMBINE REGISTER
   reg c_write;
   reg c_last;
@@ -491,12 +432,6 @@ module bv_perm_slide (
   reg [4:0] c_rob;
   reg [5:0] c_preg;
   reg [1:0] c_group;
-  reg [1:0] c_old_slot;
-  reg [2:0] c_sew_reg;
-  reg [255:0] c_shifted;
-  reg [31:0] c_body;
-  reg [31:0] c_insert;
-  reg [63:0] c_insert_value;
   always @(posedge clk) begin
     if (comb_fire | drain_end) begin
       c_write <= comb_fire;
@@ -505,34 +440,40 @@ module bv_perm_slide (
       c_rob <= ctx_rob[comb_ctx];
       c_preg <= list_entry(ctx_pd[comb_ctx], comb_group[4:2]);
       c_group <= comb_group[1:0];
-      c_old_slot <= old_free;
-      c_sew_reg <= c_sew;
-      c_shifted <= shifted;
-      c_body <= body_bytes;
-      c_insert <= insert_bytes;
-      c_insert_value <= ctx_insert_value[comb_ctx];
     end
   end
 
-  // MERGE
-  reg [255:0] insert_repeat;
-  always @(*) begin
-    case (c_sew_reg)
-      `BV_SEW_8: insert_repeat = {32{c_insert_value[7:0]}};
-      `BV_SEW_16: insert_repeat = {16{c_insert_value[15:0]}};
-      `BV_SEW_32: insert_repeat = {8{c_insert_value[31:0]}};
-      default: insert_repeat = {4{c_insert_value}};
-    endcase
-  end
-  wire [1023:0] old_register_data = old_data[c_old_slot];
-  wire [255:0] old_group = old_register_data[256*c_group+:256];
-  reg [255:0] merged;
-  always @(*) begin
-    for (b = 0; b < 32; b = b + 1) begin
-      merged[8*b+:8] = ~c_body[b] ? old_group[8*b+:8] :
-                       c_insert[b] ? insert_repeat[8*b+:8] : c_shifted[8*b+:8];
-    end
-  end
+  // SHIFT, BYTE ENABLES AND MERGE
+  wire [255:0] merged;
+  bv_perm_slide_merge u_merge (
+      .clk           (clk),
+      .s_old_valid   (arrive_old),
+      .s_mask_valid  (arrive_mask),
+      .s_whole       (tag_whole),
+      .s_slot        (tag_slot),
+      .s_group       (tag_group),
+      .s_data        (s_rd_data),
+      .s_upper       (s_rd_upper),
+      .s_load        (comb_fire | drain_end),
+      .s_old_slot    (old_free),
+      .s_mask_slot   (mask_free),
+      .s_first       (source_first),
+      .s_second      (source_second),
+      .s_step_low    (step_low),
+      .s_step_high   (step_high),
+      .s_step_shift  ({step_shift[3], step_shift[2], step_shift[1], step_shift[0]}),
+      .s_step_narrow (step_narrow),
+      .s_sew         (c_sew),
+      .s_dest_group  (comb_group),
+      .s_body        (ctx_body[comb_ctx]),
+      .s_masked      (ctx_masked[comb_ctx]),
+      .s_insert      (ctx_insert[comb_ctx]),
+      .s_low_bytes   (c_low_bytes),
+      .s_high_bytes  (c_high_bytes),
+      .s_insert_byte (c_insert_byte),
+      .s_insert_value(ctx_insert_value[comb_ctx]),
+      .m_merged      (merged)
+  );
 
   // WRITE PORT
   wire write_valid;
