@@ -42,6 +42,7 @@ ${BV_ROOT}/rtl/bv_perm_route.v
 ${BV_ROOT}/rtl/bv_perm_shuffle_path.v
 ${BV_ROOT}/rtl/bv_perm_shuffle.v
 ${BV_ROOT}/rtl/bv_perm_slide_plan.v
+${BV_ROOT}/rtl/bv_perm_slide_merge.v
 ${BV_ROOT}/rtl/bv_perm_slide.v
 ${BV_ROOT}/rtl/bv_perm_fred.v
 ${BV_ROOT}/rtl/bv_perm_mask.v
