@@ -1078,10 +1078,15 @@ bits all lie in group 0. The tree takes one vs2 register a cycle in four
 registered stages:
 
 #. leaves and one level of two-input nodes, straight from the read port;
-#. one level of four-input nodes;
+#. one level of four-input nodes, or of two-input nodes at SEW 64;
 #. down to two values, extended to 64 bits;
 #. one three-input node over the two values and the accumulator. The
    accumulator starts at vs1's element 0.
+
+No 64-bit node has four inputs. The SEW 32 tree works on 40 bits up to the
+third stage, because its values are extended 32-bit elements or sums of at
+most 32 of them (vwredsum included), so bits 38 to 62 of a 64-bit value or
+key are all equal.
 
 Each stage holds one tree per SEW and keeps the one for the micro-op's SEW,
 in one register for SEW 8 and 16 and another for SEW 32 and 64, so that each

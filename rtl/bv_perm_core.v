@@ -327,6 +327,8 @@ module bv_perm_core (
   wire resp_old = s_rd_valid & (tag_kind == KIND_OLD);
 
   // SOURCE LATCHES
+  wire accept = s_uop_valid & ~busy_reg;
+  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
   reg [255:0] mask_reg;
   reg [4:0] resp_index_reg;  // body group of the next vs2 response
   always @(posedge clk) begin
@@ -334,15 +336,25 @@ module bv_perm_core (
   end
 
   // BODY BITS OF A MASK GROUP
-  reg [255:0] body_bits;
+  // The body bits of the next vs2 response are registered ahead of it, from the incoming
+  // micro-op in the cycle it is taken, to keep the compares off the count and search.
+  wire [1:0] body_group_next = accept_live ? 2'd0 :
+                               resp_src2 ? resp_index_reg[1:0] + 2'd1 : resp_index_reg[1:0];
+  wire [10:0] body_vstart = accept ? s_uop[`BV_UOP_VSTART] : vstart;
+  wire [10:0] body_vl = accept ? s_uop[`BV_UOP_VL] : vl;
+  reg [255:0] body_next;
+  reg [255:0] body_reg;
   integer b;
   always @(*) begin
     for (b = 0; b < 256; b = b + 1) begin
-      body_bits[b] = ({1'b0, resp_index_reg[1:0], b[7:0]} >= vstart) &
-                     ({1'b0, resp_index_reg[1:0], b[7:0]} < vl);
+      body_next[b] = ({1'b0, body_group_next, b[7:0]} >= body_vstart) &
+                     ({1'b0, body_group_next, b[7:0]} < body_vl);
     end
   end
-  wire [255:0] active_bits = body_bits & (masked ? mask_reg : {256{1'b1}});
+  always @(posedge clk) begin
+    body_reg <= body_next;
+  end
+  wire [255:0] active_bits = body_reg & (masked ? mask_reg : {256{1'b1}});
   wire [255:0] set_bits = s_rd_data & active_bits;
 
   // MASK COUNT AND FIRST
@@ -572,9 +584,6 @@ module bv_perm_core (
   wire done_now = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_now) & writes_done &
                   result_done & ~cur_killed;
   wire drained = ~tag_valid & ~s_rd_valid & ~old_valid & ~new_valid & ~write_valid;
-
-  wire accept = s_uop_valid & ~busy_reg;
-  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
 
   // CONTROL REGISTERS
   always @(posedge clk) begin

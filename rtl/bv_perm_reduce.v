@@ -118,12 +118,17 @@ module bv_perm_reduce (
   wire [15:0] key16 = {16{max_reg}} ^ {compare_signed_reg, 15'd0};
   wire [31:0] key32 = {32{max_reg}} ^ {compare_signed_reg, 31'd0};
   wire [63:0] key64 = {64{max_reg}} ^ {compare_signed_reg, 63'd0};
+  wire [39:0] key40 = {key64[63], key64[38:0]};
 
   // FIRST STAGE: LEAVES AND ONE LEVEL
   // The whole read arrives straight from the lanes, unregistered, so this stage is kept short.
+  // The SEW 32 tree works on 40 bits. Its values are extended 32-bit elements or sums of at
+  // most 32 of them, so bits 38 to 62 of the 64-bit value or key are all equal, and the third
+  // stage widens back to 64 bits. The SEW 64 tree takes two-input nodes in the second and third
+  // stages, so no 64-bit node has four inputs.
   reg [2047:0] leaves8;
   reg [2047:0] leaves16;
-  reg [2047:0] leaves32;
+  reg [1279:0] leaves32;
   reg [1023:0] leaves64;
   always @(*) begin
     for (e = 0; e < 128; e = e + 1) begin
@@ -139,9 +144,10 @@ module bv_perm_reduce (
       leaves16[32*e+:32] = leaves16[32*e+:32] ^ key32;
     end
     for (e = 0; e < 32; e = e + 1) begin
-      leaves32[64*e+:64] = enable_reg[e] ?
-          {{32{extend_signed_reg & s_register[32*e+31]}}, s_register[32*e+:32]} : identity_reg;
-      leaves32[64*e+:64] = leaves32[64*e+:64] ^ key64;
+      leaves32[40*e+:40] = enable_reg[e] ?
+          {{8{extend_signed_reg & s_register[32*e+31]}}, s_register[32*e+:32]} :
+          {identity_reg[63], identity_reg[38:0]};
+      leaves32[40*e+:40] = leaves32[40*e+:40] ^ key40;
     end
     for (e = 0; e < 16; e = e + 1) begin
       leaves64[64*e+:64] = enable_reg[e] ? s_register[64*e+:64] : identity_reg;
@@ -151,7 +157,7 @@ module bv_perm_reduce (
 
   wire [1023:0] first8;
   wire [1023:0] first16;
-  wire [1023:0] first32;
+  wire [ 639:0] first32;
   wire [ 511:0] first64;
   bv_perm_fold #(
       .WIDTH  (16),
@@ -172,7 +178,7 @@ module bv_perm_reduce (
       .m_values  (first16)
   );
   bv_perm_fold #(
-      .WIDTH  (64),
+      .WIDTH  (40),
       .LEAVES (32),
       .OUTPUTS(16)
   ) u_first32 (
@@ -194,20 +200,20 @@ module bv_perm_reduce (
   // which halves the load on each register output and the select in front of it. The second
   // stage is split the same way.
   reg [1023:0] first_narrow_reg;  // SEW 8 and 16
-  reg [1023:0] first_wide_reg;  // SEW 32 and 64
+  reg [ 639:0] first_wide_reg;  // SEW 32 and 64
   reg          first_valid_reg;
   reg          first_last_reg;
   always @(posedge clk) begin
     first_narrow_reg <= (s_sew == `BV_SEW_8) ? first8 : first16;
-    first_wide_reg <= (s_sew == `BV_SEW_32) ? first32 : {512'd0, first64};
+    first_wide_reg <= (s_sew == `BV_SEW_32) ? first32 : {128'd0, first64};
     first_last_reg <= s_register_last;
   end
 
-  // SECOND STAGE: ONE LEVEL OF FOUR-INPUT NODES
+  // SECOND STAGE: ONE LEVEL, FOUR-INPUT NODES BELOW SEW 64
   wire [255:0] second8;
   wire [255:0] second16;
-  wire [255:0] second32;
-  wire [127:0] second64;
+  wire [159:0] second32;
+  wire [255:0] second64;
   bv_perm_fold #(
       .WIDTH  (16),
       .LEAVES (64),
@@ -229,7 +235,7 @@ module bv_perm_reduce (
       .m_values  (second16)
   );
   bv_perm_fold #(
-      .WIDTH  (64),
+      .WIDTH  (40),
       .LEAVES (16),
       .OUTPUTS(4),
       .RADIX  (4)
@@ -241,8 +247,7 @@ module bv_perm_reduce (
   bv_perm_fold #(
       .WIDTH  (64),
       .LEAVES (8),
-      .OUTPUTS(2),
-      .RADIX  (4)
+      .OUTPUTS(4)
   ) u_second64 (
       .s_select  (select_reg),
       .s_leaves  (first_wide_reg[511:0]),
@@ -255,7 +260,7 @@ module bv_perm_reduce (
   reg         second_last_reg;
   always @(posedge clk) begin
     second_narrow_reg <= (s_sew == `BV_SEW_8) ? second8 : second16;
-    second_wide_reg <= (s_sew == `BV_SEW_32) ? second32 : {128'd0, second64};
+    second_wide_reg <= (s_sew == `BV_SEW_32) ? {96'd0, second32} : second64;
     second_last_reg <= first_last_reg;
   end
 
@@ -264,7 +269,8 @@ module bv_perm_reduce (
   wire [ 63:0] quarter8;
   wire [ 31:0] third8;
   wire [ 63:0] third16;
-  wire [127:0] third32;
+  wire [ 79:0] third32;
+  wire [127:0] third64;
   bv_perm_fold #(
       .WIDTH  (16),
       .LEAVES (16),
@@ -295,13 +301,22 @@ module bv_perm_reduce (
       .m_values  (third16)
   );
   bv_perm_fold #(
-      .WIDTH  (64),
+      .WIDTH  (40),
       .LEAVES (4),
       .OUTPUTS(2)
   ) u_third32 (
       .s_select  (select_reg),
-      .s_leaves  (second_wide_reg),
+      .s_leaves  (second_wide_reg[159:0]),
       .m_values  (third32)
+  );
+  bv_perm_fold #(
+      .WIDTH  (64),
+      .LEAVES (4),
+      .OUTPUTS(2)
+  ) u_third64 (
+      .s_select  (select_reg),
+      .s_leaves  (second_wide_reg),
+      .m_values  (third64)
   );
 
   reg [127:0] third_reg;
@@ -322,8 +337,11 @@ module bv_perm_reduce (
           extend({32'd0, third16[63:32] ^ key32}, 3'd2, extend_signed_reg) ^ key64,
           extend({32'd0, third16[31:0] ^ key32}, 3'd2, extend_signed_reg) ^ key64
         };
-        `BV_SEW_32: third_reg <= third32;
-        default: third_reg <= second_wide_reg[127:0];
+        `BV_SEW_32:
+        third_reg <= {
+          third32[79], {24{third32[78]}}, third32[78:40], third32[39], {24{third32[38]}}, third32[38:0]
+        };
+        default: third_reg <= third64;
       endcase
       third_last_reg <= second_last_reg;
     end
