@@ -82,11 +82,26 @@ module bv_perm (
                      (in_lmul == `BV_LMUL_F4) | (in_lmul == `BV_LMUL_F8)));
   wire core_uop_valid = s_uop_valid & in_core & (in_scalar | ~engine_busy);
 
+  // The core engine's requests and reports go first, except that its read in the cycle it
+  // takes a micro-op waits for the other engine's, which keeps the incoming micro-op off the
+  // other engine's read ready. The other engine's reports are pulses, so the core engine's wait
+  // a cycle when both come together.
+  wire core_wr_valid;
+  wire core_wr_due;
+  wire core_busy;
+  wire core_rd_valid;
+  wire other_rd_valid;
+  wire core_rd_first = core_rd_valid & (core_busy | ~other_rd_valid);
+  wire core_rd_ready = m_rd_ready & (core_busy | ~other_rd_valid);
+  wire other_rd_ready = m_rd_ready & ~(core_busy & core_rd_valid);
+  wire other_wr_ready = m_wr_ready & ~core_wr_valid & ~core_wr_due;
+  wire other_rdone_valid;
+  wire other_done_valid;
+
   // RESPONSE OWNERS
   // Responses come back in request order, so a queue of one bit a read tells the core engine's
   // responses from the other engine's.
   wire rd_fire = m_rd_valid & m_rd_ready;
-  wire core_rd_valid;
   wire owner_valid;
   wire owner_core;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,21 +125,6 @@ module bv_perm (
   );
   wire core_resp_valid = s_rd_valid & owner_valid & owner_core;
   wire other_resp_valid = s_rd_valid & ~(owner_valid & owner_core);
-
-  // The core engine's requests and reports go first, except that its read in the cycle it
-  // takes a micro-op waits for the other engine's, which keeps the incoming micro-op off the
-  // other engine's read ready. The other engine's reports are pulses, so the core engine's wait
-  // a cycle when both come together.
-  wire core_wr_valid;
-  wire core_wr_due;
-  wire core_busy;
-  wire other_rd_valid;
-  wire core_rd_first = core_rd_valid & (core_busy | ~other_rd_valid);
-  wire core_rd_ready = m_rd_ready & (core_busy | ~other_rd_valid);
-  wire other_rd_ready = m_rd_ready & ~(core_busy & core_rd_valid);
-  wire other_wr_ready = m_wr_ready & ~core_wr_valid & ~core_wr_due;
-  wire other_rdone_valid;
-  wire other_done_valid;
 
   // CORE ENGINE
   wire [5:0] core_rd_preg;
