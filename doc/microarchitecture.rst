@@ -1402,15 +1402,21 @@ Limits of this release:
   comes from that pass's register. vcompress moves one element a cycle and
   runs alone.
 * Timing is not met for the whole unit. Each engine meets 2.5 ns when
-  synthesized alone (``make synth_unit UNIT=bv_perm_slide``: 48,225 cells,
-  221 ps of slack, ``bv_perm_shuffle``: 111,365 cells, 99 ps, ``bv_perm_mask``:
+  synthesized alone (``make synth_unit UNIT=bv_perm_slide``: 48,598 cells,
+  270 ps of slack, ``bv_perm_shuffle``: 111,365 cells, 99 ps, ``bv_perm_mask``:
   36,717 cells, 690 ps, ``bv_perm_fred``: 116 ps), but the unit synthesized
-  alone (``make synth_unit UNIT=bv_perm``) is 353,740 cells and misses by
-  152 ps, with failing endpoints in the integer reduction tree (27), the
-  shuffle engine (79, worst -35 ps) and the core engine (8). The endpoints
-  move between engines from run to run: the run before the slide engine's
-  shifter controls were registered failed in the slide engine (120), the
-  reduction tree (17), the FP reduction adders (17) and the core engine (4).
+  alone (``make synth_unit UNIT=bv_perm``) is 349,701 cells and misses by
+  106 ps, with 46 failing endpoints: the FP reduction engine's accumulator
+  and its FP32 adder (16, worst -106 ps, after the rounding of the FMA
+  element path) and the integer reduction tree (30, worst -68 ps). Before the
+  tree was narrowed it missed by 152 ps. The endpoints move between engines
+  from run to run: with the same tree, the run before the core engine's body
+  bits were registered failed by 97 ps at the tree's accumulator, which has
+  68 ps to spare in the run above. Plain sum and compare operators were
+  tried in every node of the earlier tree (-290 ps) and in its three- and
+  four-input nodes (-187 ps), and 16-bit carry-select blocks in the
+  accumulator of this tree (-212 ps). Synthesis built each of them as a
+  ripple chain.
 
 Scalar-result budget
 ~~~~~~~~~~~~~~~~~~~~
@@ -1558,10 +1564,13 @@ scheduler. The permute unit offers the rest.
   before in the lane's write register, and no other writer can take that
   slot. The old group's copy is written before it.
 
-Where the unit stands. The lanes do not fold yet, and the central port reads
-whole registers with a latency of five cycles, so the unit still folds in its
-own four-stage tree. At LMUL 1 unmasked in an idle unit, the vs2 read is
-granted in the issue cycle and its words arrive 5 cycles later. The fourth
+Where the unit stands. The first stage of the table is built: the core
+engine takes a scalar-result micro-op beside any other engine, and its reads
+and writes go first among the unit's. The lanes do not fold yet, and the
+central port reads whole registers with a latency of five cycles, so the
+unit still folds in its own four-stage tree. At LMUL 1 unmasked in an idle
+unit, the vs2 read is granted in the issue cycle and its words arrive 5
+cycles later. The fourth
 stage's last fold comes 3 cycles after that, the late write is granted in
 that cycle, and it reaches lane 0 3 cycles after the grant. The last lane 0
 word of vd then changes 12 cycles after the micro-op leaves the permute queue
@@ -1571,7 +1580,9 @@ e64 m8 and a store in flight, it takes 18 cycles
 (``top_scalar_issue_busy``). There the whole read of vs2 waits 3 cycles
 until group-op reads already placed have left all four banks, and the write
 of group 0 then waits up to 3 cycles for a free read of the old group two
-cycles ahead.
+cycles ahead. Behind a gather, FMAs, a store stream and a slide, at e32,
+masked and unmasked, vcpop.m takes up to 13 cycles, vmv.x.s 10 and
+vredsum.vs 20 (``top_scalar_issue_heavy``).
 
 Memory units
 ------------
