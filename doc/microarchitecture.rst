@@ -1564,25 +1564,28 @@ scheduler. The permute unit offers the rest.
   before in the lane's write register, and no other writer can take that
   slot. The old group's copy is written before it.
 
-Where the unit stands. The first stage of the table is built: the core
-engine takes a scalar-result micro-op beside any other engine, and its reads
-and writes go first among the unit's. The lanes do not fold yet, and the
-central port reads whole registers with a latency of five cycles, so the
-unit still folds in its own four-stage tree. At LMUL 1 unmasked in an idle
-unit, the vs2 read is granted in the issue cycle and its words arrive 5
-cycles later. The fourth
-stage's last fold comes 3 cycles after that, the late write is granted in
-that cycle, and it reaches lane 0 3 cycles after the grant. The last lane 0
-word of vd then changes 12 cycles after the micro-op leaves the permute queue
-(``top_scalar_issue_alone``), and element 0 is written 11 cycles after it
-(``top_perf_scalar_issue``). With a gather on slow memory, two vfmacc.vv at
-e64 m8 and a store in flight, it takes 18 cycles
-(``top_scalar_issue_busy``). There the whole read of vs2 waits 3 cycles
-until group-op reads already placed have left all four banks, and the write
-of group 0 then waits up to 3 cycles for a free read of the old group two
-cycles ahead. Behind a gather, FMAs, a store stream and a slide, at e32,
-masked and unmasked, vcpop.m takes up to 13 cycles, vmv.x.s 10 and
-vredsum.vs 20 (``top_scalar_issue_heavy``).
+Where the unit stands. The first stage of the table is built: the core engine
+takes a scalar-result micro-op beside any other engine, and its reads and
+writes go first among the unit's. The one exception is its read in the cycle
+it is taken, which waits a cycle when another engine reads then, because the
+path from the incoming micro-op to the other engine's ready missed the clock.
+The budget needs that read to go first too, so it must be taken from a
+registered copy of the permute queue's candidate. The lanes do not fold yet,
+and the central port reads whole registers with a latency of five cycles, so
+the unit still folds in its own four-stage tree. At LMUL 1 unmasked in an idle
+unit, the vs2 read is granted in the issue cycle and its words arrive 5 cycles
+later. The fourth stage's last fold comes 3 cycles after that, the late write
+is granted in that cycle, and it reaches lane 0 3 cycles after the grant. The
+last lane 0 word of vd then changes 12 cycles after the micro-op leaves the
+permute queue (``top_scalar_issue_alone``), and element 0 is written 11 cycles
+after it (``top_perf_scalar_issue``). With a gather on slow memory, two
+vfmacc.vv at e64 m8 and a store in flight, it takes 18 cycles
+(``top_scalar_issue_busy``). There the whole read of vs2 waits 3 cycles until
+group-op reads already placed have left all four banks, and the write of group
+0 then waits up to 3 cycles for a free read of the old group two cycles ahead.
+Behind a gather, FMAs, a store stream and a slide, at e32, masked and
+unmasked, vcpop.m takes up to 13 cycles, vmv.x.s 10 and vredsum.vs 20
+(``top_scalar_issue_heavy``).
 
 Memory units
 ------------
