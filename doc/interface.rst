@@ -481,22 +481,32 @@ Rules:
   indexed and segment loads use single-beat reads only. One read serves
   every consecutive element in its half line, however many there are, and a
   line is read again when elements of other lines come between.
-* A write ID is not reused until its B response has been received.
-  ``m_axi_awvalid`` and ``m_axi_wvalid`` of a write are asserted in the same
+* Writes on one write ID are performed by the L2 in issue order, and the L2
+  may perform writes on different IDs in any order. ``m_axi_awvalid`` and ``m_axi_wvalid`` of a write are asserted in the same
   cycle, and ``m_axi_wvalid`` is never asserted first. The L2 may accept the
   two in either order, as AXI4 allows. The second beat of a line write
   follows its first on W, and may be offered before the AW has been taken
   or a few cycles after the first beat. No other write is offered in
   between.
-* A write is never issued while an earlier write that overlaps it is
-  awaiting its B response, so overlapping writes reach memory in issue order.
-  A line write overlaps every write to either beat of its line.
+* A write that overlaps earlier writes still awaiting their B responses is
+  issued on the write ID of those writes, behind them, so overlapping writes
+  reach memory in issue order without waiting for a B response. When the
+  earlier writes it overlaps are on two or more IDs, it waits for B
+  responses until they are all on one ID. A line write overlaps every write
+  to either beat of its line.
+* Every write of an ordered indexed store is issued on one write ID while any
+  of its earlier writes awaits a B response, so its elements reach memory in
+  element order. A write of the store that overlaps pending writes of other
+  IDs waits until it overlaps none.
+* A write that overlaps no pending write takes a write ID that has no write
+  pending. At most 16 writes await their B responses.
 * A unit-stride, whole-register or mask store sends the two beats of a line
   as one two-beat write when it writes bytes in both, and a single beat
   otherwise. Strided and indexed stores write single beats.
-* Every channel honours backpressure. RRESP and BRESP are not checked, and
-  the L2 must answer every request with data or a response. Access faults are
-  reported by the walker only.
+* Every channel honours backpressure, and the L2 must answer every request
+  with data or a response. Access faults are reported by the walker only. An
+  RRESP or BRESP of SLVERR or DECERR is reported on the bus error port and
+  does not change how the access completes.
 * Beats of reads whose instruction was killed are accepted and dropped. The
   read ID stays busy until the last beat of the burst has arrived.
 * Store writes leave in program order. A store keeps its line range, and
@@ -511,6 +521,57 @@ Rules:
 * A store write waits while an older, translated load of the same line has a
   read that has not been sent or a beat that has not yet been taken from the
   read buffer.
+
+Bus error port
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``m_error_valid``
+     - out
+     - 1
+     - a transaction ended with an error response (a one-cycle pulse, no
+       backpressure)
+   * - ``m_error_write``
+     - out
+     - 1
+     - the error came on B (1) or on R (0)
+   * - ``m_error_addr``
+     - out
+     - ``PA_W``
+     - ``araddr`` or ``awaddr`` of the failing transaction
+   * - ``m_error_count``
+     - out
+     - 8
+     - errors counted since reset or the last clear, saturating at 255
+   * - ``s_error_clear``
+     - in
+     - 1
+     - a one-cycle pulse that sets the count to zero
+
+A bus error cannot be reported precisely, because the instruction that made
+the access may already be reported trap-free or retired. The unit completes
+every access as usual, with the data returned by the L2 and without a trap or
+a retry, and the core treats a bus error as an imprecise error interrupt.
+
+One AR or one AW transaction whose response carries SLVERR or DECERR (RRESP
+on any beat, or BRESP) counts as one error, also when its instruction has been
+killed. The error is reported with ``m_error_valid`` in the cycle after the
+handshake of the last R beat or of the B response. When a read and a write
+error are reported in the same cycle, the port shows the read, and both are
+counted.
+
+In the cycle after a pulse of ``m_error_valid`` the count has grown by the
+one or two errors of that pulse, and it stops at 255. A clear in cycle t sets
+the count in cycle t+1 to the number of errors reported in cycle t, which is
+zero when there was no pulse. While ``rst`` is high the count is zero and
+``m_error_valid`` is low. A transaction outstanding when reset is asserted is
+abandoned and never reported.
 
 Memory ordering
 ---------------

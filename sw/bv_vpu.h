@@ -66,4 +66,10 @@
 #define BV_CAUSE_LOAD_PAGE_FAULT 13u
 #define BV_CAUSE_STORE_PAGE_FAULT 15u
 
+/* BUS ERRORS
+ * A SLVERR or DECERR response is reported imprecisely, with the physical address
+ * of its transaction. The access completes with the data returned, and the unit
+ * counts one error per failing transaction until the core clears the count. */
+#define BV_ERROR_COUNT_MAX 255u
+
 #endif
