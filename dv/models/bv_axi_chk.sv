@@ -74,8 +74,13 @@ module bv_axi_chk #(
   reg [1:0] read_beats_left[64];
   reg [63:0] read_busy;
   reg [15:0] write_busy;
-  reg [PA_W-6:0] write_beat_first[16];
-  reg [PA_W-6:0] write_beat_last[16];
+  reg [4:0] write_count[16];  // writes awaiting B per ID
+  typedef struct {
+    bit [3:0]      id;
+    bit [PA_W-6:0] first;
+    bit [PA_W-6:0] last;
+  } write_range_t;
+  write_range_t write_ranges[$];  // in AW order
   reg [7:0] aw_len_queue[$];  // AW accepted, W burst not finished
   reg [4:0] w_early;  // W bursts finished before their AW
   reg [1:0] w_beat;
@@ -95,10 +100,12 @@ module bv_axi_chk #(
     aw_waiting = aw_len_queue.size() > 0;
     w_len = aw_waiting ? aw_len_queue[0] : m_axi_awlen;
     for (int id = 0; id < 64; id++) read_busy[id] = read_count[id] != 0;
+    for (int id = 0; id < 16; id++) write_busy[id] = write_count[id] != 0;
+    // an overlap with a pending write of another ID
     aw_overlap = 1'b0;
-    for (int id = 0; id < 16; id++)
-    if (write_busy[id] && write_beat_first[id] <= aw_beat_last &&
-        aw_beat_first <= write_beat_last[id] && !(b_fire && m_axi_bid == id))
+    foreach (write_ranges[i])
+    if (write_ranges[i].id != m_axi_awid && write_ranges[i].first <= aw_beat_last &&
+        aw_beat_first <= write_ranges[i].last)
       aw_overlap = 1'b1;
   end
 
@@ -108,7 +115,8 @@ module bv_axi_chk #(
     w_held   <= !rst && m_axi_wvalid && !m_axi_wready;
     if (rst) begin
       for (int id = 0; id < 64; id++) read_count[id] <= 0;
-      write_busy <= 0;
+      for (int id = 0; id < 16; id++) write_count[id] <= 0;
+      write_ranges.delete();
       w_early    <= 0;
       w_beat     <= 0;
       aw_len_queue.delete();
@@ -119,11 +127,21 @@ module bv_axi_chk #(
       if (r_fire) read_beats_left[m_axi_rid] <= read_beats_left[m_axi_rid] - 1'b1;
       if (ar_fire) read_beats_left[m_axi_arid] <= m_axi_arlen[1:0] + 1'b1;
 
-      if (b_fire) write_busy[m_axi_bid] <= 1'b0;
+      for (int id = 0; id < 16; id++)
+      write_count[id] <= write_count[id] + (aw_fire && m_axi_awid == id ? 5'd1 : 5'd0) -
+            (b_fire && m_axi_bid == id && write_busy[id] ? 5'd1 : 5'd0);
+      if (b_fire)
+        foreach (write_ranges[i])
+        if (write_ranges[i].id == m_axi_bid) begin
+          write_ranges.delete(i);
+          break;
+        end
       if (aw_fire) begin
-        write_busy[m_axi_awid] <= 1'b1;
-        write_beat_first[m_axi_awid] <= aw_beat_first;
-        write_beat_last[m_axi_awid] <= aw_beat_last;
+        write_range_t range;
+        range.id = m_axi_awid;
+        range.first = aw_beat_first;
+        range.last = aw_beat_last;
+        write_ranges.push_back(range);
       end
 
       // W may finish in the cycle of its AW, ahead of the AW handshake
@@ -225,10 +243,6 @@ module bv_axi_chk #(
   assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && UNIQUE_READ_IDS != 0 |->
       !read_busy[m_axi_arid])
   else failed("a_read_id_free");
-  a_write_id_free :
-  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |-> !write_busy[m_axi_awid] ||
-      b_fire && m_axi_bid == m_axi_awid)
-  else failed("a_write_id_free");
 
   // RESPONSES MATCH REQUESTS
   a_r_expected :
@@ -262,7 +276,8 @@ module bv_axi_chk #(
   assert property (@(posedge clk) disable iff (rst) w_new_burst |-> aw_new)
   else failed("a_w_with_aw");
 
-  // ONE WRITE PER BEAT IN FLIGHT
+  // OVERLAPPING WRITES SHARE AN ID
+  // A write that overlaps pending writes goes out on their one ID, behind them.
   a_beat_order :
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |-> !aw_overlap)
   else failed("a_beat_order");
