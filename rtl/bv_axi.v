@@ -1,4 +1,4 @@
-// AXI4 master with in-order read return and ordered writes of one beat or one line.
+// AXI4 master with in-order read return, same-ID ordering of overlapping writes and bus errors.
 `include "bv_defs.vh"
 
 module bv_axi #(
@@ -23,6 +23,7 @@ module bv_axi #(
     input wire [31:0] s_wr_strb,
     input wire [4:0] s_wr_tag,
     input wire s_wr_two,
+    input wire s_wr_ordered,
     output wire m_wr_done_valid,
     output wire [4:0] m_wr_done_tag,
     output wire m_wr_done_two,
@@ -63,6 +64,11 @@ module bv_axi #(
     output wire m_axi_bready,
     input wire [3:0] m_axi_bid,
     input wire [1:0] m_axi_bresp,
+    output wire m_error_valid,
+    output wire m_error_write,
+    output wire [PA_W-1:0] m_error_addr,
+    output wire [7:0] m_error_count,
+    input wire s_error_clear,
     output wire m_idle
 );
 
@@ -71,6 +77,8 @@ module bv_axi #(
   localparam WIDS = `BV_WRITE_IDS;
   localparam WID_W = `BV_AXI_WID_W;
   localparam BEAT_W = PA_W - `BV_BEAT_BITS;
+  localparam WSLOTS = `BV_WRITE_IDS;
+  localparam SLOT_W = `BV_AXI_WID_W;
 
   // RUN ENABLE
   // Nothing is accepted while reset is asserted or in the cycle after it. The
@@ -93,11 +101,13 @@ module bv_axi #(
   reg [RIDS-1:0] rd_got0_reg;  // first beat arrived
   reg [RIDS-1:0] rd_got_all_reg;  // last beat arrived
   reg [RIDS-1:0] rd_queued_reg;  // order has not passed it yet
+  reg [RIDS-1:0] rd_error_reg;  // an earlier beat carried an error
   reg [4:0] rd_rob_reg[0:RIDS-1];
 
   // per-ID kill this cycle
   reg [RIDS-1:0] rd_kill_now;
   integer i;
+  integer j;
 
   always @(*) begin
     for (i = 0; i < RIDS; i = i + 1) begin
@@ -185,7 +195,6 @@ module bv_axi #(
   );
 
   // R CHANNEL
-  // RRESP is ignored because the L2 is main memory and has no error to report.
   assign m_axi_rready = run_reg & ~rst;
   wire r_fire = m_axi_rvalid & m_axi_rready & rd_busy_reg[m_axi_rid];
   wire r_beat = rd_got0_reg[m_axi_rid];
@@ -278,6 +287,7 @@ module bv_axi #(
       rd_got0_reg    <= {RIDS{1'b0}};
       rd_got_all_reg <= {RIDS{1'b0}};
       rd_queued_reg  <= {RIDS{1'b0}};
+      rd_error_reg   <= {RIDS{1'b0}};
     end else begin
       for (i = 0; i < RIDS; i = i + 1) begin
         if (alloc_hot[i]) begin
@@ -286,12 +296,14 @@ module bv_axi #(
           rd_got0_reg[i]    <= 1'b0;
           rd_got_all_reg[i] <= 1'b0;
           rd_queued_reg[i]  <= 1'b1;
+          rd_error_reg[i]   <= 1'b0;
         end else if (rd_busy_reg[i]) begin
           if (rd_kill_now[i]) begin
             rd_killed_reg[i] <= 1'b1;
           end
           if (beat_hot[i]) begin
             rd_got0_reg[i] <= 1'b1;
+            rd_error_reg[i] <= rd_error_reg[i] | m_axi_rresp[1];
             if (r_last) begin
               rd_got_all_reg[i] <= 1'b1;
             end
@@ -314,36 +326,85 @@ module bv_axi #(
     end
   end
 
-  // WRITE ID TABLE
+  // WRITE SLOTS
   // A write is one beat, or a whole line sent as two beats when s_wr_two marks its first
-  // beat. The second beat of a line follows as the next accepted write and takes no ID.
-  reg [WIDS-1:0] wr_busy_reg;
-  reg [WIDS-1:0] wr_two_reg;
-  reg [BEAT_W-1:0] wr_beat_reg[0:WIDS-1];
-  reg [4:0] wr_tag_reg[0:WIDS-1];
+  // beat. The second beat of a line follows as the next accepted write and takes no slot.
+  // Each slot holds one write awaiting its B response, with its AXI ID and its place among
+  // the pending writes of that ID, so B responses of one ID retire slots in issue order.
+  reg [WSLOTS-1:0] wr_busy_reg;
+  reg [WSLOTS-1:0] wr_two_reg;
+  reg [WID_W-1:0] wr_id_reg[0:WSLOTS-1];
+  reg [SLOT_W-1:0] wr_place_reg[0:WSLOTS-1];  // 0 for the oldest write of its ID
+  reg [BEAT_W-1:0] wr_beat_reg[0:WSLOTS-1];
+  reg [4:0] wr_tag_reg[0:WSLOTS-1];
+  reg [SLOT_W:0] id_count_reg[0:WIDS-1];  // pending writes per ID
   reg w_second_reg;  // the next write is the second beat of a line
 
-  reg [WID_W-1:0] wr_free_id;
+  // ordered indexed store that owns an ID
+  reg chain_valid_reg;
+  reg [4:0] chain_tag_reg;
+  reg [WID_W-1:0] chain_id_reg;
+
+  // slot and ID views of the table
+  reg [WIDS-1:0] id_busy;
+  reg [WSLOTS-1:0] on_id[0:WIDS-1];
+  reg [SLOT_W-1:0] wr_free_slot;
   reg wr_free_any;
-  reg wr_hold;
+  reg [WID_W-1:0] wr_free_id;
 
   always @(*) begin
-    wr_free_id  = {WID_W{1'b0}};
-    wr_free_any = 1'b0;
-    wr_hold     = 1'b0;
-    for (i = WIDS - 1; i >= 0; i = i - 1) begin
-      if (!wr_busy_reg[i]) begin
-        wr_free_id  = i[WID_W-1:0];
-        wr_free_any = 1'b1;
+    for (i = 0; i < WIDS; i = i + 1) begin
+      id_busy[i] = (id_count_reg[i] != {(SLOT_W + 1) {1'b0}});
+      for (j = 0; j < WSLOTS; j = j + 1) begin
+        on_id[i][j] = wr_busy_reg[j] & (wr_id_reg[j] == i[WID_W-1:0]);
       end
-      if (wr_busy_reg[i] &&
-          wr_beat_reg[i][BEAT_W-1:1] == s_wr_addr[PA_W-1:`BV_LINE_BITS] &&
-          (wr_two_reg[i] || s_wr_two ||
-           wr_beat_reg[i][0] == s_wr_addr[`BV_BEAT_BITS])) begin
-        wr_hold = 1'b1;
+    end
+    wr_free_slot = {SLOT_W{1'b0}};
+    wr_free_any  = 1'b0;
+    for (i = WSLOTS - 1; i >= 0; i = i - 1) begin
+      if (!wr_busy_reg[i]) begin
+        wr_free_slot = i[SLOT_W-1:0];
+        wr_free_any  = 1'b1;
+      end
+    end
+    wr_free_id = {WID_W{1'b0}};
+    for (i = WIDS - 1; i >= 0; i = i - 1) begin
+      if (!id_busy[i]) begin
+        wr_free_id = i[WID_W-1:0];
       end
     end
   end
+
+  // OVERLAP AND ID CHOICE
+  // A line write overlaps both beats of its line.
+  reg [WSLOTS-1:0] overlap_slot;
+  reg [WIDS-1:0] overlap_id;
+  reg [WID_W-1:0] overlap_one;
+
+  always @(*) begin
+    for (j = 0; j < WSLOTS; j = j + 1) begin
+      overlap_slot[j] = wr_busy_reg[j] &
+          (wr_beat_reg[j][BEAT_W-1:1] == s_wr_addr[PA_W-1:`BV_LINE_BITS]) &
+          (wr_two_reg[j] | s_wr_two | (wr_beat_reg[j][0] == s_wr_addr[`BV_BEAT_BITS]));
+    end
+    overlap_one = {WID_W{1'b0}};
+    for (i = 0; i < WIDS; i = i + 1) begin
+      overlap_id[i] = |(overlap_slot & on_id[i]);
+      if (overlap_id[i]) begin
+        overlap_one = overlap_one | i[WID_W-1:0];
+      end
+    end
+  end
+
+  wire [WIDS-1:0] one_wid = {{(WIDS - 1) {1'b0}}, 1'b1};
+  wire overlap_any = |overlap_id;
+  wire overlap_many = |(overlap_id & (overlap_id - one_wid));
+  wire chain_live = s_wr_ordered & chain_valid_reg & (chain_tag_reg == s_wr_tag) &
+      id_busy[chain_id_reg];
+  wire chain_clash = |(overlap_id & ~(one_wid << chain_id_reg));
+
+  wire wr_hold = chain_live ? chain_clash : overlap_many;
+  wire [WID_W-1:0] wr_target = chain_live ? chain_id_reg : overlap_any ? overlap_one : wr_free_id;
 
   // AW AND W REGISTERS
   // AWVALID and WVALID rise in the same cycle for every write, and the next
@@ -387,7 +448,7 @@ module bv_axi #(
 
   always @(posedge clk) begin
     if (wr_accept) begin
-      aw_id_reg   <= wr_free_id;
+      aw_id_reg   <= wr_target;
       aw_two_reg  <= s_wr_two;
       aw_addr_reg <= s_wr_two ?
           {s_wr_addr[PA_W-1:`BV_LINE_BITS], {`BV_LINE_BITS{1'b0}}} :
@@ -416,43 +477,96 @@ module bv_axi #(
   assign m_axi_wlast   = w_last_reg;
 
   // B CHANNEL
-  // BRESP is ignored for the same reason as RRESP.
   assign m_axi_bready = run_reg & ~rst;
-  wire b_fire = m_axi_bvalid & m_axi_bready & wr_busy_reg[m_axi_bid];
+  wire b_fire = m_axi_bvalid & m_axi_bready & id_busy[m_axi_bid];
+
+  // the oldest pending write of the answered ID
+  reg [WSLOTS-1:0] b_slot_hot;
+  reg [4:0] b_tag;
+  reg b_two;
+  reg [BEAT_W-1:0] b_beat;
+
+  always @(*) begin
+    b_tag  = 5'd0;
+    b_two  = 1'b0;
+    b_beat = {BEAT_W{1'b0}};
+    for (j = 0; j < WSLOTS; j = j + 1) begin
+      b_slot_hot[j] = b_fire & on_id[m_axi_bid][j] & (wr_place_reg[j] == {SLOT_W{1'b0}});
+      if (b_slot_hot[j]) begin
+        b_tag  = b_tag | wr_tag_reg[j];
+        b_two  = b_two | wr_two_reg[j];
+        b_beat = b_beat | wr_beat_reg[j];
+      end
+    end
+  end
+
+  // SLOT STATE
+  wire [WSLOTS-1:0] one_slot = {{(WSLOTS - 1) {1'b0}}, 1'b1};
+  wire [WSLOTS-1:0] alloc_slot_hot = wr_accept ? (one_slot << wr_free_slot) : {WSLOTS{1'b0}};
+  wire b_same_id = b_fire & (m_axi_bid == wr_target);
+  wire [SLOT_W:0] target_count = id_count_reg[wr_target];
+  wire [SLOT_W:0] target_place = target_count - {{SLOT_W{1'b0}}, b_same_id};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_busy_reg     <= {WSLOTS{1'b0}};
+      chain_valid_reg <= 1'b0;
+      for (i = 0; i < WIDS; i = i + 1) begin
+        id_count_reg[i] <= {(SLOT_W + 1) {1'b0}};
+      end
+    end else begin
+      for (j = 0; j < WSLOTS; j = j + 1) begin
+        if (alloc_slot_hot[j]) begin
+          wr_busy_reg[j] <= 1'b1;
+        end else if (b_slot_hot[j]) begin
+          wr_busy_reg[j] <= 1'b0;
+        end
+      end
+      for (i = 0; i < WIDS; i = i + 1) begin
+        if ((wr_accept && wr_target == i[WID_W-1:0]) && !(b_fire && m_axi_bid == i[WID_W-1:0])) begin
+          id_count_reg[i] <= id_count_reg[i] + 1'b1;
+        end else if (!(wr_accept && wr_target == i[WID_W-1:0]) &&
+                     (b_fire && m_axi_bid == i[WID_W-1:0])) begin
+          id_count_reg[i] <= id_count_reg[i] - 1'b1;
+        end
+      end
+      if (wr_accept & s_wr_ordered) begin
+        chain_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (j = 0; j < WSLOTS; j = j + 1) begin
+      if (alloc_slot_hot[j]) begin
+        wr_id_reg[j]    <= wr_target;
+        wr_place_reg[j] <= target_place[SLOT_W-1:0];
+        wr_beat_reg[j]  <= s_wr_addr[PA_W-1:`BV_BEAT_BITS];
+        wr_tag_reg[j]   <= s_wr_tag;
+        wr_two_reg[j]   <= s_wr_two;
+      end else if (b_fire && on_id[m_axi_bid][j] && !b_slot_hot[j]) begin
+        wr_place_reg[j] <= wr_place_reg[j] - 1'b1;
+      end
+    end
+    if (wr_accept & s_wr_ordered) begin
+      chain_tag_reg <= s_wr_tag;
+      chain_id_reg  <= wr_target;
+    end
+  end
 
   reg done_valid_reg;
   reg [4:0] done_tag_reg;
   reg done_two_reg;
 
-  wire [WIDS-1:0] one_wid = {{(WIDS - 1) {1'b0}}, 1'b1};
-  wire [WIDS-1:0] wr_alloc_hot = wr_accept ? (one_wid << wr_free_id) : {WIDS{1'b0}};
-  wire [WIDS-1:0] b_hot = b_fire ? (one_wid << m_axi_bid) : {WIDS{1'b0}};
-
   always @(posedge clk) begin
     if (rst) begin
-      wr_busy_reg    <= {WIDS{1'b0}};
       done_valid_reg <= 1'b0;
     end else begin
-      for (i = 0; i < WIDS; i = i + 1) begin
-        if (wr_alloc_hot[i]) begin
-          wr_busy_reg[i] <= 1'b1;
-        end else if (b_hot[i]) begin
-          wr_busy_reg[i] <= 1'b0;
-        end
-      end
       done_valid_reg <= b_fire;
     end
-  end
-
-  always @(posedge clk) begin
-    if (wr_accept) begin
-      wr_beat_reg[wr_free_id] <= s_wr_addr[PA_W-1:`BV_BEAT_BITS];
-      wr_tag_reg[wr_free_id]  <= s_wr_tag;
-      wr_two_reg[wr_free_id]  <= s_wr_two;
-    end
     if (b_fire) begin
-      done_tag_reg <= wr_tag_reg[m_axi_bid];
-      done_two_reg <= wr_two_reg[m_axi_bid];
+      done_tag_reg <= b_tag;
+      done_two_reg <= b_two;
     end
   end
 
@@ -460,7 +574,70 @@ module bv_axi #(
   assign m_wr_done_tag   = done_tag_reg;
   assign m_wr_done_two   = done_two_reg;
 
-  wire unused_inputs = ^{m_axi_rresp, m_axi_rlast, m_axi_bresp, order_count, s_rd_addr[4:0], s_wr_addr[4:0]};
+  // BUS ERRORS
+  // The read address comes from a table written when the read is accepted and read with
+  // RID, so it lines up with the pulse one cycle after the last beat.
+  wire rd_error_now = r_fire & r_last & (rd_error_reg[m_axi_rid] | m_axi_rresp[1]);
+  wire wr_error_now = b_fire & m_axi_bresp[1];
+  wire [BEAT_W-1:0] rd_error_beat;
+  wire [63:0] rd_addr_word;
+  wire [BEAT_W-1:0] rd_ar_beat = {s_rd_addr[PA_W-1:`BV_LINE_BITS],
+                                  s_rd_addr[`BV_BEAT_BITS] & ~s_rd_two};
+
+  bv_ram_1r1w #(
+      .DEPTH (RIDS),
+      .WIDTH (64),
+      .ADDR_W(RID_W)
+  ) u_read_addr (
+      .clk      (clk),
+      .s_wr_en  (rd_accept),
+      .s_wr_addr(rd_free_id),
+      .s_wr_data({{(64 - BEAT_W) {1'b0}}, rd_ar_beat}),
+      .s_wr_mask({64{1'b1}}),
+      .s_rd_en  (r_fire),
+      .s_rd_addr(m_axi_rid),
+      .m_rd_data(rd_addr_word)
+  );
+
+  assign rd_error_beat = rd_addr_word[BEAT_W-1:0];
+
+  reg error_valid_reg;
+  reg error_read_reg;
+  reg error_both_reg;
+  reg [BEAT_W-1:0] error_wr_beat_reg;
+  reg [7:0] error_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      error_valid_reg <= 1'b0;
+      error_read_reg  <= 1'b0;
+      error_both_reg  <= 1'b0;
+      error_count_reg <= 8'd0;
+    end else begin
+      error_valid_reg <= rd_error_now | wr_error_now;
+      error_read_reg  <= rd_error_now;
+      error_both_reg  <= rd_error_now & wr_error_now;
+      if (s_error_clear) begin
+        error_count_reg <= {6'd0, error_valid_reg & error_both_reg,
+                            error_valid_reg & ~error_both_reg};
+      end else if (error_valid_reg && error_count_reg != 8'd255) begin
+        error_count_reg <= (error_both_reg && error_count_reg != 8'd254) ?
+            error_count_reg + 8'd2 : error_count_reg + 8'd1;
+      end
+    end
+    if (b_fire) begin
+      error_wr_beat_reg <= b_two ? {b_beat[BEAT_W-1:1], 1'b0} : b_beat;
+    end
+  end
+
+  assign m_error_valid = error_valid_reg & ~rst;
+  assign m_error_write = ~error_read_reg;
+  assign m_error_addr  = {(error_read_reg ? rd_error_beat : error_wr_beat_reg),
+                          {`BV_BEAT_BITS{1'b0}}};
+  assign m_error_count = rst ? 8'd0 : error_count_reg;
+
+  wire unused_inputs = ^{m_axi_rresp[0], m_axi_rlast, m_axi_bresp[0], order_count,
+      s_rd_addr[4:0], s_wr_addr[4:0], target_place[SLOT_W], rd_addr_word[63:BEAT_W]};
 
   // IDLE
   assign m_idle = ~(|rd_busy_reg) & ~(|wr_busy_reg) & ~ar_valid_reg & ~aw_valid_reg &

@@ -108,7 +108,14 @@ module bv_vpu #(
     input  wire            m_axi_bvalid,
     output wire            m_axi_bready,
     input  wire [     3:0] m_axi_bid,
-    input  wire [     1:0] m_axi_bresp
+    input  wire [     1:0] m_axi_bresp,
+
+    // BUS ERRORS
+    output wire            m_error_valid,
+    output wire            m_error_write,
+    output wire [PA_W-1:0] m_error_addr,
+    output wire [     7:0] m_error_count,
+    input  wire            s_error_clear
 );
 
   localparam PPN_W = PA_W - 12;
@@ -296,6 +303,7 @@ module bv_vpu #(
   wire [            31:0] mem_wr_strb;
   wire [             4:0] mem_wr_tag;
   wire                    mem_wr_two;
+  wire                    mem_wr_ordered;
   wire                    mem_wr_done_valid;
   wire [             4:0] mem_wr_done_tag;
   wire                    mem_wr_done_two;
@@ -739,6 +747,10 @@ module bv_vpu #(
   );
 
   // MEMORY PORT
+  // The store unit does not mark ordered indexed writes yet, so they follow the same-ID
+  // rule of every other write.
+  assign mem_wr_ordered = 1'b0;
+
   bv_axi #(
       .PA_W(PA_W)
   ) u_axi (
@@ -761,6 +773,7 @@ module bv_vpu #(
       .s_wr_strb      (mem_wr_strb),
       .s_wr_tag       (mem_wr_tag),
       .s_wr_two       (mem_wr_two),
+      .s_wr_ordered   (mem_wr_ordered),
       .m_wr_done_valid(mem_wr_done_valid),
       .m_wr_done_tag  (mem_wr_done_tag),
       .m_wr_done_two  (mem_wr_done_two),
@@ -801,6 +814,11 @@ module bv_vpu #(
       .m_axi_bready   (m_axi_bready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
+      .m_error_valid  (m_error_valid),
+      .m_error_write  (m_error_write),
+      .m_error_addr   (m_error_addr),
+      .m_error_count  (m_error_count),
+      .s_error_clear  (s_error_clear),
       .m_idle         (axi_idle)
   );
 

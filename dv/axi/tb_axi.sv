@@ -10,6 +10,7 @@ module tb_axi;
   localparam int WRITE_LINES = 4;
   localparam int PHASE_CYCLES = 4000;
   localparam int DRAIN_LIMIT = 5000;
+  localparam longint unsigned BAD_BASE = 64'h1_0000_0000;  // outside the L2, answered DECERR
 
   reg clk = 1'b0;
   reg rst = 1'b1;
@@ -37,10 +38,16 @@ module tb_axi;
   reg              [    31:0] wr_strb;
   reg              [     4:0] wr_tag;
   reg                         wr_two;
+  reg                         wr_ordered;
   wire                        wr_done_valid;
   wire             [     4:0] wr_done_tag;
   wire                        wr_done_two;
   wire                        idle;
+  wire                        error_valid;
+  wire                        error_write;
+  wire             [PA_W-1:0] error_addr;
+  wire             [     7:0] error_count;
+  reg                         error_clear;
 
   // AXI
   wire                        m_axi_arvalid;
@@ -103,6 +110,7 @@ module tb_axi;
       .s_wr_strb      (wr_strb),
       .s_wr_tag       (wr_tag),
       .s_wr_two       (wr_two),
+      .s_wr_ordered   (wr_ordered),
       .m_wr_done_valid(wr_done_valid),
       .m_wr_done_tag  (wr_done_tag),
       .m_wr_done_two  (wr_done_two),
@@ -143,6 +151,11 @@ module tb_axi;
       .m_axi_bready   (m_axi_bready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
+      .m_error_valid  (error_valid),
+      .m_error_write  (error_write),
+      .m_error_addr   (error_addr),
+      .m_error_count  (error_count),
+      .s_error_clear  (error_clear),
       .m_idle         (idle)
   );
 
@@ -251,17 +264,61 @@ module tb_axi;
     return BASE + 64'h10000 * (which + 1);
   endfunction
 
-  // A line write holds both beats of its line.
-  function automatic bit beat_pending(longint unsigned beat);
-    for (int i = 0; i < 16; i++)
-    if (dut.wr_busy_reg[i] && (dut.wr_beat_reg[i] == beat[PA_W-6:0] ||
-        dut.wr_two_reg[i] && dut.wr_beat_reg[i][PA_W-6:1] == beat[PA_W-6:1]))
-      return 1'b1;
-    return 1'b0;
+  // WRITES AWAITING B, AS SEEN ON THE AXI PORT
+  typedef struct {
+    bit [3:0]        id;
+    longint unsigned beat;
+    bit              two;
+    bit              ordered;
+    bit [4:0]        tag;
+    bit [15:0]       allowed;  // IDs the rule allowed at accept
+  } pending_t;
+
+  pending_t pending[$];  // in AW order
+  pending_t aw_due[$];  // accepted, AW not yet taken
+  bit       chain_valid = 1'b0;  // last ordered write seen on AW
+  bit [4:0] chain_tag;
+  bit [3:0] chain_id;
+
+  function automatic bit overlaps(pending_t p, longint unsigned beat, bit two);
+    return (p.beat >> 1) == (beat >> 1) && (p.two || two || p.beat == beat);
   endfunction
 
-  function automatic bit line_pending(longint unsigned beat);
-    return beat_pending(beat & ~64'd1) || beat_pending(beat | 64'd1);
+  // IDs of the pending writes that a write overlaps
+  function automatic bit [15:0] overlap_ids(longint unsigned beat, bit two);
+    bit [15:0] ids = 0;
+    foreach (pending[i]) if (overlaps(pending[i], beat, two)) ids[pending[i].id] = 1'b1;
+    return ids;
+  endfunction
+
+  function automatic bit [15:0] busy_ids();
+    bit [15:0] ids = 0;
+    foreach (pending[i]) ids[pending[i].id] = 1'b1;
+    return ids;
+  endfunction
+
+  function automatic bit chain_live(bit ordered, bit [4:0] tag);
+    return ordered && chain_valid && chain_tag == tag && busy_ids()[chain_id];
+  endfunction
+
+  // expected bus errors, by read ID and in AW order
+  longint unsigned ar_addr_of[64];
+  bit              ar_error_of[64];
+  bit              error_due_read = 1'b0;
+  bit              error_due_write = 1'b0;
+  longint unsigned error_due_read_addr;
+  longint unsigned error_due_write_addr;
+  int              count_model = 0;
+  int              stat_rd_errors = 0;
+  int              stat_wr_errors = 0;
+  int              stat_both_errors = 0;
+  int              stat_saturated = 0;
+  int              stat_clear_hits = 0;
+  int              stat_same_id = 0;  // sent behind an overlapping write on its ID
+  int              stat_chain = 0;  // ordered writes kept on their store's ID
+
+  function automatic bit is_bad(longint unsigned addr);
+    return addr >= BAD_BASE;
   endfunction
 
   task automatic fail(string text);
@@ -284,6 +341,13 @@ module tb_axi;
       ar_waiting.delete();
       for (int t = 0; t < 32; t++) tag_pending[t] = 0;
       writes_pending = 0;
+      pending.delete();
+      aw_due.delete();
+      chain_valid = 1'b0;
+      error_due_read = 1'b0;
+      error_due_write = 1'b0;
+      count_model = 0;
+      if (error_valid || error_count != 0) fail("bus error reported or counted during reset");
     end else begin
       if (verbose) begin
         if (rd_valid && rd_ready)
@@ -301,7 +365,7 @@ module tb_axi;
           addr = reads[0].addr + 32 * reads[0].beat;
           if (kill && kill_mask[reads[0].rob])
             fail($sformatf("beat of rob %0d handed out in its kill cycle", reads[0].rob));
-          if (rd_resp_data !== pattern_beat(addr))
+          if (!is_bad(addr) && rd_resp_data !== pattern_beat(addr))
             fail($sformatf(
                  "read %h beat %0d: data %h expected %h",
                  reads[0].addr,
@@ -364,9 +428,64 @@ module tb_axi;
         reads = kept;
       end
 
+      // bus errors: the pulse of last cycle's responses, then the count a cycle later
+      if (error_valid !== (error_due_read || error_due_write))
+        fail($sformatf("m_error_valid %0b, expected %0b", error_valid,
+                       error_due_read || error_due_write));
+      else if (error_valid) begin
+        if (error_write !== !error_due_read)
+          fail($sformatf("m_error_write %0b with read %0b and write %0b due", error_write,
+                         error_due_read, error_due_write));
+        if (64'(error_addr) != (error_due_read ? error_due_read_addr : error_due_write_addr))
+          fail($sformatf("m_error_addr %h, expected %h", error_addr,
+                         error_due_read ? error_due_read_addr : error_due_write_addr));
+      end
+      if (error_count != count_model)
+        fail($sformatf("m_error_count %0d, expected %0d", error_count, count_model));
+      if (error_clear && (error_due_read || error_due_write)) stat_clear_hits++;
+      if (count_model == 255) stat_saturated++;
+      count_model = error_clear ? 0 : count_model;
+      count_model += int'(error_due_read) + int'(error_due_write);
+      if (count_model > 255) count_model = 255;
+      if (error_due_read && error_due_write) stat_both_errors++;
+      error_due_read  = 1'b0;
+      error_due_write = 1'b0;
+      if (m_axi_arvalid && m_axi_arready) begin
+        ar_addr_of[m_axi_arid]  = 64'(m_axi_araddr);
+        ar_error_of[m_axi_arid] = 1'b0;
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (m_axi_rresp[1]) ar_error_of[m_axi_rid] = 1'b1;
+        if (m_axi_rlast && ar_error_of[m_axi_rid]) begin
+          error_due_read = 1'b1;
+          error_due_read_addr = ar_addr_of[m_axi_rid];
+          stat_rd_errors++;
+        end
+      end
+
+      // AW on the port, checked against the ID rule as it stood when the write was accepted
+      if (m_axi_awvalid && m_axi_awready) begin
+        if (aw_due.size() == 0) fail("AW with no write accepted");
+        else begin
+          automatic pending_t p = aw_due.pop_front();
+          if (!p.allowed[m_axi_awid])
+            fail($sformatf("write %h on ID %0d, the ID rule allowed %b", 32 * p.beat, m_axi_awid,
+                           p.allowed));
+          p.id = m_axi_awid;
+          pending.push_back(p);
+          if (p.ordered) begin
+            chain_valid = 1'b1;
+            chain_tag   = p.tag;
+            chain_id    = p.id;
+          end
+        end
+      end
+
       // write accepted
-      if (wr_valid && !wr_ready && !second_due && beat_pending(wr_addr >> 5)) stat_held++;
-      if (wr_valid && !wr_ready && !second_due && wr_two && line_pending(wr_addr >> 5))
+      if (wr_valid && !wr_ready && !second_due && aw_due.size() == 0 && !dut.aw_valid_reg &&
+          !dut.w_valid_reg && $countones(overlap_ids(wr_addr >> 5, wr_two)) > 1)
+        stat_held++;
+      if (wr_valid && !wr_ready && !second_due && wr_two && overlap_ids(wr_addr >> 5, 1'b1) != 0)
         stat_line_held++;
       if (wr_valid && wr_ready) begin
         longint unsigned addr;
@@ -375,17 +494,55 @@ module tb_axi;
           if (wr_addr[5] != 1'b1 || wr_addr[PA_W-1:6] != line_first[PA_W-1:6])
             fail($sformatf("second beat %h does not follow line %h", addr, line_first));
         end else begin
-          if (beat_pending(wr_addr >> 5))
-            fail($sformatf("write to %h accepted while its beat waits for B", addr));
-          if (wr_two && line_pending(wr_addr >> 5))
-            fail($sformatf("line write to %h accepted while part of its line waits for B", addr));
+          pending_t p;
+          bit [15:0] ids;
+          p.beat = wr_addr >> 5;
+          p.two = wr_two;
+          p.ordered = wr_ordered;
+          p.tag = wr_tag;
+          p.id = 0;
+          if (wr_two) p.beat = p.beat & ~64'd1;
+          ids = overlap_ids(p.beat, p.two);
+          if (chain_live(p.ordered, p.tag)) begin
+            p.allowed = 16'd1 << chain_id;
+            if (ids & ~p.allowed)
+              fail($sformatf("ordered write %h accepted over pending writes on IDs %b", addr, ids));
+            stat_chain++;
+          end else if (ids != 0) begin
+            p.allowed = ids;
+            if ($countones(ids) != 1)
+              fail($sformatf("write %h accepted over pending writes on IDs %b", addr, ids));
+            stat_same_id++;
+          end else begin
+            p.allowed = ~busy_ids();
+          end
+          aw_due.push_back(p);
           if (wr_two) stat_lines++;
+          foreach (pending[i])
+          if (!pending[i].two && pending[i].beat == ((wr_addr >> 5) ^ 1)) begin
+            stat_pair++;
+            break;
+          end
         end
-        if (!second_due && beat_pending((wr_addr >> 5) ^ 1)) stat_pair++;
-        for (int i = 0; i < 32; i++) if (wr_strb[i]) ref_image[addr+i] = wr_data[8*i+:8];
+        if (!is_bad(addr)) for (int i = 0; i < 32; i++) if (wr_strb[i]) ref_image[addr+i] = wr_data[8*i+:8];
         tag_pending[wr_tag]++;
         writes_pending++;
         stat_writes++;
+      end
+
+      // B on the port, after the accept since the unit counts the write as pending
+      if (m_axi_bvalid && m_axi_bready) begin
+        automatic int index = -1;
+        foreach (pending[i]) if (index < 0 && pending[i].id == m_axi_bid) index = i;
+        if (index < 0) fail($sformatf("B on ID %0d with no write pending", m_axi_bid));
+        else begin
+          if (m_axi_bresp[1]) begin
+            error_due_write = 1'b1;
+            error_due_write_addr = 32 * pending[index].beat;
+            stat_wr_errors++;
+          end
+          pending.delete(index);
+        end
       end
 
       // B accounting
@@ -402,6 +559,9 @@ module tb_axi;
   end
 
   // DRIVERS
+  bit [4:0] store_tag = 0;
+  bit       store_ordered = 1'b0;
+
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
   endfunction
@@ -414,7 +574,10 @@ module tb_axi;
       second_due    <= 1'b0;
       kill          <= 1'b0;
       rd_resp_ready <= 1'b0;
+      wr_ordered    <= 1'b0;
+      error_clear   <= 1'b0;
     end else begin
+      error_clear   <= traffic && phase == 0 && chance(3);
       kill          <= traffic && !no_kill && chance(1);
       kill_mask     <= $urandom();
       rd_resp_ready <= chance(70);
@@ -423,7 +586,8 @@ module tb_axi;
         rd_valid <= traffic && chance(60);
         rd_two   <= chance(50);
         rd_rob   <= $urandom_range(31);
-        rd_addr  <= READ_BASE + 32 * $urandom_range(2 * READ_LINES - 1) + $urandom_range(31);
+        rd_addr  <= (chance(phase == 2 ? 20 : 10) ? BAD_BASE : READ_BASE) + 32 * $urandom_range(2 * READ_LINES - 1) +
+            $urandom_range(31);
       end
 
       // The second beat of a line write follows its first, now and then a few cycles late.
@@ -440,9 +604,17 @@ module tb_axi;
         wr_valid <= chance(50);
         if (!wr_valid) stat_line_gaps++;
       end else if (!wr_valid || wr_ready) begin
-        automatic bit two = chance(40);
-        automatic longint unsigned addr = write_base(phase) + 32 * $urandom_range(2 * WRITE_LINES - 1) +
-            $urandom_range(31);
+        // a store keeps its tag for several writes, and some stores are ordered scatters
+        automatic bit [4:0] tag = store_tag;
+        automatic bit ordered = store_ordered;
+        automatic bit two;
+        automatic longint unsigned addr = (chance(phase == 2 ? 20 : 10) ? BAD_BASE : write_base(phase)) +
+            32 * $urandom_range(2 * WRITE_LINES - 1) + $urandom_range(31);
+        if (chance(15)) begin
+          tag = 5'($urandom_range(31));
+          ordered = chance(40);
+        end
+        two = !ordered && chance(40);
         if (two) addr[5] = 1'b0;
         second_due <= 1'b0;
         wr_valid <= traffic && chance(40);
@@ -459,7 +631,10 @@ module tb_axi;
           $urandom()
         };
         wr_strb <= $urandom() | 32'h1;
-        wr_tag <= $urandom_range(31);
+        store_tag <= tag;
+        store_ordered <= ordered;
+        wr_tag <= tag;
+        wr_ordered <= ordered;
       end
     end
   end
@@ -526,14 +701,20 @@ module tb_axi;
     drain();
     check_image(2);
 
-    $display("reads %0d, beats %0d, killed %0d, writes %0d, done %0d, held by beat %0d cycles, sent beside the other beat of the line %0d",
+    $display("reads %0d, beats %0d, killed %0d, writes %0d, done %0d, held by two IDs %0d cycles, sent beside the other beat of the line %0d",
              stat_reads, stat_beats, stat_killed, stat_writes, stat_done, stat_held, stat_pair);
     $display("beats of killed reads %0d (%0d in the kill cycle), IDs reused after a kill %0d, head killed %0d",
              stat_late_beats, stat_beat_at_kill, stat_reuse, stat_head_killed);
     l2.report();
     $display("line writes %0d, second beats offered late %0d, held by an overlap with a line %0d cycles",
              stat_lines, stat_line_gaps, stat_line_held);
+    $display("sent behind an overlapping write on its ID %0d, ordered writes kept on their ID %0d",
+             stat_same_id, stat_chain);
+    $display("bus errors: reads %0d, writes %0d, both in one cycle %0d, clears beside an error %0d, cycles at 255 %0d",
+             stat_rd_errors, stat_wr_errors, stat_both_errors, stat_clear_hits, stat_saturated);
     if (errors == 0 && stat_beats > 1000 && stat_killed > 10 && stat_held > 10 && stat_pair > 10 &&
+        stat_same_id > 50 && stat_chain > 50 && stat_rd_errors > 50 && stat_wr_errors > 50 &&
+        stat_both_errors > 0 && stat_clear_hits > 0 && stat_saturated > 0 &&
         stat_lines > 100 && stat_line_gaps > 10 && stat_line_held > 10)
       $display("PASS tb_axi seed %0d", seed);
     else begin

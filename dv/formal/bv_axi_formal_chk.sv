@@ -24,6 +24,7 @@ module bv_axi_formal_chk #(
     input wire [         PA_W-1:0] s_wr_addr,
     input wire [              4:0] s_wr_tag,
     input wire                     s_wr_two,
+    input wire                     s_wr_ordered,
     input wire                     m_wr_done_valid,
     input wire [              4:0] m_wr_done_tag,
     input wire                     m_axi_arvalid,
@@ -52,10 +53,10 @@ module bv_axi_formal_chk #(
     input wire                     wr_second,
     input wire                     w_second_reg,
     input wire                     s_wr_valid,
-    input wire [`BV_AXI_WID_W-1:0] wr_free_id,
+    input wire [`BV_AXI_WID_W-1:0] wr_free_slot,
+    input wire [`BV_AXI_WID_W-1:0] wr_target,
     input wire [`BV_WRITE_IDS-1:0] wr_busy_reg,
     input wire                     aw_valid_reg,
-    input wire [`BV_AXI_WID_W-1:0] aw_id_reg,
     input wire                     w_valid_reg
 );
 
@@ -152,6 +153,8 @@ module bv_axi_formal_chk #(
   end
 
   // WRITE SHADOW
+  // One entry per write slot of the unit. AW and W leave in accept order, so the write on the
+  // channels is the one accepted last, and a B retires the oldest open write of its ID.
   reg [WIDS-1:0] wopen_reg;
   reg [WIDS-1:0] aw_sent_reg;
   reg [WIDS-1:0] w_sent_reg;  // every W beat of the write sent
@@ -159,29 +162,71 @@ module bv_axi_formal_chk #(
   reg [WIDS-1:0] line_reg;  // two-beat write
   reg [4:0] tag_reg[0:WIDS-1];
   reg [BEAT_W-1:0] beat_reg[0:WIDS-1];
-  reg [WID_W-1:0] last_id_reg;  // write whose data sits in the W register
+  reg [WID_W-1:0] wid_reg[0:WIDS-1];
+  reg [WID_W:0] older_reg[0:WIDS-1];  // open writes of the same ID accepted earlier
+  reg [WID_W-1:0] last_slot_reg;  // write whose data sits in the W register
   reg done_due_reg;
   reg [4:0] done_tag_reg;
   reg aw_last_reg;
   reg w_last_reg;
   reg accepted_reg;
   reg second_reg;
+  reg chain_valid_reg;  // the last ordered write accepted
+  reg [4:0] chain_tag_reg;
+  reg [WID_W-1:0] chain_wid_reg;
 
   reg [WIDS-1:0] same_beat;
+  reg [WIDS-1:0] overlap_ids;
+  reg [WIDS-1:0] open_ids;
   reg [WIDS-1:0] w_phase;
+  reg [WIDS-1:0] b_oldest;
+  reg [WID_W:0] target_older;
   always @(*) begin
+    overlap_ids = {WIDS{1'b0}};
+    open_ids = {WIDS{1'b0}};
+    target_older = {(WID_W + 1) {1'b0}};
     for (int i = 0; i < WIDS; i = i + 1) begin
       same_beat[i] = wopen_reg[i] &&
           beat_reg[i][BEAT_W-1:1] == s_wr_addr[PA_W-1:`BV_LINE_BITS] &&
           (line_reg[i] || s_wr_two || beat_reg[i][0] == s_wr_addr[`BV_BEAT_BITS]);
       w_phase[i] = !wopen_reg[i] ||
-          (({1'b0, aw_valid_reg && aw_id_reg == i[WID_W-1:0]} + {1'b0, aw_sent_reg[i]}) == 2'd1 &&
-           (({1'b0, w_valid_reg && last_id_reg == i[WID_W-1:0]} + {1'b0, w_sent_reg[i]}) == 2'd1 ||
-            (w_half_reg[i] && !w_sent_reg[i] && !(w_valid_reg && last_id_reg == i[WID_W-1:0]))));
+          (({1'b0, aw_valid_reg && last_slot_reg == i[WID_W-1:0]} +
+            {1'b0, aw_sent_reg[i]}) == 2'd1 &&
+           (({1'b0, w_valid_reg && last_slot_reg == i[WID_W-1:0]} + {1'b0, w_sent_reg[i]}) == 2'd1 ||
+            (w_half_reg[i] && !w_sent_reg[i] && !(w_valid_reg && last_slot_reg == i[WID_W-1:0]))));
+      b_oldest[i] = wopen_reg[i] && wid_reg[i] == b_id && older_reg[i] == 0;
+    end
+    for (int i = 0; i < WIDS; i = i + 1) begin
+      if (same_beat[i]) begin
+        overlap_ids = overlap_ids | ({{(WIDS - 1) {1'b0}}, 1'b1} << wid_reg[i]);
+      end
+      if (wopen_reg[i]) begin
+        open_ids = open_ids | ({{(WIDS - 1) {1'b0}}, 1'b1} << wid_reg[i]);
+      end
+      if (wopen_reg[i] && wid_reg[i] == wr_target && !(b_fire && b_oldest[i])) begin
+        target_older = target_older + 1'b1;
+      end
     end
   end
 
-  wire b_legal = m_axi_bid == b_id && wopen_reg[b_id] && aw_sent_reg[b_id] && w_sent_reg[b_id];
+  wire [WIDS-1:0] target_hot = {{(WIDS - 1) {1'b0}}, 1'b1} << wr_target;
+  wire chain_live = s_wr_ordered && chain_valid_reg && chain_tag_reg == s_wr_tag &&
+      open_ids[chain_wid_reg];
+  // the ID rule: an ordered store's ID while it has writes open, else the one ID of the
+  // overlapped writes, else an ID with no open write
+  wire id_legal = chain_live ? (wr_target == chain_wid_reg && (overlap_ids & ~target_hot) == 0) :
+      overlap_ids != 0 ? overlap_ids == target_hot : !open_ids[wr_target];
+  wire b_legal = m_axi_bid == b_id && |(b_oldest & aw_sent_reg & w_sent_reg);
+
+  reg [4:0] b_tag;
+  always @(*) begin
+    b_tag = 5'd0;
+    for (int i = 0; i < WIDS; i = i + 1) begin
+      if (b_oldest[i]) begin
+        b_tag = b_tag | tag_reg[i];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -191,18 +236,24 @@ module bv_axi_formal_chk #(
       w_last_reg <= 1'b0;
       accepted_reg <= 1'b0;
       second_reg <= 1'b0;
+      chain_valid_reg <= 1'b0;
     end else begin
       done_due_reg <= b_fire;
-      done_tag_reg <= tag_reg[b_id];
+      done_tag_reg <= b_tag;
       aw_last_reg  <= m_axi_awvalid;
       w_last_reg   <= m_axi_wvalid;
       accepted_reg <= wr_accept;
       second_reg   <= wr_second;
       if (wr_accept) begin
-        last_id_reg <= wr_free_id;
+        last_slot_reg <= wr_free_slot;
+      end
+      if (wr_accept && s_wr_ordered) begin
+        chain_valid_reg <= 1'b1;
+        chain_tag_reg <= s_wr_tag;
+        chain_wid_reg <= wr_target;
       end
       for (int i = 0; i < WIDS; i = i + 1) begin
-        if (wr_accept && wr_free_id == i[WID_W-1:0]) begin
+        if (wr_accept && wr_free_slot == i[WID_W-1:0]) begin
           wopen_reg[i] <= 1'b1;
           aw_sent_reg[i] <= 1'b0;
           w_sent_reg[i] <= 1'b0;
@@ -210,14 +261,18 @@ module bv_axi_formal_chk #(
           line_reg[i] <= s_wr_two;
           tag_reg[i] <= s_wr_tag;
           beat_reg[i] <= s_wr_addr[PA_W-1:`BV_BEAT_BITS];
+          wid_reg[i] <= wr_target;
+          older_reg[i] <= target_older;
         end else begin
-          if (b_fire && b_id == i[WID_W-1:0]) begin
+          if (b_fire && b_oldest[i]) begin
             wopen_reg[i] <= 1'b0;
+          end else if (b_fire && wopen_reg[i] && wid_reg[i] == b_id) begin
+            older_reg[i] <= older_reg[i] - 1'b1;
           end
-          if (aw_fire && aw_id == i[WID_W-1:0]) begin
+          if (aw_fire && last_slot_reg == i[WID_W-1:0]) begin
             aw_sent_reg[i] <= 1'b1;
           end
-          if (w_fire && last_id_reg == i[WID_W-1:0]) begin
+          if (w_fire && last_slot_reg == i[WID_W-1:0]) begin
             if (line_reg[i] && !w_half_reg[i]) begin
               w_half_reg[i] <= 1'b1;
             end else begin
@@ -398,15 +453,16 @@ module bv_axi_formal_chk #(
   a_freed_finished :
   assert property (@(posedge clk) rst || (freed & ~finished) == {RIDS{1'b0}});
 
-  // WRITE IDS
-  a_write_id_idle :
-  assert property (@(posedge clk) rst || !wr_accept || (!wr_busy_reg[wr_free_id] && !wopen_reg[wr_free_id]));
-  a_write_beat_held :
-  assert property (@(posedge clk) rst || !wr_accept || same_beat == {WIDS{1'b0}});
+  // WRITE SLOTS AND IDS
+  a_write_slot_idle :
+  assert property (@(posedge clk) rst || !wr_accept || (!wr_busy_reg[wr_free_slot] && !wopen_reg[wr_free_slot]));
+  a_write_id_rule :
+  assert property (@(posedge clk) rst || !wr_accept || id_legal);
   a_aw_once :
-  assert property (@(posedge clk) rst || !aw_fire || (wopen_reg[aw_id] && !aw_sent_reg[aw_id]));
+  assert property (@(posedge clk) rst || !aw_fire || (wopen_reg[last_slot_reg] && !aw_sent_reg[last_slot_reg] &&
+      wid_reg[last_slot_reg] == aw_id));
   a_w_once :
-  assert property (@(posedge clk) rst || !w_fire || (wopen_reg[last_id_reg] && !w_sent_reg[last_id_reg]));
+  assert property (@(posedge clk) rst || !w_fire || (wopen_reg[last_slot_reg] && !w_sent_reg[last_slot_reg]));
   a_write_open :
   assert property (@(posedge clk) rst || wr_busy_reg == wopen_reg);
   a_write_phase :
@@ -438,6 +494,7 @@ bind bv_axi bv_axi_formal_chk #(
     .s_wr_addr      (s_wr_addr),
     .s_wr_tag       (s_wr_tag),
     .s_wr_two       (s_wr_two),
+    .s_wr_ordered   (s_wr_ordered),
     .m_wr_done_valid(m_wr_done_valid),
     .m_wr_done_tag  (m_wr_done_tag),
     .m_axi_arvalid  (m_axi_arvalid),
@@ -466,9 +523,9 @@ bind bv_axi bv_axi_formal_chk #(
     .wr_second      (wr_second),
     .w_second_reg   (w_second_reg),
     .s_wr_valid     (s_wr_valid),
-    .wr_free_id     (wr_free_id),
+    .wr_free_slot   (wr_free_slot),
+    .wr_target      (wr_target),
     .wr_busy_reg    (wr_busy_reg),
     .aw_valid_reg   (aw_valid_reg),
-    .aw_id_reg      (aw_id_reg),
     .w_valid_reg    (w_valid_reg)
 );

@@ -418,6 +418,7 @@ module tb_load;
       .s_wr_strb      (32'd0),
       .s_wr_tag       (5'd0),
       .s_wr_two       (1'b0),
+      .s_wr_ordered   (1'b0),
       .m_wr_done_valid(),
       .m_wr_done_tag  (),
       .m_wr_done_two  (),
@@ -458,6 +459,11 @@ module tb_load;
       .m_axi_bready   (bready),
       .m_axi_bid      (bid),
       .m_axi_bresp    (bresp),
+      .m_error_valid  (),
+      .m_error_write  (),
+      .m_error_addr   (),
+      .m_error_count  (),
+      .s_error_clear  (1'b0),
       .m_idle         (axi_idle)
   );
 
