@@ -201,6 +201,7 @@ module tb_store;
       .s_wr_strb      (wr_strb),
       .s_wr_tag       (wr_tag),
       .s_wr_two       (wr_two),
+      .s_wr_ordered   (1'b0),
       .m_wr_done_valid(wr_done_valid),
       .m_wr_done_tag  (wr_done_tag),
       .m_wr_done_two  (wr_done_two),
@@ -241,6 +242,11 @@ module tb_store;
       .m_axi_bready   (m_axi_bready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
+      .m_error_valid  (),
+      .m_error_write  (),
+      .m_error_addr   (),
+      .m_error_count  (),
+      .s_error_clear  (1'b0),
       .m_idle         (axi_idle)
   );
 
