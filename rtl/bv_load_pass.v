@@ -148,6 +148,10 @@ module bv_load_pass #(
   reg [LINE_W-1:0] hull_low_reg;
   reg [LINE_W-1:0] hull_high_reg;
   reg hull_valid_reg;
+  reg [3:0] line_valid_reg;  // units checked last cycle, for the hull
+  reg [LINE_W-1:0] line_low_reg[0:3];
+  reg [LINE_W-1:0] line_high_reg[0:3];
+  reg line_wide_reg;
 
   // QUAD ADDRESSES
   wire [10:0] quad_last = (vl_reg == 11'd0) ? 11'd0 : ((vl_reg - 11'd1) & ~11'd3);
@@ -305,6 +309,56 @@ module bv_load_pass #(
     end
   end
 
+  // UNIT LINES
+  // The physical lines of every unit that passes the check go into the hull a cycle later.
+  // A unit that crosses a page widens the hull to every line, because its two pages need
+  // not be adjacent; only segment accesses can cross.
+  reg [PPN_W-1:0] unit_ppn;
+  reg unit_mega;
+  reg [11:0] unit_end;
+  reg [LINE_W-1:0] unit_low[0:3];
+  reg [LINE_W-1:0] unit_high[0:3];
+  reg [3:0] unit_in_hull;
+
+  always @* begin
+    for (j = 0; j < 4; j = j + 1) begin
+      unit_ppn  = {PPN_W{1'b0}};
+      unit_mega = 1'b0;
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (hit_lo[j][e]) begin
+          unit_ppn  = unit_ppn | tab_ppn_reg[e];
+          unit_mega = unit_mega | tab_mega_reg[e];
+        end
+      end
+      unit_end = q2_va_reg[j][11:0] + {6'd0, span_reg};
+      if (unit_mega) begin
+        unit_low[j]  = {unit_ppn[PPN_W-1:9], q2_va_reg[j][20:6]};
+        unit_high[j] = {unit_ppn[PPN_W-1:9], q2_va_reg[j][20:12], unit_end[11:6]};
+      end else begin
+        unit_low[j]  = {unit_ppn, q2_va_reg[j][11:6]};
+        unit_high[j] = {unit_ppn, unit_end[11:6]};
+      end
+      unit_in_hull[j] = checking & passed[j] & q2_left_reg[j];
+    end
+  end
+
+  // HULL MERGE
+  reg [LINE_W-1:0] merge_low[0:3];
+  reg [LINE_W-1:0] merge_high[0:3];
+
+  always @* begin
+    for (j = 0; j < 4; j = j + 1) begin
+      merge_low[j]  = line_valid_reg[j] ? line_low_reg[j] : {LINE_W{1'b1}};
+      merge_high[j] = line_valid_reg[j] ? line_high_reg[j] : {LINE_W{1'b0}};
+    end
+    merge_low[0]  = (merge_low[1] < merge_low[0]) ? merge_low[1] : merge_low[0];
+    merge_low[2]  = (merge_low[3] < merge_low[2]) ? merge_low[3] : merge_low[2];
+    merge_low[0]  = (merge_low[2] < merge_low[0]) ? merge_low[2] : merge_low[0];
+    merge_high[0] = (merge_high[1] > merge_high[0]) ? merge_high[1] : merge_high[0];
+    merge_high[2] = (merge_high[3] > merge_high[2]) ? merge_high[3] : merge_high[2];
+    merge_high[0] = (merge_high[2] > merge_high[0]) ? merge_high[2] : merge_high[0];
+  end
+
   // The missing or faulting unit is picked in the check and its address a cycle later.
   wire [63:0] prep_va = q2_va_reg[lk_bad_reg];
   wire prep_lo_miss = lk_lo_miss_reg;
@@ -323,14 +377,10 @@ module bv_load_pass #(
   assign m_tlb_sum   = sum_reg;
   assign m_tlb_mxr   = mxr_reg;
 
-  // INSTALLED PAGE RANGE
+  // INSTALLED PAGE
   // M mode does not translate, so an answer there is kept as a 2 MiB page. A random gather then
   // needs one lookup per 2 MiB instead of one per 4 KiB page.
   wire install_mega = s_tlb_mega | (priv_reg == `BV_PRIV_M);
-  wire [PPN_W-1:0] install_first = install_mega ? {s_tlb_ppn[PPN_W-1:9], 9'd0} : s_tlb_ppn;
-  wire [PPN_W-1:0] install_last = install_mega ? {s_tlb_ppn[PPN_W-1:9], 9'h1ff} : s_tlb_ppn;
-  wire [LINE_W-1:0] install_low = {install_first, 6'd0};
-  wire [LINE_W-1:0] install_high = {install_last, 6'h3f};
 
   // STATE
   always @(posedge clk) begin
@@ -348,6 +398,7 @@ module bv_load_pass #(
       fault_prep_reg <= 1'b0;
       lk_state_reg <= LK_IDLE;
       hull_valid_reg <= 1'b0;
+      line_valid_reg <= 4'd0;
     end else if (s_start) begin
       running_reg <= 1'b1;
       done_reg <= (s_vl <= s_vstart);
@@ -425,6 +476,28 @@ module bv_load_pass #(
         end
       end
 
+      // hull
+      line_valid_reg <= unit_in_hull;
+      line_wide_reg  <= |(unit_in_hull & crosses);
+      for (j = 0; j < 4; j = j + 1) begin
+        line_low_reg[j]  <= unit_low[j];
+        line_high_reg[j] <= unit_high[j];
+      end
+      if (|line_valid_reg) begin
+        if (line_wide_reg) begin
+          hull_low_reg  <= {LINE_W{1'b0}};
+          hull_high_reg <= {LINE_W{1'b1}};
+        end else begin
+          if (~hull_valid_reg || merge_low[0] < hull_low_reg) begin
+            hull_low_reg <= merge_low[0];
+          end
+          if (~hull_valid_reg || merge_high[0] > hull_high_reg) begin
+            hull_high_reg <= merge_high[0];
+          end
+        end
+        hull_valid_reg <= 1'b1;
+      end
+
       if (found_fault) begin
         fault_prep_reg <= 1'b1;
         fault_bad_reg <= bad;
@@ -471,13 +544,6 @@ module bv_load_pass #(
             tab_ppn_reg[lk_slot_reg] <= s_tlb_ppn;
             tab_mega_reg[lk_slot_reg] <= install_mega;
             tab_last_reg[lk_slot_reg] <= lk_unit_reg;
-            if (~hull_valid_reg || install_low < hull_low_reg) begin
-              hull_low_reg <= install_low;
-            end
-            if (~hull_valid_reg || install_high > hull_high_reg) begin
-              hull_high_reg <= install_high;
-            end
-            hull_valid_reg <= 1'b1;
           end else if (answer_miss) begin
             lk_state_reg <= (s_tlb_walk_done | lk_done_seen_reg) ? LK_SEND : LK_WAIT;
           end else if (answer_fault) begin
@@ -515,7 +581,7 @@ module bv_load_pass #(
     end
   end
 
-  wire unused = &{quad_end[4:0], page_end[11:0], 1'b0};
+  wire unused = &{quad_end[4:0], page_end[11:0], unit_end[5:0], 1'b0};
 
   // OUTPUTS
   genvar t;
@@ -530,7 +596,8 @@ module bv_load_pass #(
   assign m_tab_valid = tab_valid_reg;
   assign m_tab_mega = tab_mega_reg;
   assign m_front = front_reg;
-  assign m_done = running_reg & (done_reg | fault_reg);
+  // The pass ends once the last checked units are in the hull.
+  assign m_done = running_reg & (done_reg | fault_reg) & ~(|line_valid_reg);
   assign m_fault = fault_reg;
   assign m_fault_unit = fault_unit_reg;
   assign m_fault_cause = fault_cause_reg;
