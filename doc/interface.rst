@@ -135,8 +135,8 @@ every field is sampled in the cycle of the transfer. Scalar operands that an
 instruction does not use are ignored. The privilege, SUM and MXR apply to
 every access of the instruction. Accesses in S and U mode are translated with
 Sv39 through the walker port. Accesses in M mode are not translated and send
-no walk: the physical address is bits 38 to 0 of the virtual address, so
-M-mode data must lie below 2^38.
+no walk: the physical address is the virtual address, which must lie below
+2^``PA_W``.
 
 Status port
 -----------
@@ -635,8 +635,10 @@ counts:
 * bytes, for vlm.v and vsm.v.
 
 Every element must be aligned to its EEW, otherwise the access raises an
-address-misaligned trap at that element. An element whose virtual address
-bits 63 to 38 are not all equal raises a page fault, in every mode. A fault-only-first load that faults
+address-misaligned trap at that element. In S and U mode an element whose
+virtual address bits 63 to 38 are not all equal raises a page fault. In M mode
+an element with an address bit set at or above bit ``PA_W`` raises an access
+fault. A fault-only-first load that faults
 at element 0 traps. One that faults at element i > 0 does not trap, reports
 ``m_status_vl_valid`` with vl = i, and writes elements below i.
 

@@ -14,7 +14,7 @@ module bv_load #(
     input  wire [          4:0] s_rob_head,
     output wire                 m_tlb_valid,
     input  wire                 m_tlb_ready,
-    output wire [         26:0] m_tlb_vpn,
+    output wire [   PA_W-12-1:0] m_tlb_vpn,
     output wire [          1:0] m_tlb_priv,
     output wire                 m_tlb_sum,
     output wire                 m_tlb_mxr,
@@ -88,7 +88,7 @@ module bv_load #(
 
   // LINE ENGINE
   wire line_tlb_valid;
-  wire [26:0] line_tlb_vpn;
+  wire [PA_W-12-1:0] line_tlb_vpn;
   wire [1:0] line_tlb_priv;
   wire line_tlb_sum;
   wire line_tlb_mxr;
@@ -125,7 +125,7 @@ module bv_load #(
 
   // GATHER ENGINE
   wire gather_tlb_valid;
-  wire [26:0] gather_tlb_vpn;
+  wire [PA_W-12-1:0] gather_tlb_vpn;
   wire [1:0] gather_tlb_priv;
   wire gather_tlb_sum;
   wire gather_tlb_mxr;

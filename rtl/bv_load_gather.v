@@ -14,7 +14,7 @@ module bv_load_gather #(
     input  wire [          4:0] s_rob_head,
     output wire                 m_tlb_valid,
     input  wire                 m_tlb_ready,
-    output wire [         26:0] m_tlb_vpn,
+    output wire [   PA_W-12-1:0] m_tlb_vpn,
     output wire [          1:0] m_tlb_priv,
     output wire                 m_tlb_sum,
     output wire                 m_tlb_mxr,
@@ -282,7 +282,7 @@ module bv_load_gather #(
   // PASS
   wire [2:0] idx_count;
   wire [3:0] tab_valid;
-  wire [4*27-1:0] tab_vpn;
+  wire [4*(PA_W-12)-1:0] tab_vpn;
   wire [4*PPN_W-1:0] tab_ppn;
   wire [3:0] tab_mega;
   wire [10:0] pass_front;
@@ -443,15 +443,15 @@ module bv_load_gather #(
 
   // PAGE TABLE LOOKUP
   reg [PPN_W-1:0] rb_ppn;
-  reg [26:0] entry_vpn;
+  reg [PPN_W-1:0] entry_vpn;
   reg [PPN_W-1:0] entry_ppn;
 
   always @* begin
     rb_ppn = {PPN_W{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      entry_vpn = tab_vpn[e*27+:27];
+      entry_vpn = tab_vpn[e*PPN_W+:PPN_W];
       entry_ppn = tab_ppn[e*PPN_W+:PPN_W];
-      if (tab_valid[e] && (entry_vpn[26:9] == rb_va_reg[38:21]) &&
+      if (tab_valid[e] && (entry_vpn[PPN_W-1:9] == rb_va_reg[PA_W-1:21]) &&
           (tab_mega[e] || (entry_vpn[8:0] == rb_va_reg[20:12]))) begin
         rb_ppn = rb_ppn | (tab_mega[e] ? {entry_ppn[PPN_W-1:9], rb_va_reg[20:12]} : entry_ppn);
       end

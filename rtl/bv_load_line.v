@@ -14,7 +14,7 @@ module bv_load_line #(
     input  wire [          4:0] s_rob_head,
     output wire                 m_tlb_valid,
     input  wire                 m_tlb_ready,
-    output wire [         26:0] m_tlb_vpn,
+    output wire [   PA_W-12-1:0] m_tlb_vpn,
     output wire [          1:0] m_tlb_priv,
     output wire                 m_tlb_sum,
     output wire                 m_tlb_mxr,
@@ -128,7 +128,7 @@ module bv_load_line #(
   reg [2:0] ring_count_reg;
   reg [2:0] ent_state_reg[0:RING-1];
   reg [4:0] ent_line_reg[0:RING-1];
-  reg [26:0] ent_vpn_reg[0:RING-1];
+  reg [PA_W-12-1:0] ent_vpn_reg[0:RING-1];
   reg [5:0] ent_first_reg[0:RING-1];
   reg [RING-1:0] ent_two_reg;
   reg [RING-1:0] ent_half_reg;
@@ -299,7 +299,10 @@ module bv_load_line #(
   wire line_any = |line_active;
   wire line_low = |line_active[31:0];
   wire line_high = |line_active[63:32];
-  wire line_canonical = (line_number[57:32] == {26{line_number[32]}});
+  // An M-mode address is physical and must lie below 2^PA_W, else it takes an access fault.
+  wire machine = (priv_reg == `BV_PRIV_M);
+  wire line_canonical = machine ? (line_number[57:PA_W-6] == {(64 - PA_W) {1'b0}}) :
+      (line_number[57:32] == {26{line_number[32]}});
 
   // LOOKUP CHOICE
   reg [RING-1:0] retry_vec;
@@ -340,7 +343,7 @@ module bv_load_line #(
   wire retry_lookup = running & retry_found;
 
   assign m_tlb_valid = (retry_lookup | new_lookup) & ~quiet;
-  assign m_tlb_vpn   = retry_found ? ent_vpn_reg[retry_index] : line_number[32:6];
+  assign m_tlb_vpn   = retry_found ? ent_vpn_reg[retry_index] : line_number[PA_W-7:6];
   assign m_tlb_priv  = priv_reg;
   assign m_tlb_sum   = sum_reg;
   assign m_tlb_mxr   = mxr_reg;
@@ -436,9 +439,10 @@ module bv_load_line #(
 
       if (ring_push) begin
         ent_state_reg[ring_tail_reg] <= new_fault ? ENT_FAULT : ENT_PEND;
-        ent_cause_reg[ring_tail_reg] <= misaligned_reg ? CAUSE_MISALIGN : CAUSE_PAGE;
+        ent_cause_reg[ring_tail_reg] <= misaligned_reg ? CAUSE_MISALIGN :
+            machine ? CAUSE_ACCESS : CAUSE_PAGE;
         ent_line_reg[ring_tail_reg] <= line_ptr_reg;
-        ent_vpn_reg[ring_tail_reg] <= line_number[32:6];
+        ent_vpn_reg[ring_tail_reg] <= line_number[PA_W-7:6];
         ent_first_reg[ring_tail_reg] <= line_first;
         ent_two_reg[ring_tail_reg] <= line_low & line_high;
         ent_half_reg[ring_tail_reg] <= ~line_low;

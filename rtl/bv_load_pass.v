@@ -27,7 +27,7 @@ module bv_load_pass #(
     output wire [            2:0] m_idx_count,
     output wire                   m_tlb_valid,
     input  wire                   m_tlb_ready,
-    output wire [           26:0] m_tlb_vpn,
+    output wire [   PA_W-12-1:0]  m_tlb_vpn,
     output wire [            1:0] m_tlb_priv,
     output wire                   m_tlb_sum,
     output wire                   m_tlb_mxr,
@@ -39,7 +39,7 @@ module bv_load_pass #(
     input  wire                   s_tlb_walk_done,
     input  wire [           10:0] s_r_front,
     output wire [            3:0] m_tab_valid,
-    output wire [         4*27-1:0] m_tab_vpn,
+    output wire [4*(PA_W-12)-1:0] m_tab_vpn,
     output wire [4*(PA_W-12)-1:0] m_tab_ppn,
     output wire [            3:0] m_tab_mega,
     output wire [           10:0] m_front,
@@ -87,7 +87,7 @@ module bv_load_pass #(
 
   // PAGE TABLE
   reg [ENTRIES-1:0] tab_valid_reg;
-  reg [26:0] tab_vpn_reg[0:ENTRIES-1];
+  reg [PPN_W-1:0] tab_vpn_reg[0:ENTRIES-1];  // bits PA_W-1 to 12 of the address
   reg [PPN_W-1:0] tab_ppn_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] tab_mega_reg;
   reg [10:0] tab_last_reg[0:ENTRIES-1];
@@ -139,7 +139,7 @@ module bv_load_pass #(
   reg [1:0] fault_bad_reg;
   reg fault_mis_reg;
   reg fault_lo_reg;
-  reg [26:0] lk_vpn_reg;
+  reg [PPN_W-1:0] lk_vpn_reg;
   reg [1:0] lk_slot_reg;
   reg [10:0] lk_unit_reg;
   reg [63:0] lk_tval_reg;
@@ -215,6 +215,9 @@ module bv_load_pass #(
   end
 
   // CHECK AGAINST THE TABLE
+  // In M mode the address is physical and must lie below 2^PA_W, else the unit takes an
+  // access fault. In S and U mode it must be a canonical Sv39 address.
+  wire machine = (priv_reg == `BV_PRIV_M);
   reg [3:0] misaligned;
   reg [3:0] canon_lo;
   reg [3:0] canon_hi;
@@ -230,15 +233,17 @@ module bv_load_pass #(
     align_mask = ~(3'b111 << eew_log_reg);
     for (j = 0; j < 4; j = j + 1) begin
       misaligned[j] = |(q2_va_reg[j][2:0] & align_mask);
-      canon_lo[j] = (q2_va_reg[j][63:38] == {26{q2_va_reg[j][38]}});
+      canon_lo[j] = machine ? (q2_va_reg[j][63:PA_W] == {(64 - PA_W) {1'b0}}) :
+          (q2_va_reg[j][63:38] == {26{q2_va_reg[j][38]}});
       page_end = {1'b0, q2_va_reg[j][11:0]} + {7'd0, span_reg};
       crosses[j] = page_end[12];
       hi_page[j] = q2_page_reg[j];
-      canon_hi[j] = (hi_page[j][51:26] == {26{hi_page[j][26]}});
+      canon_hi[j] = machine ? (hi_page[j][51:PPN_W] == {(52 - PPN_W) {1'b0}}) :
+          (hi_page[j][51:26] == {26{hi_page[j][26]}});
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        hit_lo[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][26:9] == q2_va_reg[j][38:21]) &
+        hit_lo[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][PPN_W-1:9] == q2_va_reg[j][PA_W-1:21]) &
             (tab_mega_reg[e] | (tab_vpn_reg[e][8:0] == q2_va_reg[j][20:12]));
-        hit_hi[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][26:9] == hi_page[j][26:9]) &
+        hit_hi[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][PPN_W-1:9] == hi_page[j][PPN_W-1:9]) &
             (tab_mega_reg[e] | (tab_vpn_reg[e][8:0] == hi_page[j][8:0]));
       end
       ok[j] = ~q2_left_reg[j] | (~misaligned[j] & canon_lo[j] & (|hit_lo[j]) &
@@ -508,7 +513,7 @@ module bv_load_pass #(
         fault_prep_reg <= 1'b0;
         fault_reg <= 1'b1;
         fault_unit_reg <= q2_unit_reg + {9'd0, fault_bad_reg};
-        fault_cause_reg <= fault_mis_reg ? CAUSE_MISALIGN : CAUSE_PAGE;
+        fault_cause_reg <= fault_mis_reg ? CAUSE_MISALIGN : machine ? CAUSE_ACCESS : CAUSE_PAGE;
         fault_tval_reg <= fault_lo_reg ? fault_va : {fault_hi_page, 12'd0};
       end
 
@@ -525,7 +530,7 @@ module bv_load_pass #(
         LK_PREP: begin
           if (free_found) begin
             lk_state_reg <= LK_SEND;
-            lk_vpn_reg <= prep_lo_miss ? prep_va[38:12] : prep_hi_page[26:0];
+            lk_vpn_reg <= prep_lo_miss ? prep_va[PA_W-1:12] : prep_hi_page[PPN_W-1:0];
             lk_slot_reg <= free_slot;
             lk_unit_reg <= q2_unit_reg + {9'd0, lk_bad_reg};
             lk_tval_reg <= prep_lo_miss ? prep_va : {prep_hi_page, 12'd0};
@@ -587,7 +592,7 @@ module bv_load_pass #(
   genvar t;
   generate
     for (t = 0; t < ENTRIES; t = t + 1) begin : g_tab
-      assign m_tab_vpn[t*27+:27] = tab_vpn_reg[t];
+      assign m_tab_vpn[t*PPN_W+:PPN_W] = tab_vpn_reg[t];
       assign m_tab_ppn[t*PPN_W+:PPN_W] = tab_ppn_reg[t];
     end
   endgenerate

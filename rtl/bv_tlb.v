@@ -9,7 +9,7 @@ module bv_tlb #(
     input  wire               s_kill,
     input  wire               s_ld_valid,
     output wire               s_ld_ready,
-    input  wire [       26:0] s_ld_vpn,
+    input  wire [PA_W-12-1:0] s_ld_vpn,
     input  wire [        1:0] s_ld_priv,
     input  wire               s_ld_sum,
     input  wire               s_ld_mxr,
@@ -20,7 +20,7 @@ module bv_tlb #(
     output wire               m_ld_mega,
     input  wire               s_st_valid,
     output wire               s_st_ready,
-    input  wire [       26:0] s_st_vpn,
+    input  wire [PA_W-12-1:0] s_st_vpn,
     input  wire [        1:0] s_st_priv,
     input  wire               s_st_sum,
     input  wire               s_st_mxr,
@@ -80,6 +80,7 @@ module bv_tlb #(
   reg rst_hold_reg;
   reg [1:0] look_valid_reg;
   reg [26:0] look_vpn_reg[0:1];
+  reg [PPN_W-28:0] look_top_reg[0:1];  // page number bits above Sv39, used in M mode only
   reg [1:0] look_priv_reg[0:1];
   reg [1:0] look_sum_reg;
   reg [1:0] look_mxr_reg;
@@ -92,8 +93,8 @@ module bv_tlb #(
   wire accept_ok = ~rst & ~rst_hold_reg;
   wire [1:0] look_fire = {s_st_valid & accept_ok, s_ld_valid & accept_ok};
   wire [26:0] look_vpn[0:1];
-  assign look_vpn[0] = s_ld_vpn;
-  assign look_vpn[1] = s_st_vpn;
+  assign look_vpn[0] = s_ld_vpn[26:0];
+  assign look_vpn[1] = s_st_vpn[26:0];
 
   // WALKER ANSWER
   // The answer is registered before the install because the overlap compare and victim
@@ -148,8 +149,10 @@ module bv_tlb #(
     end else begin
       look_valid_reg <= look_fire;
     end
-    look_vpn_reg[0]  <= s_ld_vpn;
-    look_vpn_reg[1]  <= s_st_vpn;
+    look_vpn_reg[0]  <= s_ld_vpn[26:0];
+    look_vpn_reg[1]  <= s_st_vpn[26:0];
+    look_top_reg[0]  <= s_ld_vpn[PPN_W-1:27];
+    look_top_reg[1]  <= s_st_vpn[PPN_W-1:27];
     look_priv_reg[0] <= s_ld_priv;
     look_priv_reg[1] <= s_st_priv;
     look_sum_reg     <= {s_st_sum, s_ld_sum};
@@ -291,13 +294,13 @@ module bv_tlb #(
   assign m_ld_valid = look_valid_reg[0];
   assign m_ld_result = answer_result[0];
   assign m_ld_access = answer_access[0];
-  assign m_ld_ppn = machine[0] ? {{(PPN_W - 27) {1'b0}}, look_vpn_reg[0]} :
+  assign m_ld_ppn = machine[0] ? {look_top_reg[0], look_vpn_reg[0]} :
       look_mega_reg[0] ? {look_ppn_reg[0][PPN_W-1:9], look_vpn_reg[0][8:0]} : look_ppn_reg[0];
   assign m_ld_mega = look_mega_reg[0] & ~machine[0];
   assign m_st_valid = look_valid_reg[1];
   assign m_st_result = answer_result[1];
   assign m_st_access = answer_access[1];
-  assign m_st_ppn = machine[1] ? {{(PPN_W - 27) {1'b0}}, look_vpn_reg[1]} :
+  assign m_st_ppn = machine[1] ? {look_top_reg[1], look_vpn_reg[1]} :
       look_mega_reg[1] ? {look_ppn_reg[1][PPN_W-1:9], look_vpn_reg[1][8:0]} : look_ppn_reg[1];
   assign m_st_mega = look_mega_reg[1] & ~machine[1];
 

@@ -15,7 +15,7 @@ module bv_load_gather_chk #(
     input wire                   rb_move,
     input wire [           63:0] rb_va_reg,
     input wire [            3:0] tab_valid,
-    input wire [         4*27-1:0] tab_vpn,
+    input wire [ 4*(PA_W-12)-1:0] tab_vpn,
     input wire [            3:0] tab_mega,
     input wire                   m_rd_valid,
     input wire                   s_ldchk_block,
@@ -24,11 +24,14 @@ module bv_load_gather_chk #(
 );
 
   // The table is passed in, so that the assertion sees its sampled value.
-  function automatic int page_hits(input [63:0] va, input [3:0] valid, input [4*27-1:0] vpn,
+  localparam VPN_W = PA_W - 12;
+
+  function automatic int page_hits(input [63:0] va, input [3:0] valid, input [4*VPN_W-1:0] vpn,
                                    input [3:0] mega);
     int count = 0;
     for (int e = 0; e < 4; e++) begin
-      if (valid[e] && vpn[e*27+9+:18] == va[38:21] && (mega[e] || vpn[e*27+:9] == va[20:12]))
+      if (valid[e] && vpn[e*VPN_W+9+:VPN_W-9] == va[PA_W-1:21] &&
+          (mega[e] || vpn[e*VPN_W+:9] == va[20:12]))
         count++;
     end
     return count;

@@ -18,6 +18,8 @@ module tb_load;
   localparam longint unsigned MEGA_PA = 64'h8040_0000;
   localparam longint unsigned PAGES_VA = 64'h20_0000;
   localparam longint unsigned MEGA_VA = 64'h40_0000;
+  localparam longint unsigned HIGH_PA = 64'h5a_3c00_0000;  // M-mode data above 2^38
+  localparam longint unsigned TOP_PA = 64'h1_0000_0000_0000;  // 2^PA_W
   localparam int PAGES = 64;
   localparam longint unsigned SATP = {4'd8, 16'd0, 44'h8_0000};
 
@@ -48,7 +50,7 @@ module tb_load;
   reg  [          4:0] rob_head = 0;
   wire                 tlb_valid;
   wire                 tlb_ready;
-  wire [         26:0] tlb_vpn;
+  wire [PA_W-12-1:0] tlb_vpn;
   wire [          1:0] tlb_priv;
   wire                 tlb_sum;
   wire                 tlb_mxr;
@@ -278,6 +280,24 @@ module tb_load;
       end
     end
     for (int b = 0; b < 262144; b += 8) mem_write64(MEGA_PA + b, {$urandom, $urandom});
+    for (int b = 0; b < 65536; b += 8) mem_write64(HIGH_PA + b, {$urandom, $urandom});
+  endtask
+
+  // M mode: the address is physical, and an access fault at or above 2^PA_W.
+  int machine_percent = 0;
+
+  function automatic int translate_for(load_t ld, longint unsigned va, output longint unsigned pa);
+    if (!ld.machine) return translate(va, pa);
+    pa = va;
+    return va >= TOP_PA ? 5 : 0;
+  endfunction
+
+  // Moves a load to M mode now and then, into the data above 2^38 or just below 2^PA_W.
+  task automatic maybe_machine(inout load_t ld);
+    if ($urandom_range(0, 99) >= machine_percent) return;
+    ld.machine = 1'b1;
+    if ($urandom_range(0, 7) == 0) ld.base = TOP_PA - 64 * $urandom_range(1, 64) + ld.base % 64;
+    else ld.base = HIGH_PA + 4096 * $urandom_range(0, 12) + ld.base % 4096;
   endtask
 
   // REFERENCE TRANSLATION
@@ -772,10 +792,13 @@ module tb_load;
     bit [7:0] zold;
     bit zm;
     int bank;  // destinations 32 registers up in bank 1
+    bit machine;  // M mode, untranslated
   } load_t;
 
   int stat_loads = 0;
   int stat_traps = 0;
+  int stat_machine = 0;  // M-mode loads above 2^38
+  int stat_machine_faults = 0;  // access faults at 2^PA_W
   int stat_killed = 0;
   int stat_pairs = 0;
   int stat_overlap = 0;  // cycles with the next load issuing while the last one is written
@@ -880,7 +903,7 @@ module tb_load;
     word[`BV_UOP_VSTART] = 11'(ld.vstart);
     word[`BV_UOP_NREG] = 4'(ld.nreg);
     word[`BV_UOP_SCALAR] = ld.base;
-    word[`BV_UOP_PRIV] = 2'd1;
+    word[`BV_UOP_PRIV] = ld.machine ? 2'd3 : 2'd1;
     for (int k = 0; k < 8; k++) begin
       word[225+6*k+:6] = 6'(32 * ld.bank + k);
       word[273+6*k+:6] = 6'(32 * ld.bank + 8 + k);
@@ -961,6 +984,7 @@ module tb_load;
     if ($urandom_range(0, 9) == 0) ld.base = MEGA_VA + $urandom_range(0, 8191);
     else ld.base = PAGES_VA + 4096 * page + $urandom_range(0, 4095);
     if ($urandom_range(0, 19) != 0) ld.base &= ~((64'd1 << ld.eew_log) - 1);
+    maybe_machine(ld);
   endtask
 
   // Strided, indexed and segment loads, and fault-only-first forms. Addresses mostly fall in
@@ -1006,6 +1030,7 @@ module tb_load;
       default: ld.stride = fields(ld) << ld.eew_log;
     endcase
     if ($urandom_range(0, 29) == 0) ld.stride += 1;
+    maybe_machine(ld);
   endtask
 
   // Random indices for the index registers of an indexed load, written before it is sent.
@@ -1052,7 +1077,7 @@ module tb_load;
       for (int f = 0; f < fields(ld); f++) begin
         longint unsigned pa;
         longint unsigned va = field_va(ld, i, f);
-        int field_cause = va % eb != 0 ? 4 : translate(va, pa);
+        int field_cause = va % eb != 0 ? 4 : translate_for(ld, va, pa);
         if (field_cause != 0) begin
           fault_seg = i;
           cause = field_cause;
@@ -1083,6 +1108,7 @@ module tb_load;
       errors++;
     end
     if (fault_seg >= 0 && !trim) stat_traps++;
+    if (fault_seg >= 0 && !trim && ld.machine && cause == 5) stat_machine_faults++;
     if (trim) stat_trims++;
 
     for (int k = 0; k < ld.nreg; k++) begin
@@ -1103,7 +1129,7 @@ module tb_load;
         expected = ld.zold[r] ? 8'd0 : old_image[ld.bank][r][(d/32)%4][8*(d%32)+:8];
         if (i >= ld.vstart && i < fill_end && mask_bit(ld, i)) begin
           longint unsigned pa;
-          void'(translate(field_va(ld, i, f) + d % eb, pa));
+          void'(translate_for(ld, field_va(ld, i, f) + d % eb, pa));
           expected = mem_read_byte(pa);
           stat_bytes++;
         end
@@ -1142,7 +1168,7 @@ module tb_load;
       int element_cause;
       if (!mask_bit(ld, e)) continue;
       if (ld.base % eb != 0) element_cause = 4;
-      else element_cause = translate(va, pa);
+      else element_cause = translate_for(ld, va, pa);
       if (element_cause != 0) begin
         fault_element = e;
         cause = element_cause;
@@ -1167,6 +1193,7 @@ module tb_load;
       errors++;
     end
     if (fault_element >= 0) stat_traps++;
+    if (fault_element >= 0 && ld.machine && cause == 5) stat_machine_faults++;
 
     for (int k = 0; k < ld.nreg; k++) begin
       for (int g = 0; g < 4; g++) begin
@@ -1184,7 +1211,7 @@ module tb_load;
       expected = old;
       if (d >= ld.vstart * eb && d < fill_end && mask_bit(ld, d / eb)) begin
         longint unsigned pa;
-        void'(translate(ld.base + d, pa));
+        void'(translate_for(ld, ld.base + d, pa));
         expected = mem_read_byte(pa);
         stat_bytes++;
       end
@@ -1223,7 +1250,7 @@ module tb_load;
         for (int f = 0; f < fields(ld); f++) begin
           longint unsigned pa;
           longint unsigned va = field_va(ld, i, f);
-          if (va % (1 << ld.eew_log) != 0 || translate(va, pa) != 0) return;
+          if (va % (1 << ld.eew_log) != 0 || translate_for(ld, va, pa) != 0) return;
           segment_lines.push_back(pa[PA_W-1:6]);
         end
         foreach (segment_lines[n]) begin
@@ -1240,7 +1267,7 @@ module tb_load;
       if (!mask_bit(ld, e)) continue;
       if (ld.base % eb != 0) return;
       for (int k = 0; k < eb; k++) begin
-        if (translate(ld.base + e * eb + k, pa) != 0) return;
+        if (translate_for(ld, ld.base + e * eb + k, pa) != 0) return;
         foreach (held_lines[q]) if (held_lines[q] == pa[PA_W-1:6]) known = 1'b1;
         if (!known) held_lines.push_back(pa[PA_W-1:6]);
         known = 1'b0;
@@ -1292,6 +1319,7 @@ module tb_load;
     wait_done(ld, finished);
     if (finished) check_load(ld);
     stat_loads++;
+    if (ld.machine) stat_machine++;
   endtask
 
   task automatic run_killed(load_t ld);
@@ -1561,6 +1589,7 @@ module tb_load;
   initial begin
     load_t ld;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("machine_percent=%d", machine_percent));
     void'($urandom(seed));
     build_memory();
     u_walker.set_satp(SATP);
@@ -1747,6 +1776,14 @@ module tb_load;
         stat_gather_front_kills == 0 || stat_resent_behind_dead == 0) begin
       $error("too little overlap of two loads to judge");
       errors++;
+    end
+    if (machine_percent > 0) begin
+      $display("M-mode loads %0d, with an access fault at 2^PA_W %0d", stat_machine,
+               stat_machine_faults);
+      if (stat_machine < 50 || stat_machine_faults < 5) begin
+        $error("too few M-mode loads to judge");
+        errors++;
+      end
     end
     if (errors == 0) $display("PASS tb_load seed %0d", seed);
     else begin

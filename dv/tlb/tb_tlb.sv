@@ -34,7 +34,7 @@ module tb_tlb;
   // DUT PORTS
   reg              ld_valid = 1'b0;
   wire             ld_ready;
-  reg  [     26:0] ld_vpn = 0;
+  reg  [PPN_W-1:0] ld_vpn = 0;
   reg  [      1:0] ld_priv = 0;
   reg              ld_sum = 1'b0;
   reg              ld_mxr = 1'b0;
@@ -45,7 +45,7 @@ module tb_tlb;
   wire             ld_resp_mega;
   reg              st_valid = 1'b0;
   wire             st_ready;
-  reg  [     26:0] st_vpn = 0;
+  reg  [PPN_W-1:0] st_vpn = 0;
   reg  [      1:0] st_priv = 0;
   reg              st_sum = 1'b0;
   reg              st_mxr = 1'b0;
@@ -381,7 +381,7 @@ module tb_tlb;
   endtask
 
   // Expects the answer of a single lookup without retrying.
-  task automatic expect_once(input int port, input bit [26:0] vpn, input bit [1:0] priv,
+  task automatic expect_once(input int port, input bit [PPN_W-1:0] vpn, input bit [1:0] priv,
                              input bit [1:0] expected, input string what);
     if (port == 0) begin
       ld_valid <= 1'b1;
@@ -625,10 +625,10 @@ module tb_tlb;
 
   // M privilege without translation: identity answer at once, no walk and no entry
   // that a later S or U access could hit.
-  task automatic expect_identity(input int port, input bit [26:0] vpn, input string what);
+  task automatic expect_identity(input int port, input bit [PPN_W-1:0] vpn, input string what);
     int walks_before = walks_started;
     expect_once(port, vpn, PRIV_M, RES_HIT, what);
-    if ((port == 0 ? ld_resp_ppn : st_resp_ppn) != {{(PPN_W - 27) {1'b0}}, vpn} ||
+    if ((port == 0 ? ld_resp_ppn : st_resp_ppn) != vpn ||
         (port == 0 ? ld_resp_mega : st_resp_mega)) begin
       $error("%s: expected identity PPN %h, seen PPN %h mega %0d", what, vpn,
              port == 0 ? ld_resp_ppn : st_resp_ppn, port == 0 ? ld_resp_mega : st_resp_mega);
@@ -656,6 +656,8 @@ module tb_tlb;
     expect_identity(0, page, "M load lookup of a page held for S");
     expect_identity(1, vpn_of(2, 0), "M store lookup of a faulting page");
     expect_identity(0, vpn_of(1, 5), "M load lookup inside a 2 MiB page");
+    expect_identity(0, {9'h1a5, page}, "M load lookup above 2^39");
+    expect_identity(1, {9'h0c3, vpn_of(1, 5)}, "M store lookup above 2^39");
     expect_once(1, vpn_of(2, 0), PRIV_S, RES_MISS, "S store lookup of a faulting page");
     wait_walk_done();
     check_lookup(1, vpn_of(2, 0), PRIV_S, 1'b0, 1'b0, tries);
