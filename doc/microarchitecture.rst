@@ -338,9 +338,9 @@ beats in request order (valid/ready). Beats of killed requests are dropped by
 the memory port. The store unit sends writes of one beat (address, 32 data
 bytes, strobes, tag, valid/ready). ``two`` on a beat at an even beat address
 marks a line write, whose second beat is the next write taken. The store unit
-gets one ``wr_done`` pulse with the tag and ``two`` for each B response. The
-memory port holds a write while an earlier write to an overlapping beat or
-line waits for its B response.
+gets one ``wr_done`` pulse with the tag and ``two`` for each B response.
+``ordered`` marks the writes of an ordered indexed store, which keep one write
+ID while any of them awaits its B response.
 
 Load-store ordering
 ~~~~~~~~~~~~~~~~~~~
@@ -1427,6 +1427,8 @@ is told only to a port whose request attributes match those of the walk, and
 a slot that holds a fault can be reused when no slot is free.
 
 An M-mode lookup is answered as an identity hit and never walks or installs.
+Lookups carry the page number up to bit ``PA_W`` - 1 of the address, and the
+bits above the Sv39 page number are used only for that identity answer.
 
 Load unit
 ~~~~~~~~~
@@ -1472,9 +1474,17 @@ segment for segment accesses. It runs in four parts:
   that page as well. A new page goes to the TLB, one lookup at a time, and is
   installed in an entry that the request stages have passed. An answer to an
   M-mode lookup is installed as a 2 MiB page, because M mode does not
-  translate, so a random gather in M mode needs one lookup per 2 MiB. The first
-  misaligned, non-canonical or faulting unit ends the pass, and the status
-  goes out when the pass ends. Index registers are read one group at a time
+  translate, so a random gather in M mode needs one lookup per 2 MiB. Table
+  entries are tagged with address bits ``PA_W`` - 1 to 12, which are sign
+  bits above bit 38 in S and U mode. The first misaligned, non-canonical (in
+  M mode, at or above 2^``PA_W``) or faulting unit ends the pass, and the
+  status goes out when the pass ends.
+* The pass also keeps the load's hull. Every unit that passes the check gives
+  the physical lines of its first and last byte in the next cycle, and the
+  four units of a quad are merged into the hull a cycle later, with the pass
+  held open until they are in. A unit that crosses a page sets the hull to
+  every line, because its two pages need not be adjacent. A gather inside one
+  2 MiB page therefore blocks only stores to the lines it reads between. Index registers are read one group at a time
   into a 4-group queue for the pass and are copied into a 32-group index
   buffer for the request stages. Old destination groups are read in the
   cycles the index reads leave free.
@@ -1498,8 +1508,8 @@ takes no new load until they have drained, because the write side would
 take them, queued ahead of the new load's records, for the end of its stream
 and write old values alone, and a few kills in a row would bring the 2-bit
 generation round to theirs. The load's
-hull for the store check is the union of the pages in its table, and it
-blocks younger stores until the write side has taken every beat of the load.
+hull blocks younger stores that write into it until the write side has taken
+every beat of the load.
 
 Dispatch sends indexed loads with the index group on the P2 list (index
 EMUL = index EEW / SEW x LMUL), and segment loads with fields x EMUL data
@@ -1575,8 +1585,33 @@ read at its head and at the entry behind it. It sends the two halves of a
 line of one store as a two-beat write, and a beat marked as the first half
 waits while its store may still send the second.
 
+Memory port
+~~~~~~~~~~~
+
 The memory port gives each read a free ID, which is also its read-buffer
-slot. A write waits only while an earlier write to the same 32-byte beat, or
-a line write to its line, awaits its B response. A line write takes one
-write ID for its two beats. Beats leave in request order. A killed read keeps its ID until its last
+slot. Beats leave in request order. A killed read keeps its ID until its last
 beat has arrived and the delivery order has passed it.
+
+Writes are held in 16 slots, one per write awaiting its B response. A slot
+keeps the write ID, the beat address, the tag, ``two`` and the write's place
+among the pending writes of its ID, so a B response retires the slot at place
+0 of its ID and moves the others up. A line write takes one slot for its two
+beats. The ID of a new write is chosen as follows:
+
+* A write marked ``ordered`` whose tag matches the last ordered write takes
+  that write's ID while the ID has writes pending, and waits while it
+  overlaps a pending write of another ID.
+* Any other write that overlaps pending writes (the same beat, or either beat
+  of a line write) takes their ID when they are all on one, and waits while
+  they are on two or more.
+* A write that overlaps nothing takes the lowest ID with no write pending.
+  There are as many IDs as slots, so one is free whenever a slot is.
+
+The overlap test counts a write whose B response arrives in the same cycle, so
+a write may join an ID that is about to drain. An R beat or B response with
+RRESP or BRESP of SLVERR or DECERR marks its transaction. The read side keeps
+the error per read ID until the last beat and looks the AR address up in a
+64 x 64 table by RID, whose one-cycle read latency lines up with the pulse.
+The write side takes the address from the retiring slot. A read and a write
+error in the same cycle share one pulse, which shows the read, and the count
+adds two.
