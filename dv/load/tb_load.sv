@@ -652,6 +652,10 @@ module tb_load;
   int stchk_blocked = 0;
   int stchk_held_blocked = 0;
   bit [PA_W-7:0] held_lines[$];  // lines of the last load sent with no read issued yet
+  bit probe_on = 1'b0;  // a younger store asks for probe_line alone
+  bit [PA_W-7:0] probe_line;
+  int probe_free = 0;  // cycles the translated load let the probe pass
+  int probe_blocked = 0;
 
   always @(posedge clk) begin
     if (rst || kill) begin
@@ -688,12 +692,19 @@ module tb_load;
         errors++;
       end
       if (stchk_block) stchk_blocked++;
+      if (probe_on && stchk_line == probe_line && rob_status[current_rob] != 0 && done_count == 0) begin
+        if (stchk_block) probe_blocked++;
+        else probe_free++;
+      end
     end
     ldchk_block <= $urandom_range(0, 99) < block_percent;
     stq_valid   <= $urandom_range(0, 99) < block_percent;
     stq_rob     <= $urandom_range(0, 31);
     stchk_rob   <= $urandom_range(0, 31);
-    if (open_beats.size() != 0 && $urandom_range(0, 1)) begin
+    if (probe_on) begin
+      stchk_line <= probe_line;
+      stchk_rob  <= 5'(current_rob + 1);
+    end else if (open_beats.size() != 0 && $urandom_range(0, 1)) begin
       stchk_line <= open_beats[$urandom_range(0, open_beats.size()-1)].line;
     end else if (held_lines.size() != 0 && $urandom_range(0, 2) == 0) begin
       stchk_line <= held_lines[$urandom_range(0, held_lines.size()-1)];
@@ -1585,6 +1596,44 @@ module tb_load;
     block_percent = 20;
   endtask
 
+  // Line hull of a gather in the 2 MiB page: its indices stay in the first 16 KiB, and a
+  // younger store to a line 1 MiB further into the page must pass it once it is translated.
+  task automatic hull_probe();
+    load_t ld;
+    memory_fixed(150);
+    rf_ready_percent = 100;
+    block_percent = 0;
+    ld = '{default: 0};
+    ld.kind = KIND_UNORDERED;
+    ld.eew_log = 3;
+    ld.idx_eew_log = 3;
+    ld.emul_log = 3;
+    ld.nreg = 8;
+    ld.nidx = 8;
+    ld.vl = 128;
+    ld.rob = 3;
+    ld.base = MEGA_VA;
+    gather_fill = 16384;
+    probe_line = (MEGA_PA + 64'h10_0000) >> 6;
+    probe_free = 0;
+    probe_blocked = 0;
+    prepare_registers();
+    probe_on = 1'b1;
+    run_load(ld);
+    probe_on = 1'b0;
+    gather_fill = -1;
+    $display("hull probe: a younger store to another line of the 2 MiB page passed %0d cycles, blocked %0d",
+             probe_free, probe_blocked);
+    if (probe_free < 50 || probe_blocked != 0) begin
+      $error("a gather held a younger store to a line outside its hull");
+      errors++;
+    end
+    repeat (RF_LATENCY + 2) @(posedge clk);
+    memory_random();
+    rf_ready_percent = 80;
+    block_percent = 20;
+  endtask
+
   // MAIN
   initial begin
     load_t ld;
@@ -1601,6 +1650,7 @@ module tb_load;
     for (int e = 0; e < 4; e++) measure(e);
     measure_stream();
     measure_gather();
+    hull_probe();
 
     $display("vle32 at m8 faulting at element 100");
     ld.kind = 0;
