@@ -401,10 +401,30 @@ module bv_axi #(
   wire overlap_many = |(overlap_id & (overlap_id - one_wid));
   wire chain_live = s_wr_ordered & chain_valid_reg & (chain_tag_reg == s_wr_tag) &
       id_busy[chain_id_reg];
-  wire chain_clash = |(overlap_id & ~(one_wid << chain_id_reg));
+  wire [WIDS-1:0] chain_hot = one_wid << chain_id_reg;
+  wire chain_clash = |(overlap_id & ~chain_hot);
 
   wire wr_hold = chain_live ? chain_clash : overlap_many;
   wire [WID_W-1:0] wr_target = chain_live ? chain_id_reg : overlap_any ? overlap_one : wr_free_id;
+
+  // The place of the new write is picked one-hot, from counts that already take this
+  // cycle's B response into account, to keep the address compare off a subtract.
+  wire [WIDS-1:0] free_hot = one_wid << wr_free_id;
+  wire [WIDS-1:0] target_hot = chain_live ? chain_hot : overlap_any ? overlap_id : free_hot;
+  reg [SLOT_W:0] place_if_chosen[0:WIDS-1];
+  reg [SLOT_W-1:0] target_place;
+
+  always @(*) begin
+    target_place = {SLOT_W{1'b0}};
+    for (i = 0; i < WIDS; i = i + 1) begin
+      place_if_chosen[i] = id_count_reg[i] -
+          {{SLOT_W{1'b0}}, m_axi_bvalid & m_axi_bready & id_busy[i] &
+                           (m_axi_bid == i[WID_W-1:0])};
+      if (target_hot[i]) begin
+        target_place = target_place | place_if_chosen[i][SLOT_W-1:0];
+      end
+    end
+  end
 
   // AW AND W REGISTERS
   // AWVALID and WVALID rise in the same cycle for every write, and the next
@@ -447,14 +467,14 @@ module bv_axi #(
   end
 
   always @(posedge clk) begin
-    if (wr_accept) begin
+    if (aw_free) begin
       aw_id_reg   <= wr_target;
       aw_two_reg  <= s_wr_two;
       aw_addr_reg <= s_wr_two ?
           {s_wr_addr[PA_W-1:`BV_LINE_BITS], {`BV_LINE_BITS{1'b0}}} :
           {s_wr_addr[PA_W-1:`BV_BEAT_BITS], {`BV_BEAT_BITS{1'b0}}};
     end
-    if (wr_accept | wr_second) begin
+    if (w_free) begin
       w_data_reg <= s_wr_data;
       w_strb_reg <= s_wr_strb;
       w_last_reg <= ~(wr_accept & s_wr_two);
@@ -503,9 +523,6 @@ module bv_axi #(
   // SLOT STATE
   wire [WSLOTS-1:0] one_slot = {{(WSLOTS - 1) {1'b0}}, 1'b1};
   wire [WSLOTS-1:0] alloc_slot_hot = wr_accept ? (one_slot << wr_free_slot) : {WSLOTS{1'b0}};
-  wire b_same_id = b_fire & (m_axi_bid == wr_target);
-  wire [SLOT_W:0] target_count = id_count_reg[wr_target];
-  wire [SLOT_W:0] target_place = target_count - {{SLOT_W{1'b0}}, b_same_id};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -523,9 +540,9 @@ module bv_axi #(
         end
       end
       for (i = 0; i < WIDS; i = i + 1) begin
-        if ((wr_accept && wr_target == i[WID_W-1:0]) && !(b_fire && m_axi_bid == i[WID_W-1:0])) begin
+        if ((wr_accept && target_hot[i]) && !(b_fire && m_axi_bid == i[WID_W-1:0])) begin
           id_count_reg[i] <= id_count_reg[i] + 1'b1;
-        end else if (!(wr_accept && wr_target == i[WID_W-1:0]) &&
+        end else if (!(wr_accept && target_hot[i]) &&
                      (b_fire && m_axi_bid == i[WID_W-1:0])) begin
           id_count_reg[i] <= id_count_reg[i] - 1'b1;
         end
@@ -536,11 +553,13 @@ module bv_axi #(
     end
   end
 
+  // A free slot takes the offered write in every cycle, and only the busy bit waits for the
+  // accept, which arrives late and would otherwise enable every field of every slot.
   always @(posedge clk) begin
     for (j = 0; j < WSLOTS; j = j + 1) begin
-      if (alloc_slot_hot[j]) begin
+      if (!wr_busy_reg[j]) begin
         wr_id_reg[j]    <= wr_target;
-        wr_place_reg[j] <= target_place[SLOT_W-1:0];
+        wr_place_reg[j] <= target_place;
         wr_beat_reg[j]  <= s_wr_addr[PA_W-1:`BV_BEAT_BITS];
         wr_tag_reg[j]   <= s_wr_tag;
         wr_two_reg[j]   <= s_wr_two;
@@ -637,7 +656,7 @@ module bv_axi #(
   assign m_error_count = rst ? 8'd0 : error_count_reg;
 
   wire unused_inputs = ^{m_axi_rresp[0], m_axi_rlast, m_axi_bresp[0], order_count,
-      s_rd_addr[4:0], s_wr_addr[4:0], target_place[SLOT_W], rd_addr_word[63:BEAT_W]};
+      s_rd_addr[4:0], s_wr_addr[4:0], rd_addr_word[63:BEAT_W]};
 
   // IDLE
   assign m_idle = ~(|rd_busy_reg) & ~(|wr_busy_reg) & ~ar_valid_reg & ~aw_valid_reg &
