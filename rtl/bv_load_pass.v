@@ -152,6 +152,10 @@ module bv_load_pass #(
   reg [LINE_W-1:0] line_low_reg[0:3];
   reg [LINE_W-1:0] line_high_reg[0:3];
   reg line_wide_reg;
+  reg pair_valid_reg;  // pairs of units merged, for the hull
+  reg pair_wide_reg;
+  reg [LINE_W-1:0] pair_low_reg[0:1];
+  reg [LINE_W-1:0] pair_high_reg[0:1];
 
   // QUAD ADDRESSES
   wire [10:0] quad_last = (vl_reg == 11'd0) ? 11'd0 : ((vl_reg - 11'd1) & ~11'd3);
@@ -348,21 +352,38 @@ module bv_load_pass #(
   end
 
   // HULL MERGE
-  reg [LINE_W-1:0] merge_low[0:3];
-  reg [LINE_W-1:0] merge_high[0:3];
+  // Units are merged in pairs, and the two pairs with the hull a cycle later. The last step
+  // compares all three values at once instead of in a chain.
+  reg [LINE_W-1:0] unit_low_or_top[0:3];
+  reg [LINE_W-1:0] unit_high_or_zero[0:3];
+  reg [LINE_W-1:0] pair_low[0:1];
+  reg [LINE_W-1:0] pair_high[0:1];
 
   always @* begin
     for (j = 0; j < 4; j = j + 1) begin
-      merge_low[j]  = line_valid_reg[j] ? line_low_reg[j] : {LINE_W{1'b1}};
-      merge_high[j] = line_valid_reg[j] ? line_high_reg[j] : {LINE_W{1'b0}};
+      unit_low_or_top[j]   = line_valid_reg[j] ? line_low_reg[j] : {LINE_W{1'b1}};
+      unit_high_or_zero[j] = line_valid_reg[j] ? line_high_reg[j] : {LINE_W{1'b0}};
     end
-    merge_low[0]  = (merge_low[1] < merge_low[0]) ? merge_low[1] : merge_low[0];
-    merge_low[2]  = (merge_low[3] < merge_low[2]) ? merge_low[3] : merge_low[2];
-    merge_low[0]  = (merge_low[2] < merge_low[0]) ? merge_low[2] : merge_low[0];
-    merge_high[0] = (merge_high[1] > merge_high[0]) ? merge_high[1] : merge_high[0];
-    merge_high[2] = (merge_high[3] > merge_high[2]) ? merge_high[3] : merge_high[2];
-    merge_high[0] = (merge_high[2] > merge_high[0]) ? merge_high[2] : merge_high[0];
+    for (j = 0; j < 2; j = j + 1) begin
+      pair_low[j] = (unit_low_or_top[2*j+1] < unit_low_or_top[2*j]) ?
+          unit_low_or_top[2*j+1] : unit_low_or_top[2*j];
+      pair_high[j] = (unit_high_or_zero[2*j+1] > unit_high_or_zero[2*j]) ?
+          unit_high_or_zero[2*j+1] : unit_high_or_zero[2*j];
+    end
   end
+
+  wire [LINE_W-1:0] hull_low_or_top = hull_valid_reg ? hull_low_reg : {LINE_W{1'b1}};
+  wire [LINE_W-1:0] hull_high_or_zero = hull_valid_reg ? hull_high_reg : {LINE_W{1'b0}};
+  wire low_pairs = pair_low_reg[0] < pair_low_reg[1];
+  wire low_first = pair_low_reg[0] < hull_low_or_top;
+  wire low_second = pair_low_reg[1] < hull_low_or_top;
+  wire high_pairs = pair_high_reg[0] > pair_high_reg[1];
+  wire high_first = pair_high_reg[0] > hull_high_or_zero;
+  wire high_second = pair_high_reg[1] > hull_high_or_zero;
+  wire [LINE_W-1:0] merged_low = (low_pairs & low_first) ? pair_low_reg[0] :
+      (~low_pairs & low_second) ? pair_low_reg[1] : hull_low_or_top;
+  wire [LINE_W-1:0] merged_high = (high_pairs & high_first) ? pair_high_reg[0] :
+      (~high_pairs & high_second) ? pair_high_reg[1] : hull_high_or_zero;
 
   // The missing or faulting unit is picked in the check and its address a cycle later.
   wire [63:0] prep_va = q2_va_reg[lk_bad_reg];
@@ -404,6 +425,7 @@ module bv_load_pass #(
       lk_state_reg <= LK_IDLE;
       hull_valid_reg <= 1'b0;
       line_valid_reg <= 4'd0;
+      pair_valid_reg <= 1'b0;
     end else if (s_start) begin
       running_reg <= 1'b1;
       done_reg <= (s_vl <= s_vstart);
@@ -488,17 +510,19 @@ module bv_load_pass #(
         line_low_reg[j]  <= unit_low[j];
         line_high_reg[j] <= unit_high[j];
       end
-      if (|line_valid_reg) begin
-        if (line_wide_reg) begin
+      pair_valid_reg <= |line_valid_reg;
+      pair_wide_reg  <= line_wide_reg;
+      for (j = 0; j < 2; j = j + 1) begin
+        pair_low_reg[j]  <= pair_low[j];
+        pair_high_reg[j] <= pair_high[j];
+      end
+      if (pair_valid_reg) begin
+        if (pair_wide_reg) begin
           hull_low_reg  <= {LINE_W{1'b0}};
           hull_high_reg <= {LINE_W{1'b1}};
         end else begin
-          if (~hull_valid_reg || merge_low[0] < hull_low_reg) begin
-            hull_low_reg <= merge_low[0];
-          end
-          if (~hull_valid_reg || merge_high[0] > hull_high_reg) begin
-            hull_high_reg <= merge_high[0];
-          end
+          hull_low_reg  <= merged_low;
+          hull_high_reg <= merged_high;
         end
         hull_valid_reg <= 1'b1;
       end
@@ -602,7 +626,7 @@ module bv_load_pass #(
   assign m_tab_mega = tab_mega_reg;
   assign m_front = front_reg;
   // The pass ends once the last checked units are in the hull.
-  assign m_done = running_reg & (done_reg | fault_reg) & ~(|line_valid_reg);
+  assign m_done = running_reg & (done_reg | fault_reg) & ~(|line_valid_reg) & ~pair_valid_reg;
   assign m_fault = fault_reg;
   assign m_fault_unit = fault_unit_reg;
   assign m_fault_cause = fault_cause_reg;
