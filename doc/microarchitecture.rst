@@ -1480,9 +1480,9 @@ segment for segment accesses. It runs in four parts:
   M mode, at or above 2^``PA_W``) or faulting unit ends the pass, and the
   status goes out when the pass ends.
 * The pass also keeps the load's hull. Every unit that passes the check gives
-  the physical lines of its first and last byte in the next cycle, and the
-  four units of a quad are merged into the hull a cycle later, with the pass
-  held open until they are in. A unit that crosses a page sets the hull to
+  the physical lines of its first and last byte in the next cycle. The four
+  units of a quad are merged in pairs a cycle later and into the hull a cycle
+  after that, and the pass is held open until they are in. A unit that crosses a page sets the hull to
   every line, because its two pages need not be adjacent. A gather inside one
   2 MiB page therefore blocks only stores to the lines it reads between. Index registers are read one group at a time
   into a 4-group queue for the pass and are copied into a 32-group index
