@@ -14,7 +14,7 @@ module bv_load_gather #(
     input  wire [          4:0] s_rob_head,
     output wire                 m_tlb_valid,
     input  wire                 m_tlb_ready,
-    output wire [   PA_W-12-1:0] m_tlb_vpn,
+    output wire [  PA_W-12-1:0] m_tlb_vpn,
     output wire [          1:0] m_tlb_priv,
     output wire                 m_tlb_sum,
     output wire                 m_tlb_mxr,
@@ -71,9 +71,7 @@ module bv_load_gather #(
 
   localparam PPN_W = PA_W - 12;
   localparam LINE_W = PA_W - 6;
-  localparam ENTRIES = 4;
   localparam ELEM_W = 22;
-  localparam REQ_W = LINE_W + 2;
 
   localparam ST_IDLE = 2'd0;
   localparam ST_SETUP = 2'd1;
@@ -86,23 +84,6 @@ module bv_load_gather #(
   localparam CAUSE_ACCESS = 2'd1;
   localparam CAUSE_MISALIGN = 2'd2;
 
-  integer e;
-
-  // A 64-bit add as two 32-bit halves with the upper half selected by the carry, to keep
-  // address adds inside one cycle.
-  function [63:0] add64;
-    input [63:0] a;
-    input [63:0] b;
-    reg [32:0] low;
-    reg [31:0] high0;
-    reg [31:0] high1;
-    begin
-      low = {1'b0, a[31:0]} + {1'b0, b[31:0]};
-      high0 = a[63:32] + b[63:32];
-      high1 = a[63:32] + b[63:32] + 32'd1;
-      add64 = {low[32] ? high1 : high0, low[31:0]};
-    end
-  endfunction
 
   // LOAD STATE
   reg [1:0] state_reg;
@@ -133,17 +114,6 @@ module bv_load_gather #(
   reg [1023:0] mask_reg;
 
   // SETUP
-  reg [4:0] mul_left_reg;
-  reg [31:0] half_low_reg;
-  reg half_carry_reg;
-  reg [31:0] acc_half_reg;
-  reg acc_carry_reg;
-  reg [31:0] half_low2_reg;
-  reg half_carry2_reg;
-  reg [63:0] product_reg;
-  reg [10:0] mul_bits_reg;
-  reg [63:0] acc_reg;
-  reg [63:0] stride3_reg;
   reg [2:0] mask_sent_reg;
   reg [2:0] mask_got_reg;
   reg started_reg;
@@ -156,38 +126,6 @@ module bv_load_gather #(
   reg status_sent_reg;
   reg issued_reg;
   reg rdone_sent_reg;
-
-  // REQUEST STAGES
-  reg [10:0] g_unit_reg;
-  reg [31:0] g_low_reg;  // strided address {g_high + g_carry, g_low}
-  reg [31:0] g_high_reg;
-  reg g_carry_reg;
-  reg x_valid_reg;
-  reg [10:0] x_unit_reg;
-  reg [63:0] x_value_reg;  // index, or {g_high, g_low} of a strided unit
-  reg x_carry_reg;
-  reg h_valid_reg;
-  reg [10:0] h_unit_reg;
-  reg [31:0] h_low_reg;  // unit address {h_high + h_add + h_carry, h_low}
-  reg [31:0] h_high_reg;
-  reg [31:0] h_add_reg;
-  reg h_carry_reg;
-  reg u_valid_reg;
-  reg [10:0] u_unit_reg;
-  reg [63:0] u_base_reg;
-  reg [2:0] u_field_reg;
-  reg rb_valid_reg;
-  reg [10:0] rb_unit_reg;
-  reg [2:0] rb_field_reg;
-  reg [63:0] rb_va_reg;
-  reg rc_valid_reg;
-  reg [10:0] rc_unit_reg;
-  reg [2:0] rc_field_reg;
-  reg [LINE_W-1:0] rc_line_reg;
-  reg [5:0] rc_offset_reg;
-  reg open_valid_reg;  // the last request sent, which later elements may join
-  reg [LINE_W-1:0] open_line_reg;
-  reg open_half_reg;
 
   // WRITE SIDE
   // The write side finishes the older of two loads (beats, group writes and done) while the
@@ -297,7 +235,10 @@ module bv_load_gather #(
   wire [10:0] r_front;
   wire pass_tlb_valid;
   wire answer_index = s_rf_rd_valid & (tag_kind == TAG_INDEX) & active;
-  wire start = (state_reg == ST_SETUP) & (mul_left_reg == 5'd0) & (mask_got_reg == mask_sent_reg) &
+  wire setup_done;
+  wire [63:0] setup_acc;
+  wire [63:0] setup_stride3;
+  wire start = (state_reg == ST_SETUP) & setup_done & (mask_got_reg == mask_sent_reg) &
       (~mask_reads_reg | (mask_sent_reg == 3'd4)) & ~started_reg;
 
   bv_load_pass #(
@@ -309,9 +250,9 @@ module bv_load_gather #(
       .s_start        (start & ~kill_now),
       .s_indexed      (indexed_reg),
       .s_base         (base_reg),
-      .s_acc          (acc_reg),
+      .s_acc          (setup_acc),
       .s_stride       (stride_reg),
-      .s_stride3      (stride3_reg),
+      .s_stride3      (setup_stride3),
       .s_eew_log      (eew_log_reg),
       .s_idx_eew_log  (idx_eew_log_reg),
       .s_span         (span_reg),
@@ -386,148 +327,7 @@ module bv_load_gather #(
   wire answer_mask = s_rf_rd_valid & (tag_kind == TAG_MASK) & active;
   wire answer_old = s_rf_rd_valid & (tag_kind == TAG_OLD);
 
-  // INDEX COPY
-  // The request stages read the indices again after the pass, so every group is kept.
-  wire [10:0] g_next;
-  wire [12:0] g_next_byte = {2'd0, g_next} << idx_eew_log_reg;
-  wire [255:0] idx_ram_data;
-
-  bv_ram_1r1w #(
-      .DEPTH (64),
-      .WIDTH (256),
-      .ADDR_W(6)
-  ) u_index (
-      .clk      (clk),
-      .s_wr_en  (answer_index),
-      .s_wr_addr({1'b0, tag_index}),
-      .s_wr_data(s_rf_rd_data),
-      .s_wr_mask({256{1'b1}}),
-      .s_rd_en  (1'b1),
-      .s_rd_addr({1'b0, g_next_byte[9:5]}),
-      .m_rd_data(idx_ram_data)
-  );
-
-  // UNIT GENERATOR
-  wire [4:0] g_byte = g_unit_reg[4:0] << idx_eew_log_reg;
-  wire [319:0] idx_padded = {64'd0, idx_ram_data};
-  wire [63:0] idx_raw = idx_padded[{1'b0, g_byte, 3'd0}+:64];
-  reg [63:0] idx_value;
-
-  always @* begin
-    case (idx_eew_log_reg)
-      2'd0: idx_value = {56'd0, idx_raw[7:0]};
-      2'd1: idx_value = {48'd0, idx_raw[15:0]};
-      2'd2: idx_value = {32'd0, idx_raw[31:0]};
-      default: idx_value = idx_raw;
-    endcase
-  end
-
-  wire u_free;
-  wire h_free;
-  wire x_free;
-  wire g_avail = running & (g_unit_reg < pass_front) & (g_unit_reg < vl_reg);
-  wire g_active = (g_unit_reg >= vstart_reg) & mask_reg[g_unit_reg[9:0]];
-  wire g_load = g_avail & g_active & x_free;
-  wire g_step = g_load | (g_avail & ~g_active);
-  assign g_next = g_step ? g_unit_reg + 11'd1 : g_unit_reg;
-
-  // FIELD EMITTER
-  wire rb_free;
-  wire u_emit = u_valid_reg & rb_free;
-  wire u_last = (u_field_reg == fields_reg);
-  assign u_free = ~u_valid_reg | (u_emit & u_last);
-  wire h_move = h_valid_reg & u_free;
-  assign h_free = ~h_valid_reg | h_move;
-  wire x_move = x_valid_reg & h_free;
-  assign x_free = ~x_valid_reg | x_move;
-
-  // PAGE TABLE LOOKUP
-  reg [PPN_W-1:0] rb_ppn;
-  reg [PPN_W-1:0] entry_vpn;
-  reg [PPN_W-1:0] entry_ppn;
-
-  always @* begin
-    rb_ppn = {PPN_W{1'b0}};
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      entry_vpn = tab_vpn[e*PPN_W+:PPN_W];
-      entry_ppn = tab_ppn[e*PPN_W+:PPN_W];
-      if (tab_valid[e] && (entry_vpn[PPN_W-1:9] == rb_va_reg[PA_W-1:21]) &&
-          (tab_mega[e] || (entry_vpn[8:0] == rb_va_reg[20:12]))) begin
-        rb_ppn = rb_ppn | (tab_mega[e] ? {entry_ppn[PPN_W-1:9], rb_va_reg[20:12]} : entry_ppn);
-      end
-    end
-  end
-
-  wire rc_free;
-  wire rb_move = rb_valid_reg & rc_free;
-  assign rb_free = ~rb_valid_reg | rb_move;
-  assign r_front = rb_valid_reg ? rb_unit_reg : u_valid_reg ? u_unit_reg :
-      h_valid_reg ? h_unit_reg : x_valid_reg ? x_unit_reg : g_unit_reg;
-
-  // COALESCING
-  // A request for one beat is queued with its first element, and consecutive elements in the
-  // same half line join it for as long as they come. Joining needs no change to the request,
-  // and the write side keeps the beat until the next request's first element, so a run of
-  // any length costs one read and the element queue never waits on its own beats.
-  wire elem_ready;
-  wire req_ready;
-  wire rc_same = open_valid_reg & (rc_line_reg == open_line_reg) &
-      (rc_offset_reg[5] == open_half_reg);
-  wire rc_join = rc_valid_reg & rc_same & elem_ready;
-  wire rc_open = rc_valid_reg & ~rc_same & elem_ready & req_ready;
-  wire rc_move = rc_join | rc_open;
-  assign rc_free = ~rc_valid_reg | rc_move;
-  wire [12:0] rc_dest = {2'd0, rc_unit_reg} << eew_log_reg;
-  wire [ELEM_W-1:0] elem_in = {
-    front_gen_reg, rc_open, rc_offset_reg, rc_dest[9:5], rc_dest[4:0], rc_field_reg
-  };
-  wire [REQ_W-1:0] req_in = {rc_line_reg, 1'b0, rc_offset_reg[5]};
-
-  wire elem_valid;
-  wire elem_pop;
-  wire [ELEM_W-1:0] elem_head;
-  wire [6:0] elem_count;
-
-  bv_fifo #(
-      .WIDTH  (ELEM_W),
-      .DEPTH  (64),
-      .DEPTH_W(6)
-  ) u_elems (
-      .clk    (clk),
-      .rst    (rst | kill_back),
-      .s_valid(rc_move),
-      .s_ready(elem_ready),
-      .s_data (elem_in),
-      .m_valid(elem_valid),
-      .m_ready(elem_pop),
-      .m_data (elem_head),
-      .m_count(elem_count)
-  );
-
-  wire req_valid;
-  wire [REQ_W-1:0] req_head;
-  wire [2:0] req_count;
-
-  bv_fifo #(
-      .WIDTH  (REQ_W),
-      .DEPTH  (4),
-      .DEPTH_W(2)
-  ) u_reqs (
-      .clk    (clk),
-      .rst    (rst | kill_now),
-      .s_valid(rc_open),
-      .s_ready(req_ready),
-      .s_data (req_in),
-      .m_valid(req_valid),
-      .m_ready(m_rd_valid & m_rd_ready),
-      .m_data (req_head),
-      .m_count(req_count)
-  );
-
-  // READ ISSUE
-  wire [LINE_W-1:0] req_line = req_head[REQ_W-1:2];
-  wire req_two = req_head[1];
-  wire req_half = req_head[0];
+  // REQUEST STAGES
   wire [4:0] stq_age = s_stq_rob - s_rob_head;
   wire [4:0] load_age = rob_reg - s_rob_head;
   wire older_store = s_stq_valid & (stq_age < load_age);
@@ -536,12 +336,75 @@ module bv_load_gather #(
   wire track_pop;
   wire [3:0] track_head;
   wire [6:0] track_count;
+  wire req_two;
+  wire req_half;
+  wire req_valid;
+  wire elem_valid;
+  wire elem_pop;
+  wire [ELEM_W-1:0] elem_head;
+  wire rc_move;
+  wire r_quiet;
+  wire r_finished;
+  wire [7:0] r_dest_group;
 
-  assign m_rd_valid = req_valid & ~s_ldchk_block & ~older_store & track_ready & ~quiet;
-  assign m_rd_addr = {req_line, ~req_two & req_half, 5'd0};
+  bv_load_request #(
+      .PA_W(PA_W)
+  ) u_request (
+      .clk           (clk),
+      .rst           (rst),
+      .s_clear       (rst | kill_now | uop_take),
+      .s_kill_now    (kill_now),
+      .s_kill_back   (kill_back),
+      .s_init        (uop_fire),
+      .s_init_indexed(uop_indexed),
+      .s_first       (uop_first),
+      .s_start       (start),
+      .s_running     (running),
+      .s_indexed     (indexed_reg),
+      .s_base        (base_reg),
+      .s_stride      (stride_reg),
+      .s_eew_log     (eew_log_reg),
+      .s_idx_eew_log (idx_eew_log_reg),
+      .s_fields      (fields_reg),
+      .s_vstart      (vstart_reg),
+      .s_vl          (vl_reg),
+      .s_mask        (mask_reg),
+      .s_gen         (front_gen_reg),
+      .s_pass_front  (pass_front),
+      .s_pass_done   (pass_done),
+      .s_pass_fault  (pass_fault),
+      .s_fault_unit  (fault_unit),
+      .s_tab_valid   (tab_valid),
+      .s_tab_vpn     (tab_vpn),
+      .s_tab_ppn     (tab_ppn),
+      .s_tab_mega    (tab_mega),
+      .s_idx_valid   (answer_index),
+      .s_idx_group   (tag_index),
+      .s_idx_data    (s_rf_rd_data),
+      .m_rd_valid    (m_rd_valid),
+      .m_rd_ready    (m_rd_ready),
+      .m_rd_addr     (m_rd_addr),
+      .m_rd_two      (req_two),
+      .m_rd_half     (req_half),
+      .m_rd_line     (m_ldchk_line),
+      .m_rd_pending  (req_valid),
+      .s_ldchk_block (s_ldchk_block),
+      .s_issue_ok    (~older_store & track_ready & ~quiet),
+      .m_elem_valid  (elem_valid),
+      .m_elem_ready  (elem_pop),
+      .m_elem        (elem_head),
+      .m_elem_push   (rc_move),
+      .m_front       (r_front),
+      .m_quiet       (r_quiet),
+      .m_finished    (r_finished),
+      .m_dest_group  (r_dest_group),
+      .m_acc         (setup_acc),
+      .m_stride3     (setup_stride3),
+      .m_setup_done  (setup_done)
+  );
+
   assign m_rd_two = req_two;
   assign m_rd_rob = rob_reg;
-  assign m_ldchk_line = req_line;
   assign m_ldchk_rob = rob_reg;
 
   bv_fifo #(
@@ -560,12 +423,6 @@ module bv_load_gather #(
       .m_count(track_count)
   );
 
-  // REQUEST PROGRESS
-  wire r_quiet = ~x_valid_reg & ~h_valid_reg & ~u_valid_reg & ~rb_valid_reg & ~rc_valid_reg;
-  wire r_finished = pass_done & r_quiet & ((g_unit_reg >= vl_reg) |
-                                           (pass_fault & (g_unit_reg >= fault_unit)));
-  wire [12:0] g_dest = {2'd0, g_unit_reg} << eew_log_reg;
-
   // RECORDS OF THE WRITE SIDE
   // Records of a load killed on the front alone are dropped when they reach the head, because
   // the memory port drops its beats.
@@ -577,7 +434,7 @@ module bv_load_gather #(
   wire track_dead = track_valid & ~track_mine & ~(active & (track_gen == front_gen_reg));
   wire elem_apply;
   wire track_apply;
-  assign elem_pop = elem_apply | elem_dead;
+  assign elem_pop  = elem_apply | elem_dead;
   assign track_pop = track_apply | track_dead;
 
   // WRITE SIDE
@@ -616,7 +473,7 @@ module bv_load_gather #(
       .s_old_data      (s_rf_rd_data),
       .s_r_quiet       (back_r_quiet),
       .s_r_finished    (back_r_finished),
-      .s_r_k           (back_same_reg ? g_dest[12:5] : 8'hff),
+      .s_r_k           (back_same_reg ? r_dest_group : 8'hff),
       .s_quiet         (back_quiet),
       .m_rf_wr_valid   (m_rf_wr_valid),
       .m_rf_wr_ready   (m_rf_wr_ready),
@@ -739,7 +596,7 @@ module bv_load_gather #(
       end
       if (done_now | kill_back) begin
         back_active_reg <= 1'b0;
-        back_same_reg <= 1'b0;
+        back_same_reg   <= 1'b0;
       end
     end
   end
@@ -756,8 +613,8 @@ module bv_load_gather #(
       back_zold_reg <= zold_reg;
     end
     if (front_release) begin
-      back_hull_low_reg <= hull_low;
-      back_hull_high_reg <= hull_high;
+      back_hull_low_reg   <= hull_low;
+      back_hull_high_reg  <= hull_high;
       back_hull_valid_reg <= hull_valid;
     end
   end
@@ -772,12 +629,6 @@ module bv_load_gather #(
       status_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
       issued_reg <= 1'b0;
-      x_valid_reg <= 1'b0;
-      h_valid_reg <= 1'b0;
-      u_valid_reg <= 1'b0;
-      rb_valid_reg <= 1'b0;
-      rc_valid_reg <= 1'b0;
-      open_valid_reg <= 1'b0;
     end else begin
       if (mask_read & tag_push) begin
         mask_sent_reg <= mask_sent_reg + 3'd1;
@@ -801,129 +652,16 @@ module bv_load_gather #(
       if (rdone_now) begin
         rdone_sent_reg <= 1'b1;
       end
-
-      if (g_load) begin
-        x_valid_reg <= 1'b1;
-      end else if (x_move) begin
-        x_valid_reg <= 1'b0;
-      end
-      if (x_move) begin
-        h_valid_reg <= 1'b1;
-      end else if (h_move) begin
-        h_valid_reg <= 1'b0;
-      end
-      if (h_move) begin
-        u_valid_reg <= 1'b1;
-      end else if (u_emit & u_last) begin
-        u_valid_reg <= 1'b0;
-      end
-      if (u_emit) begin
-        rb_valid_reg <= 1'b1;
-      end else if (rb_move) begin
-        rb_valid_reg <= 1'b0;
-      end
-      if (rb_move) begin
-        rc_valid_reg <= 1'b1;
-      end else if (rc_move) begin
-        rc_valid_reg <= 1'b0;
-      end
-      if (rc_open) begin
-        open_valid_reg <= 1'b1;
-      end
     end
   end
 
   // DATAPATH
   always @(posedge clk) begin
     if (uop_fire) begin
-      g_unit_reg <= uop_first;
       idx_group_reg <= {1'b0, uop_first_byte[9:5]};
-    end else begin
-      if (g_step) begin
-        g_unit_reg <= g_unit_reg + 11'd1;
-        {g_carry_reg, g_low_reg} <= {1'b0, g_low_reg} + {1'b0, stride_reg[31:0]};
-        g_high_reg <= g_high_reg + stride_reg[63:32] + {31'd0, g_carry_reg};
-      end
-      if (idx_read & tag_push) begin
-        idx_group_reg <= idx_group_reg + 6'd1;
-      end
+    end else if (idx_read & tag_push) begin
+      idx_group_reg <= idx_group_reg + 6'd1;
     end
-    if (start) begin
-      g_low_reg   <= acc_reg[31:0];
-      g_high_reg  <= acc_reg[63:32];
-      g_carry_reg <= 1'b0;
-    end
-    if (g_load) begin
-      x_unit_reg  <= g_unit_reg;
-      x_value_reg <= indexed_reg ? idx_value : {g_high_reg, g_low_reg};
-      x_carry_reg <= g_carry_reg;
-    end
-    if (x_move) begin
-      h_unit_reg <= x_unit_reg;
-      {h_carry_reg, h_low_reg} <= indexed_reg ?
-          {1'b0, base_reg[31:0]} + {1'b0, x_value_reg[31:0]} : {1'b0, x_value_reg[31:0]};
-      h_high_reg <= indexed_reg ? base_reg[63:32] : x_value_reg[63:32];
-      h_add_reg <= indexed_reg ? x_value_reg[63:32] : {31'd0, x_carry_reg};
-    end
-    if (h_move) begin
-      u_unit_reg  <= h_unit_reg;
-      u_base_reg  <= {h_high_reg + h_add_reg + {31'd0, h_carry_reg}, h_low_reg};
-      u_field_reg <= 3'd0;
-    end else if (u_emit) begin
-      u_field_reg <= u_field_reg + 3'd1;
-    end
-    if (u_emit) begin
-      rb_unit_reg  <= u_unit_reg;
-      rb_field_reg <= u_field_reg;
-      rb_va_reg    <= add64(u_base_reg, {61'd0, u_field_reg} << eew_log_reg);
-    end
-    if (rb_move) begin
-      rc_unit_reg   <= rb_unit_reg;
-      rc_field_reg  <= rb_field_reg;
-      rc_line_reg   <= {rb_ppn, rb_va_reg[11:6]};
-      rc_offset_reg <= rb_va_reg[5:0];
-    end
-    if (rc_open) begin
-      open_line_reg <= rc_line_reg;
-      open_half_reg <= rc_offset_reg[5];
-    end
-  end
-
-  // SETUP
-  // The first strided address, base + first x stride, is multiplied out one bit in two
-  // cycles, low half then high half, and the last two cycles add the base and form
-  // three times the stride.
-  wire [63:0] shifted = {product_reg[62:0], 1'b0};
-  wire [63:0] addend = mul_bits_reg[10] ? stride_reg : 64'd0;
-  wire [63:0] stride2 = {stride_reg[62:0], 1'b0};
-  wire [32:0] step_low = {1'b0, shifted[31:0]} + {1'b0, addend[31:0]};
-  wire [32:0] acc_low = {1'b0, base_reg[31:0]} + {1'b0, product_reg[31:0]};
-  wire [32:0] stride3_low = {1'b0, stride_reg[31:0]} + {1'b0, stride2[31:0]};
-
-  always @(posedge clk) begin
-    if (uop_fire) begin
-      product_reg  <= 64'd0;
-      mul_bits_reg <= uop_first;
-      mul_left_reg <= (uop_indexed | (uop_first == 11'd0)) ? 5'd2 : 5'd24;
-    end else if (mul_left_reg != 5'd0) begin
-      mul_left_reg <= mul_left_reg - 5'd1;
-      if (mul_left_reg == 5'd1) begin
-        acc_reg <= {base_reg[63:32] + product_reg[63:32] + {31'd0, acc_carry_reg}, acc_half_reg};
-        stride3_reg <= {
-          stride_reg[63:32] + stride2[63:32] + {31'd0, half_carry2_reg}, half_low2_reg
-        };
-      end else if (mul_left_reg[0]) begin
-        product_reg <= {shifted[63:32] + addend[63:32] + {31'd0, half_carry_reg}, half_low_reg};
-        mul_bits_reg <= {mul_bits_reg[9:0], 1'b0};
-      end
-    end
-  end
-
-  // Each low half has its own register, so no state decode sits after the adders.
-  always @(posedge clk) begin
-    {half_carry_reg, half_low_reg} <= step_low;
-    {acc_carry_reg, acc_half_reg} <= acc_low;
-    {half_carry2_reg, half_low2_reg} <= stride3_low;
   end
 
   // The fields are taken on every handshake, killed or not, to keep the kill off this path.
@@ -961,9 +699,8 @@ module bv_load_gather #(
 
   // Fields of other modes, and address bits that the page table or field already cover.
   wire unused = &{s_uop[502:479], s_uop[464:417], s_uop[368:321], s_uop[220:216], s_uop[87:74],
-                  s_uop[48:37], insn[28], insn[19:15], insn[11:0], uop_sew[2], rb_va_reg[63:39],
+                  s_uop[48:37], insn[28], insn[19:15], insn[11:0], uop_sew[2],
                   uop_first_byte[13:10], uop_first_byte[4:0], uop_last_byte[13:10],
-                  uop_last_byte[4:0], tag_valid, elem_count, req_count, track_count,
-                  g_next_byte[12:10], g_next_byte[4:0], rc_dest[12:10], g_dest[4:0], 1'b0};
+                  uop_last_byte[4:0], tag_valid, track_count, 1'b0};
 
 endmodule

@@ -49,6 +49,7 @@ ${BV_ROOT}/rtl/bv_perm.v
 ${BV_ROOT}/rtl/bv_load_line.v
 ${BV_ROOT}/rtl/bv_load_pass.v
 ${BV_ROOT}/rtl/bv_load_steer.v
+${BV_ROOT}/rtl/bv_load_request.v
 ${BV_ROOT}/rtl/bv_load_gather.v
 ${BV_ROOT}/rtl/bv_load.v
 ${BV_ROOT}/rtl/bv_store_scatter.v

@@ -6,6 +6,7 @@ ${BV_ROOT}/rtl/bv_tlb.v
 ${BV_ROOT}/rtl/bv_load_line.v
 ${BV_ROOT}/rtl/bv_load_pass.v
 ${BV_ROOT}/rtl/bv_load_steer.v
+${BV_ROOT}/rtl/bv_load_request.v
 ${BV_ROOT}/rtl/bv_load_gather.v
 ${BV_ROOT}/rtl/bv_load.v
 ${BV_ROOT}/rtl/bv_axi.v
@@ -14,5 +15,6 @@ ${BV_ROOT}/dv/models/bv_walker_model.sv
 ${BV_ROOT}/dv/models/bv_l2_model.sv
 ${BV_ROOT}/dv/tlb/bv_tlb_chk.sv
 ${BV_ROOT}/dv/load/bv_load_chk.sv
+${BV_ROOT}/dv/load/bv_load_request_chk.sv
 ${BV_ROOT}/dv/load/bv_load_gather_chk.sv
 ${BV_ROOT}/dv/load/tb_load.sv

@@ -283,23 +283,6 @@ module tb_load;
     for (int b = 0; b < 65536; b += 8) mem_write64(HIGH_PA + b, {$urandom, $urandom});
   endtask
 
-  // M mode: the address is physical, and an access fault at or above 2^PA_W.
-  int machine_percent = 0;
-
-  function automatic int translate_for(load_t ld, longint unsigned va, output longint unsigned pa);
-    if (!ld.machine) return translate(va, pa);
-    pa = va;
-    return va >= TOP_PA ? 5 : 0;
-  endfunction
-
-  // Moves a load to M mode now and then, into the data above 2^38 or just below 2^PA_W.
-  task automatic maybe_machine(inout load_t ld);
-    if ($urandom_range(0, 99) >= machine_percent) return;
-    ld.machine = 1'b1;
-    if ($urandom_range(0, 7) == 0) ld.base = TOP_PA - 64 * $urandom_range(1, 64) + ld.base % 64;
-    else ld.base = HIGH_PA + 4096 * $urandom_range(0, 12) + ld.base % 4096;
-  endtask
-
   // REFERENCE TRANSLATION
   // Sv39 for a supervisor load with SUM and MXR clear; returns 0, 13 or 5 as the cause.
   function automatic int translate(longint unsigned va, output longint unsigned pa);
@@ -805,6 +788,23 @@ module tb_load;
     int bank;  // destinations 32 registers up in bank 1
     bit machine;  // M mode, untranslated
   } load_t;
+
+  // M mode: the address is physical, and an access fault at or above 2^PA_W.
+  int machine_percent = 0;
+
+  function automatic int translate_for(load_t ld, longint unsigned va, output longint unsigned pa);
+    if (!ld.machine) return translate(va, pa);
+    pa = va;
+    return va >= TOP_PA ? 5 : 0;
+  endfunction
+
+  // Moves a load to M mode now and then, into the data above 2^38 or just below 2^PA_W.
+  task automatic maybe_machine(inout load_t ld);
+    if ($urandom_range(0, 99) >= machine_percent) return;
+    ld.machine = 1'b1;
+    if ($urandom_range(0, 7) == 0) ld.base = TOP_PA - 64 * $urandom_range(1, 64) + ld.base % 64;
+    else ld.base = HIGH_PA + 4096 * $urandom_range(0, 12) + ld.base % 4096;
+  endtask
 
   int stat_loads = 0;
   int stat_traps = 0;
