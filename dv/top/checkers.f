@@ -7,6 +7,7 @@ ${BV_ROOT}/dv/dispatch/bv_dispatch_chk.sv
 ${BV_ROOT}/dv/dispatch/bv_preg_chk.sv
 ${BV_ROOT}/dv/lane_seq/bv_lane_seq_chk.sv
 ${BV_ROOT}/dv/load/bv_load_chk.sv
+${BV_ROOT}/dv/load/bv_load_request_chk.sv
 ${BV_ROOT}/dv/load/bv_load_gather_chk.sv
 ${BV_ROOT}/dv/perm/bv_perm_chk.sv
 ${BV_ROOT}/dv/sched/bv_sched_chk.sv
