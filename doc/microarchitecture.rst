@@ -1435,8 +1435,9 @@ Load unit
 
 The load unit has two engines behind one set of ports. The line engine
 (``bv_load_line``) takes unit-stride, fault-only-first, whole-register and
-mask loads. The gather engine (``bv_load_gather`` with ``bv_load_pass`` and
-``bv_load_steer``) takes strided, indexed and segment loads. A load waits at
+mask loads. The gather engine (``bv_load_gather`` with ``bv_load_pass``,
+``bv_load_request`` and ``bv_load_steer``) takes strided, indexed and segment
+loads. A load waits at
 the port until the other engine is idle, so the two never hold loads at the
 same time and every port has one driver.
 
@@ -1488,7 +1489,8 @@ segment for segment accesses. It runs in four parts:
   into a 4-group queue for the pass and are copied into a 32-group index
   buffer for the request stages. Old destination groups are read in the
   cycles the index reads leave free.
-* The request stages take one field a cycle in unit order, only below the
+* The request stages (``bv_load_request``, which also holds the setup
+  multiplier) take one field a cycle in unit order, only below the
   pass and below a fault: unit generator, field address, page-table lookup
   and coalescing. A single-beat read is queued with the first element of a
   half line, and consecutive elements in the same half line join it without
