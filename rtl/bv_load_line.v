@@ -14,7 +14,7 @@ module bv_load_line #(
     input  wire [          4:0] s_rob_head,
     output wire                 m_tlb_valid,
     input  wire                 m_tlb_ready,
-    output wire [   PA_W-12-1:0] m_tlb_vpn,
+    output wire [  PA_W-12-1:0] m_tlb_vpn,
     output wire [          1:0] m_tlb_priv,
     output wire                 m_tlb_sum,
     output wire                 m_tlb_mxr,
@@ -171,15 +171,7 @@ module bv_load_line #(
   reg back_hull_valid_reg;
 
   // REGISTER READ AND WRITE STATE
-  reg [5:0] old_ptr_reg;
-  reg [31:0] old_valid_reg;
-  reg old_fresh_reg;
   reg rdone_sent_reg;
-  reg [5:0] write_ptr_reg;
-  reg carry_valid_reg;
-  reg [5:0] carry_tag_reg;
-  reg [255:0] carry_data_reg;
-  reg beat_second_reg;
 
   wire accept_ok = ~rst & ~rst_hold_reg;
   wire active = (state_reg != ST_IDLE);
@@ -259,7 +251,7 @@ module bv_load_line #(
       .rst    (rst),
       .s_valid(tag_push),
       .s_ready(tag_ready),
-      .s_data ({~mask_read, mask_read ? {3'd0, mask_sent_reg} : old_ptr_reg}),
+      .s_data ({~mask_read, mask_read ? {3'd0, mask_sent_reg} : old_ptr}),
       .m_valid(tag_valid),
       .m_ready(s_rf_rd_valid),
       .m_data (tag_head),
@@ -364,9 +356,6 @@ module bv_load_line #(
   wire [4:0] load_age = rob_reg - s_rob_head;
   wire older_store = s_stq_valid & (stq_age < load_age);
   wire track_ready;
-  wire track_valid;
-  wire [6:0] track_head;
-  wire [5:0] track_count;
   wire issue = running & head_hit & ~s_ldchk_block & ~older_store & track_ready;
   wire issue_fire = m_rd_valid & m_rd_ready;
   wire [5:0] first_beat = {head_line, ent_half_reg[ring_head_reg]} - {5'd0, base_reg[5]};
@@ -410,7 +399,7 @@ module bv_load_line #(
       answer_index_reg <= retry_found ? retry_index : ring_tail_reg;
 
       if (line_step) begin
-        line_ptr_reg  <= line_ptr_reg + 5'd1;
+        line_ptr_reg <= line_ptr_reg + 5'd1;
         line_number_reg <= line_number_reg + 58'd1;
         window_low_reg <= window_low_reg - 14'sd64;
         window_high_reg <= window_high_reg - 14'sd64;
@@ -475,190 +464,80 @@ module bv_load_line #(
     end
   end
 
-  // ISSUED READS
-  // Reads of both loads share one queue in issue order. An entry of a load killed on the issue
-  // side alone is dropped when it reaches the head, because the memory port drops its beats.
-  wire beat_accept = s_rd_valid & s_rd_ready;
-  wire beat_last = ~track_head[0] | beat_second_reg;
-  wire [1:0] track_gen;
-  wire track_mine = track_valid & back_active_reg & (track_gen == back_gen_reg);
-  wire track_dead = track_valid & ~track_mine & ~(active & (track_gen == front_gen_reg));
-  wire track_take = track_valid & ~track_dead;
-
-  bv_fifo #(
-      .WIDTH  (9),
-      .DEPTH  (32),
-      .DEPTH_W(5)
-  ) u_track (
-      .clk    (clk),
-      .rst    (rst | kill_back),
-      .s_valid(issue_fire),
-      .s_ready(track_ready),
-      .s_data ({front_gen_reg, first_beat, ent_two_reg[ring_head_reg]}),
-      .m_valid(track_valid),
-      .m_ready((beat_accept & beat_last) | track_dead),
-      .m_data ({track_gen, track_head}),
-      .m_count(track_count)
-  );
-
-  always @(posedge clk) begin
-    if (rst | kill_back | track_dead) begin
-      beat_second_reg <= 1'b0;
-    end else if (beat_accept) begin
-      beat_second_reg <= ~beat_last;
-    end
-  end
-
-  // BEAT ALIGNMENT
-  // Beats are rotated so that byte j of a group sits at byte j of the rotated beat. Beats of
-  // the issuing load are taken as soon as the writing load has all of its own, and wait
-  // here with their generation, so a stream of loads keeps one beat a cycle across the
-  // handover.
-  wire [4:0] rotate = track_mine ? back_rotate_reg : base_reg[4:0];
-  wire [511:0] beat_twice = {s_rd_data, s_rd_data};
-  wire [255:0] beat_rotated = beat_twice[{1'b0, rotate, 3'd0}+:256];
-  wire [5:0] beat_tag = track_head[6:1] + {5'd0, beat_second_reg};
-  wire beat_present;
-  wire beat_ready;
-  wire [263:0] beat_out;
-  wire beats_ready;
-  wire [3:0] beat_count;
-  wire [1:0] beat_gen = beat_out[263:262];
-  wire beat_valid = beat_present & back_active_reg & (beat_gen == back_gen_reg);
-  wire beat_dead = beat_present & ~beat_valid & ~(active & (beat_gen == front_gen_reg));
-
-  bv_fifo #(
-      .WIDTH  (264),
-      .DEPTH  (6),
-      .DEPTH_W(3)
-  ) u_beats (
-      .clk    (clk),
-      .rst    (rst | kill_back),
-      .s_valid(s_rd_valid & track_take),
-      .s_ready(beats_ready),
-      .s_data ({track_gen, beat_tag, beat_rotated}),
-      .m_valid(beat_present),
-      .m_ready(beat_ready | beat_dead),
-      .m_data (beat_out),
-      .m_count(beat_count)
-  );
-
-  assign s_rd_ready = beats_ready & track_take;
-
-  // WRITE SIDE VIEW
-  // The write side sees the translation state of its load one cycle late, to keep the select
-  // off the group-write path. Both flags only rise while the load is in flight.
-  wire back_translated = back_translated_reg;
-  wire back_fault = back_fault_reg;
-  wire [10:0] back_fault_byte = back_fault_byte_reg;
-
   // OLD VALUE READS
-  wire [2:0] old_reg_index = old_ptr_reg[4:2];
-  wire old_zero = back_zold_reg[old_reg_index];
-  wire [31:0] old_group_mask = back_mask_reg[{old_ptr_reg[4:0], 5'd0}+:32];
-  wire [10:0] old_group_start = {1'b0, old_ptr_reg[4:0], 5'd0};
-  wire old_full = (&old_group_mask) & (old_group_start >= back_start_reg) &
-      ({1'b0, old_group_start} + 12'd32 <= {1'b0, back_end_reg});
-  wire old_after_fault = back_fault & ({1'b0, back_fault_byte} < {1'b0, old_group_start} + 12'd32);
-  wire old_pending = back_active_reg & (old_ptr_reg != back_groups_reg);
-  wire old_wait = old_full & ~back_translated;
-  wire old_need = ~old_zero & (~old_full | old_after_fault);
-  wire old_read = old_pending & ~old_wait & old_need;
-  wire old_skip = old_pending & ~old_wait & ~old_need;
+  wire old_read;
+  wire old_done;
+  wire [5:0] old_ptr;
+  wire [5:0] old_preg;
 
   assign m_rf_rd_valid = mask_read ? tag_ready & ~quiet : old_read & tag_ready & ~back_quiet;
-  assign m_rf_rd_preg = mask_read ? pm_reg : back_pold_reg[old_reg_index*6+:6];
-  assign m_rf_rd_group = mask_read ? mask_sent_reg[1:0] : old_ptr_reg[1:0];
+  assign m_rf_rd_preg = mask_read ? pm_reg : old_preg;
+  assign m_rf_rd_group = mask_read ? mask_sent_reg[1:0] : old_ptr[1:0];
   assign m_rf_rd_zero = 1'b0;
   assign tag_push = m_rf_rd_valid & m_rf_rd_ready;
 
   wire old_answer = s_rf_rd_valid & tag_is_old & back_active_reg;
   wire mask_answer = s_rf_rd_valid & ~tag_is_old & (state_reg == ST_MASK);
 
-  // OLD VALUE BUFFER
-  wire [5:0] write_next;
-  wire [255:0] old_data;
+  // WRITE SIDE
+  wire written;
+  wire reads_pending;
+  wire back_open;
 
-  bv_ram_1r1w #(
-      .DEPTH (64),
-      .WIDTH (256),
-      .ADDR_W(6)
-  ) u_old (
-      .clk      (clk),
-      .s_wr_en  (old_answer),
-      .s_wr_addr(tag_index),
-      .s_wr_data(s_rf_rd_data),
-      .s_wr_mask({256{1'b1}}),
-      .s_rd_en  (1'b1),
-      .s_rd_addr(write_next),
-      .m_rd_data(old_data)
+  bv_load_fill u_fill (
+      .clk            (clk),
+      .s_clear        (rst | kill_back | back_load),
+      .s_beat_clear   (rst | kill_back),
+      .s_quiet        (back_quiet),
+      .s_active       (back_active_reg),
+      .s_front_active (active),
+      .s_front_gen    (front_gen_reg),
+      .s_gen          (back_gen_reg),
+      .s_rotate       (back_rotate_reg),
+      .s_pd           (back_pd_reg),
+      .s_zold         (back_zold_reg),
+      .s_start        (back_start_reg),
+      .s_fill_end     (fill_end_reg),
+      .s_groups       (back_groups_reg),
+      .s_mask         (back_mask_reg),
+      .s_base_rotate  (base_reg[4:0]),
+      .s_end          (back_end_reg),
+      .s_pold         (back_pold_reg),
+      .s_translated   (back_translated_reg),
+      .s_fault        (back_fault_reg),
+      .s_fault_byte   (back_fault_byte_reg),
+      .s_issue        (issue_fire),
+      .s_issue_beat   (first_beat),
+      .s_issue_two    (ent_two_reg[ring_head_reg]),
+      .m_issue_ready  (track_ready),
+      .s_rd_valid     (s_rd_valid),
+      .s_rd_ready     (s_rd_ready),
+      .s_rd_data      (s_rd_data),
+      .m_reads_pending(reads_pending),
+      .m_back_open    (back_open),
+      .m_old_read     (old_read),
+      .s_old_taken    (old_read & ~mask_read & tag_push),
+      .m_old_ptr      (old_ptr),
+      .m_old_preg     (old_preg),
+      .m_old_done     (old_done),
+      .s_old_valid    (old_answer),
+      .s_old_index    (tag_index),
+      .s_old_data     (s_rf_rd_data),
+      .m_rf_wr_valid  (m_rf_wr_valid),
+      .m_rf_wr_ready  (m_rf_wr_ready),
+      .m_rf_wr_preg   (m_rf_wr_preg),
+      .m_rf_wr_group  (m_rf_wr_group),
+      .m_rf_wr_data   (m_rf_wr_data),
+      .m_rf_wr_strb   (m_rf_wr_strb),
+      .m_rf_wr_final  (m_rf_wr_final),
+      .m_written      (written)
   );
 
-  // GROUP WRITER
-  wire [4:0] group = write_ptr_reg[4:0];
-  wire [2:0] group_reg_index = group[4:2];
-  wire [10:0] group_start = {1'b0, group, 5'd0};
-  wire [10:0] fill_end = fill_end_reg;
-  wire [31:0] group_mask = back_mask_reg[{group, 5'd0}+:32];
-  wire [5:0] low_limit = 6'd32 - {1'b0, back_rotate_reg};
-  reg [31:0] from_memory;
-  reg [31:0] low_part;
-  reg [11:0] byte_index;
-
-  always @* begin
-    for (i = 0; i < 32; i = i + 1) begin
-      byte_index = {1'b0, group_start} + {7'd0, i[4:0]};
-      from_memory[i] = group_mask[i] & (byte_index >= {1'b0, back_start_reg}) &
-          (byte_index < {1'b0, fill_end});
-      low_part[i] = ({1'b0, i[4:0]} < low_limit);
-    end
-  end
-
-  wire [5:0] in_tag = beat_out[261:256];
-  wire [255:0] in_data = beat_out[255:0];
-  wire need_low = |(from_memory & low_part);
-  wire need_high = |(from_memory & ~low_part);
-  wire need_old = ~(&from_memory);
-  wire in_is_group = beat_valid & (in_tag == write_ptr_reg);
-  wire in_is_next = beat_valid & (in_tag == write_ptr_reg + 6'd1);
-  wire have_group = carry_valid_reg & (carry_tag_reg == write_ptr_reg);
-  wire low_ok = ~need_low | have_group | (in_is_group & ~need_high);
-  wire high_ok = ~need_high | (in_is_next & (have_group | ~need_low));
-  wire old_ok = ~need_old | back_zold_reg[group_reg_index] | old_fresh_reg;
-  wire writing = back_active_reg & (write_ptr_reg != back_groups_reg);
-  wire write_valid = writing & low_ok & high_ok & old_ok;
-  wire write_fire = m_rf_wr_valid & m_rf_wr_ready;
-  wire [255:0] low_data = have_group ? carry_data_reg : in_data;
-  wire [255:0] old_value = back_zold_reg[group_reg_index] ? 256'd0 : old_data;
-  reg [255:0] merged;
-
-  always @* begin
-    for (i = 0; i < 32; i = i + 1) begin
-      if (~from_memory[i]) begin
-        merged[i*8+:8] = old_value[i*8+:8];
-      end else if (low_part[i]) begin
-        merged[i*8+:8] = low_data[i*8+:8];
-      end else begin
-        merged[i*8+:8] = in_data[i*8+:8];
-      end
-    end
-  end
-
-  assign beat_ready = (in_is_group & need_low & ~have_group) | (write_fire & need_high);
-  assign write_next = write_fire ? write_ptr_reg + 6'd1 : write_ptr_reg;
-
-  assign m_rf_wr_valid = write_valid & ~back_quiet;
-  assign m_rf_wr_preg = back_pd_reg[group_reg_index*6+:6];
-  assign m_rf_wr_group = group[1:0];
-  assign m_rf_wr_data = merged;
-  assign m_rf_wr_strb = {32{1'b1}};
-  assign m_rf_wr_final = 1'b1;
-
   // COMPLETION
-  wire rdone_now = back_active_reg & ~rdone_sent_reg & back_translated &
-      (old_ptr_reg == back_groups_reg) & (tag_count == 4'd0);
+  wire rdone_now = back_active_reg & ~rdone_sent_reg & back_translated_reg &
+      old_done & (tag_count == 4'd0);
   wire status_now = translated & ~status_sent_reg;
-  wire done_now = back_active_reg & (write_ptr_reg == back_groups_reg) &
+  wire done_now = back_active_reg & written &
       (rdone_sent_reg | rdone_now) & (~back_same_reg | status_sent_reg | status_now);
 
   // A fault-only-first load trims vl at a fault past element 0 instead of trapping.
@@ -683,11 +562,10 @@ module bv_load_line #(
 
   // STORE CHECK
   wire [4:0] store_age = s_stchk_rob - s_rob_head;
-  wire reads_open = ~translated | (|hit_vec) | (track_count != 6'd0) | beat_present;
+  wire reads_open = ~translated | (|hit_vec) | reads_pending;
   wire in_hull = hull_valid_reg & (s_stchk_line >= hull_low_reg) & (s_stchk_line <= hull_high_reg);
   wire front_block = active & (load_age < store_age) & reads_open & (~translated | in_hull);
   wire [4:0] back_age = back_rob_reg - s_rob_head;
-  wire back_open = (track_valid & ~track_dead) | beat_present;
   wire back_in_hull = back_hull_valid_reg & (s_stchk_line >= back_hull_low_reg) &
       (s_stchk_line <= back_hull_high_reg);
   wire back_block = back_active_reg & ~back_same_reg & (back_age < store_age) & back_open &
@@ -697,7 +575,7 @@ module bv_load_line #(
   // Fields of other load modes, and the page size, which the merged PPN already covers.
   wire unused_inputs = &{s_uop[502:479], s_uop[464:321], s_uop[220:152], s_uop[87:81],
                          s_uop[76:37], s_uop[31:26], s_uop[19:15], s_uop[11:0], s_tlb_mega,
-                         tag_valid, beat_count, first_offset[5:0], last_offset[5:0], line_number[5:0],
+                         tag_valid, first_offset[5:0], last_offset[5:0], line_number[5:0],
                          uop_vstart_bytes[13:11]};
 
   assign s_uop_ready = accept_ok & ~active & (tag_count == 4'd0);
@@ -838,34 +716,10 @@ module bv_load_line #(
 
   always @(posedge clk) begin
     if (rst | kill_back | back_load) begin
-      old_ptr_reg <= 6'd0;
-      old_valid_reg <= 32'd0;
-      old_fresh_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
-      write_ptr_reg <= 6'd0;
-      carry_valid_reg <= 1'b0;
     end else begin
-      if (old_skip | (old_read & ~mask_read & tag_push)) begin
-        old_ptr_reg <= old_ptr_reg + 6'd1;
-      end
-      if (old_answer) begin
-        old_valid_reg[tag_index[4:0]] <= 1'b1;
-      end
-
-      // The buffer answers a cycle after the address, and a word written in that
-      // cycle is read stale, so the flag is sampled with the address.
-      old_fresh_reg <= old_valid_reg[write_next[4:0]];
-
       if (rdone_now) begin
         rdone_sent_reg <= 1'b1;
-      end
-      if (write_fire) begin
-        write_ptr_reg <= write_ptr_reg + 6'd1;
-      end
-      if (beat_ready) begin
-        carry_valid_reg <= 1'b1;
-        carry_tag_reg   <= in_tag;
-        carry_data_reg  <= in_data;
       end
     end
   end

@@ -46,6 +46,7 @@ ${BV_ROOT}/rtl/bv_perm_slide.v
 ${BV_ROOT}/rtl/bv_perm_fred.v
 ${BV_ROOT}/rtl/bv_perm_mask.v
 ${BV_ROOT}/rtl/bv_perm.v
+${BV_ROOT}/rtl/bv_load_fill.v
 ${BV_ROOT}/rtl/bv_load_line.v
 ${BV_ROOT}/rtl/bv_load_pass.v
 ${BV_ROOT}/rtl/bv_load_steer.v
