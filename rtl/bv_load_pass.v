@@ -27,14 +27,14 @@ module bv_load_pass #(
     output wire [            2:0] m_idx_count,
     output wire                   m_tlb_valid,
     input  wire                   m_tlb_ready,
-    output wire [   PA_W-12-1:0]  m_tlb_vpn,
+    output wire [    PA_W-12-1:0] m_tlb_vpn,
     output wire [            1:0] m_tlb_priv,
     output wire                   m_tlb_sum,
     output wire                   m_tlb_mxr,
     input  wire                   s_tlb_valid,
     input  wire [            1:0] s_tlb_result,
     input  wire                   s_tlb_access,
-    input  wire [   PA_W-12-1:0]  s_tlb_ppn,
+    input  wire [    PA_W-12-1:0] s_tlb_ppn,
     input  wire                   s_tlb_mega,
     input  wire                   s_tlb_walk_done,
     input  wire [           10:0] s_r_front,
@@ -48,8 +48,8 @@ module bv_load_pass #(
     output wire [           10:0] m_fault_unit,
     output wire [            1:0] m_fault_cause,
     output wire [           63:0] m_fault_tval,
-    output wire [   PA_W-6-1:0]   m_hull_low,
-    output wire [   PA_W-6-1:0]   m_hull_high,
+    output wire [     PA_W-6-1:0] m_hull_low,
+    output wire [     PA_W-6-1:0] m_hull_high,
     output wire                   m_hull_valid
 );
 
@@ -178,7 +178,7 @@ module bv_load_pass #(
 
   always @* begin
     for (j = 0; j < 4; j = j + 1) begin
-      index_byte = quad_byte + (j[4:0] << idx_eew_log_reg);
+      index_byte  = quad_byte + (j[4:0] << idx_eew_log_reg);
       index_value = idx_group[{1'b0, index_byte, 3'd0}+:64];
       case (idx_eew_log_reg)
         2'd0: index_value = {56'd0, index_value[7:0]};
@@ -305,15 +305,15 @@ module bv_load_pass #(
           last_hit[e] = j[1:0];
         end
       end
-      hit_any[e] = used_now[e];
+      hit_any[e]  = used_now[e];
       free_vec[e] = ~tab_valid_reg[e] | ((tab_last_reg[e] < s_r_front) & ~used_now[e]);
     end
     free_found = 1'b0;
-    free_slot = 2'd0;
+    free_slot  = 2'd0;
     for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
       if (free_vec[e]) begin
         free_found = 1'b1;
-        free_slot = e[1:0];
+        free_slot  = e[1:0];
       end
     end
   end
@@ -462,10 +462,10 @@ module bv_load_pass #(
         a_valid_reg <= 1'b0;
       end
       if (a_move) begin
-        b_valid_reg <= 1'b1;
-        b_unit_reg <= a_unit_reg;
+        b_valid_reg  <= 1'b1;
+        b_unit_reg   <= a_unit_reg;
         b_active_reg <= a_active_reg;
-        b_first_reg <= a_first_reg[63:32];
+        b_first_reg  <= a_first_reg[63:32];
         for (j = 0; j < 4; j = j + 1) begin
           b_offset_reg[j] <= a_offset_reg[j][63:32];
           b_low_reg[j] <= quad_low[j][31:0];
@@ -478,10 +478,10 @@ module bv_load_pass #(
       end
       if (b_move) begin
         q2_valid_reg <= 1'b1;
-        q2_unit_reg <= b_unit_reg;
-        q2_left_reg <= b_active_reg;
+        q2_unit_reg  <= b_unit_reg;
+        q2_left_reg  <= b_active_reg;
         for (j = 0; j < 4; j = j + 1) begin
-          q2_va_reg[j] <= quad_va[j];
+          q2_va_reg[j]   <= quad_va[j];
           q2_page_reg[j] <= quad_page[j];
         end
       end else if (quad_through) begin
@@ -529,9 +529,9 @@ module bv_load_pass #(
 
       if (found_fault) begin
         fault_prep_reg <= 1'b1;
-        fault_bad_reg <= bad;
-        fault_mis_reg <= bad_mis;
-        fault_lo_reg <= bad_mis | ~bad_canon_lo;
+        fault_bad_reg  <= bad;
+        fault_mis_reg  <= bad_mis;
+        fault_lo_reg   <= bad_mis | ~bad_canon_lo;
       end
       if (fault_prep_reg) begin
         fault_prep_reg <= 1'b0;
@@ -554,10 +554,10 @@ module bv_load_pass #(
         LK_PREP: begin
           if (free_found) begin
             lk_state_reg <= LK_SEND;
-            lk_vpn_reg <= prep_lo_miss ? prep_va[PA_W-1:12] : prep_hi_page[PPN_W-1:0];
-            lk_slot_reg <= free_slot;
-            lk_unit_reg <= q2_unit_reg + {9'd0, lk_bad_reg};
-            lk_tval_reg <= prep_lo_miss ? prep_va : {prep_hi_page, 12'd0};
+            lk_vpn_reg   <= prep_lo_miss ? prep_va[PA_W-1:12] : prep_hi_page[PPN_W-1:0];
+            lk_slot_reg  <= free_slot;
+            lk_unit_reg  <= q2_unit_reg + {9'd0, lk_bad_reg};
+            lk_tval_reg  <= prep_lo_miss ? prep_va : {prep_hi_page, 12'd0};
           end
         end
         LK_SEND: begin
