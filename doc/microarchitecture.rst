@@ -1434,8 +1434,8 @@ Load unit
 ~~~~~~~~~
 
 The load unit has two engines behind one set of ports. The line engine
-(``bv_load_line``) takes unit-stride, fault-only-first, whole-register and
-mask loads. The gather engine (``bv_load_gather`` with ``bv_load_pass``,
+(``bv_load_line``, with its write side in ``bv_load_fill``) takes
+unit-stride, fault-only-first, whole-register and mask loads. The gather engine (``bv_load_gather`` with ``bv_load_pass``,
 ``bv_load_request`` and ``bv_load_steer``) takes strided, indexed and segment
 loads. A load waits at
 the port until the other engine is idle, so the two never hold loads at the
