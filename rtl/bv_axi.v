@@ -302,7 +302,7 @@ module bv_axi #(
             rd_killed_reg[i] <= 1'b1;
           end
           if (beat_hot[i]) begin
-            rd_got0_reg[i] <= 1'b1;
+            rd_got0_reg[i]  <= 1'b1;
             rd_error_reg[i] <= rd_error_reg[i] | m_axi_rresp[1];
             if (r_last) begin
               rd_got_all_reg[i] <= 1'b1;
@@ -378,8 +378,8 @@ module bv_axi #(
   // OVERLAP AND ID CHOICE
   // A line write overlaps both beats of its line.
   reg [WSLOTS-1:0] overlap_slot;
-  reg [WIDS-1:0] overlap_id;
-  reg [WID_W-1:0] overlap_one;
+  reg [  WIDS-1:0] overlap_id;
+  reg [ WID_W-1:0] overlap_one;
 
   always @(*) begin
     for (j = 0; j < WSLOTS; j = j + 1) begin
@@ -468,8 +468,8 @@ module bv_axi #(
 
   always @(posedge clk) begin
     if (aw_free) begin
-      aw_id_reg   <= wr_target;
-      aw_two_reg  <= s_wr_two;
+      aw_id_reg <= wr_target;
+      aw_two_reg <= s_wr_two;
       aw_addr_reg <= s_wr_two ?
           {s_wr_addr[PA_W-1:`BV_LINE_BITS], {`BV_LINE_BITS{1'b0}}} :
           {s_wr_addr[PA_W-1:`BV_BEAT_BITS], {`BV_BEAT_BITS{1'b0}}};
@@ -542,8 +542,7 @@ module bv_axi #(
       for (i = 0; i < WIDS; i = i + 1) begin
         if ((wr_accept && target_hot[i]) && !(b_fire && m_axi_bid == i[WID_W-1:0])) begin
           id_count_reg[i] <= id_count_reg[i] + 1'b1;
-        end else if (!(wr_accept && target_hot[i]) &&
-                     (b_fire && m_axi_bid == i[WID_W-1:0])) begin
+        end else if (!(wr_accept && target_hot[i]) && (b_fire && m_axi_bid == i[WID_W-1:0])) begin
           id_count_reg[i] <= id_count_reg[i] - 1'b1;
         end
       end
@@ -600,8 +599,9 @@ module bv_axi #(
   wire wr_error_now = b_fire & m_axi_bresp[1];
   wire [BEAT_W-1:0] rd_error_beat;
   wire [63:0] rd_addr_word;
-  wire [BEAT_W-1:0] rd_ar_beat = {s_rd_addr[PA_W-1:`BV_LINE_BITS],
-                                  s_rd_addr[`BV_BEAT_BITS] & ~s_rd_two};
+  wire [BEAT_W-1:0] rd_ar_beat = {
+    s_rd_addr[PA_W-1:`BV_LINE_BITS], s_rd_addr[`BV_BEAT_BITS] & ~s_rd_two
+  };
 
   bv_ram_1r1w #(
       .DEPTH (RIDS),
@@ -637,8 +637,9 @@ module bv_axi #(
       error_read_reg  <= rd_error_now;
       error_both_reg  <= rd_error_now & wr_error_now;
       if (s_error_clear) begin
-        error_count_reg <= {6'd0, error_valid_reg & error_both_reg,
-                            error_valid_reg & ~error_both_reg};
+        error_count_reg <= {
+          6'd0, error_valid_reg & error_both_reg, error_valid_reg & ~error_both_reg
+        };
       end else if (error_valid_reg && error_count_reg != 8'd255) begin
         error_count_reg <= (error_both_reg && error_count_reg != 8'd254) ?
             error_count_reg + 8'd2 : error_count_reg + 8'd1;
@@ -651,8 +652,9 @@ module bv_axi #(
 
   assign m_error_valid = error_valid_reg & ~rst;
   assign m_error_write = ~error_read_reg;
-  assign m_error_addr  = {(error_read_reg ? rd_error_beat : error_wr_beat_reg),
-                          {`BV_BEAT_BITS{1'b0}}};
+  assign m_error_addr = {
+    (error_read_reg ? rd_error_beat : error_wr_beat_reg), {`BV_BEAT_BITS{1'b0}}
+  };
   assign m_error_count = rst ? 8'd0 : error_count_reg;
 
   wire unused_inputs = ^{m_axi_rresp[0], m_axi_rlast, m_axi_bresp[0], order_count,
