@@ -3,7 +3,9 @@
 // Port names follow bv_vpu, so the checker can be bound to the top with (.*).
 // UNIQUE_READ_IDS relaxes the unit's own rule for testbenches that drive
 // other masters through bv_l2_model, and WRITE_BEATS_MAX = 1 holds a master
-// to single-beat writes.
+// to single-beat writes. Writes may share an ID while earlier ones await B.
+// Which writes may do so depends on the bytes they write, and the reference
+// model checks that, so this checker only bounds the writes awaiting B.
 module bv_axi_chk #(
     parameter PA_W            = 48,
     parameter WRITE_BEATS_MAX = 2,
@@ -73,24 +75,17 @@ module bv_axi_chk #(
   reg [7:0] read_count[64];
   reg [1:0] read_beats_left[64];
   reg [63:0] read_busy;
+  localparam int WRITES_MAX = 16;  // writes awaiting B
+  reg [4:0] write_count[16];
   reg [15:0] write_busy;
-  reg [4:0] write_count[16];  // writes awaiting B per ID
-  typedef struct {
-    bit [3:0]      id;
-    bit [PA_W-6:0] first;
-    bit [PA_W-6:0] last;
-  } write_range_t;
-  write_range_t write_ranges[$];  // in AW order
+  int writes_open;
   reg [7:0] aw_len_queue[$];  // AW accepted, W burst not finished
   reg [4:0] w_early;  // W bursts finished before their AW
   reg [1:0] w_beat;
   reg rst_last = 1'b1;
-  reg aw_overlap;
   reg aw_held = 1'b0;  // AW offered last cycle and not taken
   reg w_held = 1'b0;
 
-  wire [PA_W-6:0] aw_beat_first = m_axi_awaddr[PA_W-1:5];
-  wire [PA_W-6:0] aw_beat_last = aw_beat_first + m_axi_awlen[0];
   wire aw_new = m_axi_awvalid && !aw_held;
   wire w_new_burst = m_axi_wvalid && !w_held && w_beat == 0;
   reg [7:0] w_len;
@@ -100,13 +95,11 @@ module bv_axi_chk #(
     aw_waiting = aw_len_queue.size() > 0;
     w_len = aw_waiting ? aw_len_queue[0] : m_axi_awlen;
     for (int id = 0; id < 64; id++) read_busy[id] = read_count[id] != 0;
-    for (int id = 0; id < 16; id++) write_busy[id] = write_count[id] != 0;
-    // an overlap with a pending write of another ID
-    aw_overlap = 1'b0;
-    foreach (write_ranges[i])
-    if (write_ranges[i].id != m_axi_awid && write_ranges[i].first <= aw_beat_last &&
-        aw_beat_first <= write_ranges[i].last)
-      aw_overlap = 1'b1;
+    writes_open = 0;
+    for (int id = 0; id < 16; id++) begin
+      write_busy[id] = write_count[id] != 0;
+      writes_open += write_count[id];
+    end
   end
 
   always @(posedge clk) begin
@@ -116,7 +109,6 @@ module bv_axi_chk #(
     if (rst) begin
       for (int id = 0; id < 64; id++) read_count[id] <= 0;
       for (int id = 0; id < 16; id++) write_count[id] <= 0;
-      write_ranges.delete();
       w_early    <= 0;
       w_beat     <= 0;
       aw_len_queue.delete();
@@ -129,20 +121,7 @@ module bv_axi_chk #(
 
       for (int id = 0; id < 16; id++)
       write_count[id] <= write_count[id] + (aw_fire && m_axi_awid == id ? 5'd1 : 5'd0) -
-            (b_fire && m_axi_bid == id && write_busy[id] ? 5'd1 : 5'd0);
-      if (b_fire)
-        foreach (write_ranges[i])
-        if (write_ranges[i].id == m_axi_bid) begin
-          write_ranges.delete(i);
-          break;
-        end
-      if (aw_fire) begin
-        write_range_t range;
-        range.id = m_axi_awid;
-        range.first = aw_beat_first;
-        range.last = aw_beat_last;
-        write_ranges.push_back(range);
-      end
+            (b_fire && m_axi_bid == id && write_count[id] != 0 ? 5'd1 : 5'd0);
 
       // W may finish in the cycle of its AW, ahead of the AW handshake
       if (w_fire) w_beat <= m_axi_wlast ? 2'd0 : w_beat + 1'b1;
@@ -243,6 +222,10 @@ module bv_axi_chk #(
   assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && UNIQUE_READ_IDS != 0 |->
       !read_busy[m_axi_arid])
   else failed("a_read_id_free");
+  a_write_limit :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |-> writes_open < WRITES_MAX ||
+      b_fire)
+  else failed("a_write_limit");
 
   // RESPONSES MATCH REQUESTS
   a_r_expected :
@@ -275,11 +258,5 @@ module bv_axi_chk #(
   a_w_with_aw :
   assert property (@(posedge clk) disable iff (rst) w_new_burst |-> aw_new)
   else failed("a_w_with_aw");
-
-  // OVERLAPPING WRITES SHARE AN ID
-  // A write that overlaps pending writes goes out on their one ID, behind them.
-  a_beat_order :
-  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |-> !aw_overlap)
-  else failed("a_beat_order");
 
 endmodule
