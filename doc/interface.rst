@@ -488,12 +488,13 @@ Rules:
   follows its first on W, and may be offered before the AW has been taken
   or a few cycles after the first beat. No other write is offered in
   between.
+* Two writes overlap when their strobes share a byte. A line write is placed
+  as if its second beat changed every byte of that beat.
 * A write that overlaps earlier writes still awaiting their B responses is
   issued on the write ID of those writes, behind them, so overlapping writes
   reach memory in issue order without waiting for a B response. When the
   earlier writes it overlaps are on two or more IDs, it waits for B
-  responses until they are all on one ID. A line write overlaps every write
-  to either beat of its line.
+  responses until they are all on one ID.
 * Every write of an ordered indexed store is issued on one write ID while any
   of its earlier writes awaits a B response, so its elements reach memory in
   element order. A write of the store that overlaps pending writes of other

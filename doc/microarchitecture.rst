@@ -1595,7 +1595,8 @@ slot. Beats leave in request order. A killed read keeps its ID until its last
 beat has arrived and the delivery order has passed it.
 
 Writes are held in 16 slots, one per write awaiting its B response. A slot
-keeps the write ID, the beat address, the tag, ``two`` and the write's place
+keeps the write ID, the beat address, the byte mask, the tag, ``two`` and the
+write's place
 among the pending writes of its ID, so a B response retires the slot at place
 0 of its ID and moves the others up. A line write takes one slot for its two
 beats. The ID of a new write is chosen as follows:
@@ -1603,9 +1604,10 @@ beats. The ID of a new write is chosen as follows:
 * A write marked ``ordered`` whose tag matches the last ordered write takes
   that write's ID while the ID has writes pending, and waits while it
   overlaps a pending write of another ID.
-* Any other write that overlaps pending writes (the same beat, or either beat
-  of a line write) takes their ID when they are all on one, and waits while
-  they are on two or more.
+* Any other write that overlaps pending writes takes their ID when they are
+  all on one, and waits while they are on two or more. Overlap is tested by
+  bytes of the line: each slot keeps a 64-bit byte mask, and a line write's
+  second half counts as full until its second beat sets the real strobes.
 * A write that overlaps nothing takes the lowest ID with no write pending.
   There are as many IDs as slots, so one is free whenever a slot is.
 

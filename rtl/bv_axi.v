@@ -337,6 +337,8 @@ module bv_axi #(
   reg [SLOT_W-1:0] wr_place_reg[0:WSLOTS-1];  // 0 for the oldest write of its ID
   reg [BEAT_W-1:0] wr_beat_reg[0:WSLOTS-1];
   reg [4:0] wr_tag_reg[0:WSLOTS-1];
+  reg [63:0] wr_bytes_reg[0:WSLOTS-1];  // bytes of the line that the write changes
+  reg [SLOT_W-1:0] last_slot_reg;  // slot of the last write accepted
   reg [SLOT_W:0] id_count_reg[0:WIDS-1];  // pending writes per ID
   reg w_second_reg;  // the next write is the second beat of a line
 
@@ -376,7 +378,10 @@ module bv_axi #(
   end
 
   // OVERLAP AND ID CHOICE
-  // A line write overlaps both beats of its line.
+  // Writes overlap when they change a common byte. The second beat of a line write counts
+  // as every byte of its half until its strobes arrive with it.
+  wire [63:0] new_bytes = s_wr_two ? {32'hffff_ffff, s_wr_strb} :
+      s_wr_addr[`BV_BEAT_BITS] ? {s_wr_strb, 32'd0} : {32'd0, s_wr_strb};
   reg [WSLOTS-1:0] overlap_slot;
   reg [  WIDS-1:0] overlap_id;
   reg [ WID_W-1:0] overlap_one;
@@ -385,7 +390,7 @@ module bv_axi #(
     for (j = 0; j < WSLOTS; j = j + 1) begin
       overlap_slot[j] = wr_busy_reg[j] &
           (wr_beat_reg[j][BEAT_W-1:1] == s_wr_addr[PA_W-1:`BV_LINE_BITS]) &
-          (wr_two_reg[j] | s_wr_two | (wr_beat_reg[j][0] == s_wr_addr[`BV_BEAT_BITS]));
+          (|(wr_bytes_reg[j] & new_bytes));
     end
     overlap_one = {WID_W{1'b0}};
     for (i = 0; i < WIDS; i = i + 1) begin
@@ -562,9 +567,18 @@ module bv_axi #(
         wr_beat_reg[j]  <= s_wr_addr[PA_W-1:`BV_BEAT_BITS];
         wr_tag_reg[j]   <= s_wr_tag;
         wr_two_reg[j]   <= s_wr_two;
-      end else if (b_fire && on_id[m_axi_bid][j] && !b_slot_hot[j]) begin
-        wr_place_reg[j] <= wr_place_reg[j] - 1'b1;
+        wr_bytes_reg[j] <= new_bytes;
+      end else begin
+        if (b_fire && on_id[m_axi_bid][j] && !b_slot_hot[j]) begin
+          wr_place_reg[j] <= wr_place_reg[j] - 1'b1;
+        end
+        if (wr_second && last_slot_reg == j[SLOT_W-1:0]) begin
+          wr_bytes_reg[j][63:32] <= s_wr_strb;
+        end
       end
+    end
+    if (wr_accept) begin
+      last_slot_reg <= wr_free_slot;
     end
     if (wr_accept & s_wr_ordered) begin
       chain_tag_reg <= s_wr_tag;

@@ -272,6 +272,7 @@ module tb_axi;
     bit              ordered;
     bit [4:0]        tag;
     bit [15:0]       allowed;  // IDs the rule allowed at accept
+    bit [63:0]       bytes;  // bytes of the line it changes
   } pending_t;
 
   pending_t pending[$];  // in AW order
@@ -280,14 +281,21 @@ module tb_axi;
   bit [4:0] chain_tag;
   bit [3:0] chain_id;
 
-  function automatic bit overlaps(pending_t p, longint unsigned beat, bit two);
-    return (p.beat >> 1) == (beat >> 1) && (p.two || two || p.beat == beat);
+  // Writes overlap when they change a common byte. Until its second beat arrives, a line
+  // write counts as changing every byte of its second half.
+  function automatic bit [63:0] line_bytes(longint unsigned beat, bit two, bit [31:0] strobes);
+    if (two) return {32'hffff_ffff, strobes};
+    return beat[0] ? {strobes, 32'd0} : {32'd0, strobes};
+  endfunction
+
+  function automatic bit overlaps(pending_t p, longint unsigned beat, bit [63:0] bytes);
+    return (p.beat >> 1) == (beat >> 1) && (p.bytes & bytes) != 0;
   endfunction
 
   // IDs of the pending writes that a write overlaps
-  function automatic bit [15:0] overlap_ids(longint unsigned beat, bit two);
+  function automatic bit [15:0] overlap_ids(longint unsigned beat, bit [63:0] bytes);
     bit [15:0] ids = 0;
-    foreach (pending[i]) if (overlaps(pending[i], beat, two)) ids[pending[i].id] = 1'b1;
+    foreach (pending[i]) if (overlaps(pending[i], beat, bytes)) ids[pending[i].id] = 1'b1;
     return ids;
   endfunction
 
@@ -316,6 +324,7 @@ module tb_axi;
   int              stat_clear_hits = 0;
   int              stat_same_id = 0;  // sent behind an overlapping write on its ID
   int              stat_chain = 0;  // ordered writes kept on their store's ID
+  int              stat_disjoint = 0;  // on a free ID beside a pending write to other bytes of its beat
 
   function automatic bit is_bad(longint unsigned addr);
     return addr >= BAD_BASE;
@@ -483,9 +492,11 @@ module tb_axi;
 
       // write accepted
       if (wr_valid && !wr_ready && !second_due && aw_due.size() == 0 && !dut.aw_valid_reg &&
-          !dut.w_valid_reg && $countones(overlap_ids(wr_addr >> 5, wr_two)) > 1)
+          !dut.w_valid_reg &&
+          $countones(overlap_ids(wr_addr >> 5, line_bytes(wr_addr >> 5, wr_two, wr_strb))) > 1)
         stat_held++;
-      if (wr_valid && !wr_ready && !second_due && wr_two && overlap_ids(wr_addr >> 5, 1'b1) != 0)
+      if (wr_valid && !wr_ready && !second_due && wr_two &&
+          overlap_ids(wr_addr >> 5, line_bytes(wr_addr >> 5, 1'b1, wr_strb)) != 0)
         stat_line_held++;
       if (wr_valid && wr_ready) begin
         longint unsigned addr;
@@ -493,6 +504,9 @@ module tb_axi;
         if (second_due) begin
           if (wr_addr[5] != 1'b1 || wr_addr[PA_W-1:6] != line_first[PA_W-1:6])
             fail($sformatf("second beat %h does not follow line %h", addr, line_first));
+          // the line write is the last one accepted, before or behind its AW
+          if (aw_due.size() != 0) aw_due[$].bytes[63:32] = wr_strb;
+          else if (pending.size() != 0) pending[$].bytes[63:32] = wr_strb;
         end else begin
           pending_t p;
           bit [15:0] ids;
@@ -502,7 +516,8 @@ module tb_axi;
           p.tag = wr_tag;
           p.id = 0;
           if (wr_two) p.beat = p.beat & ~64'd1;
-          ids = overlap_ids(p.beat, p.two);
+          p.bytes = line_bytes(p.beat, p.two, wr_strb);
+          ids = overlap_ids(p.beat, p.bytes);
           if (chain_live(p.ordered, p.tag)) begin
             p.allowed = 16'd1 << chain_id;
             if (ids & ~p.allowed)
@@ -515,6 +530,11 @@ module tb_axi;
             stat_same_id++;
           end else begin
             p.allowed = ~busy_ids();
+            foreach (pending[i])
+            if (pending[i].beat == p.beat && !pending[i].two && !p.two) begin
+              stat_disjoint++;
+              break;
+            end
           end
           aw_due.push_back(p);
           if (wr_two) stat_lines++;
@@ -559,6 +579,16 @@ module tb_axi;
   end
 
   // DRIVERS
+  // Half of the writes change only one half of their beat, so writes to one beat can miss
+  // each other's bytes.
+  function automatic bit [31:0] random_strobes();
+    case ($urandom_range(3))
+      0: return $urandom() & 32'h0000_ffff | 32'h1;
+      1: return $urandom() & 32'hffff_0000 | 32'h1_0000;
+      default: return $urandom() | 32'h1;
+    endcase
+  endfunction
+
   bit [4:0] store_tag = 0;
   bit       store_ordered = 1'b0;
 
@@ -599,7 +629,7 @@ module tb_axi;
         wr_addr <= {wr_addr[PA_W-1:6], 6'd32} + $urandom_range(31);
         wr_data <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
                     $urandom(), $urandom()};
-        wr_strb <= $urandom() | 32'h1;
+        wr_strb <= random_strobes();
       end else if (second_due && !wr_valid) begin
         wr_valid <= chance(50);
         if (!wr_valid) stat_line_gaps++;
@@ -630,7 +660,7 @@ module tb_axi;
           $urandom(),
           $urandom()
         };
-        wr_strb <= $urandom() | 32'h1;
+        wr_strb <= random_strobes();
         store_tag <= tag;
         store_ordered <= ordered;
         wr_tag <= tag;
@@ -708,12 +738,12 @@ module tb_axi;
     l2.report();
     $display("line writes %0d, second beats offered late %0d, held by an overlap with a line %0d cycles",
              stat_lines, stat_line_gaps, stat_line_held);
-    $display("sent behind an overlapping write on its ID %0d, ordered writes kept on their ID %0d",
-             stat_same_id, stat_chain);
+    $display("sent behind an overlapping write on its ID %0d, ordered writes kept on their ID %0d, beside other bytes of a pending beat on a free ID %0d",
+             stat_same_id, stat_chain, stat_disjoint);
     $display("bus errors: reads %0d, writes %0d, both in one cycle %0d, clears beside an error %0d, cycles at 255 %0d",
              stat_rd_errors, stat_wr_errors, stat_both_errors, stat_clear_hits, stat_saturated);
     if (errors == 0 && stat_beats > 1000 && stat_killed > 10 && stat_held > 10 && stat_pair > 10 &&
-        stat_same_id > 50 && stat_chain > 50 && stat_rd_errors > 50 && stat_wr_errors > 50 &&
+        stat_same_id > 50 && stat_chain > 50 && stat_disjoint > 10 && stat_rd_errors > 50 && stat_wr_errors > 50 &&
         stat_both_errors > 0 && stat_clear_hits > 0 && stat_saturated > 0 &&
         stat_lines > 100 && stat_line_gaps > 10 && stat_line_held > 10)
       $display("PASS tb_axi seed %0d", seed);

@@ -18,6 +18,8 @@ module bv_axi_formal #(
     input wire [    31:0] s_wr_strb,
     input wire [     4:0] s_wr_tag,
     input wire            s_wr_two,
+    input wire            s_wr_ordered,
+    input wire            s_error_clear,
     input wire            m_axi_arready,
     input wire            m_axi_rvalid,
     input wire [     5:0] m_axi_rid,
@@ -76,6 +78,10 @@ module bv_axi_formal #(
   wire            m_axi_wlast;
   wire            m_axi_bready;
   wire            m_idle;
+  wire            m_error_valid;
+  wire            m_error_write;
+  wire [PA_W-1:0] m_error_addr;
+  wire [     7:0] m_error_count;
 
   bv_axi #(
       .PA_W(PA_W)
@@ -99,6 +105,7 @@ module bv_axi_formal #(
       .s_wr_strb      (s_wr_strb),
       .s_wr_tag       (s_wr_tag),
       .s_wr_two       (s_wr_two),
+      .s_wr_ordered   (s_wr_ordered),
       .m_wr_done_valid(m_wr_done_valid),
       .m_wr_done_tag  (m_wr_done_tag),
       .m_wr_done_two  (m_wr_done_two),
@@ -139,14 +146,30 @@ module bv_axi_formal #(
       .m_axi_bready   (m_axi_bready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
+      .m_error_valid  (m_error_valid),
+      .m_error_write  (m_error_write),
+      .m_error_addr   (m_error_addr),
+      .m_error_count  (m_error_count),
+      .s_error_clear  (s_error_clear),
       .m_idle         (m_idle)
   );
 
   // REACHABILITY
   reg taken_last_reg;
   reg [1:0] running_reg;
+  reg [`BV_WRITE_IDS-1:0] write_seen_reg;  // an AW went out on the ID and its B has not come
 
   always @(posedge clk) begin
+    if (unit_rst) begin
+      write_seen_reg <= {`BV_WRITE_IDS{1'b0}};
+    end else begin
+      if (m_axi_bvalid && m_axi_bready) begin
+        write_seen_reg[m_axi_bid[`BV_AXI_WID_W-1:0]] <= 1'b0;
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        write_seen_reg[m_axi_awid[`BV_AXI_WID_W-1:0]] <= 1'b1;
+      end
+    end
     taken_last_reg <= m_rd_valid && m_rd_ready && !unit_rst;
     running_reg <= unit_rst ? 2'd0 : (running_reg == 2'd3) ? 2'd3 : running_reg + 2'd1;
   end
@@ -159,6 +182,11 @@ module bv_axi_formal #(
   cover property (@(posedge clk) !unit_rst && m_wr_done_valid && m_wr_done_two);
   c_killed_beat :
   cover property (@(posedge clk) !unit_rst && s_kill && m_axi_rvalid && m_axi_rready);
+  c_same_id :
+  cover property (@(posedge clk) !unit_rst && m_axi_awvalid && m_axi_awready &&
+      write_seen_reg[m_axi_awid[`BV_AXI_WID_W-1:0]]);
+  c_read_error :
+  cover property (@(posedge clk) !unit_rst && m_error_valid && !m_error_write);
   c_reads_full :
   cover property (@(posedge clk) !unit_rst && running_reg == 2'd3 && !s_rd_ready && !m_axi_arvalid);
 

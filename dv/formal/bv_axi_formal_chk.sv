@@ -24,6 +24,7 @@ module bv_axi_formal_chk #(
     input wire [         PA_W-1:0] s_wr_addr,
     input wire [              4:0] s_wr_tag,
     input wire                     s_wr_two,
+    input wire [             31:0] s_wr_strb,
     input wire                     s_wr_ordered,
     input wire                     m_wr_done_valid,
     input wire [              4:0] m_wr_done_tag,
@@ -164,6 +165,8 @@ module bv_axi_formal_chk #(
   reg [BEAT_W-1:0] beat_reg[0:WIDS-1];
   reg [WID_W-1:0] wid_reg[0:WIDS-1];
   reg [WID_W:0] older_reg[0:WIDS-1];  // open writes of the same ID accepted earlier
+  reg [63:0] bytes_reg[0:WIDS-1];  // bytes of the line, the second half of a line write all set
+                                   // until its second beat is taken
   reg [WID_W-1:0] last_slot_reg;  // write whose data sits in the W register
   reg done_due_reg;
   reg [4:0] done_tag_reg;
@@ -175,6 +178,8 @@ module bv_axi_formal_chk #(
   reg [4:0] chain_tag_reg;
   reg [WID_W-1:0] chain_wid_reg;
 
+  wire [63:0] new_bytes = s_wr_two ? {32'hffff_ffff, s_wr_strb} :
+      s_wr_addr[`BV_BEAT_BITS] ? {s_wr_strb, 32'd0} : {32'd0, s_wr_strb};
   reg [WIDS-1:0] same_beat;
   reg [WIDS-1:0] overlap_ids;
   reg [WIDS-1:0] open_ids;
@@ -188,7 +193,7 @@ module bv_axi_formal_chk #(
     for (int i = 0; i < WIDS; i = i + 1) begin
       same_beat[i] = wopen_reg[i] &&
           beat_reg[i][BEAT_W-1:1] == s_wr_addr[PA_W-1:`BV_LINE_BITS] &&
-          (line_reg[i] || s_wr_two || beat_reg[i][0] == s_wr_addr[`BV_BEAT_BITS]);
+          (bytes_reg[i] & new_bytes) != 64'd0;
       w_phase[i] = !wopen_reg[i] ||
           (({1'b0, aw_valid_reg && last_slot_reg == i[WID_W-1:0]} +
             {1'b0, aw_sent_reg[i]}) == 2'd1 &&
@@ -219,11 +224,16 @@ module bv_axi_formal_chk #(
   wire b_legal = m_axi_bid == b_id && |(b_oldest & aw_sent_reg & w_sent_reg);
 
   reg [4:0] b_tag;
+  reg [WID_W-1:0] last_slot_wid;
   always @(*) begin
     b_tag = 5'd0;
+    last_slot_wid = {WID_W{1'b0}};
     for (int i = 0; i < WIDS; i = i + 1) begin
       if (b_oldest[i]) begin
         b_tag = b_tag | tag_reg[i];
+      end
+      if (last_slot_reg == i[WID_W-1:0]) begin
+        last_slot_wid = wid_reg[i];
       end
     end
   end
@@ -263,6 +273,7 @@ module bv_axi_formal_chk #(
           beat_reg[i] <= s_wr_addr[PA_W-1:`BV_BEAT_BITS];
           wid_reg[i] <= wr_target;
           older_reg[i] <= target_older;
+          bytes_reg[i] <= new_bytes;
         end else begin
           if (b_fire && b_oldest[i]) begin
             wopen_reg[i] <= 1'b0;
@@ -271,6 +282,9 @@ module bv_axi_formal_chk #(
           end
           if (aw_fire && last_slot_reg == i[WID_W-1:0]) begin
             aw_sent_reg[i] <= 1'b1;
+          end
+          if (wr_second && last_slot_reg == i[WID_W-1:0]) begin
+            bytes_reg[i][63:32] <= s_wr_strb;
           end
           if (w_fire && last_slot_reg == i[WID_W-1:0]) begin
             if (line_reg[i] && !w_half_reg[i]) begin
@@ -460,7 +474,7 @@ module bv_axi_formal_chk #(
   assert property (@(posedge clk) rst || !wr_accept || id_legal);
   a_aw_once :
   assert property (@(posedge clk) rst || !aw_fire || (wopen_reg[last_slot_reg] && !aw_sent_reg[last_slot_reg] &&
-      wid_reg[last_slot_reg] == aw_id));
+      last_slot_wid == aw_id));
   a_w_once :
   assert property (@(posedge clk) rst || !w_fire || (wopen_reg[last_slot_reg] && !w_sent_reg[last_slot_reg]));
   a_write_open :
@@ -494,6 +508,7 @@ bind bv_axi bv_axi_formal_chk #(
     .s_wr_addr      (s_wr_addr),
     .s_wr_tag       (s_wr_tag),
     .s_wr_two       (s_wr_two),
+    .s_wr_strb      (s_wr_strb),
     .s_wr_ordered   (s_wr_ordered),
     .m_wr_done_valid(m_wr_done_valid),
     .m_wr_done_tag  (m_wr_done_tag),
