@@ -515,10 +515,10 @@ Rules:
   queue until the B response of its last write. The range of a strided,
   indexed or segment store is every physical line from the lowest to the
   highest line that its active elements touch.
-* A strided, indexed or segment store writes one beat per element (per field
-  of a segment), except that consecutive elements in one 32-byte beat whose
-  bytes do not overlap share a write. Elements that write the same bytes go
-  out as separate writes in element order.
+* A strided, indexed or segment store writes one beat per run of consecutive
+  elements (fields of a segment) in one 32-byte beat, with byte strobes and
+  the later element's bytes where two overlap, so a zero stride, or an index
+  repeated by consecutive elements, writes the beat once.
 * A store write waits while an older, translated load of the same line has a
   read that has not been sent or a beat that has not yet been taken from the
   read buffer.
