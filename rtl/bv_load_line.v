@@ -236,6 +236,7 @@ module bv_load_line #(
   // Every read answer comes back in order a fixed time later, so one tag per read is kept.
   wire tag_push;
   wire tag_ready;
+  wire [5:0] old_ptr;
   wire tag_valid;
   wire [6:0] tag_head;
   wire [3:0] tag_count;
@@ -467,7 +468,6 @@ module bv_load_line #(
   // OLD VALUE READS
   wire old_read;
   wire old_done;
-  wire [5:0] old_ptr;
   wire [5:0] old_preg;
 
   assign m_rf_rd_valid = mask_read ? tag_ready & ~quiet : old_read & tag_ready & ~back_quiet;
@@ -480,6 +480,7 @@ module bv_load_line #(
   wire mask_answer = s_rf_rd_valid & ~tag_is_old & (state_reg == ST_MASK);
 
   // WRITE SIDE
+  wire back_load;
   wire written;
   wire reads_pending;
   wire back_open;
@@ -588,7 +589,7 @@ module bv_load_line #(
   wire issue_finished = fault_reg | (line_done_reg & (ring_count_reg == 3'd0));
   wire front_release = (state_reg == ST_RUN) & back_same_reg & issue_finished & status_sent_reg;
   // The write side takes the next load in the cycle the last one is done, with no gap.
-  wire back_load = (enter_run | (state_reg == ST_RUN)) & ~front_in_back_reg &
+  assign back_load = (enter_run | (state_reg == ST_RUN)) & ~front_in_back_reg &
       (~back_active_reg | (done_now & ~back_same_reg)) & ~kill_front;
 
   always @(posedge clk) begin
