@@ -27,19 +27,19 @@ module bv_load_pass #(
     output wire [            2:0] m_idx_count,
     output wire                   m_tlb_valid,
     input  wire                   m_tlb_ready,
-    output wire [           26:0] m_tlb_vpn,
+    output wire [    PA_W-12-1:0] m_tlb_vpn,
     output wire [            1:0] m_tlb_priv,
     output wire                   m_tlb_sum,
     output wire                   m_tlb_mxr,
     input  wire                   s_tlb_valid,
     input  wire [            1:0] s_tlb_result,
     input  wire                   s_tlb_access,
-    input  wire [   PA_W-12-1:0]  s_tlb_ppn,
+    input  wire [    PA_W-12-1:0] s_tlb_ppn,
     input  wire                   s_tlb_mega,
     input  wire                   s_tlb_walk_done,
     input  wire [           10:0] s_r_front,
     output wire [            3:0] m_tab_valid,
-    output wire [         4*27-1:0] m_tab_vpn,
+    output wire [4*(PA_W-12)-1:0] m_tab_vpn,
     output wire [4*(PA_W-12)-1:0] m_tab_ppn,
     output wire [            3:0] m_tab_mega,
     output wire [           10:0] m_front,
@@ -48,8 +48,8 @@ module bv_load_pass #(
     output wire [           10:0] m_fault_unit,
     output wire [            1:0] m_fault_cause,
     output wire [           63:0] m_fault_tval,
-    output wire [   PA_W-6-1:0]   m_hull_low,
-    output wire [   PA_W-6-1:0]   m_hull_high,
+    output wire [     PA_W-6-1:0] m_hull_low,
+    output wire [     PA_W-6-1:0] m_hull_high,
     output wire                   m_hull_valid
 );
 
@@ -87,7 +87,7 @@ module bv_load_pass #(
 
   // PAGE TABLE
   reg [ENTRIES-1:0] tab_valid_reg;
-  reg [26:0] tab_vpn_reg[0:ENTRIES-1];
+  reg [PPN_W-1:0] tab_vpn_reg[0:ENTRIES-1];  // bits PA_W-1 to 12 of the address
   reg [PPN_W-1:0] tab_ppn_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] tab_mega_reg;
   reg [10:0] tab_last_reg[0:ENTRIES-1];
@@ -139,7 +139,7 @@ module bv_load_pass #(
   reg [1:0] fault_bad_reg;
   reg fault_mis_reg;
   reg fault_lo_reg;
-  reg [26:0] lk_vpn_reg;
+  reg [PPN_W-1:0] lk_vpn_reg;
   reg [1:0] lk_slot_reg;
   reg [10:0] lk_unit_reg;
   reg [63:0] lk_tval_reg;
@@ -148,6 +148,14 @@ module bv_load_pass #(
   reg [LINE_W-1:0] hull_low_reg;
   reg [LINE_W-1:0] hull_high_reg;
   reg hull_valid_reg;
+  reg [3:0] line_valid_reg;  // units checked last cycle, for the hull
+  reg [LINE_W-1:0] line_low_reg[0:3];
+  reg [LINE_W-1:0] line_high_reg[0:3];
+  reg line_wide_reg;
+  reg pair_valid_reg;  // pairs of units merged, for the hull
+  reg pair_wide_reg;
+  reg [LINE_W-1:0] pair_low_reg[0:1];
+  reg [LINE_W-1:0] pair_high_reg[0:1];
 
   // QUAD ADDRESSES
   wire [10:0] quad_last = (vl_reg == 11'd0) ? 11'd0 : ((vl_reg - 11'd1) & ~11'd3);
@@ -170,7 +178,7 @@ module bv_load_pass #(
 
   always @* begin
     for (j = 0; j < 4; j = j + 1) begin
-      index_byte = quad_byte + (j[4:0] << idx_eew_log_reg);
+      index_byte  = quad_byte + (j[4:0] << idx_eew_log_reg);
       index_value = idx_group[{1'b0, index_byte, 3'd0}+:64];
       case (idx_eew_log_reg)
         2'd0: index_value = {56'd0, index_value[7:0]};
@@ -211,6 +219,9 @@ module bv_load_pass #(
   end
 
   // CHECK AGAINST THE TABLE
+  // In M mode the address is physical and must lie below 2^PA_W, else the unit takes an
+  // access fault. In S and U mode it must be a canonical Sv39 address.
+  wire machine = (priv_reg == `BV_PRIV_M);
   reg [3:0] misaligned;
   reg [3:0] canon_lo;
   reg [3:0] canon_hi;
@@ -226,15 +237,17 @@ module bv_load_pass #(
     align_mask = ~(3'b111 << eew_log_reg);
     for (j = 0; j < 4; j = j + 1) begin
       misaligned[j] = |(q2_va_reg[j][2:0] & align_mask);
-      canon_lo[j] = (q2_va_reg[j][63:38] == {26{q2_va_reg[j][38]}});
+      canon_lo[j] = machine ? (q2_va_reg[j][63:PA_W] == {(64 - PA_W) {1'b0}}) :
+          (q2_va_reg[j][63:38] == {26{q2_va_reg[j][38]}});
       page_end = {1'b0, q2_va_reg[j][11:0]} + {7'd0, span_reg};
       crosses[j] = page_end[12];
       hi_page[j] = q2_page_reg[j];
-      canon_hi[j] = (hi_page[j][51:26] == {26{hi_page[j][26]}});
+      canon_hi[j] = machine ? (hi_page[j][51:PPN_W] == {(52 - PPN_W) {1'b0}}) :
+          (hi_page[j][51:26] == {26{hi_page[j][26]}});
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        hit_lo[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][26:9] == q2_va_reg[j][38:21]) &
+        hit_lo[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][PPN_W-1:9] == q2_va_reg[j][PA_W-1:21]) &
             (tab_mega_reg[e] | (tab_vpn_reg[e][8:0] == q2_va_reg[j][20:12]));
-        hit_hi[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][26:9] == hi_page[j][26:9]) &
+        hit_hi[j][e] = tab_valid_reg[e] & (tab_vpn_reg[e][PPN_W-1:9] == hi_page[j][PPN_W-1:9]) &
             (tab_mega_reg[e] | (tab_vpn_reg[e][8:0] == hi_page[j][8:0]));
       end
       ok[j] = ~q2_left_reg[j] | (~misaligned[j] & canon_lo[j] & (|hit_lo[j]) &
@@ -292,18 +305,85 @@ module bv_load_pass #(
           last_hit[e] = j[1:0];
         end
       end
-      hit_any[e] = used_now[e];
+      hit_any[e]  = used_now[e];
       free_vec[e] = ~tab_valid_reg[e] | ((tab_last_reg[e] < s_r_front) & ~used_now[e]);
     end
     free_found = 1'b0;
-    free_slot = 2'd0;
+    free_slot  = 2'd0;
     for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
       if (free_vec[e]) begin
         free_found = 1'b1;
-        free_slot = e[1:0];
+        free_slot  = e[1:0];
       end
     end
   end
+
+  // UNIT LINES
+  // The physical lines of every unit that passes the check go into the hull a cycle later.
+  // A unit that crosses a page widens the hull to every line, because its two pages need
+  // not be adjacent; only segment accesses can cross.
+  reg [PPN_W-1:0] unit_ppn;
+  reg unit_mega;
+  reg [11:0] unit_end;
+  reg [LINE_W-1:0] unit_low[0:3];
+  reg [LINE_W-1:0] unit_high[0:3];
+  reg [3:0] unit_in_hull;
+
+  always @* begin
+    for (j = 0; j < 4; j = j + 1) begin
+      unit_ppn  = {PPN_W{1'b0}};
+      unit_mega = 1'b0;
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (hit_lo[j][e]) begin
+          unit_ppn  = unit_ppn | tab_ppn_reg[e];
+          unit_mega = unit_mega | tab_mega_reg[e];
+        end
+      end
+      unit_end = q2_va_reg[j][11:0] + {6'd0, span_reg};
+      if (unit_mega) begin
+        unit_low[j]  = {unit_ppn[PPN_W-1:9], q2_va_reg[j][20:6]};
+        unit_high[j] = {unit_ppn[PPN_W-1:9], q2_va_reg[j][20:12], unit_end[11:6]};
+      end else begin
+        unit_low[j]  = {unit_ppn, q2_va_reg[j][11:6]};
+        unit_high[j] = {unit_ppn, unit_end[11:6]};
+      end
+      unit_in_hull[j] = checking & passed[j] & q2_left_reg[j];
+    end
+  end
+
+  // HULL MERGE
+  // Units are merged in pairs, and the two pairs with the hull a cycle later. The last step
+  // compares all three values at once instead of in a chain.
+  reg [LINE_W-1:0] unit_low_or_top[0:3];
+  reg [LINE_W-1:0] unit_high_or_zero[0:3];
+  reg [LINE_W-1:0] pair_low[0:1];
+  reg [LINE_W-1:0] pair_high[0:1];
+
+  always @* begin
+    for (j = 0; j < 4; j = j + 1) begin
+      unit_low_or_top[j]   = line_valid_reg[j] ? line_low_reg[j] : {LINE_W{1'b1}};
+      unit_high_or_zero[j] = line_valid_reg[j] ? line_high_reg[j] : {LINE_W{1'b0}};
+    end
+    for (j = 0; j < 2; j = j + 1) begin
+      pair_low[j] = (unit_low_or_top[2*j+1] < unit_low_or_top[2*j]) ?
+          unit_low_or_top[2*j+1] : unit_low_or_top[2*j];
+      pair_high[j] = (unit_high_or_zero[2*j+1] > unit_high_or_zero[2*j]) ?
+          unit_high_or_zero[2*j+1] : unit_high_or_zero[2*j];
+    end
+  end
+
+  wire [LINE_W-1:0] hull_low_or_top = hull_valid_reg ? hull_low_reg : {LINE_W{1'b1}};
+  wire [LINE_W-1:0] hull_high_or_zero = hull_valid_reg ? hull_high_reg : {LINE_W{1'b0}};
+  wire low_pairs = pair_low_reg[0] < pair_low_reg[1];
+  wire low_first = pair_low_reg[0] < hull_low_or_top;
+  wire low_second = pair_low_reg[1] < hull_low_or_top;
+  wire high_pairs = pair_high_reg[0] > pair_high_reg[1];
+  wire high_first = pair_high_reg[0] > hull_high_or_zero;
+  wire high_second = pair_high_reg[1] > hull_high_or_zero;
+  wire [LINE_W-1:0] merged_low = (low_pairs & low_first) ? pair_low_reg[0] :
+      (~low_pairs & low_second) ? pair_low_reg[1] : hull_low_or_top;
+  wire [LINE_W-1:0] merged_high = (high_pairs & high_first) ? pair_high_reg[0] :
+      (~high_pairs & high_second) ? pair_high_reg[1] : hull_high_or_zero;
 
   // The missing or faulting unit is picked in the check and its address a cycle later.
   wire [63:0] prep_va = q2_va_reg[lk_bad_reg];
@@ -323,14 +403,10 @@ module bv_load_pass #(
   assign m_tlb_sum   = sum_reg;
   assign m_tlb_mxr   = mxr_reg;
 
-  // INSTALLED PAGE RANGE
+  // INSTALLED PAGE
   // M mode does not translate, so an answer there is kept as a 2 MiB page. A random gather then
   // needs one lookup per 2 MiB instead of one per 4 KiB page.
   wire install_mega = s_tlb_mega | (priv_reg == `BV_PRIV_M);
-  wire [PPN_W-1:0] install_first = install_mega ? {s_tlb_ppn[PPN_W-1:9], 9'd0} : s_tlb_ppn;
-  wire [PPN_W-1:0] install_last = install_mega ? {s_tlb_ppn[PPN_W-1:9], 9'h1ff} : s_tlb_ppn;
-  wire [LINE_W-1:0] install_low = {install_first, 6'd0};
-  wire [LINE_W-1:0] install_high = {install_last, 6'h3f};
 
   // STATE
   always @(posedge clk) begin
@@ -348,6 +424,8 @@ module bv_load_pass #(
       fault_prep_reg <= 1'b0;
       lk_state_reg <= LK_IDLE;
       hull_valid_reg <= 1'b0;
+      line_valid_reg <= 4'd0;
+      pair_valid_reg <= 1'b0;
     end else if (s_start) begin
       running_reg <= 1'b1;
       done_reg <= (s_vl <= s_vstart);
@@ -384,10 +462,10 @@ module bv_load_pass #(
         a_valid_reg <= 1'b0;
       end
       if (a_move) begin
-        b_valid_reg <= 1'b1;
-        b_unit_reg <= a_unit_reg;
+        b_valid_reg  <= 1'b1;
+        b_unit_reg   <= a_unit_reg;
         b_active_reg <= a_active_reg;
-        b_first_reg <= a_first_reg[63:32];
+        b_first_reg  <= a_first_reg[63:32];
         for (j = 0; j < 4; j = j + 1) begin
           b_offset_reg[j] <= a_offset_reg[j][63:32];
           b_low_reg[j] <= quad_low[j][31:0];
@@ -400,10 +478,10 @@ module bv_load_pass #(
       end
       if (b_move) begin
         q2_valid_reg <= 1'b1;
-        q2_unit_reg <= b_unit_reg;
-        q2_left_reg <= b_active_reg;
+        q2_unit_reg  <= b_unit_reg;
+        q2_left_reg  <= b_active_reg;
         for (j = 0; j < 4; j = j + 1) begin
-          q2_va_reg[j] <= quad_va[j];
+          q2_va_reg[j]   <= quad_va[j];
           q2_page_reg[j] <= quad_page[j];
         end
       end else if (quad_through) begin
@@ -425,17 +503,41 @@ module bv_load_pass #(
         end
       end
 
+      // hull
+      line_valid_reg <= unit_in_hull;
+      line_wide_reg  <= |(unit_in_hull & crosses);
+      for (j = 0; j < 4; j = j + 1) begin
+        line_low_reg[j]  <= unit_low[j];
+        line_high_reg[j] <= unit_high[j];
+      end
+      pair_valid_reg <= |line_valid_reg;
+      pair_wide_reg  <= line_wide_reg;
+      for (j = 0; j < 2; j = j + 1) begin
+        pair_low_reg[j]  <= pair_low[j];
+        pair_high_reg[j] <= pair_high[j];
+      end
+      if (pair_valid_reg) begin
+        if (pair_wide_reg) begin
+          hull_low_reg  <= {LINE_W{1'b0}};
+          hull_high_reg <= {LINE_W{1'b1}};
+        end else begin
+          hull_low_reg  <= merged_low;
+          hull_high_reg <= merged_high;
+        end
+        hull_valid_reg <= 1'b1;
+      end
+
       if (found_fault) begin
         fault_prep_reg <= 1'b1;
-        fault_bad_reg <= bad;
-        fault_mis_reg <= bad_mis;
-        fault_lo_reg <= bad_mis | ~bad_canon_lo;
+        fault_bad_reg  <= bad;
+        fault_mis_reg  <= bad_mis;
+        fault_lo_reg   <= bad_mis | ~bad_canon_lo;
       end
       if (fault_prep_reg) begin
         fault_prep_reg <= 1'b0;
         fault_reg <= 1'b1;
         fault_unit_reg <= q2_unit_reg + {9'd0, fault_bad_reg};
-        fault_cause_reg <= fault_mis_reg ? CAUSE_MISALIGN : CAUSE_PAGE;
+        fault_cause_reg <= fault_mis_reg ? CAUSE_MISALIGN : machine ? CAUSE_ACCESS : CAUSE_PAGE;
         fault_tval_reg <= fault_lo_reg ? fault_va : {fault_hi_page, 12'd0};
       end
 
@@ -452,10 +554,10 @@ module bv_load_pass #(
         LK_PREP: begin
           if (free_found) begin
             lk_state_reg <= LK_SEND;
-            lk_vpn_reg <= prep_lo_miss ? prep_va[38:12] : prep_hi_page[26:0];
-            lk_slot_reg <= free_slot;
-            lk_unit_reg <= q2_unit_reg + {9'd0, lk_bad_reg};
-            lk_tval_reg <= prep_lo_miss ? prep_va : {prep_hi_page, 12'd0};
+            lk_vpn_reg   <= prep_lo_miss ? prep_va[PA_W-1:12] : prep_hi_page[PPN_W-1:0];
+            lk_slot_reg  <= free_slot;
+            lk_unit_reg  <= q2_unit_reg + {9'd0, lk_bad_reg};
+            lk_tval_reg  <= prep_lo_miss ? prep_va : {prep_hi_page, 12'd0};
           end
         end
         LK_SEND: begin
@@ -471,13 +573,6 @@ module bv_load_pass #(
             tab_ppn_reg[lk_slot_reg] <= s_tlb_ppn;
             tab_mega_reg[lk_slot_reg] <= install_mega;
             tab_last_reg[lk_slot_reg] <= lk_unit_reg;
-            if (~hull_valid_reg || install_low < hull_low_reg) begin
-              hull_low_reg <= install_low;
-            end
-            if (~hull_valid_reg || install_high > hull_high_reg) begin
-              hull_high_reg <= install_high;
-            end
-            hull_valid_reg <= 1'b1;
           end else if (answer_miss) begin
             lk_state_reg <= (s_tlb_walk_done | lk_done_seen_reg) ? LK_SEND : LK_WAIT;
           end else if (answer_fault) begin
@@ -515,13 +610,13 @@ module bv_load_pass #(
     end
   end
 
-  wire unused = &{quad_end[4:0], page_end[11:0], 1'b0};
+  wire unused = &{quad_end[4:0], page_end[11:0], unit_end[5:0], 1'b0};
 
   // OUTPUTS
   genvar t;
   generate
     for (t = 0; t < ENTRIES; t = t + 1) begin : g_tab
-      assign m_tab_vpn[t*27+:27] = tab_vpn_reg[t];
+      assign m_tab_vpn[t*PPN_W+:PPN_W] = tab_vpn_reg[t];
       assign m_tab_ppn[t*PPN_W+:PPN_W] = tab_ppn_reg[t];
     end
   endgenerate
@@ -530,7 +625,8 @@ module bv_load_pass #(
   assign m_tab_valid = tab_valid_reg;
   assign m_tab_mega = tab_mega_reg;
   assign m_front = front_reg;
-  assign m_done = running_reg & (done_reg | fault_reg);
+  // The pass ends once the last checked units are in the hull.
+  assign m_done = running_reg & (done_reg | fault_reg) & ~(|line_valid_reg) & ~pair_valid_reg;
   assign m_fault = fault_reg;
   assign m_fault_unit = fault_unit_reg;
   assign m_fault_cause = fault_cause_reg;
