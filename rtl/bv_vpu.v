@@ -748,10 +748,6 @@ module bv_vpu #(
   );
 
   // MEMORY PORT
-  // The store unit does not mark ordered indexed writes yet, so they follow the same-ID
-  // rule of every other write.
-  assign mem_wr_ordered = 1'b0;
-
   bv_axi #(
       .PA_W(PA_W)
   ) u_axi (

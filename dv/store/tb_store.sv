@@ -203,7 +203,7 @@ module tb_store;
       .s_wr_strb      (wr_strb),
       .s_wr_tag       (wr_tag),
       .s_wr_two       (wr_two),
-      .s_wr_ordered   (1'b0),
+      .s_wr_ordered   (wr_ordered),
       .m_wr_done_valid(wr_done_valid),
       .m_wr_done_tag  (wr_done_tag),
       .m_wr_done_two  (wr_done_two),
