@@ -1,7 +1,10 @@
++define+BV_SAME_ID_WRITES
++define+BV_HAS_M_ERROR
 +incdir+${BV_ROOT}/rtl
 -f ${BV_ROOT}/rtl/bv_vpu.f
 -f ${BV_ROOT}/dv/models/bv_models.f
 ${BV_ROOT}/dv/models/bv_tlm.sv
+${BV_ROOT}/dv/models/bv_error_chk.sv
 ${BV_ROOT}/dv/top/bv_probe.sv
 ${BV_ROOT}/dv/top/bv_measure.sv
 ${BV_ROOT}/dv/top/bv_timing.sv
