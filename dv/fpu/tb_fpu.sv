@@ -111,7 +111,8 @@ module tb_fpu;
   // SCOREBOARD
   localparam int SLOT_IDLE = 0;
   localparam int SLOT_PIPE = 1;
-  localparam int SLOT_FREE = 2;  // divide start or reset: m_valid not checked
+  localparam int SLOT_DIVIDE = 2;
+  localparam int SLOT_RESET = 3;  // cut by a reset
 
   typedef struct {
     int kind;
@@ -169,7 +170,31 @@ module tb_fpu;
         SLOT_IDLE: begin
           if (m_valid !== 1'b0) begin
             errors++;
-            if (errors <= 10) $display("FAIL cycle %0d m_valid high after an idle cycle", cycle);
+            if (errors <= 10) $display("FAIL cycle %0d m_valid %b after an idle cycle", cycle, m_valid);
+          end
+          if (m_fflags !== 5'd0) begin
+            errors++;
+            if (errors <= 10) $display("FAIL cycle %0d m_fflags %b after an idle cycle", cycle, m_fflags);
+          end
+        end
+        // Every start, a divide included, gives m_valid, and no pipeline claims a divide, so its
+        // flags must be clear. The lane ORs m_fflags in whenever m_valid is high.
+        SLOT_DIVIDE: begin
+          if (m_valid !== 1'b1) begin
+            errors++;
+            if (errors <= 10) $display("FAIL cycle %0d m_valid %b after a divide start", cycle, m_valid);
+          end
+          if (m_fflags !== 5'd0) begin
+            errors++;
+            if (errors <= 10) begin
+              $display("FAIL cycle %0d m_fflags %b after a divide start", cycle, m_fflags);
+            end
+          end
+        end
+        SLOT_RESET: begin
+          if (m_valid !== 1'b0) begin
+            errors++;
+            if (errors <= 10) $display("FAIL cycle %0d m_valid %b after a reset", cycle, m_valid);
           end
         end
         SLOT_PIPE: begin
@@ -255,7 +280,7 @@ module tb_fpu;
           work.push_back(pipe[i].index);
           cancelled++;
         end
-        pipe[i].kind = SLOT_FREE;
+        pipe[i].kind = SLOT_RESET;
       end
       if (div_busy && !div_checked) begin
         work.push_back(div_index);
@@ -267,7 +292,7 @@ module tb_fpu;
       end
       div_busy = 0;
       kept_valid = 0;
-      slot.kind = SLOT_FREE;
+      slot.kind = SLOT_RESET;
     end else if (valid && v.divide) begin
       div_killer = div_busy && !div_checked;
       if (div_killer) begin
@@ -283,7 +308,7 @@ module tb_fpu;
       div_checked = 0;
       div_due = cycle + fdiv_run(v.sew);
       div_index = index;
-      slot.kind = SLOT_FREE;
+      slot.kind = SLOT_DIVIDE;
     end else if (valid) begin
       slot.kind = SLOT_PIPE;
       if (div_busy && !div_checked) pipe_under_divide++;
