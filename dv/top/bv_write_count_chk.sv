@@ -1,0 +1,144 @@
+// Counts the writes of every byte of every physical register from its allocation to its release.
+`include "bv_defs.vh"
+
+module bv_write_count_chk (
+    input wire                   clk,
+    input wire                   rst,
+    input wire                   alloc,
+    input wire [ `BV_PREG_W-1:0] alloc_preg,
+    input wire                   retire_valid,
+    input wire [            7:0] retire_mask,
+    input wire [`BV_PLIST_W-1:0] retire_new,
+    input wire                   kill,
+    input wire [  `BV_PREGS-1:0] free,
+    input wire [            3:0] lane0_go,
+    input wire [           23:0] lane0_addr,
+    input wire [          255:0] lane0_mask,
+    input wire [            3:0] lane1_go,
+    input wire [           23:0] lane1_addr,
+    input wire [          255:0] lane1_mask,
+    input wire [            3:0] lane2_go,
+    input wire [           23:0] lane2_addr,
+    input wire [          255:0] lane2_mask,
+    input wire [            3:0] lane3_go,
+    input wire [           23:0] lane3_addr,
+    input wire [          255:0] lane3_mask
+);
+
+  localparam PREGS = `BV_PREGS;
+  localparam BYTES = 128;  // 4 lanes x 4 banks x 8 bytes
+
+  // A register is tracked from its allocation until its release, or until a kill that finds it
+  // unretired. Retirement only marks it committed, because its writes may still be coming. Each
+  // byte counts the bank writes that cover it, up to 2.
+  bit [1:0] count[PREGS][BYTES];
+  bit tracked[PREGS];
+  bit retired[PREGS];
+  bit written_twice[PREGS];
+  bit [PREGS-1:0] free_last;
+  int missing = 0;
+  int doubled = 0;
+  int released = 0;
+
+  wire [15:0] go = {lane3_go, lane2_go, lane1_go, lane0_go};
+  wire [95:0] addr = {lane3_addr, lane2_addr, lane1_addr, lane0_addr};
+  wire [1023:0] mask = {lane3_mask, lane2_mask, lane1_mask, lane0_mask};
+
+  function automatic string where(int slot);
+    return $sformatf("lane %0d bank %0d byte %0d", slot / 32, (slot / 8) % 4, slot % 8);
+  endfunction
+
+  // Sampled at the falling edge, where the write port of the coming edge has settled.
+  always @(negedge clk) begin
+    if (rst) begin
+      foreach (tracked[p]) tracked[p] = 1'b0;
+      free_last = free;
+    end else begin
+      // BANK WRITES
+      for (int port = 0; port < 16; port++) begin
+        if (go[port]) begin
+          automatic int preg = addr[port*6+:6];
+          for (int k = 0; k < 8; k++) begin
+            if (mask[port*64+k*8]) begin
+              automatic int slot = port * 8 + k;
+              if (tracked[preg] && count[preg][slot] != 2'd0 && !written_twice[preg]) begin
+                written_twice[preg] = 1'b1;
+                doubled++;
+                $error("physical register %0d written twice at %s before its release", preg, where(
+                       slot));
+              end
+              if (count[preg][slot] != 2'd2) count[preg][slot]++;
+            end
+          end
+        end
+      end
+
+      // RELEASE
+      for (int preg = 0; preg < PREGS; preg++) begin
+        if (free[preg] && !free_last[preg] && tracked[preg]) begin
+          automatic int unwritten = -1;
+          for (int slot = 0; slot < BYTES; slot++) begin
+            if (count[preg][slot] == 2'd0 && unwritten < 0) unwritten = slot;
+          end
+          released++;
+          if (unwritten >= 0) begin
+            missing++;
+            $error("physical register %0d released with %s never written", preg, where(unwritten));
+          end
+          tracked[preg] = 1'b0;
+        end
+      end
+      free_last = free;
+
+      // RETIREMENT
+      if (retire_valid) begin
+        for (int j = 0; j < 8; j++) begin
+          if (retire_mask[j]) retired[retire_new[j*`BV_PREG_W+:`BV_PREG_W]] = 1'b1;
+        end
+      end
+
+      // ALLOCATION AND KILL
+      // A kill drops every unretired register, one allocated in the same cycle included.
+      if (alloc) begin
+        tracked[alloc_preg] = 1'b1;
+        retired[alloc_preg] = 1'b0;
+        written_twice[alloc_preg] = 1'b0;
+        for (int slot = 0; slot < BYTES; slot++) count[alloc_preg][slot] = 2'd0;
+      end
+      if (kill) begin
+        foreach (tracked[p]) if (!retired[p]) tracked[p] = 1'b0;
+      end
+    end
+  end
+
+  final begin
+    $display(
+        "write count: %0d registers released and checked, %0d with an unwritten byte, %0d written twice",
+        released, missing, doubled);
+  end
+
+endmodule
+
+bind bv_vpu bv_write_count_chk u_bv_write_count_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .alloc       (u_dispatch.u_rename.alloc),
+    .alloc_preg  (u_dispatch.u_rename.cand_reg),
+    .retire_valid(u_dispatch.u_rename.s_retire_valid),
+    .retire_mask (u_dispatch.u_rename.s_retire_mask),
+    .retire_new  (u_dispatch.u_rename.s_retire_new),
+    .kill        (u_dispatch.u_rename.s_kill),
+    .free        (u_dispatch.u_rename.free_reg),
+    .lane0_go    (g_lane[0].u_lane.wr_go),
+    .lane0_addr  (g_lane[0].u_lane.wr_addr),
+    .lane0_mask  (g_lane[0].u_lane.wr_mask),
+    .lane1_go    (g_lane[1].u_lane.wr_go),
+    .lane1_addr  (g_lane[1].u_lane.wr_addr),
+    .lane1_mask  (g_lane[1].u_lane.wr_mask),
+    .lane2_go    (g_lane[2].u_lane.wr_go),
+    .lane2_addr  (g_lane[2].u_lane.wr_addr),
+    .lane2_mask  (g_lane[2].u_lane.wr_mask),
+    .lane3_go    (g_lane[3].u_lane.wr_go),
+    .lane3_addr  (g_lane[3].u_lane.wr_addr),
+    .lane3_mask  (g_lane[3].u_lane.wr_mask)
+);
