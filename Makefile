@@ -59,15 +59,17 @@ pnr:
 	@echo "pnr: no layout configuration exists yet (see the README's known issues)"
 	@exit 1
 
-# Proofs of the free list and the memory-port ID accounting (outside CI; about 12 minutes).
-FORMAL_TASKS = bv_axi:cover_small bv_axi:prove_small bv_rename:cover_small bv_rename:bmc_full
+# Proofs of the free list and the memory-port ID accounting, one job per FILE-TASK. Each
+# prints whether it is unbounded or bounded and at what depth, and fails unless decided.
+FORMAL_JOBS = bv_axi-prove_small bv_axi-live_tiny bv_axi-cover_small \
+	bv_rename-core_tiny bv_rename-bmc_full bv_rename-cover_small
 
-formal:
-	mkdir -p build/formal
-	set -e; for job in $(FORMAL_TASKS); do \
-	  file=$${job%%:*}; task=$${job##*:}; \
-	  (cd dv/formal && sby -f $$file.sby -d ../../build/formal/$$file-$$task $$task); \
-	done
+.PHONY: $(FORMAL_JOBS:%=formal-%)
+
+formal: $(FORMAL_JOBS:%=formal-%)
+
+$(FORMAL_JOBS:%=formal-%): formal-%:
+	@bash dv/formal/run.sh $*
 
 mutants:
 	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)

@@ -1,26 +1,28 @@
 [tasks]
 bmc_full
 prove_small
-live_small
+live_small: live
+live_tiny: live
 cover_small
 
 [options]
+timeout 1200
 cover_small: mode cover
 cover_small: depth 16
 bmc_full: mode bmc
 bmc_full: depth 16
 prove_small: mode prove
-live_small: mode prove
+live: mode prove
 
 [engines]
 cover_small: smtbmc yices
 bmc_full: smtbmc yices
 prove_small: abc pdr
-live_small: abc pdr
+live: abc pdr
 
 [script]
-live_small: read_slang -D FORMAL -D BV_AXI_FAIR -D BV_AXI_AGE_LIMIT=48 -I . bv_ram_1r1w.v bv_fifo.v bv_axi.v bv_axi_formal.sv bv_axi_formal_chk.sv --top bv_axi_formal
-~live_small: read_slang -D FORMAL -I . bv_ram_1r1w.v bv_fifo.v bv_axi.v bv_axi_formal.sv bv_axi_formal_chk.sv --top bv_axi_formal
+live: read_slang -D FORMAL -D BV_AXI_FAIR -D BV_AXI_AGE_LIMIT=48 -I . bv_ram_1r1w.v bv_fifo.v bv_axi.v bv_axi_formal.sv bv_axi_formal_chk.sv --top bv_axi_formal
+~live: read_slang -D FORMAL -I . bv_ram_1r1w.v bv_fifo.v bv_axi.v bv_axi_formal.sv bv_axi_formal_chk.sv --top bv_axi_formal
 hierarchy -top bv_axi_formal
 proc
 cutpoint -noscopeinfo w:u_axi.u_buffer.rd_data_reg
@@ -39,3 +41,4 @@ bmc_full: ../../rtl/bv_defs.vh
 prove_small: bv_defs.vh small/bv_defs.vh
 cover_small: bv_defs.vh small/bv_defs.vh
 live_small: bv_defs.vh small/bv_defs.vh
+live_tiny: bv_defs.vh tiny/bv_defs.vh

@@ -238,20 +238,25 @@ module bv_rename_formal_chk (
 `endif
 
   // OWNERSHIP
-  a_one_state :
-  assert property (@(posedge clk) rst || &one_state);
+  // The core properties alone are proved unbounded at the tiny size (BV_RENAME_CORE). The others
+  // were not decided there in 40 minutes, and are checked by the bounded job.
   a_at_most_one :
   assert property (@(posedge clk) rst || &at_most_one);
   a_reclaim_in_recovery :
   assert property (@(posedge clk) rst || recover_reg || reclaim_reg == {P{1'b0}});
   a_recovery_quiet :
   assert property (@(posedge clk) rst || !recover_reg || (!cand_valid_reg && inflight_reg == {P{1'b0}}));
+  a_committed_distinct :
+  assert property (@(posedge clk) rst || $countones(committed) == A);
+`ifndef BV_RENAME_CORE
+  a_one_state :
+  assert property (@(posedge clk) rst || &one_state);
   a_table_mapped :
   assert property (@(posedge clk) rst || (in_table & ~(committed | inflight_reg | reclaim_reg)) == {P{1'b0}});
   a_awaiting_count :
   assert property (@(posedge clk) rst || $countones(awaiting_reg) == awaiting_count_reg);
-  a_committed_distinct :
-  assert property (@(posedge clk) rst || $countones(committed) == A);
+  a_map_youngest :
+  assert property (@(posedge clk) rst || recover_reg || &map_ok);
 
   // RENAME CHAINS
   // The full-size bounded job leaves these out to reach a useful depth. They only serve
@@ -261,8 +266,8 @@ module bv_rename_formal_chk (
   assert property (@(posedge clk) rst || &chain_ok);
   a_rank_unique :
   assert property (@(posedge clk) rst || &rank_unique);
-`endif  a_map_youngest :
-  assert property (@(posedge clk) rst || recover_reg || &map_ok);
+`endif
+`endif
 
 endmodule
 

@@ -10,4 +10,13 @@
 `define BV_ROB_W 2
 `define BV_PLIST_W 24
 
+// REDUCED MEMORY PORT
+`define BV_LINE_BITS 6
+`define BV_BEAT_BITS 5
+`define BV_AXI_DATA_W 256
+`define BV_AXI_RID_W 1
+`define BV_AXI_WID_W 1
+`define BV_READ_IDS 2
+`define BV_WRITE_IDS 2
+
 `endif
