@@ -74,9 +74,26 @@ $(FORMAL_JOBS:%=formal-%): formal-%:
 mutants:
 	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)
 
-# Line and branch coverage from a Verilator build of the top-level testbench (outside CI).
+# Line, branch and cover point coverage from a Verilator build of the top-level testbench, over
+# a set of the gate top-level tests that reaches every unit and every cover group in under half
+# of the top-level simulation time. COVERAGE_TESTS= (empty) runs every gate test.
+COVERAGE_TESTS ?= top_int_e8 top_int_e64 top_int_e32_kill top_fp_e16 top_fp_e32 top_fp_e64 \
+	top_fp_cvt_e8 top_muldiv_ops top_muldiv_ops_kill top_perm_slide top_perm_gather \
+	top_perm_compress top_perm_groups top_perm_ops top_load_strided top_load_segment \
+	top_load_fault_first top_load_gather_slow_walker top_store_indexed top_store_segment \
+	top_store_segment_fault top_scatter_kill_half top_random_s1 top_random_s4 top_random_all_s1 \
+	top_random_all_s3 top_random_future_s3 top_mask_compare_chain top_vsetvl_edges \
+	top_fp_reductions top_mem_unit_stride_kill top_reset_mid_traffic top_reset_mid_traffic_random \
+	top_reset_gather top_reset_scatter top_reset_fdiv top_reset_muldiv top_reset_mid_stores \
+	top_reset_mid_line_stores top_vle32_fault_m8 top_vle32_fault_m8_kill \
+	top_load_segment_trap_field top_load_gather_remap top_load_segment_ff_straddle \
+	top_scatter_kill_quarter top_scatter_kill_3quarters top_load_fault_first_kill \
+	top_store_fault_mid_group top_page_cross top_priv_user top_priv_sum_mxr_remap \
+	top_kill_walk_page top_kill_late_beat top_store_fault_slow_walker top_load_segment_kill \
+	top_store_segment_resume
+
 coverage:
-	bash dv/scripts/coverage.sh
+	COVERAGE_TESTS="$(COVERAGE_TESTS)" bash dv/scripts/coverage.sh
 
 clean:
 	rm -rf build

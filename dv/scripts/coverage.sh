@@ -1,19 +1,20 @@
 #!/usr/bin/env bash
-# Line and branch coverage of rtl/ from a Verilator build of the top-level testbench.
+# Line, branch and cover point coverage from a Verilator build of the top-level testbench.
 # COVERAGE_TESTS names the tests of dv/top/tests.txt to run (all gate tests by default).
 set -u
 root=${BV_ROOT:-$(cd "$(dirname "$0")/../.." && pwd)}
 export BV_ROOT=$root
 out=$root/build/coverage
 jobs=${COVERAGE_JOBS:-$(nproc)}
+build_jobs=${COVERAGE_BUILD_JOBS:-$jobs}
 mkdir -p "$out/run"
 ln -sfn ../programs "$out/programs"
 
 # BUILD
-if [ ! -x "$out/obj/sim" ] || [ -n "$(find "$root/rtl" "$root/dv/top" "$root/dv/models" -newer "$out/obj/sim" -print -quit)" ]; then
+if [ ! -x "$out/obj/sim" ] || [ -n "$(find "$root/rtl" "$root/dv" \( -name "*.v" -o -name "*.sv" -o -name "*.vh" -o -name "*.f" \) -newer "$out/obj/sim" -print -quit)" ]; then
   (cd "$out" && verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-    --coverage-line -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    --top-module tb_top -f "$root/dv/top/tb_top.f" --Mdir obj -o sim -j "$jobs" --build-jobs "$jobs" \
+    --coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    --top-module tb_top -f "$root/dv/top/tb_top.f" --Mdir obj -o sim -j "$build_jobs" --build-jobs "$build_jobs" \
     >build.log 2>&1) || {
     tail -40 "$out/build.log"
     echo "coverage: build failed"
@@ -22,17 +23,29 @@ if [ ! -x "$out/obj/sim" ] || [ -n "$(find "$root/rtl" "$root/dv/top" "$root/dv/
 fi
 
 # RUNS
-# Random start state is a simulator option, so those tests are left out and counted.
+# Random start state is a simulator option, so those tests are left out and counted, as are
+# the tests named in COVERAGE_SKIP. The longest tests start first.
+declare -A seconds
+while read -r name time; do
+  seconds[$name]=$time
+done < <(grep -v '^#' "$root/dv/test_seconds.txt" 2>/dev/null)
 selected=()
 left_out=0
+skipped=0
 wanted=" $(echo ${COVERAGE_TESTS:-}) "
+unwanted=" $(echo ${COVERAGE_SKIP:-}) "
 while read -r name flist top seed status rest; do
   case "$name" in '' | '#'*) continue ;; esac
   [ "$status" = gate ] || continue
   if [ "$wanted" != "  " ] && ! [[ "$wanted" == *" $name "* ]]; then continue; fi
+  if [[ "$unwanted" == *" $name "* ]]; then
+    skipped=$((skipped + 1))
+    continue
+  fi
   case " $rest " in *" random_start="* | *" build=verilator "*) left_out=$((left_out + 1)); continue ;; esac
-  selected+=("$name $seed $rest")
+  selected+=("${seconds[$name]:-0} $name $seed $rest")
 done <"$root/dv/top/tests.txt"
+echo "coverage: ${#selected[@]} tests, $skipped skipped by COVERAGE_SKIP, $left_out random-start or Verilator-only"
 
 run_one() {
   local name=$1 seed=$2
@@ -49,7 +62,7 @@ run_one() {
 }
 export -f run_one
 export out
-printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one | tee "$out/runs.log"
+printf '%s\n' "${selected[@]}" | sort -rn | cut -d' ' -f2- | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one | tee "$out/runs.log"
 
 # MERGE AND SUMMARY
 data=$(ls "$out"/run/*/coverage.dat 2>/dev/null)
@@ -57,43 +70,12 @@ if [ -z "$data" ]; then
   echo "coverage: no run produced data"
   exit 1
 fi
-verilator_coverage -write-info "$out/merged.info" $data >/dev/null || exit 1
-python3 - "$out/merged.info" "$root" "$left_out" <<'EOF' | tee "$out/summary.txt"
-import collections
-import os
-import sys
-
-info, root, left_out = sys.argv[1], sys.argv[2], sys.argv[3]
-lines, lines_hit = collections.Counter(), collections.Counter()
-branches, branches_hit = collections.Counter(), collections.Counter()
-current = None
-for text in open(info):
-    text = text.strip()
-    if text.startswith("SF:"):
-        current = os.path.relpath(text[3:], root)
-    elif text.startswith("DA:"):
-        count = int(text[3:].split(",")[1])
-        lines[current] += 1
-        lines_hit[current] += count > 0
-    elif text.startswith("BRDA:"):
-        taken = text[5:].split(",")[3]
-        branches[current] += 1
-        branches_hit[current] += taken not in ("-", "0")
-files = sorted(f for f in lines if f.startswith("rtl/"))
-if not files:
-    sys.exit("coverage: no rtl/ file in the data")
-print(f"{'file':32s} {'lines':>14s} {'branches':>14s}")
-for name in files:
-    print(f"{name:32s} {lines_hit[name]:6d}/{lines[name]:<6d} {branches_hit[name]:6d}/{branches[name]:<6d}")
-total_lines = sum(lines[f] for f in files)
-total_hit = sum(lines_hit[f] for f in files)
-total_branches = sum(branches[f] for f in files)
-total_branches_hit = sum(branches_hit[f] for f in files)
-print(f"coverage: lines {100 * total_hit / total_lines:.1f}% ({total_hit}/{total_lines}), "
-      f"branches {100 * total_branches_hit / max(total_branches, 1):.1f}% "
-      f"({total_branches_hit}/{total_branches}), {left_out} random-start tests left out")
-EOF
+verilator_coverage -write "$out/merged.dat" -write-info "$out/merged.info" $data >/dev/null || exit 1
+python3 "$root/dv/scripts/coverage_report.py" "$out/merged.info" "$out/merged.dat" "$root" \
+  "$root/dv/top/coverage_exclusions.txt" "$left_out random-start or Verilator-only and $skipped skipped" | tee "$out/summary.txt"
+status=${PIPESTATUS[0]}
 if grep -q 'FAIL$' "$out/runs.log"; then
-  echo "coverage: some runs failed; their data is left out"
+  echo "coverage: some runs failed, and their data is left out"
   exit 1
 fi
+exit "$status"
