@@ -1,0 +1,212 @@
+Test plan
+=========
+
+The unit is verified at two levels. Unit testbenches drive the hardest blocks
+alone (dispatch, scheduler, lane sequencer, ALU, multiply-divide, FPU,
+permute, load, store, TLB and memory port), each against its own reference
+model. The top-level testbench (``dv/top``) runs programs built with the RISC-V
+toolchain through the whole unit, replays Spike's commit log as the core
+model, and compares every vector register write, vstart, vxsat, fflags and the
+final memory image with Spike. An L2 model answers out of order with random
+latency and backpressure, a walker model injects page and access faults, and a
+transaction-level model checks the memory effects and their order. Kills at
+random points, wrong-path instructions, resets in mid-traffic and random start
+states are options of the same testbench.
+
+Every test named below is a line of ``dv/*/tests.txt`` and runs in
+``make test``. Known issues are the tests with status ``known``.
+
+Invariants
+----------
+
+The three invariants of the requirements are checked in every top-level test
+by bound checkers, and the first two also by proofs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Checked by
+   * - Each physical register is free, mapped or awaiting release, exactly
+       once.
+     - ``bv_preg_chk`` (every dispatch and top-level test), the rename proofs
+       of ``make formal``
+   * - Every element access is issued, answered and written exactly once.
+     - the transaction-level model (``bv_tlm``), the memory-port checker and
+       proofs (``bv_axi_formal_chk``), and ``bv_write_count_chk``, which counts
+       the bank writes of every byte of every physical register from its
+       allocation to its release and fails a register that is released with a
+       byte written zero times, or that has a byte written twice
+   * - On a fault at element i, elements below i are complete, none above are
+       visible, and vstart equals i.
+     - the Spike comparison of every trapping test (table below) and
+       ``cg_trap``
+
+The write counter closes a gap of the Spike comparison. A write that is
+skipped into a register whose old contents already equal Spike's value passes
+the comparison, but leaves a byte never written, which the counter reports at
+the release. A killed register is not counted, because its writer is gone.
+
+Cover points
+------------
+
+The cover points are covergroups in ``dv/top/bv_cover.sv``, bound into
+``bv_vpu`` in every top-level test. They are sampled at the ports, apart from
+the vtype and decoded class at acceptance, the ROB entry flags and three
+signals of the gather pass, which the bind names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Sampled
+     - Bins
+   * - ``cg_class``
+     - every accepted instruction that is legal and not a vsetvl
+     - class (load, store, integer, multiply-divide, FP, permute) x SEW x
+       LMUL (mf8 to m8) x masking
+   * - ``cg_memory``
+     - every accepted load or store
+     - direction x mode (unit-stride, strided, indexed unordered and
+       ordered, whole register, mask, fault-only-first, and the segment forms
+       of unit-stride, strided, indexed and fault-only-first) x EEW
+   * - ``cg_trap``
+     - every status report with a trap
+     - cause x position of the faulting element (the vstart the instruction
+       was sent with, its last element, or between)
+   * - ``cg_kill``
+     - every kill
+     - ROB occupancy (empty, one, some, full), and an entry in each state:
+       not fully dispatched, dispatched without status, reported and not
+       retired, retired and not yet released
+   * - ``cg_reset``
+     - every reset after the first
+     - the load unit, store unit, permute unit, sequencer, TLB walks and
+       memory port each busy
+   * - ``cg_corner``
+     - the status of the instruction concerned, a kill, or a gather
+       micro-op
+     - the five corner cases of the requirements (table below)
+
+``make coverage`` builds the top-level testbench with Verilator's line,
+branch and user coverage, runs the gate top-level tests named by
+``COVERAGE_TESTS`` in the Makefile (57 of the 145 that a Verilator build can
+run, under half of their simulation time), merges the results and fails
+below 90% of the lines or of the branches of ``rtl/``. It also fails when a
+bin is not hit and has no exclusion. A bin or line that cannot be reached is
+excluded in ``dv/top/coverage_exclusions.txt`` with its reason. No test
+forces one. Tests that start from a random state are left out, because the
+random start is an option of the simulator.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Instruction port: status, results, retire, done, kill, wrong-path
+       instructions
+     - ``top_int_e32_kill``, ``top_perf_kill``, ``top_kill_retired_long``,
+       ``top_*_wrong_path``, ``top_done_after_writes``,
+       ``top_scalar_vector_order``
+     - ``cg_kill``
+   * - vsetvl family, vtype and vl tracking, vill
+     - ``top_vsetvl_edges``, ``top_vsetvl_edges_kill``,
+       ``top_perm_whole_move_vill``, ``top_short_vl_after_reset``
+     - ``cg_class``
+   * - LMUL splitting, fractional and grouped LMUL, SEW 8 to 64, masking
+     - ``top_int_e8`` to ``top_int_e64``, ``top_random_all_*``,
+       ``dispatch_*``
+     - ``cg_class``
+   * - Rename, free list, ROB, kill recovery
+     - ``dispatch_*``, ``top_perf_kill``, ``top_kill_fifo_checkers``
+     - ``cg_kill``, write counter, ``make formal``
+   * - Issue queues, oldest-ready selection, per-group wakeup and chaining
+     - ``sched_*``, ``top_perf_chain``, ``top_perf_chain_int``,
+       ``top_mask_compare_chain``, ``top_mask_v0_chain``
+     - ``cg_class``
+   * - Lane sequencer, staggered issue, lane crossing
+     - ``lane_seq_*``, ``top_perf_slots_int``
+     - ``cg_class``
+   * - Integer and fixed-point ALU, vxrm, saturation
+     - ``alu_*``, ``top_int_e*``
+     - ``cg_class``
+   * - Multiply and divide
+     - ``muldiv_*``, ``top_muldiv_ops``, ``top_muldiv_ops_kill``,
+       ``top_div_length``
+     - ``cg_class``
+   * - FP16, FP32, FP64: FMA, conversions, compares, estimates, divide and
+       square root, flags
+     - ``fpu_*``, ``top_fp_e16``, ``top_fp_e32``, ``top_fp_e64`` and their
+       ``_nodiv`` forms, ``top_fp_cvt_e8``
+     - ``cg_class``
+   * - Permute and mask: slides, vrgather, vcompress, reductions, ordered FP
+       reductions, viota, vcpop, vfirst, mask logic
+     - ``perm_*``, ``top_perm_*``, ``top_fp_reductions``,
+       ``top_random_perm_*``
+     - ``cg_class``
+   * - Loads: unit-stride, strided, segment, indexed, fault-only-first,
+       whole register, mask, coalescing
+     - ``load_*``, ``top_mem_unit_stride``, ``top_load_strided``,
+       ``top_load_segment``, ``top_load_gather_*``,
+       ``top_load_fault_first``, ``top_mem_whole_mask``
+     - ``cg_memory``
+   * - Stores: data buffer, ordered and unordered scatter, load-store
+       ordering
+     - ``store_*``, ``top_store_*``, ``top_overlap_store_load``,
+       ``top_mixed_mem_order``
+     - ``cg_memory``
+   * - Translation, faults per element, privilege, SUM, MXR
+     - ``tlb_*``, ``top_page_cross``, ``top_vle32_fault_m8``,
+       ``top_store_fault_mid_group``, ``top_priv_user``,
+       ``top_priv_sum_mxr_remap``, ``top_walk_end_lookup_*``
+     - ``cg_trap``
+   * - Memory port: read IDs, reordering, write responses, kills of reads
+     - ``axi_*``, ``top_kill_late_beat``, ``top_store_load_line_slow_b``
+     - ``make formal``
+   * - Reset alone, in mid-traffic and from a random start state
+     - ``top_reset_*``, ``top_short_vl_random_init``, ``fpu_random_state``
+     - ``cg_reset``
+   * - Random programs with kills, wrong-path instructions and L2 latency
+     - ``top_random_*``
+     - every group
+   * - Targets: chaining, independence, gather rate, scalar results
+     - ``top_perf_chain``, ``top_perf_independence_m*``,
+       ``top_load_gather_rate``, ``top_perf_scalar*``
+     - none
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Tests
+     - Cover point (``cg_corner``)
+   * - A fault-only-first load that faults at element 0, and one that faults
+       later and trims vl
+     - ``top_load_fault_first``, ``top_load_fault_first_kill``,
+       ``top_load_segment_ff_straddle``
+     - ``cp_fault_first_at_zero``, ``cp_fault_first_trim``
+   * - An eight-field segment load straddling a page, faulting in the middle
+       field
+     - ``top_load_segment_trap_field``
+     - ``cp_segment_straddle_middle``: the trapping segment crosses a 4 KiB
+       boundary and tval falls in field 1 to 6
+   * - Gather indices aliasing one line and crossing a page
+     - ``top_load_gather_remap``, ``top_load_gather_slow_walker``
+     - ``cp_gather_alias_cross``: an indexed micro-op joins an element to an
+       open line request and looks up two pages
+   * - A kill during a half-translated scatter
+     - ``top_scatter_kill_quarter``, ``top_scatter_kill_half``,
+       ``top_scatter_kill_3quarters``
+     - ``cp_scatter_half_translated``: a kill while an indexed store has no
+       status yet and at least one walk has been answered since it was
+       accepted
+   * - Resuming with nonzero vstart at LMUL=8
+     - ``top_vle32_fault_m8``
+     - ``cp_vstart_lmul8``
