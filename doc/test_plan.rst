@@ -90,7 +90,7 @@ signals of the gather pass, which the bind names.
 
 ``make coverage`` builds the top-level testbench with Verilator's line,
 branch and user coverage, runs the gate top-level tests named by
-``COVERAGE_TESTS`` in the Makefile (57 of the 145 that a Verilator build can
+``COVERAGE_TESTS`` in the Makefile (56 of the 152 that a Verilator build can
 run, under half of their simulation time), merges the results and fails
 below 90% of the lines or of the branches of ``rtl/``. It also fails when a
 bin is not hit and has no exclusion. A bin or line that cannot be reached is
@@ -210,3 +210,22 @@ Corner cases
    * - Resuming with nonzero vstart at LMUL=8
      - ``top_vle32_fault_m8``
      - ``cp_vstart_lmul8``
+
+Results
+-------
+
+The set named by ``COVERAGE_TESTS`` has not yet been run under coverage. A
+run of ``make coverage`` over six short tests (``top_vle32_fault_m8_kill``,
+``top_reset_mid_traffic``, ``top_load_segment_trap_field``,
+``top_scatter_kill_quarter``, ``top_load_fault_first`` and
+``top_vsetvl_edges``) reached 76.2% of 7,402 line points and 70.1% of 9,552
+branch points of ``rtl/``, and hit 80 of the 418 cover points that are not
+excluded (93 are). Of the corner cases it hit every one but
+``cp_segment_straddle_middle`` and ``cp_gather_alias_cross``, whose tests were
+not in the run. Each test took two to three times as long in the coverage
+build as in the simulator.
+
+The write counter fails two gate tests, which are now known issues
+(``top_perf_kill``, ``top_random_future_s1``). In ``top_perf_kill`` a permute
+write reaches lane 2 six cycles after a kill, into a register that dispatch
+allocated again one cycle earlier.
