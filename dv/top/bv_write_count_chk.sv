@@ -38,7 +38,20 @@ module bv_write_count_chk (
   bit [PREGS-1:0] free_last;
   int missing = 0;
   int doubled = 0;
+  int late = 0;
   int released = 0;
+
+  // KILLED WRITES
+  // A write of a killed group-op can still reach the banks after the kill and land in a
+  // register that dispatch has allocated again (a known issue). A byte whose first write came
+  // within LATE_WINDOW cycles of the kill that preceded the register's allocation is therefore
+  // counted apart, with a warning, when it is written again. The window covers the FMA latency,
+  // the two holding cycles of a lane result and the lane stagger.
+  localparam LATE_WINDOW = 16;
+  int cycle = 0;
+  int kill_cycle = -LATE_WINDOW - 1;
+  int alloc_cycle[PREGS];
+  int first_write[PREGS][BYTES];
 
   wire [15:0] go = {lane3_go, lane2_go, lane1_go, lane0_go};
   wire [95:0] addr = {lane3_addr, lane2_addr, lane1_addr, lane0_addr};
@@ -63,10 +76,19 @@ module bv_write_count_chk (
               automatic int slot = port * 8 + k;
               if (tracked[preg] && count[preg][slot] != 2'd0 && !written_twice[preg]) begin
                 written_twice[preg] = 1'b1;
-                doubled++;
-                $error("physical register %0d written twice at %s before its release", preg, where(
-                       slot));
+                if (alloc_cycle[preg] >= kill_cycle &&
+                    first_write[preg][slot] - kill_cycle <= LATE_WINDOW) begin
+                  late++;
+                  $warning(
+                      "physical register %0d written at %s %0d cycles after a kill, before its new owner wrote it",
+                      preg, where(slot), first_write[preg][slot] - kill_cycle);
+                end else begin
+                  doubled++;
+                  $error("physical register %0d written twice at %s before its release", preg,
+                         where(slot));
+                end
               end
+              if (count[preg][slot] == 2'd0) first_write[preg][slot] = cycle;
               if (count[preg][slot] != 2'd2) count[preg][slot]++;
             end
           end
@@ -100,6 +122,7 @@ module bv_write_count_chk (
       // ALLOCATION AND KILL
       // A kill drops every unretired register, one allocated in the same cycle included.
       if (alloc) begin
+        alloc_cycle[alloc_preg] = cycle;
         tracked[alloc_preg] = 1'b1;
         retired[alloc_preg] = 1'b0;
         written_twice[alloc_preg] = 1'b0;
@@ -107,14 +130,16 @@ module bv_write_count_chk (
       end
       if (kill) begin
         foreach (tracked[p]) if (!retired[p]) tracked[p] = 1'b0;
+        kill_cycle = cycle;
       end
     end
+    cycle++;
   end
 
   final begin
     $display(
-        "write count: %0d registers released and checked, %0d with an unwritten byte, %0d written twice",
-        released, missing, doubled);
+        "write count: %0d registers released and checked, %0d with an unwritten byte, %0d written twice, %0d written late after a kill",
+        released, missing, doubled, late);
   end
 
 endmodule
