@@ -233,4 +233,9 @@ write in lane 1 in ``top_int_e32_kill``). The new owner writes the register
 later, so the Spike comparison passes. Until this is fixed, the counter
 counts such a write apart with a warning (a byte first written within 16
 cycles of the kill that preceded the register's allocation), and every other
-second write fails the test.
+second write fails the test. In ``top_random_future_s1`` (now a known issue)
+the permute unit writes a group of a register in full and then two of its
+bytes again eight cycles later, with no kill near. The microarchitecture lets
+the permute port write a group more than once before the write marked
+final, so this is either a double write or a rule the counter must learn
+for permute writes, and it is left open.
