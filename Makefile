@@ -75,8 +75,9 @@ mutants:
 	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)
 
 # Line, branch and cover point coverage from a Verilator build of the top-level testbench, over
-# a set of the gate top-level tests that reaches every unit and every cover group in under half
-# of the top-level simulation time. COVERAGE_TESTS= (empty) runs every gate test.
+# a set of the gate top-level tests chosen to reach every unit and every cover group in under
+# half of the top-level simulation time. It has not yet been run whole under coverage.
+# COVERAGE_TESTS= (empty) runs every gate test.
 COVERAGE_TESTS ?= top_int_e8 top_int_e64 top_int_e32_kill top_fp_e16 top_fp_e32 top_fp_e64 \
 	top_fp_cvt_e8 top_muldiv_ops top_muldiv_ops_kill top_perm_slide top_perm_gather \
 	top_perm_compress top_perm_groups top_perm_ops top_load_strided top_load_segment \
