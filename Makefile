@@ -59,22 +59,42 @@ pnr:
 	@echo "pnr: no layout configuration exists yet (see the README's known issues)"
 	@exit 1
 
-# Proofs of the free list and the memory-port ID accounting (outside CI; about 12 minutes).
-FORMAL_TASKS = bv_axi:cover_small bv_axi:prove_small bv_rename:cover_small bv_rename:bmc_full
+# Proofs of the free list and the memory-port ID accounting, one job per FILE-TASK. Each
+# prints whether it is unbounded or bounded and at what depth, and fails unless decided.
+FORMAL_JOBS = bv_axi-prove_small bv_axi-live_tiny bv_axi-cover_small \
+	bv_rename-core_tiny bv_rename-bmc_full bv_rename-cover_small
 
-formal:
-	mkdir -p build/formal
-	set -e; for job in $(FORMAL_TASKS); do \
-	  file=$${job%%:*}; task=$${job##*:}; \
-	  (cd dv/formal && sby -f $$file.sby -d ../../build/formal/$$file-$$task $$task); \
-	done
+.PHONY: $(FORMAL_JOBS:%=formal-%)
+
+formal: $(FORMAL_JOBS:%=formal-%)
+
+$(FORMAL_JOBS:%=formal-%): formal-%:
+	@bash dv/formal/run.sh $*
 
 mutants:
 	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)
 
-# Line and branch coverage from a Verilator build of the top-level testbench (outside CI).
+# Line, branch and cover point coverage from a Verilator build of the top-level testbench, over
+# a set of the gate top-level tests chosen to reach every unit and every cover group in under
+# half of the top-level simulation time. It has not yet been run whole under coverage.
+# COVERAGE_TESTS= (empty) runs every gate test.
+COVERAGE_TESTS ?= top_int_e8 top_int_e64 top_int_e32_kill top_fp_e16 top_fp_e32 top_fp_e64 \
+	top_fp_cvt_e8 top_muldiv_ops top_muldiv_ops_kill top_perm_slide top_perm_gather \
+	top_perm_compress top_perm_groups top_perm_ops top_load_strided top_load_segment \
+	top_load_fault_first top_load_gather_slow_walker top_store_indexed top_store_segment \
+	top_store_segment_fault top_scatter_kill_half top_random_s1 top_random_s4 top_random_all_s1 \
+	top_random_all_s3 top_random_future_s3 top_mask_compare_chain top_vsetvl_edges \
+	top_fp_reductions top_mem_unit_stride_kill top_reset_mid_traffic top_reset_mid_traffic_random \
+	top_reset_gather top_reset_scatter top_reset_fdiv top_reset_muldiv top_reset_mid_stores \
+	top_reset_mid_line_stores top_vle32_fault_m8 top_vle32_fault_m8_kill \
+	top_load_segment_trap_field top_load_gather_remap top_load_segment_ff_straddle \
+	top_scatter_kill_quarter top_scatter_kill_3quarters top_load_fault_first_kill \
+	top_store_fault_mid_group top_page_cross top_priv_user top_priv_sum_mxr_remap \
+	top_kill_walk_page top_kill_late_beat top_store_fault_slow_walker top_load_segment_kill \
+	top_store_segment_resume
+
 coverage:
-	bash dv/scripts/coverage.sh
+	COVERAGE_TESTS="$(COVERAGE_TESTS)" bash dv/scripts/coverage.sh
 
 clean:
 	rm -rf build
