@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could show.
 A second reading of the plan added six more cases (rows 14 to 19), and the
-review of the changes made after the first synthesis added the rows from 20
-on. Each row gives the failing case in our terms, its severity, what was changed, and the
+review of the changes made after the first synthesis added rows 20 to 24.
+The review of the changes for closure (the central phase, reads ahead by a
+whole micro-op, scalar results with a designed worst case, same-ID writes
+and merged beats) added rows 25 to 28. Each row gives the failing case in our terms, its severity, what was changed, and the
 test or run that covers it. A row whose feature is not built in this release
 says so, and its rule is already in the specification.
 
@@ -266,5 +268,47 @@ says so, and its rule is already in the specification.
        central phase keeps off the bank that is central one cycle later. Not
        built in this release: the sequencer has no central phase yet, because
        it needs the reads ahead by a whole micro-op beside it.
-     - ``lane_seq_chain_phases`` (known); ``top_perf_chain`` (known); the
-       chaining budget in the microarchitecture notes
+     - ``lane_seq_chain_phases`` (known); ``top_perf_chain`` (known);
+       ``top_perf_chain_banks`` (every bank offset of the three registers,
+       known); the chaining budget in the microarchitecture notes
+   * - 26
+     - e32, m1, vl = 32: ``vredsum.vs v1,v2,v3`` behind an FMA stream at
+       three lane reads a cycle. vs2 group 3, vs1 group 0 and the old vd
+       group 0 all sit in bank 0, which the central phase reaches once in
+       four cycles, so the last read comes 9 to 12 cycles after issue and
+       the write waits for bank 0's next central cycle: 13 to 16 cycles.
+     - high
+     - Only vs2 uses the central phase. The single-word reads are placed as
+       a top-priority group-op in lane-phase slots, lanes fold their own
+       groups, and the result is a byte-masked element write over the old
+       vd in its first central cycle. Partly built in this release: the
+       permute unit runs scalar-result micro-ops beside its other engines
+       and serves them first, and the stage budget is in the
+       microarchitecture notes. The lane fold and the central-phase reads
+       need the sequencer's central phase, which is not built.
+     - ``top_scalar_traffic_banks`` (every bank placement of vs2, vs1, v0
+       and vd, masked and unmasked, known); ``top_scalar_issue_heavy``
+       (known)
+   * - 27
+     - ``vse8 v1`` to bytes 0 to 15 on ID 1, ``vse8 v2`` to bytes 16 to 31
+       on ID 2, then ``vse8 v3`` to bytes 8 to 23 while both await B.
+       Whichever ID it takes, the L2 may perform the other ID's write after
+       it, so bytes 8 to 15 or 16 to 23 end stale.
+     - high
+     - A write that overlaps pending writes on exactly one ID takes that ID.
+       One that overlaps pending writes on two or more IDs waits for B
+       responses until one remains.
+     - ``top_store_overlap_ids`` (both earlier writes held by the L2 model);
+       ``top_random_order_s4``, ``_s8``; ``axi_random`` and the reference
+       model's check of pending writes per ID in every top-level test
+   * - 28
+     - ``vsoxei64 v8,(a0),v16`` at e64, m1, vl = 3 with byte indices
+       {0, 64, 0}. Merging elements 0 and 2 into one beat sends element 2
+       before element 1, and elements on free IDs let the L2 perform
+       element 1 first.
+     - medium
+     - An ordered scatter merges only runs of consecutive elements, and
+       every write of an ordered scatter goes out on one ID.
+     - ``top_scatter_ordered_repeat``, ``top_scatter_ordered_hold``
+       (repeated and line-crossing indices, the L2 model reordering across
+       IDs); ``models_tlm_same_id``
