@@ -407,6 +407,6 @@ bind bv_vpu bv_cover #(
     .axi_idle         (axi_idle),
     .gather_start     (u_load.u_gather.s_uop_valid & u_load.u_gather.s_uop_ready),
     .gather_mop       (u_load.u_gather.s_uop[`BV_UOP_INSN_LSB+26+:2]),
-    .gather_join      (u_load.u_gather.rc_join),
+    .gather_join      (u_load.u_gather.u_request.rc_join),
     .gather_lookup    (u_load.u_gather.m_tlb_valid & u_load.u_gather.m_tlb_ready)
 );
