@@ -1,18 +1,22 @@
-// Completion tracking of one lane class: reads-done and done of each micro-op after its last group-op.
+// Completion tracking of one lane class: reads-done and done of each micro-op after its own last read and write.
 `include "bv_defs.vh"
 
 module bv_seq_track #(
     parameter ENTRIES   = 8,
+    parameter OPEN      = 8,  // micro-ops between first and last group-op, one per queue entry
     parameter HELD_WAIT = 7   // divider write grant to done
 ) (
     input  wire        clk,
     input  wire        rst,
     input  wire [31:0] s_kill_vec,
-    input  wire        s_push_valid,
-    input  wire [ 4:0] s_push_rob,
-    input  wire [ 4:0] s_push_rdone_wait,
-    input  wire [ 4:0] s_push_done_wait,
-    input  wire        s_push_held,        // done follows the held divider write instead
+    input  wire        s_place_valid,       // a group-op of the class was placed last cycle
+    input  wire [ 4:0] s_place_rob,
+    input  wire [ 2:0] s_place_idx,
+    input  wire        s_place_first,
+    input  wire        s_place_last,
+    input  wire [ 4:0] s_place_rdone_wait,  // cycles from now to reads-done of this group-op
+    input  wire [ 4:0] s_place_write_wait,  // cycles from now to done of this group-op's writes
+    input  wire        s_place_held,        // done follows the held divider write instead
     input  wire        s_held_valid,
     input  wire [ 4:0] s_held_rob,
     output wire        m_room,
@@ -22,6 +26,104 @@ module bv_seq_track #(
     output wire [ 4:0] m_done_rob,
     output wire        m_busy
 );
+
+  // Lowest set bit, as a one-hot vector.
+  function [ENTRIES-1:0] first_of;
+    input [ENTRIES-1:0] bits;
+    integer i;
+    reg [ENTRIES-1:0] below;
+    begin
+      below = bits << 1;
+      for (i = 1; i < ENTRIES; i = i * 2) below = below | (below << i);
+      first_of = bits & ~below;
+    end
+  endfunction
+
+  function [OPEN-1:0] first_open_of;
+    input [OPEN-1:0] bits;
+    integer i;
+    reg [OPEN-1:0] below;
+    begin
+      below = bits << 1;
+      for (i = 1; i < OPEN; i = i * 2) below = below | (below << i);
+      first_open_of = bits & ~below;
+    end
+  endfunction
+
+  function [4:0] later;
+    input [4:0] a;
+    input [4:0] b;
+    begin
+      later = (a > b) ? a : b;
+    end
+  endfunction
+
+  // OPEN MICRO-OPS
+  // A micro-op's group-ops can start out of order and interleave with those of other micro-ops
+  // of the class, so the latest read and write of its group-ops so far are kept until its last
+  // group-op is placed. Counts run down to zero.
+  reg [OPEN-1:0] open_used_reg;
+  reg [4:0] open_rob_reg[0:OPEN-1];
+  reg [2:0] open_idx_reg[0:OPEN-1];
+  reg [4:0] open_rdone_reg[0:OPEN-1];
+  reg [4:0] open_write_reg[0:OPEN-1];
+
+  reg [OPEN-1:0] open_killed;
+  reg [OPEN-1:0] open_hit;
+  reg [OPEN-1:0] open_free;
+  reg [4:0] open_rdone;
+  reg [4:0] open_write;
+  reg [4:0] rdone_wait;
+  reg [4:0] write_wait;
+  reg [4:0] done_wait;
+  integer o;
+
+  always @(*) begin
+    open_rdone = 5'd0;
+    open_write = 5'd0;
+    for (o = 0; o < OPEN; o = o + 1) begin
+      open_killed[o] = open_used_reg[o] & s_kill_vec[open_rob_reg[o]];
+      open_hit[o] = open_used_reg[o] & (open_rob_reg[o] == s_place_rob) &
+                    (open_idx_reg[o] == s_place_idx);
+      open_rdone = open_rdone | ({5{open_hit[o]}} & open_rdone_reg[o]);
+      open_write = open_write | ({5{open_hit[o]}} & open_write_reg[o]);
+    end
+    open_free  = first_open_of(~open_used_reg);
+    rdone_wait = s_place_first ? s_place_rdone_wait : later(s_place_rdone_wait, open_rdone);
+    write_wait = s_place_first ? s_place_write_wait : later(s_place_write_wait, open_write);
+    done_wait  = (write_wait > rdone_wait) ? write_wait : rdone_wait + 5'd1;
+  end
+
+  wire open_take = s_place_valid & s_place_first & ~s_place_last;
+  wire open_merge = s_place_valid & ~s_place_first;
+
+  always @(posedge clk) begin
+    for (o = 0; o < OPEN; o = o + 1) begin
+      if (rst || open_killed[o] || (open_merge && s_place_last && open_hit[o])) begin
+        open_used_reg[o] <= 1'b0;
+      end else if (open_take && open_free[o]) begin
+        open_used_reg[o] <= 1'b1;
+      end
+    end
+  end
+
+  // Counts need no reset; they are read only while their entry is used.
+  always @(posedge clk) begin
+    for (o = 0; o < OPEN; o = o + 1) begin
+      if ((open_take && open_free[o]) || (open_merge && open_hit[o])) begin
+        open_rob_reg[o]   <= s_place_rob;
+        open_idx_reg[o]   <= s_place_idx;
+        open_rdone_reg[o] <= rdone_wait - 5'd1;
+        open_write_reg[o] <= write_wait - 5'd1;
+      end else begin
+        if (open_rdone_reg[o] != 5'd0) open_rdone_reg[o] <= open_rdone_reg[o] - 5'd1;
+        if (open_write_reg[o] != 5'd0) open_write_reg[o] <= open_write_reg[o] - 5'd1;
+      end
+    end
+  end
+
+  // CLOSED MICRO-OPS
+  wire push_valid = s_place_valid & s_place_last;
 
   reg [ENTRIES-1:0] used_reg;
   reg [ENTRIES-1:0] rdone_pending_reg;
@@ -42,22 +144,10 @@ module bv_seq_track #(
   reg [ENTRIES-1:0] done_ready;
   integer e;
 
-  // Lowest set bit, as a one-hot vector.
-  function [ENTRIES-1:0] first_of;
-    input [ENTRIES-1:0] bits;
-    integer i;
-    reg [ENTRIES-1:0] below;
-    begin
-      below = bits << 1;
-      for (i = 1; i < ENTRIES; i = i * 2) below = below | (below << i);
-      first_of = bits & ~below;
-    end
-  endfunction
-
   // done never overtakes the reads-done of its own micro-op
   always @(*) begin
     rdone_rob = 5'd0;
-    done_rob = 5'd0;
+    done_rob  = 5'd0;
     for (e = 0; e < ENTRIES; e = e + 1) begin
       killed[e] = used_reg[e] & s_kill_vec[rob_reg[e]];
       rdone_ready[e] = rdone_pending_reg[e] & (rdone_count_reg[e] == 5'd0) & ~killed[e];
@@ -66,10 +156,10 @@ module bv_seq_track #(
     end
     free_first = first_of(~used_reg);
     rdone_pick = first_of(rdone_ready);
-    done_pick = first_of(done_ready);
+    done_pick  = first_of(done_ready);
     for (e = 0; e < ENTRIES; e = e + 1) begin
       rdone_rob = rdone_rob | ({5{rdone_pick[e]}} & rob_reg[e]);
-      done_rob = done_rob | ({5{done_pick[e]}} & rob_reg[e]);
+      done_rob  = done_rob | ({5{done_pick[e]}} & rob_reg[e]);
     end
   end
 
@@ -80,7 +170,7 @@ module bv_seq_track #(
   assign m_rdone_rob = rdone_rob;
   assign m_done_valid = |done_ready;
   assign m_done_rob = done_rob;
-  assign m_busy = |used_reg;
+  assign m_busy = (|used_reg) | (|open_used_reg);
 
   // ENTRY UPDATE
   integer u;
@@ -92,11 +182,11 @@ module bv_seq_track #(
         rdone_pending_reg[u] <= 1'b0;
         done_pending_reg[u] <= 1'b0;
         held_wait_reg[u] <= 1'b0;
-      end else if (s_push_valid && free_first[u]) begin
+      end else if (push_valid && free_first[u]) begin
         used_reg[u] <= 1'b1;
         rdone_pending_reg[u] <= 1'b1;
-        done_pending_reg[u] <= ~s_push_held;
-        held_wait_reg[u] <= s_push_held;
+        done_pending_reg[u] <= ~s_place_held;
+        held_wait_reg[u] <= s_place_held;
       end else begin
         if (rdone_pick[u]) rdone_pending_reg[u] <= 1'b0;
         if (done_pick[u]) begin
@@ -114,10 +204,10 @@ module bv_seq_track #(
   // Counts need no reset; they are read only while their pending bit is set.
   always @(posedge clk) begin
     for (u = 0; u < ENTRIES; u = u + 1) begin
-      if (s_push_valid && free_first[u] && !used_reg[u]) begin
-        rob_reg[u] <= s_push_rob;
-        rdone_count_reg[u] <= s_push_rdone_wait - 5'd1;
-        done_count_reg[u] <= s_push_done_wait - 5'd1;
+      if (push_valid && free_first[u] && !used_reg[u]) begin
+        rob_reg[u] <= s_place_rob;
+        rdone_count_reg[u] <= rdone_wait - 5'd1;
+        done_count_reg[u] <= done_wait - 5'd1;
       end else begin
         if (rdone_count_reg[u] != 5'd0) rdone_count_reg[u] <= rdone_count_reg[u] - 5'd1;
         if (s_held_valid && held_wait_reg[u] && rob_reg[u] == s_held_rob) begin
