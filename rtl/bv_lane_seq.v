@@ -671,8 +671,6 @@ module bv_lane_seq (
   end
 
   // PLACEMENT
-  reg [4:0] rd_last_reg[0:NCLS-1];
-  reg [4:0] wr_last_reg[0:NCLS-1];
   wire [NCLS-1:0] track_room;
   wire [NCLS*4-1:0] form_taken;
   wire [NCLS*4-1:0] delay;
@@ -1032,13 +1030,15 @@ module bv_lane_seq (
   end
 
   // CLASS HORIZONS
-  // The latest start of each class, counted down, orders the mask packer. The latest read and
-  // write of each class place every completion report after all earlier work of its class. They
-  // take each placement a cycle later, from registers, off the placement path.
+  // The latest start of each class, counted down, orders the mask packer. The last read and
+  // write of each placed group-op go to completion tracking a cycle later, from registers, off
+  // the placement path.
   reg [NCLS-1:0] placed_reg;
+  reg [NCLS-1:0] placed_first_reg;
   reg [NCLS-1:0] placed_last_reg;
   reg [NCLS-1:0] placed_held_reg;
   reg [4:0] placed_rob_reg[0:NCLS-1];
+  reg [2:0] placed_idx_reg[0:NCLS-1];
   reg [4:0] placed_rd_base_reg[0:NCLS-1];
   reg [4:0] placed_wr_base_reg[0:NCLS-1];
   reg [1:0] placed_delay_reg[0:NCLS-1];
@@ -1077,23 +1077,17 @@ module bv_lane_seq (
     for (hc = 0; hc < NCLS; hc = hc + 1) begin
       if (rst) begin
         last_start_reg[hc] <= 5'd0;
-        rd_last_reg[hc] <= 5'd0;
-        wr_last_reg[hc] <= 5'd0;
         placed_reg[hc] <= 1'b0;
       end else begin
         if (accept[hc] && start_later[hc]) last_start_reg[hc] <= start_before[hc*5+:5];
         else if (last_start_reg[hc] != 5'd0) last_start_reg[hc] <= last_start_reg[hc] - 5'd1;
         placed_reg[hc] <= accept[hc];
-        if (placed_reg[hc] && placed_rd_last[hc] > rd_last_reg[hc] + 5'd1)
-          rd_last_reg[hc] <= placed_rd_last[hc] - 5'd2;
-        else if (rd_last_reg[hc] != 5'd0) rd_last_reg[hc] <= rd_last_reg[hc] - 5'd1;
-        if (placed_reg[hc] && placed_wr_last[hc] > wr_last_reg[hc] + 5'd1)
-          wr_last_reg[hc] <= placed_wr_last[hc] - 5'd2;
-        else if (wr_last_reg[hc] != 5'd0) wr_last_reg[hc] <= wr_last_reg[hc] - 5'd1;
       end
+      placed_first_reg[hc] <= stage_gop[hc*`BV_GOP_W+76];
       placed_last_reg[hc] <= pattern_last[hc];
       placed_held_reg[hc] <= pattern_divide[hc];
       placed_rob_reg[hc] <= stage_gop[hc*`BV_GOP_W+32+:5];
+      placed_idx_reg[hc] <= stage_gop[hc*`BV_GOP_W+68+:3];
       placed_rd_base_reg[hc] <= pattern_rd_last[hc*5+:5];
       placed_wr_base_reg[hc] <= pattern_wr_last[hc*5+:5];
       placed_delay_reg[hc] <= delay[hc*4+:2];
@@ -1512,13 +1506,8 @@ module bv_lane_seq (
   generate
     for (c = 0; c < NCLS; c = c + 1) begin : g_track
       // offsets of the group-op placed last cycle, seen from this cycle
-      wire [4:0] own_rdone = placed_rd_last[c] + 5'd3;
-      wire [4:0] class_rdone = rd_last_reg[c] + 5'd4;
-      wire [4:0] rdone_wait = (own_rdone > class_rdone) ? own_rdone : class_rdone;
-      wire [4:0] own_done = placed_wr_last[c] + 5'd3;
-      wire [4:0] class_done = wr_last_reg[c] + 5'd4;
-      wire [4:0] write_done = (own_done > class_done) ? own_done : class_done;
-      wire [4:0] done_wait = (write_done > rdone_wait) ? write_done : rdone_wait + 5'd1;
+      wire [4:0] rdone_wait = placed_rd_last[c] + 5'd3;
+      wire [4:0] write_wait = placed_wr_last[c] + 5'd3;
       wire held_valid;
       wire [4:0] held_rob;
 
@@ -1534,22 +1523,25 @@ module bv_lane_seq (
       end
 
       bv_seq_track u_track (
-          .clk              (clk),
-          .rst              (rst),
-          .s_kill_vec       (kill_vec),
-          .s_push_valid     (placed_reg[c] & placed_last_reg[c] & ~kill_vec[placed_rob_reg[c]]),
-          .s_push_rob       (placed_rob_reg[c]),
-          .s_push_rdone_wait(rdone_wait),
-          .s_push_done_wait (done_wait),
-          .s_push_held      (placed_held_reg[c]),
-          .s_held_valid     (held_valid),
-          .s_held_rob       (held_rob),
-          .m_room           (track_room[c]),
-          .m_rdone_valid    (m_rdone_valid[c]),
-          .m_rdone_rob      (m_rdone_rob[c*5+:5]),
-          .m_done_valid     (m_done_valid[c]),
-          .m_done_rob       (m_done_rob[c*5+:5]),
-          .m_busy           (track_busy[c])
+          .clk               (clk),
+          .rst               (rst),
+          .s_kill_vec        (kill_vec),
+          .s_place_valid     (placed_reg[c] & ~kill_vec[placed_rob_reg[c]]),
+          .s_place_rob       (placed_rob_reg[c]),
+          .s_place_idx       (placed_idx_reg[c]),
+          .s_place_first     (placed_first_reg[c]),
+          .s_place_last      (placed_last_reg[c]),
+          .s_place_rdone_wait(rdone_wait),
+          .s_place_write_wait(write_wait),
+          .s_place_held      (placed_held_reg[c]),
+          .s_held_valid      (held_valid),
+          .s_held_rob        (held_rob),
+          .m_room            (track_room[c]),
+          .m_rdone_valid     (m_rdone_valid[c]),
+          .m_rdone_rob       (m_rdone_rob[c*5+:5]),
+          .m_done_valid      (m_done_valid[c]),
+          .m_done_rob        (m_done_rob[c*5+:5]),
+          .m_busy            (track_busy[c])
       );
 
       assign m_done_vxsat[c] = vxsat_reg[c][m_done_rob[c*5+:5]];
