@@ -311,7 +311,7 @@ module tb_lane_seq;
     bit [4:0] fflags;
     bit done_seen;
     int writes_seen;
-    int last_lane0_write = -1;
+    int last_write = -1;  // lane-0 time, over all four lanes
     int rdone_cycle = -1;
     int last_start3;
     bit vxsat;
@@ -643,6 +643,8 @@ module tb_lane_seq;
     return lane_cmd[l*`BV_LCMD_W+:`BV_LCMD_COMMON_W];
   endfunction
 
+  bit done_port_busy[NCLS][int];  // cycles in which each class reported a done
+
   function automatic Uop find_uop(int cls, int rob);
     foreach (active[i])
     if (active[i].cls == cls && active[i].rob == rob && !active[i].killed) return active[i];
@@ -741,17 +743,20 @@ module tb_lane_seq;
           $display("ERROR cycle %0d class %0d: unexpected done rob %0d (writes %0d)", cycle, c,
                    done_rob[c*5+:5], (u == null) ? -1 : u.writes_seen);
         end else begin
-          // done comes four cycles after the last lane 0 write, or later only to follow
-          // reads-done; divides are always held to it, other classes with +check_done_timing
-          int due = u.last_lane0_write + 4;
+          // done comes four cycles after the last write in lane-0 time, or later only to follow
+          // reads-done or while the class's port carries other done reports; divides are always
+          // held to it, other classes with +check_done_timing
+          int due = u.last_write + 4;
           if (u.rdone_cycle + 1 > due) due = u.rdone_cycle + 1;
+          while (due < cycle && done_port_busy[c].exists(due)) due++;
           if ((u.divide || check_done_timing) &&
-              (cycle < u.last_lane0_write + 4 || cycle > due)) begin
+              (cycle < u.last_write + 4 || cycle > due)) begin
             errors++;
-            $display("ERROR cycle %0d class %0d: done of rob %0d, last lane 0 write %0d, rdone %0d",
-                     cycle, c, u.rob, u.last_lane0_write, u.rdone_cycle);
+            $display("ERROR cycle %0d class %0d: done of rob %0d, last write %0d, rdone %0d",
+                     cycle, c, u.rob, u.last_write, u.rdone_cycle);
           end
           u.done_seen = 1;
+          done_port_busy[c][cycle] = 1;
           if (done_vxsat[c] !== u.vxsat || done_fflags[c*5+:5] !== u.fflags) begin
             errors++;
             $display("ERROR cycle %0d class %0d: done flags of rob %0d", cycle, c, u.rob);
@@ -784,7 +789,10 @@ module tb_lane_seq;
             end
             rf[p][g][l*64+:64] = (rf[p][g][l*64+:64] & ~e.mask) | (e.data & e.mask);
             if (e.uid >= 0) all_uops[e.uid].writes_seen++;
-            if (e.uid >= 0 && l == 0) all_uops[e.uid].last_lane0_write = cycle;
+            // A narrowing step can write lanes 2 and 3 only, so every lane counts, taken back to
+            // lane-0 time.
+            if (e.uid >= 0 && cycle - l > all_uops[e.uid].last_write)
+              all_uops[e.uid].last_write = cycle - l;
             for (int d = 0; d < 2; d++) begin
               if (e.uid >= 0 && div_uid[l][d] == e.uid) begin
                 div_uid[l][d] = -1;
