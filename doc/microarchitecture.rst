@@ -468,12 +468,17 @@ order of placement within their class, so the mask packer sees steps in
 order. Such a group-op whose start would come before the latest start of its
 class takes a later form, or waits in the stage until one fits.
 
-Reads-done and done are tracked per micro-op, in eight entries per class. A
-cycle after the last group-op of a micro-op is placed, its entry records when
-its last read and its last write reach lane 3, no earlier than those of the
-group-ops placed before it in its class, and the reports go out in those
-cycles or after. Because of that cycle, a last group-op is placed only while
-its class has two free entries.
+Reads-done and done are tracked per micro-op. The stepping queue interleaves
+the group-ops of its micro-ops, and they can start out of order, so the
+tracker of each class keeps the latest read and write of every micro-op
+whose first group-op has been placed and whose last has not, keyed by ROB
+index and micro-op index (one open entry per queue entry). A cycle after the
+last group-op of a micro-op is placed, one of eight report entries records
+when the micro-op's last read and its last write reach lane 3, and the
+reports go out in those cycles. Because of that cycle, a last group-op is
+placed only while its class has two free report entries. Each class reports
+one reads-done and one done a cycle, so a report that falls in a cycle taken
+by another report of its class waits one cycle for each such report.
 
 .. list-table::
    :header-rows: 1
@@ -489,9 +494,10 @@ its class has two free entries.
    * - narrowing and mask-producing results
      - written four cycles after the functional-unit result
    * - reads-done
-     - four cycles after the last bank read in lane 0
+     - four cycles after the micro-op's last bank read in lane 0
    * - done
-     - four cycles after the last write in lane 0, and after reads-done
+     - four cycles after the micro-op's last write in lane 0 time (one cycle
+       after lane 3 writes), and after reads-done
 
 Placement reads only registered state. A central port keeps clear of the
 banks that the group-ops in the stage might take next cycle: the read bank of
