@@ -13,3 +13,4 @@ ${BV_ROOT}/dv/sched/bv_sched_chk.sv
 ${BV_ROOT}/dv/sched/bv_sched_ready_chk.sv
 ${BV_ROOT}/dv/store/bv_store_chk.sv
 ${BV_ROOT}/dv/tlb/bv_tlb_chk.sv
+${BV_ROOT}/dv/top/bv_done_chk.sv
