@@ -7,7 +7,6 @@ module bv_timing (
   // Writes are seen as changes of lane 0's bank words, as in bv_measure, so
   // a program must give every measured reduction a result that differs from
   // what its new physical register held before.
-  localparam int SETTLE = 4;
 
   typedef struct {
     string  name;
@@ -143,8 +142,8 @@ module bv_timing (
     end
   endtask
 
-  // The last change of any lane-0 word of the new vd before its done report
-  // settles is taken as the reduction's write.
+  // The last change of any lane-0 word of the new vd up to its done report is
+  // taken as the reduction's write.
   task automatic take_writes();
     for (int preg = 0; preg < 64; preg++)
     for (int group = 0; group < 4; group++) begin
@@ -156,7 +155,7 @@ module bv_timing (
       last_word[preg][group] = word;
     end
     sampled = 1'b1;
-    while (settling.size() > 0 && timed[settling[0]].done + SETTLE <= cycle) begin
+    while (settling.size() > 0 && timed[settling[0]].done <= cycle) begin
       int index;
       int preg;
       index = settling.pop_front();

@@ -466,8 +466,6 @@ module tb_top;
   // replaced may be freed and reused, even for the same architectural
   // register, before the done report arrives, so it passes if it held
   // Spike's value at any sample since the retirement.
-  // The permute unit's writes can still trail its done report, so the
-  // comparison waits four cycles unless +strict_done is given.
   typedef struct {
     int          insn;
     int          retire_index;
@@ -476,13 +474,7 @@ module tb_top;
     bit [1023:0] expected;
     bit          matched;
     bit          replaced;
-    longint      due;
   } write_check_t;
-
-  localparam int DONE_SETTLE = 4;
-
-  write_check_t    settling                                                      [$];
-  bit                       strict_done = $test$plusargs("strict_done");
 
   write_check_t    write_checks                                                  [$];
   bit              [1023:0] spike_vreg                                           [32];
@@ -516,7 +508,6 @@ module tb_top;
     measure.note_retirement(insn, sent_cycle, mapping, check_areg);
     foreach (write_checks[index])
     if (check_areg[write_checks[index].areg]) write_checks[index].replaced = 1'b1;
-    foreach (settling[index]) if (check_areg[settling[index].areg]) settling[index].replaced = 1'b1;
 
     // a trap leaves Spike's partial writes unlogged
     if (trapped) begin
@@ -537,8 +528,7 @@ module tb_top;
                                preg: mapping[areg],
                                expected: spike_vreg[areg],
                                matched: 1'b0,
-                               replaced: 1'b0,
-                               due: 0
+                               replaced: 1'b0
                                });
     end
     committed_map = mapping;
@@ -546,19 +536,9 @@ module tb_top;
   endtask
 
   task automatic take_done_checks();
+    bit [1023:0] seen;
     while (write_checks.size() > 0 && write_checks[0].retire_index == dones_taken) begin
       write_check_t check = write_checks.pop_front();
-      check.due = cycle + (strict_done ? 0 : DONE_SETTLE);
-      settling.push_back(check);
-    end
-    measure.note_done(dones_taken);
-    dones_taken++;
-  endtask
-
-  task automatic finish_write_checks();
-    bit [1023:0] seen;
-    while (settling.size() > 0 && settling[0].due <= cycle) begin
-      write_check_t check = settling.pop_front();
       seen = probe.physical_register(check.preg);
       registers_checked++;
       if (!check.replaced) begin
@@ -568,12 +548,13 @@ module tb_top;
         if (!check.matched) write_error(check, seen, "never matched before it was replaced");
       end
     end
+    measure.note_done(dones_taken);
+    dones_taken++;
   endtask
 
   always @(negedge clk) begin
     if (rst) begin
       write_checks.delete();
-      settling.delete();
       retires_taken = 0;
       dones_taken   = 0;
       for (int areg = 0; areg < 32; areg++) begin
@@ -593,12 +574,7 @@ module tb_top;
       if (!write_checks[index].matched &&
           probe.physical_register(write_checks[index].preg) === write_checks[index].expected)
         write_checks[index].matched = 1'b1;
-      foreach (settling[index])
-      if (!settling[index].matched &&
-          probe.physical_register(settling[index].preg) === settling[index].expected)
-        settling[index].matched = 1'b1;
       while (dones_taken < core.done_events) take_done_checks();
-      finish_write_checks();
     end
   end
 
@@ -629,8 +605,6 @@ module tb_top;
     int timing_errors;
     int walk_errors;
     repeat (4) @(posedge clk);
-    foreach (settling[index]) settling[index].due = cycle;
-    finish_write_checks();
     if (write_checks.size() > 0)
       $error("tb: %0d register writes of retired instructions were never checked",
              write_checks.size());
