@@ -27,4 +27,5 @@ ${BV_ROOT}/rtl/bv_seq_div.v
 ${BV_ROOT}/rtl/bv_seq_xlane.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/dv/lane_seq/bv_lane_seq_chk.sv
+${BV_ROOT}/dv/lane_seq/bv_seq_track_chk.sv
 ${BV_ROOT}/dv/lane_seq/tb_lane_seq.sv

@@ -6,6 +6,7 @@ ${BV_ROOT}/dv/common/bv_skid_chk.sv
 ${BV_ROOT}/dv/dispatch/bv_dispatch_chk.sv
 ${BV_ROOT}/dv/dispatch/bv_preg_chk.sv
 ${BV_ROOT}/dv/lane_seq/bv_lane_seq_chk.sv
+${BV_ROOT}/dv/lane_seq/bv_seq_track_chk.sv
 ${BV_ROOT}/dv/load/bv_load_chk.sv
 ${BV_ROOT}/dv/load/bv_load_gather_chk.sv
 ${BV_ROOT}/dv/perm/bv_perm_chk.sv
