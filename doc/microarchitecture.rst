@@ -319,8 +319,8 @@ once every request has been translated or the first fault is known. A store
 is done when its last write has its B response.
 
 The sequencer gathers fflags and vxsat per ROB index and class from the
-aligned lane returns, which come three cycles after the lane 0 write, one
-cycle before the done report. A done report carries what was gathered before
+aligned lane returns, which come no later than three cycles after the
+micro-op's last write in lane-0 time, a cycle before its done report. A done report carries what was gathered before
 its cycle and clears it. Flags that arrive in that same cycle belong to a
 later micro-op of the instruction and are kept for its report, because a
 clear that took them lost a vxsat in ``top_random_s5`` once the ROB's events
