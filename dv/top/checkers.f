@@ -6,6 +6,7 @@ ${BV_ROOT}/dv/common/bv_skid_chk.sv
 ${BV_ROOT}/dv/dispatch/bv_dispatch_chk.sv
 ${BV_ROOT}/dv/dispatch/bv_preg_chk.sv
 ${BV_ROOT}/dv/lane_seq/bv_lane_seq_chk.sv
+${BV_ROOT}/dv/lane_seq/bv_seq_track_chk.sv
 ${BV_ROOT}/dv/load/bv_load_chk.sv
 ${BV_ROOT}/dv/load/bv_load_request_chk.sv
 ${BV_ROOT}/dv/load/bv_load_gather_chk.sv
@@ -16,3 +17,4 @@ ${BV_ROOT}/dv/store/bv_store_chk.sv
 ${BV_ROOT}/dv/tlb/bv_tlb_chk.sv
 ${BV_ROOT}/dv/top/bv_write_count_chk.sv
 ${BV_ROOT}/dv/top/bv_cover.sv
+${BV_ROOT}/dv/top/bv_done_chk.sv
