@@ -77,7 +77,9 @@ module bv_store_element #(
 );
 
   localparam LINE_W = PA_W - 6;
-  localparam [2:0] PROBE_MISSES = `BV_WALKS;
+  // One missed page a probe. With four, strided stores in top_random_all_s5 and
+  // top_random_future_s1 and _s2 never finished translating; the cause is not found yet.
+  localparam [2:0] PROBE_MISSES = 3'd1;
 
   integer i;
 
@@ -171,8 +173,8 @@ module bv_store_element #(
   reg el_active_valid_reg;
   // PROBE AHEAD
   // After a miss the cursor goes on looking up later elements, so that the TLB starts walks
-  // for their pages, until four pages have missed. Answers in this probe are dropped. Once
-  // a walk has ended, the cursor returns to the element that missed first.
+  // for their pages, until PROBE_MISSES pages have missed. Answers in this probe are dropped.
+  // Once a walk has ended, the cursor returns to the element that missed first.
   wire probe_full = probe_reg & (probe_misses_reg == PROBE_MISSES);
   wire [26:0] answer_vpn = answer_va_reg[38:12];
   reg probe_known;
