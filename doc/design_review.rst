@@ -281,11 +281,10 @@ says so, and its rule is already in the specification.
      - Only vs2 uses the central phase. The single-word reads are placed as
        a top-priority group-op in lane-phase slots, lanes fold their own
        groups, and the result is a byte-masked element write over the old
-       vd in its first central cycle. Partly built in this release: the
-       permute unit runs scalar-result micro-ops beside its other engines
-       and serves them first, and the stage budget is in the
-       microarchitecture notes. The lane fold and the central-phase reads
-       need the sequencer's central phase, which is not built.
+       vd in its first central cycle. Not built in this release: the stage
+       budget is in the microarchitecture notes, but the lane fold and the
+       central-phase reads need the sequencer's central phase, which is not
+       built.
      - ``top_scalar_traffic_banks`` (every bank placement of vs2, vs1, v0
        and vd, masked and unmasked, known); ``top_scalar_issue_heavy``
        (known)
