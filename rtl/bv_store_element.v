@@ -80,6 +80,7 @@ module bv_store_element #(
   // One missed page a probe. With four, strided stores in top_random_all_s5 and
   // top_random_future_s1 and _s2 never finished translating; the cause is not found yet.
   localparam [2:0] PROBE_MISSES = 3'd1;
+  localparam PROBE_W = (PROBE_MISSES > 3'd2) ? 2 : 1;  // index width of the probe's pages
 
   integer i;
 
@@ -368,7 +369,7 @@ module bv_store_element #(
           end
           if (s_answer_miss && !probe_full && !probe_known) begin
             probe_misses_reg <= probe_misses_reg + 3'd1;
-            probe_vpn_reg[probe_misses_reg[1:0]] <= answer_vpn;
+            probe_vpn_reg[probe_misses_reg[PROBE_W-1:0]] <= answer_vpn;
           end
         end
         if (rewind) begin
