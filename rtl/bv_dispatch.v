@@ -287,7 +287,24 @@ module bv_dispatch #(
     if (finish) ff_tag_reg <= d_tag_reg;
   end
 
-  assign s_insn_ready = open & ~recovering & ~ff_wait_reg & (~d_valid_reg | (finish & ~ff_held));
+  // KILL APPLICATION
+  // The port opens again only once every unit has marked the killed micro-ops from its own copy
+  // of the kill, BV_KILL_APPLY_CYCLES after the ROB's broadcast, because a new instruction may
+  // take a killed ROB index again.
+  reg [2:0] kill_wait_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_wait_reg <= 3'd0;
+    end else if (s_kill) begin
+      kill_wait_reg <= `BV_KILL_APPLY_CYCLES;
+    end else if (kill_wait_reg != 3'd0) begin
+      kill_wait_reg <= kill_wait_reg - 3'd1;
+    end
+  end
+  wire kill_applied = (kill_wait_reg == 3'd0);
+
+  assign s_insn_ready = open & kill_applied & ~recovering & ~ff_wait_reg &
+                        (~d_valid_reg | (finish & ~ff_held));
   wire accept = s_insn_valid & s_insn_ready;
 
   always @(posedge clk) begin
@@ -437,10 +454,9 @@ module bv_dispatch #(
 
   // OUTPUT STAGE
   // Two registers between dispatch and the queues, so the instruction port never waits on the
-  // scheduler's ready in the same cycle. Killed micro-ops are dropped there in the cycle of the
-  // kill broadcast, as the queues drop them at their input. An instruction counts as dispatched
-  // when its last micro-op leaves the stage, so it is never reported, or retired, while a
-  // micro-op of it is still held there.
+  // scheduler's ready in the same cycle. An instruction counts as dispatched when its last
+  // micro-op leaves the stage, so it is never reported, or retired, while a micro-op of it is
+  // still held there.
   wire out_last;
   wire out_known;
   wire out_busy;
@@ -674,6 +690,6 @@ module bv_dispatch #(
   );
 
   // IDLE
-  assign m_idle = rob_empty & ~d_valid_reg & ~result_busy & ~recovering & ~m_kill & ~out_busy;
+  assign m_idle = rob_empty & ~d_valid_reg & ~result_busy & ~recovering & kill_applied & ~out_busy;
 
 endmodule

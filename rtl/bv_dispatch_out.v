@@ -24,19 +24,35 @@ module bv_dispatch_out (
 );
 
   reg out_valid_reg;
+  reg out_killed_reg;
   reg [`BV_UOP_W-1:0] out_uop_reg;
   reg out_last_reg;
   reg out_known_reg;  // trap-free at dispatch
   reg spare_valid_reg;
+  reg spare_killed_reg;
   reg [`BV_UOP_W-1:0] spare_uop_reg;
   reg spare_last_reg;
   reg spare_known_reg;
 
   // KILL
-  wire out_kill = s_kill & s_kill_mask[out_uop_reg[`BV_UOP_ROB]];
-  wire spare_kill = s_kill & s_kill_mask[spare_uop_reg[`BV_UOP_ROB]];
-  wire out_live = out_valid_reg & ~out_kill;
-  wire spare_live = spare_valid_reg & ~spare_kill;
+  // The broadcast is registered here and only marks the held micro-ops, and one that enters in
+  // that cycle. Valid and ready read the marks from the next cycle on.
+  reg kill_reg;
+  reg [`BV_ROB_DEPTH-1:0] kill_mask_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_reg <= 1'b0;
+    end else begin
+      kill_reg <= s_kill;
+    end
+    kill_mask_reg <= s_kill_mask;
+  end
+
+  wire out_hit = kill_reg & kill_mask_reg[out_uop_reg[`BV_UOP_ROB]];
+  wire spare_hit = kill_reg & kill_mask_reg[spare_uop_reg[`BV_UOP_ROB]];
+  wire in_hit = kill_reg & kill_mask_reg[s_uop[`BV_UOP_ROB]];
+  wire out_live = out_valid_reg & ~out_killed_reg;
+  wire spare_live = spare_valid_reg & ~spare_killed_reg;
   wire out_free = ~out_live | m_ready;
 
   // STAGE
@@ -62,6 +78,19 @@ module bv_dispatch_out (
       spare_uop_reg   <= s_uop;
       spare_last_reg  <= s_last;
       spare_known_reg <= s_known;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_killed_reg   <= 1'b0;
+      spare_killed_reg <= 1'b0;
+    end else if (out_free) begin
+      out_killed_reg   <= spare_valid_reg ? (spare_killed_reg | spare_hit) : in_hit;
+      spare_killed_reg <= 1'b0;
+    end else begin
+      out_killed_reg   <= out_killed_reg | out_hit;
+      spare_killed_reg <= spare_valid_reg ? (spare_killed_reg | spare_hit) : in_hit;
     end
   end
 

@@ -1,4 +1,6 @@
 // Handshake checks on the micro-op and status ports of dispatch.
+`include "bv_defs.vh"
+
 module bv_dispatch_chk #(
     parameter TAG_W = 8
 ) (
@@ -22,13 +24,26 @@ module bv_dispatch_chk #(
   reg rst_d;
   always @(posedge clk) rst_d <= rst;
 
+  // KILL WINDOW
+  // Set in the cycles after a kill until every unit has applied it.
+  reg [`BV_KILL_APPLY_CYCLES-1:0] kill_age_reg;
+  always @(posedge clk) begin
+    if (rst) kill_age_reg <= '0;
+    else kill_age_reg <= (kill_age_reg << 1) | s_kill;
+  end
+  wire kill_recent = s_kill || (kill_age_reg != 0);
+
   // MICRO-OPS
-  // A kill may take back an offered micro-op.
+  // A kill may take back an offered micro-op until it is applied.
   a_uop_stable :
   assert property (@(posedge clk) disable iff (rst)
-                   m_uop_valid && !m_uop_ready && !s_kill |=> m_uop_valid && $stable(
+                   m_uop_valid && !m_uop_ready && !kill_recent |=> m_uop_valid && $stable(
       m_uop
   ));
+
+  // The port stays closed until every unit has applied the kill.
+  a_closed_after_kill :
+  assert property (@(posedge clk) disable iff (rst) kill_age_reg != 0 |-> !s_insn_ready);
 
   // STATUS
   a_status_stable :

@@ -1444,6 +1444,8 @@ module tb_dispatch;
   integer expect_kill_check = 0;
   reg [31:0] expect_kill_mask;
   reg [31:0] must_kill_mask;
+  reg [31:0] last_kill_mask = 0;
+  integer cov_uop_after_kill = 0;
   integer expect_retire_rob;
   integer expect_retire = 0;
   integer sent_limit;
@@ -1705,7 +1707,11 @@ module tb_dispatch;
     end
 
     // micro-ops
-    if (m_uop_valid && m_uop_ready) begin
+    // A micro-op of a killed instruction can still leave until the kill is applied.
+    if (m_uop_valid && m_uop_ready && kill_cycle >= 0 && cycle - kill_cycle >= 1 &&
+        cycle - kill_cycle <= `BV_KILL_APPLY_CYCLES && last_kill_mask[m_uop[`BV_UOP_ROB]]) begin
+      cov_uop_after_kill++;
+    end else if (m_uop_valid && m_uop_ready) begin
       id = oldest_live;
       while (id < n_ins && (ins_state[id] == 4 || ins_seen[id] == ins_uops[id] || ins_rob[id] < 0))
       id++;
@@ -1815,6 +1821,7 @@ module tb_dispatch;
       end
       for (id = oldest_live; id < n_ins; id++) if (ins_state[id] == 2) mask[ins_rob[id]] = 0;
       expect_kill_mask  = mask;
+      last_kill_mask    = mask;
       expect_kill_check = 1;
       if (u_dut.u_rob.count == 32) cov_kill_full++;
       if (s_retire_valid) cov_kill_retire++;
@@ -2299,6 +2306,8 @@ module tb_dispatch;
     if (mode == 0 && cov_group.num() == 0) fail("a permute never renamed a group of registers");
     $display("releases in the kill cycle %0d, in the recovery cycle %0d", cov_release_kill,
              cov_release_recovery);
+    $display("micro-ops of killed instructions sent before the kill was applied %0d",
+             cov_uop_after_kill);
     if (mode == 2 && (cov_release_kill == 0 || cov_release_recovery == 0 || cov_kill_retire == 0))
       fail("a kill never met a release in its kill or recovery cycle, or a retirement");
     if (mode >= 3) begin
