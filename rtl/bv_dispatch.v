@@ -126,74 +126,59 @@ module bv_dispatch #(
   // The incoming instruction is decoded against the current vtype and vl and the result is held
   // with it, which keeps decode off the renaming path. A vsetvl sets the speculative vtype and vl
   // when it is accepted, so the instruction behind it is decoded against them in the next cycle.
-  localparam DECODED_W = 59;
-  wire in_illegal;
-  wire in_cfg;
-  wire [2:0] in_cls;
-  wire [2:0] in_shape;
-  wire in_load;
-  wire in_store;
-  wire in_vd_write;
-  wire [7:0] in_uop_mask;
-  wire [3:0] in_nreg;
-  wire [2:0] in_eew;
-  wire [2:0] in_lmul;
-  wire [10:0] in_vl_eff;
-  wire [1:0] in_scalar_sel;
-  wire [3:0] in_p1_count;
-  wire [1:0] in_p1_shift;
-  wire [3:0] in_p2_count;
-  wire [1:0] in_p2_shift;
-  wire in_p2_pair;
-  wire [3:0] in_p3_count;
-  wire illegal;
-  wire cfg;
-  wire [2:0] cls;
-  wire [2:0] shape;
-  wire load;
-  wire store;
-  wire vd_write;
-  wire [7:0] uop_mask;
-  wire [3:0] nreg;
-  wire [2:0] eew;
-  wire [2:0] lmul;
-  wire [10:0] vl_eff;
-  wire [1:0] scalar_sel;
-  wire [3:0] p1_count;
-  wire [1:0] p1_shift;
-  wire [3:0] p2_count;
-  wire [1:0] p2_shift;
-  wire p2_pair;
-  wire [3:0] p3_count;
-  reg [DECODED_W-1:0] decoded_reg;
+  wire                 in_illegal;
+  wire                 in_cfg;
+  wire                 illegal;
+  wire                 cfg;
+  wire [          2:0] cls;
+  wire [          2:0] shape;
+  wire                 load;
+  wire                 store;
+  wire                 vd_write;
+  wire [          7:0] uop_mask;
+  wire [          3:0] nreg;
+  wire [          2:0] eew;
+  wire [          2:0] lmul;
+  wire [         10:0] vl_eff;
+  wire [          1:0] scalar_sel;
+  wire [          3:0] p1_count;
+  wire [          1:0] p1_shift;
+  wire [          3:0] p2_count;
+  wire [          1:0] p2_shift;
+  wire                 p2_pair;
+  wire [          3:0] p3_count;
+  wire                 accept;
 
-
-  bv_decode u_decode (
+  bv_dispatch_decode u_decode (
+      .clk         (clk),
+      .s_accept    (accept),
       .s_insn      (s_insn_bits),
       .s_vill      (vtype[8]),
       .s_vsew      (vtype[`BV_VSEW]),
       .s_vlmul     (vtype[`BV_VLMUL]),
       .s_vl        (vl),
       .s_vstart    (s_insn_vstart),
-      .m_illegal   (in_illegal),
-      .m_cfg       (in_cfg),
-      .m_cls       (in_cls),
-      .m_shape     (in_shape),
-      .m_load      (in_load),
-      .m_store     (in_store),
-      .m_vd_write  (in_vd_write),
-      .m_uop_mask  (in_uop_mask),
-      .m_nreg      (in_nreg),
-      .m_eew       (in_eew),
-      .m_lmul      (in_lmul),
-      .m_vl        (in_vl_eff),
-      .m_scalar_sel(in_scalar_sel),
-      .m_p1_count  (in_p1_count),
-      .m_p1_shift  (in_p1_shift),
-      .m_p2_count  (in_p2_count),
-      .m_p2_shift  (in_p2_shift),
-      .m_p2_pair   (in_p2_pair),
-      .m_p3_count  (in_p3_count)
+      .m_in_illegal(in_illegal),
+      .m_in_cfg    (in_cfg),
+      .m_illegal   (illegal),
+      .m_cfg       (cfg),
+      .m_cls       (cls),
+      .m_shape     (shape),
+      .m_load      (load),
+      .m_store     (store),
+      .m_vd_write  (vd_write),
+      .m_uop_mask  (uop_mask),
+      .m_nreg      (nreg),
+      .m_eew       (eew),
+      .m_lmul      (lmul),
+      .m_vl        (vl_eff),
+      .m_scalar_sel(scalar_sel),
+      .m_p1_count  (p1_count),
+      .m_p1_shift  (p1_shift),
+      .m_p2_count  (p2_count),
+      .m_p2_shift  (p2_shift),
+      .m_p2_pair   (p2_pair),
+      .m_p3_count  (p3_count)
   );
 
   // SUBUNITS
@@ -305,55 +290,7 @@ module bv_dispatch #(
 
   assign s_insn_ready = open & kill_applied & ~recovering & ~ff_wait_reg &
                         (~d_valid_reg | (finish & ~ff_held));
-  wire accept = s_insn_valid & s_insn_ready;
-
-  always @(posedge clk) begin
-    if (accept) begin
-      decoded_reg <= {
-        in_illegal,
-        in_cfg,
-        in_cls,
-        in_shape,
-        in_load,
-        in_store,
-        in_vd_write,
-        in_uop_mask,
-        in_nreg,
-        in_eew,
-        in_lmul,
-        in_vl_eff,
-        in_scalar_sel,
-        in_p1_count,
-        in_p1_shift,
-        in_p2_count,
-        in_p2_shift,
-        in_p2_pair,
-        in_p3_count
-      };
-    end
-  end
-
-  assign {
-    illegal,
-    cfg,
-    cls,
-    shape,
-    load,
-    store,
-    vd_write,
-    uop_mask,
-    nreg,
-    eew,
-    lmul,
-    vl_eff,
-    scalar_sel,
-    p1_count,
-    p1_shift,
-    p2_count,
-    p2_shift,
-    p2_pair,
-    p3_count
-  } = decoded_reg;
+  assign accept = s_insn_valid & s_insn_ready;
 
   // An instruction offered in a kill cycle is younger than the kill, so it is dropped.
   always @(posedge clk) begin

@@ -4,6 +4,7 @@ ${BV_ROOT}/rtl/bv_decode_class.v
 ${BV_ROOT}/rtl/bv_vcfg.v
 ${BV_ROOT}/rtl/bv_rename.v
 ${BV_ROOT}/rtl/bv_rob.v
+${BV_ROOT}/rtl/bv_dispatch_decode.v
 ${BV_ROOT}/rtl/bv_dispatch.v
 ${BV_ROOT}/rtl/bv_dispatch_out.v
 ${BV_ROOT}/rtl/bv_dispatch_result.v
