@@ -394,7 +394,7 @@ bind bv_vpu bv_cover #(
     .vl               (u_dispatch.vl),
     .decoded_illegal  (u_dispatch.in_illegal),
     .decoded_cfg      (u_dispatch.in_cfg),
-    .decoded_class    (u_dispatch.in_cls),
+    .decoded_class    (u_dispatch.u_decode.in_cls),
     .rob_valid        (u_dispatch.u_rob.valid_reg),
     .rob_dispatched   (u_dispatch.u_rob.dispatched_reg),
     .rob_known        (u_dispatch.u_rob.known_reg),
