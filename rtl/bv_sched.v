@@ -35,6 +35,20 @@ module bv_sched (
     output wire m_idle
 );
 
+  // KILL
+  // The queues take the kill a cycle after the broadcast, from this copy, and mark their entries
+  // with it. A micro-op written in that cycle is checked as it is written.
+  reg kill_reg;
+  reg [31:0] kill_mask_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_reg <= 1'b0;
+    end else begin
+      kill_reg <= s_kill;
+    end
+    kill_mask_reg <= s_kill_mask;
+  end
+
   // SCOREBOARD
   // Bit 4p+g is group g of physical register p. A clear and a wake of the same register in one
   // cycle cannot both be live, because a register is freed only after its last wake; the clear wins.
@@ -110,8 +124,8 @@ module bv_sched (
           .s_valid       (in_valid[LANE_QUEUE[3*c+:3]]),
           .s_ready       (in_ready[LANE_QUEUE[3*c+:3]]),
           .s_uop         (s_uop),
-          .s_kill        (s_kill),
-          .s_kill_mask   (s_kill_mask),
+          .s_kill        (kill_reg),
+          .s_kill_mask   (kill_mask_reg),
           .s_fill        (fill),
           .s_wake_valid  (s_wake_valid),
           .s_wake_preg   (s_wake_preg),
@@ -139,8 +153,8 @@ module bv_sched (
       .s_valid       (in_valid[`BV_CLS_LD]),
       .s_ready       (in_ready[`BV_CLS_LD]),
       .s_uop         (s_uop),
-      .s_kill        (s_kill),
-      .s_kill_mask   (s_kill_mask),
+      .s_kill        (kill_reg),
+      .s_kill_mask   (kill_mask_reg),
       .s_fill        (fill),
       .s_wake_valid  (s_wake_valid),
       .s_wake_preg   (s_wake_preg),
@@ -163,8 +177,8 @@ module bv_sched (
       .s_valid       (in_valid[`BV_CLS_ST]),
       .s_ready       (in_ready[`BV_CLS_ST]),
       .s_uop         (s_uop),
-      .s_kill        (s_kill),
-      .s_kill_mask   (s_kill_mask),
+      .s_kill        (kill_reg),
+      .s_kill_mask   (kill_mask_reg),
       .s_fill        (fill),
       .s_wake_valid  (s_wake_valid),
       .s_wake_preg   (s_wake_preg),
@@ -189,8 +203,8 @@ module bv_sched (
       .s_valid       (in_valid[`BV_CLS_PERM]),
       .s_ready       (in_ready[`BV_CLS_PERM]),
       .s_uop         (s_uop),
-      .s_kill        (s_kill),
-      .s_kill_mask   (s_kill_mask),
+      .s_kill        (kill_reg),
+      .s_kill_mask   (kill_mask_reg),
       .s_fill        (fill),
       .s_wake_valid  (s_wake_valid),
       .s_wake_preg   (s_wake_preg),

@@ -67,15 +67,15 @@ module bv_sched_queue #(
     end
   endfunction
 
-  reg  [`BV_UOP_W-1:0] uop_reg                  [0:N-1];
-  reg  [          4:0] step_reg                 [0:N-1];
-  reg  [    SLOTS-1:0] need_reg                 [0:N-1];  // source slots of a whole entry
+  reg  [`BV_UOP_W-1:0] uop_reg   [0:N-1];
+  reg  [          4:0] step_reg  [0:N-1];
+  reg  [    SLOTS-1:0] need_reg  [0:N-1];  // source slots of a whole entry
   reg  [        N-1:0] valid_reg;
-  wire [  SLOTS*4-1:0] ready_bits               [0:N-1];
+  wire [  SLOTS*4-1:0] ready_bits[0:N-1];
 
   // WAKE GROUPS
   // Bit w of wake_hot[g] is set when wake port w carries group g.
-  wire [          3:0] wake_hot                 [0:3];
+  wire [          3:0] wake_hot  [  0:3];
   genvar g;
   genvar w;
   generate
@@ -87,7 +87,7 @@ module bv_sched_queue #(
   endgenerate
 
   // FREE SLOT
-  reg  [ `BV_IQ_W-1:0] free_slot;
+  reg [`BV_IQ_W-1:0] free_slot;
   integer a;
   integer b;
   always @(*) begin
@@ -97,8 +97,9 @@ module bv_sched_queue #(
     end
   end
 
+  // A micro-op that arrives with the kill is written as a free entry.
   wire in_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
-  wire push = s_valid & s_ready & ~in_killed;
+  wire push = s_valid & s_ready;
 
   // READY BITS
   // A new entry takes its bits from the fill, which already holds this cycle's wakes. After
@@ -337,7 +338,6 @@ module bv_sched_queue #(
       end else begin
         eligible[a] = oldest[a] & whole_ready[a];
       end
-      eligible[a] = eligible[a] & ~killed[a];
     end
   end
 
@@ -405,8 +405,11 @@ module bv_sched_queue #(
                           ((in_funct3 == `BV_OPMVX) | (in_funct3 == `BV_OPFVF));
       // vrgatherei16 indices are 16 bits wide, so their group is LMUL x 16 / SEW registers.
       wire [2:0] in_sew = s_uop[`BV_UOP_SEW];
-      wire signed [4:0] in_index_log = $signed({{2{in_lmul[2]}}, in_lmul}) + 5'sd1 -
-                                       $signed({2'b00, in_sew});
+      wire signed [4:0] in_index_log = $signed(
+          {{2{in_lmul[2]}}, in_lmul}
+      ) + 5'sd1 - $signed(
+          {2'b00, in_sew}
+      );
       wire [3:0] in_index_regs = (in_index_log <= 5'sd0) ? 4'd1 : (4'd1 << in_index_log[1:0]);
       wire in_index16 = in_gather & (in_funct6 == `BV_F6_VRGATHEREI16);
       wire [3:0] in_count1 = ~in_vector_vs1 ? 4'd0 : in_index16 ? in_index_regs :
@@ -443,7 +446,7 @@ module bv_sched_queue #(
     end
     valid_next = valid_next & ~killed;
     if (push) begin
-      valid_next[free_slot] = 1'b1;
+      valid_next[free_slot] = ~in_killed;
     end
   end
 

@@ -19,6 +19,20 @@ module bv_sched_chk (
     input wire                                  m_idle
 );
 
+  // KILL APPLIED
+  // Mask of the kill broadcast BV_KILL_APPLY_CYCLES cycles ago, from when the unit no longer
+  // offers what it hit.
+  logic [31:0] kill_seen[`BV_KILL_APPLY_CYCLES];
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (kill_seen[i]) kill_seen[i] <= '0;
+    end else begin
+      kill_seen[0] <= s_kill ? s_kill_mask : '0;
+      for (int i = 1; i < `BV_KILL_APPLY_CYCLES; i++) kill_seen[i] <= kill_seen[i-1];
+    end
+  end
+  wire [31:0] applied = kill_seen[`BV_KILL_APPLY_CYCLES-1];
+
   // IDLE MEANS EMPTY
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (rst) m_idle |->
@@ -37,21 +51,18 @@ module bv_sched_chk (
       assert property (@(posedge clk) disable iff (rst) m_gop_valid[c] |->
           gop[`BV_GOP_FIRST] == (gop[`BV_GOP_STEP] == 0));
       a_not_killed :
-      assert property (@(posedge clk) disable iff (rst) m_gop_valid[c] && s_kill |->
-          !s_kill_mask[gop[`BV_GOP_ROB]]);
+      assert property (@(posedge clk) disable iff (rst) m_gop_valid[c] |->
+          !applied[gop[`BV_GOP_ROB]]);
     end
   endgenerate
 
-  // WHOLE ENTRIES ARE NOT OFFERED WHILE KILLED
+  // WHOLE ENTRIES ARE NOT OFFERED ONCE THE KILL IS APPLIED
   a_load_not_killed :
-  assert property (@(posedge clk) disable iff (rst) m_ld_valid && s_kill |->
-      !s_kill_mask[m_ld_uop[`BV_UOP_ROB]]);
+  assert property (@(posedge clk) disable iff (rst) m_ld_valid |-> !applied[m_ld_uop[`BV_UOP_ROB]]);
   a_store_not_killed :
-  assert property (@(posedge clk) disable iff (rst) m_st_valid && s_kill |->
-      !s_kill_mask[m_st_uop[`BV_UOP_ROB]]);
+  assert property (@(posedge clk) disable iff (rst) m_st_valid |-> !applied[m_st_uop[`BV_UOP_ROB]]);
   a_perm_not_killed :
-  assert property (@(posedge clk) disable iff (rst) m_pm_valid && s_kill |->
-      !s_kill_mask[m_pm_uop[`BV_UOP_ROB]]);
+  assert property (@(posedge clk) disable iff (rst) m_pm_valid |-> !applied[m_pm_uop[`BV_UOP_ROB]]);
   a_ready_known :
   assert property (@(posedge clk) disable iff (rst) s_uop_valid |-> !$isunknown(s_uop_ready));
 

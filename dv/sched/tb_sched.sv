@@ -335,8 +335,23 @@ module tb_sched;
     return 1;
   endfunction
 
-  function automatic bit killed_now(logic [`BV_UOP_W-1:0] u);
-    return s_kill && s_kill_mask[fld_rob(u)];
+  // KILL TIMING
+  // The unit registers the kill and drops the entries it hits at the end of the next cycle, so
+  // they can still be selected in the kill cycle and the one after it. A micro-op accepted in
+  // that next cycle is dropped as it arrives.
+  bit          kill_d1 = 0;
+  logic [31:0] kill_d1_mask = 0;
+  bit          dead_rob[32];  // killed, and not yet taken again
+
+  int          late_issues = 0;  // killed entries sent before the kill was applied
+  int          late_arrivals = 0;  // killed micro-ops dropped as they arrived
+
+  function automatic bit killed_applied(logic [`BV_UOP_W-1:0] u);
+    return kill_d1 && kill_d1_mask[fld_rob(u)];
+  endfunction
+
+  function automatic bit killed_pending(logic [`BV_UOP_W-1:0] u);
+    return (s_kill && s_kill_mask[fld_rob(u)]) || killed_applied(u);
   endfunction
 
   // SOURCE REGISTERS AND ROB WINDOW
@@ -459,6 +474,7 @@ module tb_sched;
     int vm;
     int emul;
     logic [`BV_UOP_W-1:0] u;
+    dead_rob[rob] = 0;
     sew = (force_sew >= 0) ? force_sew : rand_range(0, 3);
     lmul = (force_lmul >= 0) ?
         force_lmul : (($urandom % 4 == 0) ? rand_range(5, 7) : rand_range(0, 3));
@@ -561,7 +577,7 @@ module tb_sched;
     for (int i = 0; i < model_q[q].size(); i++) begin
       entry_t e = model_q[q][i];
       bit older_maskgen = 0;
-      if (killed_now(e.uop) || !step_ready(e)) continue;
+      if (!step_ready(e)) continue;
       if (e.uop[`BV_UOP_SHAPE] == `BV_SHAPE_MASKGEN) begin
         for (int j = 0; j < model_q[q].size(); j++) begin
           if (j != i && model_q[q][j].uop[`BV_UOP_SHAPE] == `BV_SHAPE_MASKGEN && age_of(
@@ -598,12 +614,12 @@ module tb_sched;
     int best_age = 1 << 30;
     if (q != `BV_CLS_PERM) begin
       best = oldest_of(q);
-      if (best >= 0 && (killed_now(model_q[q][best].uop) || !whole_ready(model_q[q][best])))
+      if (best >= 0 && !whole_ready(model_q[q][best]))
         best = -1;
       return best;
     end
     for (int i = 0; i < model_q[q].size(); i++) begin
-      if (killed_now(model_q[q][i].uop) || !whole_ready(model_q[q][i])) continue;
+      if (!whole_ready(model_q[q][i])) continue;
       if (age_of(model_q[q][i].uop) < best_age) begin
         best = i;
         best_age = age_of(model_q[q][i].uop);
@@ -619,6 +635,7 @@ module tb_sched;
 
   task automatic add_wake(int p, int g, int delay, int rob);
     wake_t w;
+    if (dead_rob[rob]) return;
     w.preg  = p;
     w.group = g;
     w.due   = cycle + delay;
@@ -695,6 +712,7 @@ module tb_sched;
             t = step_of(model_q[q][sel].uop, model_q[q][sel].step);
             e = model_q[q][sel];
             if (!step_ready(e)) fail("step issued before its sources were ready");
+            if (killed_pending(e.uop)) late_issues++;
             issued_steps++;
             progress = 1;
             if (t.wr)
@@ -747,6 +765,7 @@ module tb_sched;
               fail($sformatf(
                    "queue %0d sent rob %0d, model rob %0d", q, fld_rob(du[c]), fld_rob(e.uop)));
             if (dr[c]) begin
+              if (killed_pending(e.uop)) late_issues++;
               issued_whole++;
               progress = 1;
               if (q == `BV_CLS_ST) begin
@@ -784,22 +803,27 @@ module tb_sched;
         end
       end
 
-      // kill
+      // kill: wakes at once, entries when the unit applies it
       if (s_kill) begin
+        for (int r = 0; r < 32; r++) if (s_kill_mask[r]) dead_rob[r] = 1;
+        for (int j = wakes.size() - 1; j >= 0; j--) if (s_kill_mask[wakes[j].rob]) wakes.delete(j);
+      end
+      if (kill_d1) begin
         for (int i = 0; i < 6; i++) begin
           for (int j = model_q[i].size() - 1; j >= 0; j--) begin
-            if (s_kill_mask[fld_rob(model_q[i][j].uop)]) model_q[i].delete(j);
+            if (kill_d1_mask[fld_rob(model_q[i][j].uop)]) model_q[i].delete(j);
           end
         end
-        for (int j = wakes.size() - 1; j >= 0; j--) if (s_kill_mask[wakes[j].rob]) wakes.delete(j);
       end
 
       // accept
       if (s_uop_valid && s_uop_ready) begin
         progress = 1;
-        if (!killed_now(s_uop)) begin
+        if (!killed_applied(s_uop)) begin
           model_q[s_uop[`BV_UOP_CLS]].push_back(pending[0]);
           accepted++;
+        end else begin
+          late_arrivals++;
         end
         void'(pending.pop_front());
       end
@@ -820,6 +844,8 @@ module tb_sched;
         if (!store_case_left) store_case_written = cycle;
       end
 
+      kill_d1 = s_kill;
+      kill_d1_mask = s_kill_mask;
       if (progress) last_progress = cycle;
       cycle++;
     end
@@ -840,6 +866,7 @@ module tb_sched;
     return i;
   endfunction
   logic [31:0] purge_mask = 0;
+  int purge_wait = 0;
 
   task automatic drive_cycle(bit allow_new, bit allow_kill);
     int n;
@@ -894,14 +921,20 @@ module tb_sched;
     end
 
     // micro-op
-    // Killed micro-ops are purged one cycle late, so the one in front is offered in the kill cycle.
-    for (int j = pending.size() - 1; j >= 0; j--) begin
-      if (purge_mask[fld_rob(pending[j].uop)]) pending.delete(j);
+    // As in the output stage of dispatch, the two killed micro-ops in front can still be offered
+    // in the kill cycle and the one after it, and no new one comes before they are purged.
+    if (purge_wait == 0) begin
+      for (int j = pending.size() - 1; j >= 0; j--) begin
+        if (purge_mask[fld_rob(pending[j].uop)]) pending.delete(j);
+      end
+      purge_mask = 0;
+    end else begin
+      purge_wait--;
     end
-    purge_mask = 0;
     if (s_kill) begin
       purge_mask = s_kill_mask;
-      for (int j = pending.size() - 1; j >= 1; j--) begin
+      purge_wait = 1;
+      for (int j = pending.size() - 1; j >= 2; j--) begin
         if (s_kill_mask[fld_rob(pending[j].uop)]) pending.delete(j);
       end
       pending_clear.delete();
@@ -919,7 +952,7 @@ module tb_sched;
       end
       rob_tail = rob_retired;
     end
-    if (pending.size() < 4 && allow_new && !s_kill && rob_live_count() < 28) begin
+    if (pending.size() < 4 && allow_new && purge_mask == 0 && rob_live_count() < 28) begin
       recycle();
       generate_insn(pick_form(), -1, -1, -1);
     end
@@ -1204,6 +1237,9 @@ module tb_sched;
     pending_clear.delete();
     wakes.delete();
     purge_mask = 0;
+    purge_wait = 0;
+    kill_d1 = 0;
+    foreach (dead_rob[r]) dead_rob[r] = 0;
     for (int i = 0; i < 256; i++) board[i] = 1;
     for (int p = 0; p < 64; p++) reg_owner[p] = -1;
     live_regs.delete();
@@ -1359,14 +1395,19 @@ module tb_sched;
     end
     if (!m_idle) fail("not idle after drain");
 
+    if (kills > 10 && (late_issues == 0 || late_arrivals == 0))
+      fail($sformatf("kill timing not exercised: %0d late issues, %0d late arrivals", late_issues,
+                     late_arrivals));
     if (errors == 0 && issued_steps > 1000)
       $display(
-          "PASS tb_sched seed=%0d accepted=%0d steps=%0d whole=%0d kills=%0d full=%0d resets=%0d",
+          "PASS tb_sched seed=%0d accepted=%0d steps=%0d whole=%0d kills=%0d late=%0d/%0d full=%0d resets=%0d",
           seed,
           accepted,
           issued_steps,
           issued_whole,
           kills,
+          late_issues,
+          late_arrivals,
           full_stalls,
           resets
       );
