@@ -79,6 +79,7 @@ module bv_tlb #(
   // LOOKUP STAGE
   reg rst_hold_reg;
   reg [1:0] look_valid_reg;
+  reg [1:0] look_killed_reg;  // taken in the cycle the kill was applied
   reg [26:0] look_vpn_reg[0:1];
   reg [PPN_W-28:0] look_top_reg[0:1];  // page number bits above Sv39, used in M mode only
   reg [1:0] look_priv_reg[0:1];
@@ -141,13 +142,23 @@ module bv_tlb #(
     end
   end
 
+  // KILL
+  // Every lookup in flight belongs to an unretired instruction, because a load or store reports
+  // its status only once it is translated. The kill is registered, clears every waiter in the
+  // next cycle and marks the lookups taken in that cycle, so none of them waits on a walk.
+  reg kill_reg;
+
   always @(posedge clk) begin
     rst_hold_reg  <= rst;
     walk_done_reg <= ~rst & answer_valid_reg;
     if (rst) begin
+      kill_reg <= 1'b0;
       look_valid_reg <= 2'b00;
+      look_killed_reg <= 2'b00;
     end else begin
+      kill_reg <= s_kill;
       look_valid_reg <= look_fire;
+      look_killed_reg <= {2{kill_reg}};
     end
     look_vpn_reg[0]  <= s_ld_vpn[26:0];
     look_vpn_reg[1]  <= s_st_vpn[26:0];
@@ -254,7 +265,8 @@ module bv_tlb #(
         answer_result[port] = `BV_TLB_HIT;
       end else begin
         answer_result[port] = `BV_TLB_MISS;
-        alloc_want[port] = look_valid_reg[port] & ~(|join_vec[port]) & ~recent_install[port];
+        alloc_want[port] = look_valid_reg[port] & ~look_killed_reg[port] & ~(|join_vec[port]) &
+            ~recent_install[port];
       end
     end
 
@@ -351,7 +363,8 @@ module bv_tlb #(
       // A port that joins a walk of other attributes only waits for it, because the
       // walk's fault need not apply to it. It walks again itself if the page is still absent.
       for (port = 0; port < 2; port = port + 1) begin
-        join_bits[port] = look_valid_reg[port] & (answer_result[port] == `BV_TLB_MISS) &
+        join_bits[port] = look_valid_reg[port] & ~look_killed_reg[port] &
+            (answer_result[port] == `BV_TLB_MISS) &
             join_vec[port][slot] & (slot_store_reg[slot] == port[0]) &
             (slot_priv_reg[slot] == look_priv_reg[port]) &
             (slot_sum_reg[slot] == look_sum_reg[port]) & (slot_mxr_reg[slot] == look_mxr_reg[port]);
@@ -370,7 +383,7 @@ module bv_tlb #(
         end
         SLOT_WALK: begin
           if (answer_valid_reg && answer_id_reg == slot[1:0]) begin
-            if (answer_ok || waiters_after == 2'b00 || s_kill) begin
+            if (answer_ok || waiters_after == 2'b00 || kill_reg) begin
               slot_state_next[slot]   = SLOT_FREE;
               slot_waiters_next[slot] = 2'b00;
             end else begin
@@ -381,7 +394,7 @@ module bv_tlb #(
         SLOT_FAULT: begin
           // A fault is told once to each waiting port, and also forgotten on kill or flush.
           slot_waiters_next[slot] = slot_waiters_reg[slot] & ~consume_bits;
-          if (slot_waiters_next[slot] == 2'b00 || s_kill || flush_fire) begin
+          if (slot_waiters_next[slot] == 2'b00 || kill_reg || flush_fire) begin
             slot_state_next[slot]   = SLOT_FREE;
             slot_waiters_next[slot] = 2'b00;
           end
@@ -395,7 +408,7 @@ module bv_tlb #(
         slot_state_next[slot]   = SLOT_REQ;
         slot_waiters_next[slot] = alloc_bits | join_bits;
       end
-      if (s_kill) begin
+      if (kill_reg) begin
         slot_waiters_next[slot] = 2'b00;
       end
     end
