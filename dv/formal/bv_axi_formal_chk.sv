@@ -89,6 +89,14 @@ module bv_axi_formal_chk #(
   reg [4:0] rob_reg[0:RIDS-1];
   reg [RIDS-1:0] busy_last_reg;
 
+  // The unit applies the kill a cycle after the broadcast, from its own registered copy.
+  reg shadow_kill_reg;
+  reg [31:0] shadow_kill_mask_reg;
+  always @(posedge clk) begin
+    shadow_kill_reg <= ~rst & s_kill;
+    shadow_kill_mask_reg <= s_kill_mask;
+  end
+
   wire [RIDS-1:0] freed = busy_last_reg & ~rd_busy_reg;
   wire [RIDS-1:0] live = open_reg & ~freed;
   reg [RIDS-1:0] dead;
@@ -100,7 +108,7 @@ module bv_axi_formal_chk #(
   always @(*) begin
     for (int i = 0; i < RIDS; i = i + 1) begin
       expected = two_reg[i] ? 2'd2 : 2'd1;
-      dead[i] = killed_reg[i] | (s_kill & s_kill_mask[rob_reg[i]]);
+      dead[i] = killed_reg[i] | (shadow_kill_reg & shadow_kill_mask_reg[rob_reg[i]]);
       complete[i] = arrived_reg[i] == expected;
       finished[i] = complete[i] && (killed_reg[i] || delivered_reg[i] == expected);
       one_phase[i] = !live[i] ? !(ar_valid_reg && ar_id_reg == i[RID_W-1:0]) :
@@ -110,7 +118,7 @@ module bv_axi_formal_chk #(
   end
 
   wire [1:0] take_expected = two_reg[out_id_reg] ? 2'd2 : 2'd1;
-  wire take_in_order = live[out_id_reg] && !dead[out_id_reg] &&
+  wire take_in_order = live[out_id_reg] && !killed_reg[out_id_reg] &&
       {1'b0, out_beat_reg} == delivered_reg[out_id_reg] &&
       delivered_reg[out_id_reg] < arrived_reg[out_id_reg] &&
       delivered_reg[out_id_reg] < take_expected;
@@ -128,7 +136,7 @@ module bv_axi_formal_chk #(
           open_reg[i] <= 1'b1;
           two_reg[i] <= s_rd_two;
           sent_reg[i] <= 1'b0;
-          killed_reg[i] <= s_kill & s_kill_mask[s_rd_rob];
+          killed_reg[i] <= shadow_kill_reg & shadow_kill_mask_reg[s_rd_rob];
           arrived_reg[i] <= 2'd0;
           delivered_reg[i] <= 2'd0;
           rob_reg[i] <= s_rd_rob;
