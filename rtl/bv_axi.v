@@ -104,18 +104,32 @@ module bv_axi #(
   reg [RIDS-1:0] rd_error_reg;  // an earlier beat carried an error
   reg [4:0] rd_rob_reg[0:RIDS-1];
 
-  // per-ID kill this cycle
+  // KILL
+  // The broadcast is registered and only marks the IDs it hits, and one taken in that cycle.
+  // Delivery and the buffer writes read the marks from the next cycle on, so a beat of a killed
+  // read can still be handed over in the two cycles after the broadcast.
+  reg kill_reg;
+  reg [31:0] kill_mask_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_reg <= 1'b0;
+    end else begin
+      kill_reg <= s_kill;
+    end
+    kill_mask_reg <= s_kill_mask;
+  end
+
   reg [RIDS-1:0] rd_kill_now;
   integer i;
   integer j;
 
   always @(*) begin
     for (i = 0; i < RIDS; i = i + 1) begin
-      rd_kill_now[i] = s_kill & s_kill_mask[rd_rob_reg[i]];
+      rd_kill_now[i] = kill_reg & kill_mask_reg[rd_rob_reg[i]];
     end
   end
 
-  wire [RIDS-1:0] rd_dead = rd_killed_reg | rd_kill_now;
 
   // free read ID, lowest first
   reg [RID_W-1:0] rd_free_id;
@@ -199,7 +213,7 @@ module bv_axi #(
   wire r_fire = m_axi_rvalid & m_axi_rready & rd_busy_reg[m_axi_rid];
   wire r_beat = rd_got0_reg[m_axi_rid];
   wire r_last = ~rd_two_reg[m_axi_rid] | r_beat;
-  wire r_keep = r_fire & ~rd_dead[m_axi_rid];
+  wire r_keep = r_fire & ~rd_killed_reg[m_axi_rid];
 
   // READ BUFFER
   // Slot number equals read ID, two words per slot.
@@ -229,17 +243,15 @@ module bv_axi #(
   reg out_beat_reg;
   reg head_beat_reg;
 
-  // A beat is withheld in its own kill cycle, because the load unit cannot
-  // tell which request a beat belongs to.
-  wire out_dead = rd_dead[out_id_reg];
+  wire out_dead = rd_killed_reg[out_id_reg];
   assign m_rd_valid = out_valid_reg & ~out_dead;
   wire out_take = m_rd_valid & m_rd_ready;
   wire out_last = out_take & (~rd_two_reg[out_id_reg] | out_beat_reg);
   wire out_drop = out_valid_reg & out_dead;
   wire out_free = ~out_valid_reg | out_take | out_drop;
 
-  wire head_dead = order_valid & rd_dead[order_id];
-  wire head_ready = order_valid & ~rd_dead[order_id] &
+  wire head_dead = order_valid & rd_killed_reg[order_id];
+  wire head_ready = order_valid & ~rd_killed_reg[order_id] &
       (head_beat_reg ? rd_got_all_reg[order_id] : rd_got0_reg[order_id]);
   wire head_issue = head_ready & out_free;
   wire head_is_last = ~rd_two_reg[order_id] | head_beat_reg;
@@ -292,7 +304,7 @@ module bv_axi #(
       for (i = 0; i < RIDS; i = i + 1) begin
         if (alloc_hot[i]) begin
           rd_busy_reg[i]    <= 1'b1;
-          rd_killed_reg[i]  <= s_kill & s_kill_mask[s_rd_rob];
+          rd_killed_reg[i]  <= kill_reg & kill_mask_reg[s_rd_rob];
           rd_got0_reg[i]    <= 1'b0;
           rd_got_all_reg[i] <= 1'b0;
           rd_queued_reg[i]  <= 1'b1;
@@ -383,8 +395,8 @@ module bv_axi #(
   wire [63:0] new_bytes = s_wr_two ? {32'hffff_ffff, s_wr_strb} :
       s_wr_addr[`BV_BEAT_BITS] ? {s_wr_strb, 32'd0} : {32'd0, s_wr_strb};
   reg [WSLOTS-1:0] overlap_slot;
-  reg [  WIDS-1:0] overlap_id;
-  reg [ WID_W-1:0] overlap_one;
+  reg [WIDS-1:0] overlap_id;
+  reg [WID_W-1:0] overlap_one;
 
   always @(*) begin
     for (j = 0; j < WSLOTS; j = j + 1) begin

@@ -35,11 +35,16 @@ module bv_axi_order_chk #(
   assert property (@(posedge clk) disable iff (rst) wr_accept |-> !wr_hold);
 
   // DELIVERY
+  // A beat offered in a kill cycle or the cycle after it can be taken back when the kill is
+  // applied.
+  reg kill_last_reg;
+  always @(posedge clk) kill_last_reg <= ~rst & s_kill;
+
   a_beat_stable :
-  assert property (@(posedge clk) disable iff (rst) m_rd_valid && !m_rd_ready && !s_kill |=>
-      s_kill || (m_rd_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst)
+                   m_rd_valid && !m_rd_ready && !s_kill && !kill_last_reg |=> m_rd_valid && $stable(
       m_rd_data
-  )));
+  ));
 
   // B ACCOUNTING
   a_done_after_b :

@@ -238,6 +238,9 @@ module tb_axi;
   int          stat_line_held = 0;  // held by an overlap with a line write
   int          stat_late_beats = 0;
   int          stat_beat_at_kill = 0;
+  int          stat_beat_before_apply = 0;  // beats of killed reads handed out before the kill applied
+  bit          kill_d1 = 0;
+  bit [31:0]   kill_d1_mask = 0;
   int          stat_reuse = 0;
   int          stat_head_killed = 0;
 
@@ -353,6 +356,7 @@ module tb_axi;
       pending.delete();
       aw_due.delete();
       chain_valid = 1'b0;
+      kill_d1 = 1'b0;
       error_due_read = 1'b0;
       error_due_write = 1'b0;
       count_model = 0;
@@ -372,8 +376,8 @@ module tb_axi;
         end else begin
           longint unsigned addr;
           addr = reads[0].addr + 32 * reads[0].beat;
-          if (kill && kill_mask[reads[0].rob])
-            fail($sformatf("beat of rob %0d handed out in its kill cycle", reads[0].rob));
+          if ((kill && kill_mask[reads[0].rob]) || (kill_d1 && kill_d1_mask[reads[0].rob]))
+            stat_beat_before_apply++;
           if (!is_bad(addr) && rd_resp_data !== pattern_beat(addr))
             fail($sformatf(
                  "read %h beat %0d: data %h expected %h",
@@ -427,15 +431,18 @@ module tb_axi;
           end
       end
 
-      // kill drops every request with its bit set, delivered beats aside
-      if (kill) begin
+      // The unit registers the kill and drops the requests it hits, and one accepted then, a
+      // cycle later. Their beats can still be handed out until then.
+      if (kill_d1) begin
         automatic read_t kept[$];
         foreach (reads[i]) begin
-          if (kill_mask[reads[i].rob]) stat_killed++;
+          if (kill_d1_mask[reads[i].rob]) stat_killed++;
           else kept.push_back(reads[i]);
         end
         reads = kept;
       end
+      kill_d1 = kill;
+      kill_d1_mask = kill_mask;
 
       // bus errors: the pulse of last cycle's responses, then the count a cycle later
       if (error_valid !== (error_due_read || error_due_write))
@@ -733,8 +740,8 @@ module tb_axi;
 
     $display("reads %0d, beats %0d, killed %0d, writes %0d, done %0d, held by two IDs %0d cycles, sent beside the other beat of the line %0d",
              stat_reads, stat_beats, stat_killed, stat_writes, stat_done, stat_held, stat_pair);
-    $display("beats of killed reads %0d (%0d in the kill cycle), IDs reused after a kill %0d, head killed %0d",
-             stat_late_beats, stat_beat_at_kill, stat_reuse, stat_head_killed);
+    $display("beats of killed reads %0d (%0d in the kill cycle), IDs reused after a kill %0d, head killed %0d, handed out before the kill applied %0d",
+             stat_late_beats, stat_beat_at_kill, stat_reuse, stat_head_killed, stat_beat_before_apply);
     l2.report();
     $display("line writes %0d, second beats offered late %0d, held by an overlap with a line %0d cycles",
              stat_lines, stat_line_gaps, stat_line_held);
@@ -745,7 +752,7 @@ module tb_axi;
     if (errors == 0 && stat_beats > 1000 && stat_killed > 10 && stat_held > 10 && stat_pair > 10 &&
         stat_same_id > 50 && stat_chain > 50 && stat_disjoint > 10 && stat_rd_errors > 50 && stat_wr_errors > 50 &&
         stat_both_errors > 0 && stat_clear_hits > 0 && stat_saturated > 0 &&
-        stat_lines > 100 && stat_line_gaps > 10 && stat_line_held > 10)
+        stat_lines > 100 && stat_line_gaps > 10 && stat_line_held > 10 && stat_beat_before_apply > 0)
       $display("PASS tb_axi seed %0d", seed);
     else begin
       $display("FAIL tb_axi seed %0d: %0d errors", seed, errors);
