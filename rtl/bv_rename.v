@@ -89,11 +89,13 @@ module bv_rename (
   wire [`BV_PREGS-1:0] awaiting_next = (awaiting_reg & ~release_ok) | retire_old_hit;
 
   // COOLING
-  // A register freed by kill recovery can still take bank writes of its killed owner, because a
-  // load or permute write granted before the kill reaches lane 3 up to six cycles after it. Such
-  // a register is picked only COOL_CYCLES after recovery, so every write between its allocation
-  // and its release belongs to its new owner. A register released in normal operation has no
-  // write left, since its writer reported done after its last write in every lane.
+  // A register freed by kill recovery can still take bank writes of its killed owner. The load
+  // and permute units apply the kill BV_KILL_APPLY_CYCLES after the ROB's broadcast, so a write
+  // granted up to two cycles after the kill reaches lane 3 up to eight cycles after it. Such
+  // a register is picked only COOL_CYCLES after recovery and allocated ten cycles after the kill
+  // at the earliest, so every write between its allocation and its release belongs to its new
+  // owner. A register released in normal operation has no write left, since its writer
+  // reported done after its last write in every lane.
   localparam COOL_CYCLES = 3'd7;
   reg [2:0] cool_reg[0:`BV_PREGS-1];
   reg [`BV_PREGS-1:0] cold_reg;  // free long enough to be picked
