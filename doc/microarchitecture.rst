@@ -99,8 +99,10 @@ decode stage.
 * An instruction counts as dispatched when its last micro-op leaves the output
   stage. It cannot be reported, or retired, while one of its micro-ops is
   still held there.
-* A micro-op held in the output stage is dropped in the cycle of the kill
-  broadcast when its ROB bit is set, as the queues drop it at their input.
+* The output stage registers the kill broadcast and its mask and, in the next
+  cycle, marks every micro-op it holds whose ROB bit is set. A marked
+  micro-op is dropped from the cycle after. Until then it can still be sent,
+  and the scheduler catches it by the same rule.
 
 Broadcasts from dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -111,9 +113,8 @@ Broadcasts from dispatch
    * - Signal
      - Meaning
    * - ``kill``, ``kill_mask[31:0]``
-     - One-cycle pulse. Every queue entry, group-op, request and response
-       whose ROB index has its bit set in ``kill_mask`` is dropped in that
-       cycle. Retired entries never have their bit set.
+     - One-cycle pulse. Retired entries never have their bit set. Each unit
+       applies it as described under kill recovery.
    * - ``retire_valid``, ``retire_rob``
      - The core retired this ROB entry (one a cycle at most).
    * - ``rob_head``
@@ -219,7 +220,12 @@ group, read enables, ``FIRST``, ``LAST`` and the step number. The sequencer
 accepts group-ops per class with valid/ready.
 
 Each queue keeps an age matrix set at insertion, and insertion order is
-program order, so no queue compares ROB indices. The load, store and permute
+program order, so no queue compares ROB indices. The scheduler registers the
+kill broadcast and its mask, and in the next cycle the queues free every
+entry whose ROB bit is set. A micro-op that arrives in that cycle is checked
+as it is written and written as a free entry if its bit is set. Selection and
+readiness never read the kill, so a killed entry can still be sent in the
+broadcast cycle and the one after it. The load, store and permute
 queues send whole entries. A load entry is eligible only when it is the oldest
 entry in its queue and every group of its index, v0 and old-destination
 registers is ready. A store entry is eligible only when it is the oldest in
@@ -719,16 +725,47 @@ that cycle the rename table, its written flags and the speculative vtype and
 vl are loaded from the next-state committed values, and the free list is
 rebuilt as the complement of the next-state committed map and awaiting set.
 A release or retirement in the kill cycle or in the recovery cycle is
-therefore kept. The instruction port is ready again two cycles after the kill
-(``top_perf_kill``).
+therefore kept.
+
+Every unit that holds ROB indices applies the kill from its own registered
+copy of the broadcast, so no path runs from the ROB's mask through another
+unit's logic. With the kill on ``s_kill`` in cycle K:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - K
+     - The ROB takes the kill, the decode stage of dispatch drops its
+       instruction, and the scalar result port drops results of the killed
+       instructions.
+   * - K+1
+     - The ROB broadcasts ``kill`` and ``kill_mask``, and rename recovers.
+   * - K+2
+     - Each unit's copy is valid. It marks every entry, stage, request and
+       response whose ROB bit is set, including one that a transfer brings in
+       during this cycle.
+   * - K+3
+     - Every valid, ready, squash and write-enable decision reads the marks
+       (``BV_KILL_APPLY_CYCLES`` = 2 after the broadcast). The instruction
+       port opens again.
+
+In K+1 and K+2 a unit can still send, issue or write for a killed micro-op,
+and its receiver catches the transfer by the rule for K+2. The port opens
+only in K+3, so no new instruction meets a mark on its reused ROB index, and
+a new instruction takes a ROB entry in K+4 at the earliest. The instruction
+port is ready again three cycles after the kill (``top_perf_kill``).
 
 The sequencer does not drop a load or permute write that was granted before
-the kill, and such a write reaches lane 3 up to six cycles after it. A
-register that recovery returns to the free list is therefore not picked for
-seven cycles, so no write of its killed owner lands after its next
-allocation. The register-write counter of the top-level testbench checks
-this. Registers released in normal operation are picked at once, because
-their writer reports done only after its last write in every lane.
+the kill was applied. A load or permute unit can be granted a write up to
+K+2, and a central write reaches lane 3 six cycles after its grant, so the
+last such write lands in K+8. A register that recovery returns to the free
+list in K+1 is not picked for seven cycles and is allocated in K+10 at the
+earliest, so no write of its killed owner lands after its next allocation.
+The register-write counter of the top-level testbench checks this. Registers
+released in normal operation are picked at once, because their writer
+reports done only after its last write in every lane.
 
 Multiply-divide unit
 --------------------
@@ -1714,6 +1751,13 @@ An M-mode lookup is answered as an identity hit and never walks or installs.
 Lookups carry the page number up to bit ``PA_W`` - 1 of the address, and the
 bits above the Sv39 page number are used only for that identity answer.
 
+Every lookup in flight belongs to an unretired instruction, because a load
+or store reports its status only once it is translated, so the TLB takes the
+kill without its mask. It registers the broadcast, and in the next cycle it
+forgets every waiter and every kept fault and marks the lookups taken in that
+cycle, which then neither join nor start a walk. A walk in flight is never
+dropped, and its answer is still installed.
+
 Load unit
 ~~~~~~~~~
 
@@ -1894,8 +1938,13 @@ Memory port
 ~~~~~~~~~~~
 
 The memory port gives each read a free ID, which is also its read-buffer
-slot. Beats leave in request order. A killed read keeps its ID until its last
-beat has arrived and the delivery order has passed it.
+slot. Beats leave in request order. The port registers the kill broadcast and
+its mask, and in the next cycle marks every busy read ID whose ROB bit is
+set, and the ID taken in that cycle if its request's bit is set. Delivery,
+the head of the delivery order and the read-buffer writes read the marks, so
+a beat of a killed read can still be handed to the load unit until the kill
+is applied, and beats that arrive later are dropped. A killed read keeps its
+ID until its last beat has arrived and the delivery order has passed it.
 
 Writes are held in 16 slots, one per write awaiting its B response. A slot
 keeps the write ID, the beat address, the byte mask, the tag, ``two`` and the
