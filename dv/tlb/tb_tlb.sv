@@ -557,6 +557,29 @@ module tb_tlb;
     expect_once(0, bad, PRIV_S, RES_MISS, "fault told once");
     wait_walk_done();
     check_lookup(0, bad, PRIV_S, 1'b0, 1'b0, tries);
+    // The kill is applied a cycle after the pulse. A lookup taken in either cycle leaves no
+    // waiter, so the fault of a walk it started is not kept for a later lookup.
+    fork
+      begin
+        @(posedge clk);
+        kill <= 1'b0;
+      end
+      begin
+        kill <= 1'b1;
+        expect_once(0, vpn_of(0, 29), PRIV_S, RES_MISS, "kill: lookup in the kill cycle");
+      end
+    join
+    kill <= 1'b1;
+    @(posedge clk);
+    kill <= 1'b0;
+    expect_once(0, vpn_of(0, 37), PRIV_S, RES_MISS, "kill: lookup as the kill is applied");
+    repeat (100) @(posedge clk);
+    expect_once(0, vpn_of(0, 29), PRIV_S, RES_MISS, "kill: no fault kept after a kill-cycle lookup");
+    expect_once(0, vpn_of(0, 37), PRIV_S, RES_MISS, "kill: no fault kept after a late lookup");
+    wait_walk_done();
+    wait_walk_done();
+    expect_once(0, vpn_of(0, 29), PRIV_S, RES_FAULT, "kill: fault of the new walk");
+    expect_once(0, vpn_of(0, 37), PRIV_S, RES_FAULT, "kill: fault of the second new walk");
     u_walker.set_random(1, 12, 20);
   endtask
 
