@@ -1742,7 +1742,11 @@ Memory units
 The TLB compares a lookup in its acceptance cycle and answers from a register
 one cycle later. A walker answer is registered once before it is installed,
 so ``walk_done`` comes two cycles after the answer, together with the entry.
-An install drops any entry that overlaps the new page. Replacement takes an
+An install drops any entry that overlaps the new page. The page of every walk
+slot is compared with every entry in every cycle, and the answer registers the
+compares of its slot, so the install starts from registered match bits. An
+entry written by the install of the cycle before takes the compare with that
+install's page instead, also registered with the answer. Replacement takes an
 invalid entry first, then a round-robin pointer. A walk that ends in a fault
 is told only to a port whose request attributes match those of the walk, and
 a slot that holds a fault can be reused when no slot is free.

@@ -99,7 +99,15 @@ module bv_tlb #(
 
   // WALKER ANSWER
   // The answer is registered before the install because the overlap compare and victim
-  // choice do not fit behind the input delay in one cycle.
+  // choice do not fit behind the input delay in one cycle. The page of every walk slot is
+  // compared with every entry in every cycle, and the compares of the answering slot are
+  // registered with the answer, so the install starts from registered match bits.
+  reg [ENTRIES-1:0] slot_high_eq[0:WALKS-1];  // page number bits 26 to 9 equal
+  reg [ENTRIES-1:0] slot_low_eq[0:WALKS-1];  // bits 8 to 0 equal
+  reg [ENTRIES-1:0] answer_high_reg;
+  reg [ENTRIES-1:0] answer_low_reg;
+  reg again_high_reg;  // the answering page against the page installed in its cycle
+  reg again_low_reg;
   reg answer_valid_reg;
   reg [1:0] answer_id_reg;
   reg [26:0] answer_vpn_reg;
@@ -116,6 +124,10 @@ module bv_tlb #(
     answer_mega_reg  <= s_ptw_mega;
     answer_perm_reg  <= s_ptw_perm;
     answer_fault_reg <= s_ptw_fault;
+    answer_high_reg  <= slot_high_eq[s_ptw_id];
+    answer_low_reg   <= slot_low_eq[s_ptw_id];
+    again_high_reg   <= (slot_vpn_reg[s_ptw_id][26:9] == answer_vpn_reg[26:9]);
+    again_low_reg    <= (slot_vpn_reg[s_ptw_id][8:0] == answer_vpn_reg[8:0]);
   end
 
   // ENTRY COMPARE
@@ -452,29 +464,51 @@ module bv_tlb #(
   // The page is read from its walk slot with the answer. The slot cannot be taken again
   // before the install, because it stays in SLOT_WALK until then.
   wire [26:0] install_vpn = answer_vpn_reg;
+  reg [ENTRIES-1:0] install_hot_reg;  // entry written by the install of the cycle before
   reg [ENTRIES-1:0] overlap_vec;
-  reg [ENTRIES-1:0] victim_vec;
-  reg [ENTRIES-1:0] lower_vec;  // some lower bit of victim_vec is set
+  reg [ENTRIES-1:0] overlap_lower;  // some lower bit of overlap_vec is set
+  reg [ENTRIES-1:0] free_lower;  // some lower entry is free
+  reg overlap_found;
   reg [ENTRIES-1:0] victim_hot;
   reg victim_found;
   integer span;
 
   // The lowest overlapping entry, else the lowest free one, else the round-robin pointer. The
-  // choice stays one-hot, and the lower-bit test is a prefix tree, to keep the write enables
-  // of the entries short.
+  // choice stays one-hot, and both lower-bit tests are prefix trees formed side by side, to
+  // keep the write enables of the entries short.
+  always @* begin
+    for (slot = 0; slot < WALKS; slot = slot + 1) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        slot_high_eq[slot][entry] = (entry_vpn_reg[entry][26:9] == slot_vpn_reg[slot][26:9]);
+        slot_low_eq[slot][entry]  = (entry_vpn_reg[entry][8:0] == slot_vpn_reg[slot][8:0]);
+      end
+    end
+  end
+
+  // An entry written by the install of the cycle before was compared with its old page, so it
+  // takes the compare with the page of that install instead.
+  reg rewritten;
+  reg high_eq;
+  reg low_eq;
+
   always @* begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      overlap_vec[entry] = entry_valid_reg[entry] &
-          (entry_vpn_reg[entry][26:9] == install_vpn[26:9]) &
-          (entry_mega_reg[entry] | answer_mega_reg | (entry_vpn_reg[entry][8:0] == install_vpn[8:0]));
+      rewritten = install_seen_reg & install_hot_reg[entry];
+      high_eq = rewritten ? again_high_reg : answer_high_reg[entry];
+      low_eq = rewritten ? again_low_reg : answer_low_reg[entry];
+      overlap_vec[entry] = entry_valid_reg[entry] & high_eq &
+          (entry_mega_reg[entry] | answer_mega_reg | low_eq);
     end
-    victim_vec = (|overlap_vec) ? overlap_vec : ~entry_valid_reg;
-    victim_found = |victim_vec;
-    lower_vec = {victim_vec[ENTRIES-2:0], 1'b0};
+    overlap_lower = {overlap_vec[ENTRIES-2:0], 1'b0};
+    free_lower = {~entry_valid_reg[ENTRIES-2:0], 1'b0};
     for (span = 1; span < ENTRIES; span = span * 2) begin
-      lower_vec = lower_vec | (lower_vec << span);
+      overlap_lower = overlap_lower | (overlap_lower << span);
+      free_lower = free_lower | (free_lower << span);
     end
-    victim_hot = victim_found ? (victim_vec & ~lower_vec) :
+    overlap_found = |overlap_vec;
+    victim_found = overlap_found | ~&entry_valid_reg;
+    victim_hot = overlap_found ? (overlap_vec & ~overlap_lower) :
+        victim_found ? (~entry_valid_reg & ~free_lower) :
         ({{(ENTRIES - 1) {1'b0}}, 1'b1} << victim_ptr_reg);
   end
 
@@ -498,6 +532,7 @@ module bv_tlb #(
     install_seen_reg <= install & ~rst;
     install_vpn_reg  <= install_vpn;
     install_mega_reg <= answer_mega_reg;
+    install_hot_reg  <= victim_hot;
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       if (install && victim_hot[entry]) begin
         entry_vpn_reg[entry]  <= install_vpn;

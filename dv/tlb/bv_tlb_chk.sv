@@ -1,4 +1,6 @@
 // Port protocol checks for the TLB.
+`include "bv_defs.vh"
+
 module bv_tlb_chk (
     input wire        clk,
     input wire        rst,
@@ -15,8 +17,28 @@ module bv_tlb_chk (
     input wire [ 1:0] m_ptw_id,
     input wire [26:0] m_ptw_vpn,
     input wire        s_flush_ready,
-    input wire        m_idle
+    input wire        m_idle,
+
+    input wire [`BV_TLB_ENTRIES-1:0] entry_valid_reg,
+    input wire [                26:0] entry_vpn_reg  [0:`BV_TLB_ENTRIES-1],
+    input wire [`BV_TLB_ENTRIES-1:0] entry_mega_reg
 );
+
+  // ENTRIES NEVER OVERLAP
+  // Otherwise a lookup could hit two entries.
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int a = 0; a < `BV_TLB_ENTRIES; a++) begin
+        for (int b = a + 1; b < `BV_TLB_ENTRIES; b++) begin
+          if (entry_valid_reg[a] && entry_valid_reg[b] &&
+              entry_vpn_reg[a][26:9] == entry_vpn_reg[b][26:9] &&
+              (entry_mega_reg[a] || entry_mega_reg[b] ||
+               entry_vpn_reg[a][8:0] == entry_vpn_reg[b][8:0]))
+            $error("TLB entries %0d and %0d overlap", a, b);
+        end
+      end
+    end
+  end
 
   // ANSWER TIMING
   a_ld_answer :

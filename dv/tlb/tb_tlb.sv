@@ -256,6 +256,13 @@ module tb_tlb;
   integer walks_started = 0;
   bit     ptw_fire_last = 1'b0;
   bit     resp_seen_last = 1'b0;
+  bit     walk_done_last = 1'b0;
+  integer installs_adjacent = 0;  // walks ended in consecutive cycles
+
+  always @(posedge clk) begin
+    walk_done_last <= walk_done;
+    if (walk_done && walk_done_last) installs_adjacent <= installs_adjacent + 1;
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -522,6 +529,27 @@ module tb_tlb;
     u_walker.set_random(1, 12, 20);
   endtask
 
+  // Two pages of one 2 MiB page miss on both ports at once, so their walks answer in
+  // consecutive cycles and the second install must drop the entry of the first.
+  task automatic test_back_to_back_installs();
+    $display("back-to-back installs of one 2 MiB page");
+    do_reset();
+    u_walker.set_fixed(20);
+    @(posedge clk);
+    fork
+      expect_once(0, vpn_of(1, 3), PRIV_U, RES_MISS, "back to back: load miss");
+      expect_once(1, vpn_of(1, 7), PRIV_U, RES_MISS, "back to back: store miss");
+    join
+    repeat (40) @(posedge clk);
+    if (installs_adjacent == 0) begin
+      $error("back to back: the two installs did not come in consecutive cycles");
+      errors++;
+    end
+    expect_once(0, vpn_of(1, 7), PRIV_U, RES_HIT, "back to back: load hit");
+    expect_once(1, vpn_of(1, 3), PRIV_U, RES_HIT, "back to back: store hit");
+    u_walker.set_random(1, 12, 20);
+  endtask
+
   task automatic test_kill_during_walk();
     int walks_before;
     int tries;
@@ -706,6 +734,7 @@ module tb_tlb;
       random_traffic(1, 400);
     join
     test_four_walks();
+    test_back_to_back_installs();
     test_kill_during_walk();
     test_flush();
     test_reset_in_traffic();
