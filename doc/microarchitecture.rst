@@ -75,7 +75,7 @@ Dispatch pipeline
 
 An instruction is decoded in the cycle it is accepted on ``s_insn``, against
 the speculative vtype and vl, and held with its decoded fields in the decode
-stage. There it takes its ROB entry and its registers and emits one micro-op
+stage (``bv_dispatch_decode``). There it takes its ROB entry and its registers and emits one micro-op
 a cycle into an output stage of two registers, which drives ``uop`` to the
 scheduler. The instruction port therefore depends only on the decode stage
 and on the occupancy of the output stage, never on the scheduler's ready in
