@@ -104,6 +104,9 @@ decode stage.
   micro-op is dropped from the cycle after. Until then it can still be sent,
   and the scheduler catches it by the same rule.
 
+Synthesized alone (``make synth_unit UNIT=bv_dispatch``), dispatch with its
+ROB and rename table is 65,210 cells and meets 2.5 ns with 64 ps to spare.
+
 Broadcasts from dispatch
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -225,7 +228,9 @@ kill broadcast and its mask, and in the next cycle the queues free every
 entry whose ROB bit is set. A micro-op that arrives in that cycle is checked
 as it is written and written as a free entry if its bit is set. Selection and
 readiness never read the kill, so a killed entry can still be sent in the
-broadcast cycle and the one after it. The load, store and permute
+broadcast cycle and the one after it. Synthesized alone (``make synth_unit
+UNIT=bv_sched``), the scheduler is 128,263 cells and meets 2.5 ns with 269 ps
+to spare. The load, store and permute
 queues send whole entries. A load entry is eligible only when it is the oldest
 entry in its queue and every group of its index, v0 and old-destination
 registers is ready. A store entry is eligible only when it is the oldest in
@@ -1760,7 +1765,9 @@ or store reports its status only once it is translated, so the TLB takes the
 kill without its mask. It registers the broadcast, and in the next cycle it
 forgets every waiter and every kept fault and marks the lookups taken in that
 cycle, which then neither join nor start a walk. A walk in flight is never
-dropped, and its answer is still installed.
+dropped, and its answer is still installed. Synthesized alone (``make
+synth_unit UNIT=bv_tlb``), the TLB is 17,091 cells and meets 2.5 ns with
+789 ps to spare.
 
 Load unit
 ~~~~~~~~~
@@ -1949,6 +1956,8 @@ the head of the delivery order and the read-buffer writes read the marks, so
 a beat of a killed read can still be handed to the load unit until the kill
 is applied, and beats that arrive later are dropped. A killed read keeps its
 ID until its last beat has arrived and the delivery order has passed it.
+Synthesized alone (``make synth_unit UNIT=bv_axi``), the memory port is
+17,879 cells and meets 2.5 ns with 181 ps to spare.
 
 Writes are held in 16 slots, one per write awaiting its B response. A slot
 keeps the write ID, the beat address, the byte mask, the tag, ``two`` and the
