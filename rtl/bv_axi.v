@@ -105,9 +105,9 @@ module bv_axi #(
   reg [4:0] rd_rob_reg[0:RIDS-1];
 
   // KILL
-  // The broadcast is registered and only marks the IDs it hits, and one taken in that cycle.
-  // Delivery and the buffer writes read the marks from the next cycle on, so a beat of a killed
-  // read can still be handed over in the two cycles after the broadcast.
+  // The broadcast is registered, and the copy only marks the IDs it hits and one taken in that
+  // cycle. Delivery and the buffer writes read the marks, so a beat of a killed read can still
+  // be handed over in the broadcast cycle and the one after it.
   reg kill_reg;
   reg [31:0] kill_mask_reg;
 
