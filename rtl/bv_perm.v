@@ -48,6 +48,20 @@ module bv_perm (
   wire [4:0] in_vs1 = s_uop[`BV_VS1];
   wire in_opm = (in_funct3 == `BV_OPMVV);
 
+  // KILL COPY
+  // The engines see the kill one cycle after the ROB sends it, and only set killed bits from it.
+  reg kill_reg;
+  reg [31:0] kill_mask_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_reg <= 1'b0;
+      kill_mask_reg <= 32'd0;
+    end else begin
+      kill_reg <= s_kill;
+      kill_mask_reg <= s_kill_mask;
+    end
+  end
+
   // ENGINE ROUTING
   // Slides run in their own engine, gathers, vcompress and viota in the shuffle engine, FP
   // reductions and mask logic in engines of their own. Only one engine holds micro-ops at a
@@ -96,8 +110,8 @@ module bv_perm (
       .rst           (rst),
       .s_uop_valid   (core_uop_valid),
       .s_uop         (s_uop),
-      .s_kill        (s_kill),
-      .s_kill_mask   (s_kill_mask),
+      .s_kill        (kill_reg),
+      .s_kill_mask   (kill_mask_reg),
       .m_rd_valid    (core_rd_valid),
       .m_rd_ready    (m_rd_ready),
       .m_rd_preg     (core_rd_preg),
@@ -153,8 +167,8 @@ module bv_perm (
       .s_uop_valid  (shuffle_uop_valid),
       .s_uop_ready  (shuffle_ready),
       .s_uop        (s_uop),
-      .s_kill       (s_kill),
-      .s_kill_mask  (s_kill_mask),
+      .s_kill       (kill_reg),
+      .s_kill_mask  (kill_mask_reg),
       .m_rd_valid   (shuffle_rd_valid),
       .m_rd_ready   (m_rd_ready),
       .m_rd_preg    (shuffle_rd_preg),
@@ -202,8 +216,8 @@ module bv_perm (
       .s_uop_valid  (fred_uop_valid),
       .s_uop_ready  (fred_ready),
       .s_uop        (s_uop),
-      .s_kill       (s_kill),
-      .s_kill_mask  (s_kill_mask),
+      .s_kill       (kill_reg),
+      .s_kill_mask  (kill_mask_reg),
       .m_rd_valid   (fred_rd_valid),
       .m_rd_ready   (m_rd_ready),
       .m_rd_preg    (fred_rd_preg),
@@ -248,8 +262,8 @@ module bv_perm (
       .s_uop_valid  (mask_uop_valid),
       .s_uop_ready  (mask_ready),
       .s_uop        (s_uop),
-      .s_kill       (s_kill),
-      .s_kill_mask  (s_kill_mask),
+      .s_kill       (kill_reg),
+      .s_kill_mask  (kill_mask_reg),
       .m_rd_valid   (mask_rd_valid),
       .m_rd_ready   (m_rd_ready),
       .m_rd_preg    (mask_rd_preg),
@@ -297,8 +311,8 @@ module bv_perm (
       .s_uop_valid  (slide_uop_valid),
       .s_uop_ready  (slide_ready),
       .s_uop        (s_uop),
-      .s_kill       (s_kill),
-      .s_kill_mask  (s_kill_mask),
+      .s_kill       (kill_reg),
+      .s_kill_mask  (kill_mask_reg),
       .m_rd_valid   (slide_rd_valid),
       .m_rd_ready   (m_rd_ready),
       .m_rd_preg    (slide_rd_preg),
@@ -374,10 +388,10 @@ module bv_perm (
     if (rst) begin
       done_valid_reg <= {DONE_LAG{1'b0}};
     end else begin
-      done_valid_reg[0] <= done_any & ~(s_kill & s_kill_mask[done_any_rob]);
+      done_valid_reg[0] <= done_any & ~(kill_reg & kill_mask_reg[done_any_rob]);
       for (stage = 1; stage < DONE_LAG; stage = stage + 1) begin
         done_valid_reg[stage] <= done_valid_reg[stage-1] &
-                                 ~(s_kill & s_kill_mask[done_rob_reg[stage-1]]);
+                                 ~(kill_reg & kill_mask_reg[done_rob_reg[stage-1]]);
       end
     end
     done_rob_reg[0] <= done_any_rob;
@@ -388,8 +402,7 @@ module bv_perm (
     end
   end
 
-  wire done_last_killed = s_kill & s_kill_mask[done_rob_reg[DONE_LAG-1]];
-  assign m_done_valid = done_valid_reg[DONE_LAG-1] & ~done_last_killed;
+  assign m_done_valid = done_valid_reg[DONE_LAG-1];
   assign m_done_rob = done_rob_reg[DONE_LAG-1];
   assign m_done_fflags = done_fflags_reg[DONE_LAG-1];
   assign m_done_vxsat = 1'b0;

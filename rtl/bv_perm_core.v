@@ -6,7 +6,7 @@ module bv_perm_core (
     input wire rst,
     input wire s_uop_valid,  // offered to this engine, taken when it is idle
     input wire [`BV_UOP_W-1:0] s_uop,
-    input wire s_kill,
+    input wire s_kill,  // registered copy, sets the killed bit only
     input wire [31:0] s_kill_mask,
     output wire m_rd_valid,
     input wire m_rd_ready,
@@ -137,7 +137,7 @@ module bv_perm_core (
   wire [2:0] funct6_low = uop_reg[28:26];  // funct6 bits 2:0
   wire [1:0] set_kind = uop_reg[16:15];  // vs1 bits 1:0 of vmsbf, vmsof, vmsif
   wire has_dest = (uop_reg[`BV_UOP_NREG] != 4'd0);
-  wire cur_killed = s_kill & s_kill_mask[rob];
+  wire kill_hit = s_kill & s_kill_mask[rob];
 
   wire [4:0] last_src2 = (lmul == `BV_LMUL_2) ? 5'd1 : (lmul == `BV_LMUL_4) ? 5'd3 :
                          (lmul == `BV_LMUL_8) ? 5'd7 : 5'd0;
@@ -163,7 +163,6 @@ module bv_perm_core (
   wire view_mask_loaded = ~fresh & mask_loaded_reg;
   wire [2:0] view_lmul = view_uop[`BV_UOP_LMUL];
   wire view_masked = ~view_uop[`BV_VM];
-  wire view_killed = s_kill & s_kill_mask[view_uop[`BV_UOP_ROB]];
   wire [4:0] view_last_src2 = (view_lmul == `BV_LMUL_2) ? 5'd1 : (view_lmul == `BV_LMUL_4) ? 5'd3 :
                               (view_lmul == `BV_LMUL_8) ? 5'd7 : 5'd0;
 
@@ -254,7 +253,7 @@ module bv_perm_core (
   wire room = (owed < 5'd6) & (new_count < 4'd6) & new_ready & old_ready;
   wire tag_room = (tag_count != 4'd8) & tag_ready;
   wire reading = (fresh ? s_uop_valid : ~killed_reg) & (view_phase != PHASE_DONE);
-  wire core_rd_valid = reading & room & tag_room & ~view_killed;
+  wire core_rd_valid = reading & room & tag_room;
   wire rd_fire = core_rd_valid & m_rd_ready;
   wire view_wide = (view_lmul == `BV_LMUL_4) | (view_lmul == `BV_LMUL_8);
   wire core_rd_whole = (view_op == OP_REDUCE) &
@@ -328,7 +327,7 @@ module bv_perm_core (
 
   // SOURCE LATCHES
   wire accept = s_uop_valid & ~busy_reg;
-  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  wire accept_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
   reg [255:0] mask_reg;
   reg [4:0] resp_index_reg;  // body group of the next vs2 response
   always @(posedge clk) begin
@@ -338,7 +337,7 @@ module bv_perm_core (
   // BODY BITS OF A MASK GROUP
   // The body bits of the next vs2 response are registered ahead of it, from the incoming
   // micro-op in the cycle it is taken, to keep the compares off the count and search.
-  wire [1:0] body_group_next = accept_live ? 2'd0 :
+  wire [1:0] body_group_next = accept ? 2'd0 :
                                resp_src2 ? resp_index_reg[1:0] + 2'd1 : resp_index_reg[1:0];
   wire [10:0] body_vstart = accept ? s_uop[`BV_UOP_VSTART] : vstart;
   wire [10:0] body_vl = accept ? s_uop[`BV_UOP_VL] : vl;
@@ -525,7 +524,7 @@ module bv_perm_core (
   wire element_result = element_group0 | late_reg;
   wire element_ready = element_group0 ? (op_reg == OP_MOVE_IN) | folded | fold_next :
                                         (phase_reg == PHASE_DONE);
-  wire element_valid = busy_reg & element_op & has_dest & ~killed_reg & ~cur_killed &
+  wire element_valid = busy_reg & element_op & has_dest & ~killed_reg &
                        (writes_reg != 3'd4) & element_ready;
   wire element_late = (op_reg == OP_REDUCE) & element_group0 & ~folded;
   wire element0_now = element_result & element0_write;
@@ -549,7 +548,7 @@ module bv_perm_core (
       .m_data (write_entry),
       .m_count(write_count)
   );
-  wire merge_wr_valid = (write_valid | combine) & ~killed_reg & ~cur_killed;
+  wire merge_wr_valid = (write_valid | combine) & ~killed_reg;
   wire core_wr_valid = merge_wr_valid | element_valid;
   wire [5:0] core_wr_preg = list_entry(uop_reg[`BV_UOP_PD], 3'd0);
   wire [1:0] core_wr_group = element_op ? write_group_reg :
@@ -580,9 +579,9 @@ module bv_perm_core (
   // The lanes read the old destination of an element write up to five cycles after its grant.
   // Reads-done may come before that, because the old register is released only with this
   // micro-op, after its done.
-  wire rdone_now = busy_reg & ~killed_reg & reads_done & ~rdone_sent_reg & ~cur_killed;
+  wire rdone_now = busy_reg & ~killed_reg & reads_done & ~rdone_sent_reg;
   wire done_now = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_now) & writes_done &
-                  result_done & ~cur_killed;
+                  result_done;
   wire drained = ~tag_valid & ~s_rd_valid & ~old_valid & ~new_valid & ~write_valid;
 
   // CONTROL REGISTERS
@@ -607,11 +606,13 @@ module bv_perm_core (
       rdone_sent_reg <= 1'b0;
     end else begin
       // read side
-      if (accept_live) begin
+      // A micro-op killed on its way in is taken all the same, because its first read may
+      // already have left, and it drains like any other killed one.
+      if (accept) begin
         busy_reg   <= 1'b1;
-        killed_reg <= 1'b0;
+        killed_reg <= accept_killed;
       end
-      if (accept_live | rd_fire) begin
+      if (accept | rd_fire) begin
         phase_reg <= rd_fire ? phase_next : in_phase;
         index_reg <= rd_fire ? index_next : 5'd0;
         sub_reg <= rd_fire ? sub_next : KIND_MASK;
@@ -620,7 +621,7 @@ module bv_perm_core (
       old_flight_reg <= old_flight_reg + {3'd0, rd_fire & (kind == KIND_OLD)} - {3'd0, resp_old};
 
       // response side
-      if (accept_live) begin
+      if (accept) begin
         resp_index_reg <= 5'd0;
         found_reg <= 1'b0;
         count_reg <= 11'd0;
@@ -659,7 +660,7 @@ module bv_perm_core (
       end
 
       // kill: the micro-op is dropped and the buffers drain
-      if (busy_reg & cur_killed) begin
+      if (busy_reg & ~done_now & kill_hit) begin
         killed_reg <= 1'b1;
         result_valid_reg <= 1'b0;
       end
@@ -704,7 +705,7 @@ module bv_perm_core (
   assign m_wr_old = core_wr_old;
   assign m_wr_old_preg = core_wr_old_preg;
   assign m_wr_late = core_wr_late;
-  assign m_result_valid = result_valid_reg & ~cur_killed;
+  assign m_result_valid = result_valid_reg;
   assign m_result_rob = rob;
   assign m_result_fp = (funct3 == `BV_OPFVV);
   assign m_result_data = result_reg;

@@ -79,7 +79,8 @@ module bv_perm_fred (
   wire unordered = ~funct6[2] & ~funct6[1];
   wire maximum = funct6[1];
   wire [2:0] dest_sew = widen ? sew + 3'd1 : sew;
-  wire cur_killed = s_kill & s_kill_mask[rob];
+  wire kill_hit = s_kill & s_kill_mask[rob];
+  reg killed_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`BV_PLIST_W-1:0] pd_list = uop_reg[`BV_UOP_PD];
@@ -135,7 +136,7 @@ module bv_perm_fred (
       default: ;
     endcase
   end
-  assign m_rd_valid = rd_valid & ~cur_killed;
+  assign m_rd_valid = rd_valid & ~killed_reg;
   assign m_rd_preg  = rd_preg;
   assign m_rd_group = rd_group;
   assign m_rd_zero  = rd_zero;
@@ -411,7 +412,7 @@ module bv_perm_fred (
       merged[63:0] = (accumulator_reg & element0_enable) | (old_reg[63:0] & ~element0_enable);
     end
   end
-  assign m_wr_valid = (state_reg == STATE_WRITE) & ~cur_killed;
+  assign m_wr_valid = (state_reg == STATE_WRITE) & ~killed_reg;
   assign m_wr_preg  = pd_list[5:0];
   assign m_wr_group = old_group_reg;
   assign m_wr_data  = merged;
@@ -419,16 +420,17 @@ module bv_perm_fred (
 
   // COMPLETION
   wire last_read_back = (state_reg == STATE_OLD_WAIT) & s_rd_valid & (old_group_reg == 2'd3);
-  wire rdone_now = last_read_back & ~cur_killed & ~rdone_sent_reg;
+  wire rdone_now = last_read_back & ~killed_reg & ~rdone_sent_reg;
   // Done follows the last write grant by a cycle, as it does in the rest of the unit.
   wire done_now = (state_reg == STATE_FINISH);
   wire accept = s_uop_valid & s_uop_ready;
-  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  wire accept_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
 
   // CONTROL
   always @(posedge clk) begin
     if (rst) begin
       state_reg <= STATE_IDLE;
+      killed_reg <= 1'b0;
       in_flight_reg <= 1'b0;
       group_reg <= 5'd0;
       slot_reg <= 5'd0;
@@ -443,7 +445,7 @@ module bv_perm_fred (
       if (rdone_now) rdone_sent_reg <= 1'b1;
       case (state_reg)
         STATE_IDLE: begin
-          if (accept_live) begin
+          if (accept) begin
             state_reg <= STATE_SRC1_READ;
             group_reg <= 5'd0;
             slot_reg <= 5'd0;
@@ -518,7 +520,9 @@ module bv_perm_fred (
       endcase
 
       // kill: drop the micro-op once its read in flight is back
-      if ((state_reg != STATE_IDLE) & cur_killed) begin
+      if (accept) killed_reg <= accept_killed;
+      else if ((state_reg != STATE_IDLE) & kill_hit) killed_reg <= 1'b1;
+      if ((state_reg != STATE_IDLE) & (state_reg != STATE_DRAIN) & killed_reg) begin
         state_reg <= (in_flight_reg & ~s_rd_valid) ? STATE_DRAIN : STATE_IDLE;
       end
     end
@@ -546,7 +550,7 @@ module bv_perm_fred (
   assign s_uop_ready = (state_reg == STATE_IDLE);
   assign m_rdone_valid = rdone_now;
   assign m_rdone_rob = rob;
-  assign m_done_valid = done_now & ~cur_killed;
+  assign m_done_valid = done_now & ~killed_reg;
   assign m_done_rob = rob;
   assign m_done_fflags = flags_reg;
   assign m_busy = (state_reg != STATE_IDLE);

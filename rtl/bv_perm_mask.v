@@ -106,27 +106,27 @@ module bv_perm_mask (
   wire [1:0] read_slot = read_ptr_reg[1:0];
   wire [1:0] write_slot = write_ptr_reg[1:0];
 
+  // The registered kill only sets killed bits, also of a slot taken in the same cycle.
   reg [SLOTS-1:0] held;
-  reg [SLOTS-1:0] kill_now;
+  reg [SLOTS-1:0] kill_hit;
   integer s;
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       held[s] = ({1'b0, s[1:0] - write_slot} < used);
-      kill_now[s] = held[s] & s_kill & s_kill_mask[rob_reg[s]];
+      kill_hit[s] = held[s] & s_kill & s_kill_mask[rob_reg[s]];
     end
   end
 
   assign s_uop_ready = (used != 3'd4);
   wire accept = s_uop_valid & s_uop_ready;
-  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  wire accept_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
 
   // READ ISSUE
   wire reading = (read_ptr_reg != alloc_ptr_reg);
   wire [2:0] read_pending = pending_reg[read_slot];
   wire [1:0] kind = read_pending[0] ? KIND_SRC2 : read_pending[1] ? KIND_SRC1 : KIND_OLD;
   wire tag_ready;
-  assign m_rd_valid = reading & (|read_pending) & ~killed_reg[read_slot] & ~kill_now[read_slot] &
-                      tag_ready;
+  assign m_rd_valid = reading & (|read_pending) & ~killed_reg[read_slot] & tag_ready;
   wire rd_fire = m_rd_valid & m_rd_ready;
   wire read_whole = (kind == KIND_OLD) ? old_whole_reg[read_slot] : body_whole_reg[read_slot];
   wire [1:0] read_group = (kind == KIND_OLD) ? old_group_reg[read_slot] :
@@ -229,7 +229,7 @@ module bv_perm_mask (
   // last answer of a micro-op
   wire tag_last = s_rd_valid & (pending_reg[tag_slot] == 3'd0) &
                   (outstanding_reg[tag_slot] == 2'd1);
-  assign m_rdone_valid = tag_last & ~killed_reg[tag_slot] & ~kill_now[tag_slot];
+  assign m_rdone_valid = tag_last & ~killed_reg[tag_slot];
   assign m_rdone_rob = rob_reg[tag_slot];
 
   // WRITES
@@ -237,7 +237,7 @@ module bv_perm_mask (
   reg done_valid_reg;
   reg [4:0] done_rob_reg;
   wire writing = (write_ptr_reg != read_ptr_reg) & (outstanding_reg[write_slot] == 2'd0);
-  assign m_wr_valid = writing & ~killed_reg[write_slot] & ~kill_now[write_slot];
+  assign m_wr_valid = writing & ~killed_reg[write_slot];
   assign m_wr_preg = pd_reg[write_slot];
   assign m_wr_group = write_group_reg;
   wire [1023:0] write_data = data_reg[write_slot];
@@ -260,11 +260,15 @@ module bv_perm_mask (
         killed_reg[s] <= 1'b0;
       end
     end else begin
-      if (accept_live) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (held[s] & killed_reg[s]) pending_reg[s] <= 3'd0;
+        if (kill_hit[s]) killed_reg[s] <= 1'b1;
+      end
+      if (accept) begin
         alloc_ptr_reg <= alloc_ptr_reg + 3'd1;
         pending_reg[alloc_slot] <= {in_old_count != 3'd0, in_body_count != 3'd0,
                                     in_body_count != 3'd0};
-        killed_reg[alloc_slot] <= 1'b0;
+        killed_reg[alloc_slot] <= accept_killed;
       end
 
       if (rd_fire) pending_reg[read_slot] <= read_pending & ~fired_kind;
@@ -274,10 +278,6 @@ module bv_perm_mask (
         outstanding_reg[s] <= outstanding_reg[s] +
                               {1'b0, rd_fire & (read_slot == s[1:0])} -
                               {1'b0, s_rd_valid & (tag_slot == s[1:0])};
-        if (kill_now[s]) begin
-          killed_reg[s]  <= 1'b1;
-          pending_reg[s] <= 3'd0;
-        end
       end
 
       if (wr_fire) write_group_reg <= write_group_reg + 2'd1;
@@ -285,7 +285,7 @@ module bv_perm_mask (
         write_ptr_reg   <= write_ptr_reg + 3'd1;
         write_group_reg <= 2'd0;
       end
-      done_valid_reg <= write_last;
+      done_valid_reg <= write_last & ~(s_kill & s_kill_mask[rob_reg[write_slot]]);
     end
   end
 
@@ -293,7 +293,7 @@ module bv_perm_mask (
   always @(posedge clk) begin
     if (write_last) done_rob_reg <= rob_reg[write_slot];
   end
-  assign m_done_valid = done_valid_reg & ~(s_kill & s_kill_mask[done_rob_reg]);
+  assign m_done_valid = done_valid_reg;
   assign m_done_rob = done_rob_reg;
 
   // MICRO-OP FIELDS
@@ -308,7 +308,7 @@ module bv_perm_mask (
   wire [7:0] in_z2 = s_uop[`BV_UOP_Z2];
   /* verilator lint_on UNUSEDSIGNAL */
   always @(posedge clk) begin
-    if (accept_live) begin
+    if (accept) begin
       rob_reg[alloc_slot] <= s_uop[`BV_UOP_ROB];
       pd_reg[alloc_slot] <= in_pd[5:0];
       p2_reg[alloc_slot] <= in_p2[5:0];

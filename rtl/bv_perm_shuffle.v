@@ -179,15 +179,15 @@ module bv_perm_shuffle (
   reg [3:0] reads_sent_reg;  // the front has sent every read of the slot
 
   // Micro-ops issue out of program order, so a kill can take an older slot and spare a
-  // younger one. Each slot is killed on its own.
-  reg [3:0] kill_now;
+  // younger one. Each slot is killed on its own, and the registered kill only sets its bit.
+  reg [3:0] kill_hit;
   integer kill_slot;
   always @(*) begin
     for (kill_slot = 0; kill_slot < 4; kill_slot = kill_slot + 1)
-      kill_now[kill_slot] = s_kill & s_kill_mask[uop_reg[kill_slot][`BV_UOP_ROB]] &
+      kill_hit[kill_slot] = s_kill & s_kill_mask[uop_reg[kill_slot][`BV_UOP_ROB]] &
                             live_reg[kill_slot];
   end
-  wire [3:0] running = live_reg & ~killed_reg & ~kill_now;
+  wire [3:0] running = live_reg & ~killed_reg;
 
   // FRONT VIEW
   // The front and the group steps each keep a copy of their micro-op, to keep the slot
@@ -195,8 +195,6 @@ module bv_perm_shuffle (
   /* verilator lint_off UNUSEDSIGNAL */
   reg [`BV_UOP_W-1:0] front_uop;
   /* verilator lint_on UNUSEDSIGNAL */
-  // internal state moves on registered liveness alone, and a kill in this cycle only stops
-  // the outputs
   wire front_alive = live_reg[front_reg] & ~killed_reg[front_reg];
   wire [2:0] front_sew = front_uop[`BV_UOP_SEW];
   wire [2:0] front_last_reg = last_of(front_uop[`BV_UOP_LMUL]);
@@ -484,14 +482,14 @@ module bv_perm_shuffle (
   wire [1:0] new_slot = tail_reg + {1'b0, ~empty};
   assign s_uop_ready = ~live_reg[new_slot];
   wire accept = s_uop_valid & s_uop_ready;
-  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  wire accept_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
   // the step pointer moves on to a younger micro-op once the older one has started every step
   wire step_over = ~empty & (steps_done_reg[step_reg] | steps_end);
   wire step_idle = empty | (step_over & ~live_reg[step_reg+2'd1]);
-  wire step_move = (accept_live & step_idle) | (step_over & live_reg[step_reg+2'd1]);
-  wire [1:0] step_next = (accept_live & step_idle) ? new_slot : step_reg + 2'd1;
+  wire step_move = (accept & step_idle) | (step_over & live_reg[step_reg+2'd1]);
+  wire [1:0] step_next = (accept & step_idle) ? new_slot : step_reg + 2'd1;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BV_UOP_W-1:0] step_next_uop = (accept_live & step_idle) ? s_uop : uop_reg[step_reg+2'd1];
+  wire [`BV_UOP_W-1:0] step_next_uop = (accept & step_idle) ? s_uop : uop_reg[step_reg+2'd1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The front goes straight from the last read of one micro-op to the first of the next.
@@ -504,7 +502,7 @@ module bv_perm_shuffle (
   // a killed micro-op that has not started is passed over without reads
   wire front_skip = ((state_reg == ST_DONE) | front_finish) & front_waiting &
                     ~running[front_after];
-  wire front_go_new = accept_live & (empty | (((state_reg == ST_DONE) | front_finish) &
+  wire front_go_new = accept & (empty | (((state_reg == ST_DONE) | front_finish) &
                                               ~front_waiting & (front_reg == tail_reg)));
   wire front_start = front_go_next | front_go_new;
 
@@ -617,11 +615,11 @@ module bv_perm_shuffle (
       tail_reg <= 2'd0;
     end else begin
       if (front_alive) state_reg <= state_next;
-      if (kill_now[front_reg]) begin
+      if (live_reg[front_reg] & killed_reg[front_reg]) begin
         state_reg <= ST_DONE;
         reads_sent_reg[front_reg] <= 1'b1;
       end
-      killed_reg <= killed_reg | kill_now;
+      killed_reg <= killed_reg | kill_hit;
 
       for (slot_index = 0; slot_index < 4; slot_index = slot_index + 1) begin
         if (rdone_now & (rdone_slot == slot_index[1:0])) rdone_sent_reg[slot_index] <= 1'b1;
@@ -636,9 +634,9 @@ module bv_perm_shuffle (
       if (step_move) step_reg <= step_next;
       if (front_finish) reads_sent_reg[front_reg] <= 1'b1;
 
-      if (accept_live) begin
+      if (accept) begin
         live_reg[new_slot] <= 1'b1;
-        killed_reg[new_slot] <= 1'b0;
+        killed_reg[new_slot] <= accept_killed;
         rdone_sent_reg[new_slot] <= 1'b0;
         steps_done_reg[new_slot] <= 1'b0;
         reads_sent_reg[new_slot] <= 1'b0;
@@ -665,7 +663,7 @@ module bv_perm_shuffle (
   end
 
   // The busy output comes from a flop of its own, because it steers the unit's port muxes.
-  wire [3:0] live_next = (live_reg | (accept_live ? (4'd1 << new_slot) : 4'd0)) &
+  wire [3:0] live_next = (live_reg | (accept ? (4'd1 << new_slot) : 4'd0)) &
                          ~((done_now | drop_oldest) ? (4'd1 << oldest_reg) : 4'd0);
   reg busy_reg;
   always @(posedge clk) begin
@@ -750,7 +748,7 @@ module bv_perm_shuffle (
     if (accept) slot_flags_reg[new_slot] <= flags_of(s_uop);
     if (step_move) begin
       step_uop <= step_next_uop;
-      step_flags_reg <= (accept_live & step_idle) ? flags_of(s_uop) : slot_flags_reg[step_reg+2'd1];
+      step_flags_reg <= (accept & step_idle) ? flags_of(s_uop) : slot_flags_reg[step_reg+2'd1];
     end
   end
 

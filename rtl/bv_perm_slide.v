@@ -92,6 +92,7 @@ module bv_perm_slide (
   // DECODE STAGE
   // An accepted micro-op waits here one cycle while its read plan is worked out.
   reg dec_valid;
+  reg dec_killed;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [`BV_UOP_W-1:0] dec_uop;  // memory and unused rename fields
   /* verilator lint_on UNUSEDSIGNAL */
@@ -99,7 +100,7 @@ module bv_perm_slide (
   wire [2:0] d_lmul = dec_uop[`BV_UOP_LMUL];
   wire d_masked = ~dec_uop[`BV_VM];
   wire [4:0] d_rob = dec_uop[`BV_UOP_ROB];
-  wire d_killed = s_kill & s_kill_mask[d_rob];
+  wire d_kill_hit = s_kill & s_kill_mask[d_rob];
   wire [4:0] d_last_group;
   wire [5:0] d_base;
   wire [4:0] d_shift;
@@ -176,12 +177,6 @@ module bv_perm_slide (
   reg [1:0] ctx_retire;  // oldest live context
   reg [2:0] ctx_count;
 
-  reg [3:0] killed_now;
-  always @(*) begin
-    for (i = 0; i < 4; i = i + 1) begin
-      killed_now[i] = ctx_killed[i] | (s_kill & s_kill_mask[ctx_rob[i]]);
-    end
-  end
 
   // READER
   reg read_busy;
@@ -205,11 +200,11 @@ module bv_perm_slide (
   reg [4:0] read_first_body;
 
   wire ctx_full = (ctx_count == 3'd4);
-  wire read_killed = killed_now[read_ctx];
+  wire read_killed = ctx_killed[read_ctx];
   wire read_finish;
-  wire load = dec_valid & ~d_killed & ~ctx_full & (~read_busy | read_finish | read_killed);
+  wire load = dec_valid & ~dec_killed & ~ctx_full & (~read_busy | read_finish | read_killed);
   wire accept = s_uop_valid & s_uop_ready;
-  wire accept_live = accept & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  wire accept_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
 
   // next old register and the group it first serves
   reg [2:0] old_register;
@@ -323,11 +318,11 @@ module bv_perm_slide (
   wire [1:0] tag_group = tag[4:3];
   wire [1:0] tag_slot = tag[2:1];
   wire tag_last = tag[0];
-  wire arrive_live = s_rd_valid & ~killed_now[tag_ctx];
+  wire arrive_live = s_rd_valid & ~ctx_killed[tag_ctx];
   wire arrive_source = arrive_live & (tag_kind == KIND_SOURCE);
   wire arrive_old = arrive_live & (tag_kind == KIND_OLD);
   wire arrive_mask = arrive_live & (tag_kind == KIND_MASK);
-  wire drop_source = s_rd_valid & killed_now[tag_ctx] & (tag_kind == KIND_SOURCE);
+  wire drop_source = s_rd_valid & ctx_killed[tag_ctx] & (tag_kind == KIND_SOURCE);
 
   // SOURCE QUEUE
   reg [255:0] source_data[0:SOURCE_DEPTH-1];
@@ -360,7 +355,7 @@ module bv_perm_slide (
   reg [2:0] comb_count;  // loaded contexts not yet combined
   reg [4:0] comb_group;
   wire comb_active = (comb_count != 3'd0);
-  wire comb_killed = killed_now[comb_ctx];
+  wire comb_killed = ctx_killed[comb_ctx];
   wire [2:0] c_sew = ctx_sew[comb_ctx];
   wire [5:0] c_base = ctx_base[comb_ctx];
   wire [4:0] c_shift = ctx_shift[comb_ctx];
@@ -485,7 +480,7 @@ module bv_perm_slide (
   wire w_write = write_entry[270];
   wire w_last = write_entry[269];
   wire [4:0] w_rob = write_entry[268:264];
-  wire w_killed = killed_now[w_ctx];
+  wire w_killed = ctx_killed[w_ctx];
   assign m_wr_valid = write_valid & w_write & ~w_killed;
   assign m_wr_preg = write_entry[263:258];
   assign m_wr_group = write_entry[257:256];
@@ -513,7 +508,7 @@ module bv_perm_slide (
   reg [4:0] rdone_rob_reg;
   reg done_reg;
   reg [4:0] done_rob_reg;
-  assign m_rdone_valid = rdone_reg & ~(s_kill & s_kill_mask[rdone_rob_reg]);
+  assign m_rdone_valid = rdone_reg;
   assign m_rdone_rob = rdone_rob_reg;
   assign m_done_valid = done_reg;
   assign m_done_rob = done_rob_reg;
@@ -522,6 +517,7 @@ module bv_perm_slide (
   always @(posedge clk) begin
     if (rst) begin
       dec_valid <= 1'b0;
+      dec_killed <= 1'b0;
       read_busy <= 1'b0;
       ctx_valid <= 4'd0;
       ctx_killed <= 4'd0;
@@ -554,8 +550,10 @@ module bv_perm_slide (
       done_reg <= 1'b0;
     end else begin
       // decode stage
-      if (accept_live) dec_valid <= 1'b1;
-      else if (load | (dec_valid & d_killed)) dec_valid <= 1'b0;
+      if (accept) dec_valid <= 1'b1;
+      else if (load | (dec_valid & dec_killed)) dec_valid <= 1'b0;
+      if (accept) dec_killed <= accept_killed;
+      else if (dec_valid & d_kill_hit) dec_killed <= 1'b1;
 
       // contexts
       for (i = 0; i < 4; i = i + 1) begin
@@ -563,7 +561,7 @@ module bv_perm_slide (
       end
       if (load) begin
         ctx_valid[ctx_tail] <= 1'b1;
-        ctx_killed[ctx_tail] <= 1'b0;
+        ctx_killed[ctx_tail] <= d_kill_hit;
         ctx_tail <= ctx_tail + 2'd1;
       end
       if (retire) begin
@@ -647,8 +645,9 @@ module bv_perm_slide (
       c_valid <= comb_fire | drain_end;
 
       // events
-      rdone_reg <= s_rd_valid & tag_last & ~killed_now[tag_ctx];
-      done_reg <= write_pop & w_last & w_write & ~w_killed;
+      rdone_reg <= s_rd_valid & tag_last & ~ctx_killed[tag_ctx] &
+                   ~(s_kill & s_kill_mask[ctx_rob[tag_ctx]]);
+      done_reg <= write_pop & w_last & w_write & ~w_killed & ~(s_kill & s_kill_mask[w_rob]);
     end
   end
 

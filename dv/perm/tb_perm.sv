@@ -216,6 +216,11 @@ module tb_perm;
   int last_write_cycle;
   bit killed;
   int kill_cycle;
+  int done_at_kill;
+
+  // The unit registers the kill and applies it to its killed bits one cycle later, so a killed
+  // micro-op may still send, read, write or report in the kill cycle and the one after.
+  localparam int KILL_APPLY = `BV_KILL_APPLY_CYCLES;
 
   function automatic logic [1023:0] read_reg(int p, bit zero);
     return zero ? 1024'd0 : regs[p];
@@ -883,6 +888,7 @@ module tb_perm;
   int slide_stream_rob[SLIDE_STREAM_MAX];
   int slide_stream_writes[SLIDE_STREAM_MAX][8][4];
   bit slide_stream_killed[SLIDE_STREAM_MAX];
+  int slide_stream_kill_cycle[SLIDE_STREAM_MAX];
   int slide_stream_rdone[SLIDE_STREAM_MAX];
   int slide_stream_done[SLIDE_STREAM_MAX];
   int slide_stream_rdone_next;
@@ -890,6 +896,10 @@ module tb_perm;
   int slide_stream_first_write;
   int slide_stream_last_write;
   int slide_stream_group_writes;
+
+  function automatic bit slide_stream_late(int k);
+    return slide_stream_killed[k] && cycle >= slide_stream_kill_cycle[k] + KILL_APPLY;
+  endfunction
 
   function automatic int slide_stream_find_rob(int r, int from);
     for (int k = from; k < slide_stream_accepted; k++) if (slide_stream_rob[k] == r) return k;
@@ -909,8 +919,9 @@ module tb_perm;
         end
         if (k < 0) begin
           fail($sformatf("slide stream: write of preg %0d with no live micro-op", m_wr_preg));
-        end else begin
-          if (slide_stream_killed[k]) fail($sformatf("slide stream: write for micro-op %0d after its kill", k));
+        end else if (slide_stream_late(k)) begin
+          fail($sformatf("slide stream: write for micro-op %0d after its kill", k));
+        end else if (!slide_stream_killed[k]) begin
           if (slide_stream_writes[k][r][m_wr_group] != 0)
             fail($sformatf("slide stream: micro-op %0d register %0d group %0d written twice", k, r,
                            m_wr_group));
@@ -923,7 +934,8 @@ module tb_perm;
       end
       if (m_rdone_valid) begin
         automatic int k = slide_stream_find_rob(m_rdone_rob, slide_stream_rdone_next);
-        if (k < 0 || slide_stream_killed[k]) fail($sformatf("slide stream: stray rdone for ROB %0d", m_rdone_rob));
+        if (k >= 0 && slide_stream_killed[k] && !slide_stream_late(k)) begin
+        end else if (k < 0 || slide_stream_killed[k]) fail($sformatf("slide stream: stray rdone for ROB %0d", m_rdone_rob));
         else begin
           for (int u = slide_stream_rdone_next; u < k; u++)
           if (!slide_stream_killed[u]) fail($sformatf("slide stream: rdone of micro-op %0d out of order", k));
@@ -933,7 +945,8 @@ module tb_perm;
       end
       if (m_done_valid) begin
         automatic int k = slide_stream_find_rob(m_done_rob, slide_stream_done_next);
-        if (k < 0 || slide_stream_killed[k]) fail($sformatf("slide stream: stray done for ROB %0d", m_done_rob));
+        if (k >= 0 && slide_stream_killed[k] && !slide_stream_late(k)) begin
+        end else if (k < 0 || slide_stream_killed[k]) fail($sformatf("slide stream: stray done for ROB %0d", m_done_rob));
         else begin
           for (int u = slide_stream_done_next; u < k; u++)
           if (!slide_stream_killed[u]) fail($sformatf("slide stream: done of micro-op %0d out of order", k));
@@ -994,7 +1007,7 @@ module tb_perm;
         if (k < 0) begin
           fail($sformatf("stream write to preg %0d", m_wr_preg));
         end else if (k == gather_stream_killed) begin
-          if (cycle > gather_stream_kill_cycle) fail("stream write of a killed micro-op");
+          if (cycle >= gather_stream_kill_cycle + KILL_APPLY) fail("stream write of a killed micro-op");
         end else begin
           if (gather_stream_finals[k][m_wr_group] != 0) fail("stream group written after its final write");
           if (m_wr_final) gather_stream_finals[k][m_wr_group]++;
@@ -1063,17 +1076,25 @@ module tb_perm;
             m_rdone_rob == (gather_stream_rob + gather_stream_next_rdone + 1) % 32)
           gather_stream_next_rdone++;
         if (m_rdone_rob != (gather_stream_rob + gather_stream_next_rdone) % 32) fail("stream rdone out of order");
-        if (gather_stream_next_rdone == gather_stream_killed && cycle > gather_stream_kill_cycle)
+        if (gather_stream_next_rdone == gather_stream_killed &&
+            cycle >= gather_stream_kill_cycle + KILL_APPLY)
           fail("stream rdone of a killed micro-op");
         if (gather_stream_next_rdone != gather_stream_killed) gather_stream_rdones++;
         gather_stream_next_rdone++;
       end
       if (gather_streaming && m_done_valid) begin
-        if (gather_stream_next_done == gather_stream_killed) gather_stream_next_done++;
-        if (m_done_rob != (gather_stream_rob + gather_stream_next_done) % 32) fail("stream done out of order");
-        if (gather_stream_next_done >= gather_stream_next_rdone) fail("stream done before its rdone");
-        gather_stream_dones++;
-        gather_stream_next_done++;
+        if (gather_stream_next_done == gather_stream_killed &&
+            m_done_rob == (gather_stream_rob + gather_stream_next_done) % 32) begin
+          if (cycle >= gather_stream_kill_cycle + KILL_APPLY) fail("stream done of a killed micro-op");
+          gather_stream_next_done++;
+        end else begin
+          if (gather_stream_next_done == gather_stream_killed) gather_stream_next_done++;
+          if (m_done_rob != (gather_stream_rob + gather_stream_next_done) % 32)
+            fail("stream done out of order");
+          if (gather_stream_next_done >= gather_stream_next_rdone) fail("stream done before its rdone");
+          gather_stream_dones++;
+          gather_stream_next_done++;
+        end
       end
       if (!gather_streaming && m_rdone_valid) begin
         if (!active || killed || m_rdone_rob != rob) fail("stray rdone");
@@ -1097,6 +1118,7 @@ module tb_perm;
   // ONE MICRO-OP
   int latency_worst[4];  // vcpop.m, vmv.x.s, vredsum, masked vredsum
   int kills = 0;
+  int kills_taken_after = 0;  // killed micro-ops taken in the cycle after their kill
   int resets = 0;
   int op_runs[OP_COUNT];
   int group_runs[OP_COUNT];  // runs at LMUL 2 to 8
@@ -1105,6 +1127,7 @@ module tb_perm;
 
   task automatic run_uop(bit allow_kill, int measure);
     int kill_at;
+    int kill_lead = 0;
     int wait_cycles;
     seen_vd = 'x;
     foreach (writes_seen[i, g]) writes_seen[i][g] = 0;
@@ -1115,20 +1138,30 @@ module tb_perm;
     rdone_seen = 0;
     done_seen = 0;
     killed = 0;
+    done_at_kill = 0;
     group0_cycle = -1;
     result_cycle = -1;
     // long group operations are also killed deep into their passes
     kill_at = (allow_kill && ($urandom % 12 == 0)) ? $urandom % ((dests > 1) ? 160 : 16) : -1;
 
     @(negedge clk);
-    while (!s_uop_ready) @(negedge clk);
-    s_uop_valid = 1;
     s_uop = uop;
-    if (kill_at == 0) begin
+    while (!s_uop_ready) @(negedge clk);
+    // A micro-op killed on its way in arrives in the kill cycle or in the one after it.
+    if (kill_at == 0 && $urandom % 2 == 0) begin
+      kill_lead = 1;
       s_kill = 1;
       s_kill_mask = (32'h1 << rob) | $urandom;
-      killed = 1;
+      @(negedge clk);
+      s_kill = 0;
+      s_kill_mask = 0;
+      if (!s_uop_ready) fail("not ready in the cycle after a kill");
+      kills_taken_after++;
+    end else if (kill_at == 0) begin
+      s_kill = 1;
+      s_kill_mask = (32'h1 << rob) | $urandom;
     end
+    s_uop_valid = 1;
     @(posedge clk);
     active = 1;
     start_cycle = cycle;
@@ -1137,6 +1170,11 @@ module tb_perm;
     s_uop = {$urandom, $urandom};
     s_kill = 0;
     s_kill_mask = 0;
+    if (kill_at == 0) begin
+      repeat (KILL_APPLY - 1 - kill_lead) @(negedge clk);
+      killed = 1;
+      done_at_kill = done_seen;
+    end
 
     wait_cycles = 0;
     // ordered FP sums take one element per adder latency
@@ -1153,11 +1191,12 @@ module tb_perm;
       end else if (kill_at > 0 && wait_cycles == kill_at) begin
         s_kill = 1;
         s_kill_mask = (32'h1 << rob) | ($urandom & ~(32'h1 << rob));
-        @(posedge clk);
-        killed = 1;
         @(negedge clk);
         s_kill = 0;
         s_kill_mask = 0;
+        repeat (KILL_APPLY - 1) @(negedge clk);
+        killed = 1;
+        done_at_kill = done_seen;
       end else if (allow_kill && ($urandom % 40 == 0)) begin
         // a kill of other instructions only, which this micro-op must ride through
         s_kill = 1;
@@ -1181,7 +1220,7 @@ module tb_perm;
       end
       repeat (rd_latency + 2) @(negedge clk);
       if (!m_idle) fail("not idle after a kill or reset");
-      if (done_seen != 0) fail("done reported for a killed micro-op");
+      if (done_seen != done_at_kill) fail("done reported for a killed micro-op");
     end else begin
       if (done_seen == 0)
         fail($sformatf("%s sew %0d lmul %0d vl %0d: no done", op.name(), sew, lmul, vl));
@@ -1250,6 +1289,7 @@ module tb_perm;
   int stream_func[STREAM_MAX];
   bit stream_accepted[STREAM_MAX];
   bit stream_killed[STREAM_MAX];
+  int stream_kill_cycle[STREAM_MAX];
   int stream_writes[STREAM_MAX][4];
   logic [1023:0] stream_seen[STREAM_MAX];
   int stream_rdone[STREAM_MAX];
@@ -1283,6 +1323,11 @@ module tb_perm;
   endfunction
 
   // The next event in order must belong to k, with only killed micro-ops skipped.
+  // An event of a killed micro-op is dropped up to the cycle its kill is applied.
+  function automatic bit stream_late(int k);
+    return stream_killed[k] && cycle >= stream_kill_cycle[k] + KILL_APPLY;
+  endfunction
+
   function automatic bit stream_in_order(int k, int next);
     if (k < next) return 0;
     for (int j = next; j < k; j++) if (!stream_killed[j]) return 0;
@@ -1297,8 +1342,8 @@ module tb_perm;
         for (int j = 0; j < stream_n; j++)
         if (stream_accepted[j] && stream_pd[j] == m_wr_preg) k = j;
         if (k < 0) fail($sformatf("stream: write of preg %0d owned by no micro-op", m_wr_preg));
-        else if (stream_killed[k]) fail($sformatf("stream: write for killed micro-op %0d", k));
-        else begin
+        else if (stream_late(k)) fail($sformatf("stream: write for killed micro-op %0d", k));
+        else if (!stream_killed[k]) begin
           if (stream_writes[k][m_wr_group] != 0)
             fail($sformatf("stream: micro-op %0d group %0d written twice", k, m_wr_group));
           stream_writes[k][m_wr_group]++;
@@ -1310,7 +1355,8 @@ module tb_perm;
       end
       if (m_rdone_valid) begin
         automatic int k = stream_index(m_rdone_rob);
-        if (k < 0 || !stream_accepted[k] || stream_killed[k] ||
+        if (k >= 0 && stream_accepted[k] && stream_killed[k] && !stream_late(k)) begin
+        end else if (k < 0 || !stream_accepted[k] || stream_killed[k] ||
             !stream_in_order(k, stream_rdone_next))
           fail($sformatf("stream: rdone for ROB %0d out of order", m_rdone_rob));
         else begin
@@ -1320,7 +1366,8 @@ module tb_perm;
       end
       if (m_done_valid) begin
         automatic int k = stream_index(m_done_rob);
-        if (k < 0 || !stream_accepted[k] || stream_killed[k] ||
+        if (k >= 0 && stream_accepted[k] && stream_killed[k] && !stream_late(k)) begin
+        end else if (k < 0 || !stream_accepted[k] || stream_killed[k] ||
             !stream_in_order(k, stream_done_next))
           fail($sformatf("stream: done for ROB %0d out of order", m_done_rob));
         else begin
@@ -1460,16 +1507,21 @@ module tb_perm;
           int from = $urandom % (k + 1);
           for (int j = from; j < stream_n; j++) begin
             s_kill_mask[stream_rob[j]] = 1'b1;
+            if (!stream_killed[j]) stream_kill_cycle[j] = cycle;
             stream_killed[j] = 1;
           end
           stream_kills++;
         end
       end
       if (stream_killed[k]) begin
-        // the queue drops a killed micro-op, also one killed in the cycle it is taken
-        s_uop_valid = s_kill & s_kill_mask[stream_rob[k]];
+        // the queue may still send a killed micro-op until the kill has been applied
+        s_uop_valid = (cycle < stream_kill_cycle[k] + KILL_APPLY) && ($urandom % 4 != 0);
         s_uop = stream_uop[k];
         @(posedge clk);
+        if (s_uop_valid && s_uop_ready) begin
+          stream_accepted[k] = 1;
+          if (cycle > stream_kill_cycle[k]) kills_taken_after++;
+        end
         k++;
       end else begin
         s_uop_valid = 1;
@@ -1607,9 +1659,9 @@ module tb_perm;
       @(posedge clk);
       if (s_kill) begin
         for (int k = 0; k < slide_stream_count; k++)
-        if (s_kill_mask[slide_stream_rob[k]]) begin
+        if (s_kill_mask[slide_stream_rob[k]] && !slide_stream_killed[k]) begin
           slide_stream_killed[k] = 1;
-          if (slide_stream_done[k] != 0) fail($sformatf("slide stream: kill of finished micro-op %0d", k));
+          slide_stream_kill_cycle[k] = cycle;
         end
       end
       @(negedge clk);
@@ -1631,10 +1683,8 @@ module tb_perm;
     slide_stream_mode = 0;
 
     for (int k = 0; k < slide_stream_count; k++) begin
-      if (slide_stream_killed[k]) begin
-        if (slide_stream_done[k] != 0) fail($sformatf("slide stream: done for killed micro-op %0d", k));
-        continue;
-      end
+      // a done after the kill was applied has failed in the monitor
+      if (slide_stream_killed[k]) continue;
       if (k >= slide_stream_accepted) fail($sformatf("slide stream: micro-op %0d never accepted", k));
       if (slide_stream_done[k] != 1 || slide_stream_rdone[k] != 1)
         fail($sformatf("slide stream: micro-op %0d (%s): done %0d rdone %0d", k, slide_stream_what[k],
@@ -2006,6 +2056,7 @@ module tb_perm;
       if (uops >= 1000 && op_t'(i) >= SLIDEUP && op_t'(i) <= IOTA && group_runs[i] == 0)
         fail($sformatf("%s never completed at LMUL above 1", op_t'(i).name()));
     end
+    $display("COVER killed micro-ops taken in the cycle after their kill %0d", kills_taken_after);
     if (errors == 0)
       $display("PASS tb_perm seed=%0d uops=%0d kills=%0d resets=%0d", seed, count, kills, resets);
     else $error("FAIL tb_perm seed=%0d errors=%0d uops=%0d", seed, errors, count);
