@@ -1,0 +1,70 @@
+// Active bits of one mask group in the core engine, with their count, first set bit and set mask.
+`include "bv_defs.vh"
+
+module bv_perm_core_bits (
+    input wire clk,
+    input wire s_mask_valid,  // v0 group arrives
+    input wire [1:0] s_group,  // body group of the next vs2 response
+    input wire [10:0] s_vstart,
+    input wire [10:0] s_vl,
+    input wire s_masked,
+    input wire [255:0] s_data,
+    input wire s_found,  // an earlier group had a set bit
+    input wire [1:0] s_set_kind,  // vs1 bits 1:0 of vmsbf, vmsof, vmsif
+    output wire [255:0] m_active,
+    output wire m_any,
+    output reg [8:0] m_count,
+    output reg [7:0] m_first,
+    output reg [255:0] m_set
+);
+
+  // BODY BITS
+  // The body bits of the next vs2 response are registered ahead of it, to keep the compares off
+  // the count and search.
+  reg [255:0] mask_reg;
+  reg [255:0] body_next;
+  reg [255:0] body_reg;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < 256; b = b + 1) begin
+      body_next[b] = ({1'b0, s_group, b[7:0]} >= s_vstart) & ({1'b0, s_group, b[7:0]} < s_vl);
+    end
+  end
+  always @(posedge clk) begin
+    body_reg <= body_next;
+    if (s_mask_valid) mask_reg <= s_data;
+  end
+  assign m_active = body_reg & (s_masked ? mask_reg : {256{1'b1}});
+  wire [255:0] set_bits = s_data & m_active;
+  assign m_any = |set_bits;
+
+  // COUNT AND FIRST
+  always @(*) begin
+    m_count = 9'd0;
+    for (b = 0; b < 256; b = b + 1) begin
+      m_count = m_count + {8'd0, set_bits[b]};
+    end
+  end
+  wire [255:0] lowest = set_bits & (~set_bits + 256'd1);
+  always @(*) begin
+    m_first = 8'd0;
+    for (b = 0; b < 256; b = b + 1) begin
+      m_first = m_first | ({8{lowest[b]}} & b[7:0]);
+    end
+  end
+
+  // SET BEFORE, INCLUDING AND ONLY FIRST
+  wire [255:0] below = lowest - 256'd1;
+  always @(*) begin
+    if (s_found) begin
+      m_set = 256'd0;
+    end else if (s_set_kind == 2'b01) begin
+      m_set = below;
+    end else if (s_set_kind == 2'b11) begin
+      m_set = below | lowest;
+    end else begin
+      m_set = lowest;
+    end
+  end
+
+endmodule
