@@ -328,69 +328,39 @@ module bv_perm_core (
   // SOURCE LATCHES
   wire accept = s_uop_valid & ~busy_reg;
   wire accept_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
-  reg [255:0] mask_reg;
   reg [4:0] resp_index_reg;  // body group of the next vs2 response
-  always @(posedge clk) begin
-    if (resp_mask) mask_reg <= s_rd_data;
-  end
 
-  // BODY BITS OF A MASK GROUP
-  // The body bits of the next vs2 response are registered ahead of it, from the incoming
-  // micro-op in the cycle it is taken, to keep the compares off the count and search.
+  // MASK GROUP BITS
+  // The body bits of the next vs2 response come from the incoming micro-op in the cycle it is
+  // taken.
   wire [1:0] body_group_next = accept ? 2'd0 :
                                resp_src2 ? resp_index_reg[1:0] + 2'd1 : resp_index_reg[1:0];
   wire [10:0] body_vstart = accept ? s_uop[`BV_UOP_VSTART] : vstart;
   wire [10:0] body_vl = accept ? s_uop[`BV_UOP_VL] : vl;
-  reg [255:0] body_next;
-  reg [255:0] body_reg;
-  integer b;
-  always @(*) begin
-    for (b = 0; b < 256; b = b + 1) begin
-      body_next[b] = ({1'b0, body_group_next, b[7:0]} >= body_vstart) &
-                     ({1'b0, body_group_next, b[7:0]} < body_vl);
-    end
-  end
-  always @(posedge clk) begin
-    body_reg <= body_next;
-  end
-  wire [255:0] active_bits = body_reg & (masked ? mask_reg : {256{1'b1}});
-  wire [255:0] set_bits = s_rd_data & active_bits;
-
-  // MASK COUNT AND FIRST
-  reg  [  8:0] group_count;
-  always @(*) begin
-    group_count = 9'd0;
-    for (b = 0; b < 256; b = b + 1) begin
-      group_count = group_count + {8'd0, set_bits[b]};
-    end
-  end
-  wire [255:0] lowest = set_bits & (~set_bits + 256'd1);
-  reg  [  7:0] lowest_index;
-  always @(*) begin
-    lowest_index = 8'd0;
-    for (b = 0; b < 256; b = b + 1) begin
-      lowest_index = lowest_index | ({8{lowest[b]}} & b[7:0]);
-    end
-  end
-
-  reg          found_reg;
-  reg  [ 10:0] count_reg;
-  reg  [ 10:0] first_reg;
-
-  // SET BEFORE, INCLUDING AND ONLY FIRST
-  wire [255:0] below = lowest - 256'd1;
-  reg  [255:0] set_result;
-  always @(*) begin
-    if (found_reg) begin
-      set_result = 256'd0;
-    end else if (set_kind == 2'b01) begin
-      set_result = below;
-    end else if (set_kind == 2'b11) begin
-      set_result = below | lowest;
-    end else begin
-      set_result = lowest;
-    end
-  end
+  wire [255:0] active_bits;
+  wire set_any;
+  wire [8:0] group_count;
+  wire [7:0] lowest_index;
+  wire [255:0] set_result;
+  reg found_reg;
+  reg [10:0] count_reg;
+  reg [10:0] first_reg;
+  bv_perm_core_bits u_bits (
+      .clk         (clk),
+      .s_mask_valid(resp_mask),
+      .s_group     (body_group_next),
+      .s_vstart    (body_vstart),
+      .s_vl        (body_vl),
+      .s_masked    (masked),
+      .s_data      (s_rd_data),
+      .s_found     (found_reg),
+      .s_set_kind  (set_kind),
+      .m_active    (active_bits),
+      .m_any       (set_any),
+      .m_count     (group_count),
+      .m_first     (lowest_index),
+      .m_set       (set_result)
+  );
 
   // Mask results wait here for the matching old group.
   wire combine;
@@ -634,9 +604,9 @@ module bv_perm_core (
       end else begin
         if (resp_src2) begin
           resp_index_reg <= resp_index_reg + 5'd1;
-          found_reg <= found_reg | (|set_bits);
+          found_reg <= found_reg | set_any;
           count_reg <= count_reg + {2'd0, group_count};
-          if (~found_reg & (|set_bits)) begin
+          if (~found_reg & set_any) begin
             first_reg <= {1'b0, resp_index_reg[1:0], lowest_index};
           end
         end
