@@ -56,83 +56,7 @@ module bv_perm_shuffle (
     end
   endfunction
 
-  // DECODE
-  // The decode functions take whole micro-ops and look at a few fields.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function is_gather;
-    input [`BV_UOP_W-1:0] uop;
-    begin
-      is_gather = (uop[`BV_FUNCT6] == `BV_F6_VRGATHER) |
-                  ((uop[`BV_FUNCT6] == `BV_F6_VRGATHEREI16) & (uop[`BV_FUNCT3] == `BV_OPIVV));
-    end
-  endfunction
-
-  function is_compress;
-    input [`BV_UOP_W-1:0] uop;
-    begin
-      is_compress = (uop[`BV_FUNCT3] == `BV_OPMVV) & (uop[`BV_FUNCT6] == `BV_F6_VCOMPRESS);
-    end
-  endfunction
-
-  function is_iota;
-    input [`BV_UOP_W-1:0] uop;
-    begin
-      is_iota = (uop[`BV_FUNCT3] == `BV_OPMVV) & (uop[`BV_FUNCT6] == `BV_F6_VMUNARY0);
-    end
-  endfunction
-
-  function is_index16;
-    input [`BV_UOP_W-1:0] uop;
-    begin
-      is_index16 = (uop[`BV_FUNCT3] == `BV_OPIVV) & (uop[`BV_FUNCT6] == `BV_F6_VRGATHEREI16);
-    end
-  endfunction
-
-  // A register holds 128 >> SEW elements at every LMUL. Fractional groups use one register.
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [2:0] last_of;
-    input [2:0] lmul;
-    begin
-      last_of = (lmul == `BV_LMUL_2) ? 3'd1 : (lmul == `BV_LMUL_4) ? 3'd3 :
-                (lmul == `BV_LMUL_8) ? 3'd7 : 3'd0;
-    end
-  endfunction
-
-  function [10:0] vlmax_of;
-    input [2:0] width;
-    input [2:0] lmul;
-    begin
-      vlmax_of = ((lmul == `BV_LMUL_F2) ? 11'd64 : (lmul == `BV_LMUL_F4) ? 11'd32 :
-                  (lmul == `BV_LMUL_F8) ? 11'd16 : ({last_of(lmul), 7'd0} + 11'd128)) >> width;
-    end
-  endfunction
-
-  // A scalar-index gather passes over the one register that holds its element. Every other
-  // operation passes over all source registers, and viota once over its mask source.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [2:0] first_pass_of;
-    input [`BV_UOP_W-1:0] uop;
-    reg [63:0] index;
-    reg [10:0] shifted;
-    begin
-      index = uop[`BV_UOP_SCALAR];
-      shifted = index[10:0] >> (3'd7 - uop[`BV_UOP_SEW]);
-      first_pass_of = (is_gather(uop) & (uop[`BV_FUNCT3] != `BV_OPIVV) & ~|index[63:11] &
-                       (index[10:0] < vlmax_of(uop[`BV_UOP_SEW], uop[`BV_UOP_LMUL]))) ?
-                      shifted[2:0] : 3'd0;
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [2:0] last_pass_of;
-    input [`BV_UOP_W-1:0] uop;
-    begin
-      last_pass_of = (is_gather(uop) & (uop[`BV_FUNCT3] != `BV_OPIVV)) ? first_pass_of(uop) :
-                     is_iota(uop) ? 3'd0 : last_of(uop[`BV_UOP_LMUL]);
-    end
-  endfunction
-
+  // INDEX REGISTERS
   // Index register that holds the indices of a destination group (register step / 4, group
   // step % 4).
   /* verilator lint_off UNUSEDSIGNAL */
@@ -197,15 +121,31 @@ module bv_perm_shuffle (
   /* verilator lint_on UNUSEDSIGNAL */
   wire front_alive = live_reg[front_reg] & ~killed_reg[front_reg];
   wire [2:0] front_sew = front_uop[`BV_UOP_SEW];
-  wire [2:0] front_last_reg = last_of(front_uop[`BV_UOP_LMUL]);
   wire [10:0] front_vl = front_uop[`BV_UOP_VL];
   wire front_masked = ~front_uop[`BV_VM];
-  wire front_compress = is_compress(front_uop);
-  wire front_iota = is_iota(front_uop);
-  wire front_index16 = is_index16(front_uop);
-  wire front_index_vector = is_gather(front_uop) & (front_uop[`BV_FUNCT3] == `BV_OPIVV);
-  wire [2:0] front_pass_first = first_pass_of(front_uop);
-  wire [2:0] front_pass_last = last_pass_of(front_uop);
+  wire front_compress;
+  wire front_iota;
+  wire front_index16;
+  wire front_index_vector;
+  wire [2:0] front_last_reg;
+  wire [2:0] front_pass_first;
+  wire [2:0] front_pass_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire front_read_mask;
+  wire [10:0] front_vlmax;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bv_perm_shuffle_decode u_front_decode (
+      .s_uop         (front_uop),
+      .m_compress    (front_compress),
+      .m_iota        (front_iota),
+      .m_index16     (front_index16),
+      .m_index_vector(front_index_vector),
+      .m_read_mask   (front_read_mask),
+      .m_last_reg    (front_last_reg),
+      .m_vlmax       (front_vlmax),
+      .m_pass_first  (front_pass_first),
+      .m_pass_last   (front_pass_last)
+  );
   wire [2:0] element_shift = 3'd7 - front_sew;
   wire [7:0] register_elements = 8'd128 >> front_sew;
 
@@ -215,29 +155,36 @@ module bv_perm_shuffle (
   /* verilator lint_on UNUSEDSIGNAL */
   wire step_alive = live_reg[step_reg] & ~killed_reg[step_reg];
   wire [2:0] sew = step_uop[`BV_UOP_SEW];
-  wire [2:0] last_reg = last_of(step_uop[`BV_UOP_LMUL]);
   wire [10:0] vl = step_uop[`BV_UOP_VL];
   wire [10:0] vstart = step_uop[`BV_UOP_VSTART];
   wire masked = ~step_uop[`BV_VM];
   wire [63:0] scalar = step_uop[`BV_UOP_SCALAR];
-  // operation flags, decoded when the micro-op is taken
+  wire [2:0] last_reg;
+  wire [10:0] step_vlmax;
+  wire [2:0] pass_first;
+  wire [2:0] pass_last;
   /* verilator lint_off UNUSEDSIGNAL */
-  function [3:0] flags_of;
-    input [`BV_UOP_W-1:0] uop;
-    begin
-      flags_of = {is_compress(uop), is_iota(uop), is_index16(uop),
-                  is_gather(uop) & (uop[`BV_FUNCT3] == `BV_OPIVV)};
-    end
-  endfunction
+  wire [4:0] step_decoded;  // flags come from the slot, decoded when the micro-op is taken
   /* verilator lint_on UNUSEDSIGNAL */
+  bv_perm_shuffle_decode u_step_decode (
+      .s_uop         (step_uop),
+      .m_compress    (step_decoded[4]),
+      .m_iota        (step_decoded[3]),
+      .m_index16     (step_decoded[2]),
+      .m_index_vector(step_decoded[1]),
+      .m_read_mask   (step_decoded[0]),
+      .m_last_reg    (last_reg),
+      .m_vlmax       (step_vlmax),
+      .m_pass_first  (pass_first),
+      .m_pass_last   (pass_last)
+  );
   reg [3:0] step_flags_reg;
   reg [3:0] slot_flags_reg[0:3];
+  reg [2:0] slot_state_reg[0:3];  // first read state
   wire compress = step_flags_reg[3];
   wire iota = step_flags_reg[2];
   wire index16 = step_flags_reg[1];
   wire index_vector = step_flags_reg[0];
-  wire [2:0] pass_first = first_pass_of(step_uop);
-  wire [2:0] pass_last = last_pass_of(step_uop);
   wire [`BV_PLIST_W-1:0] pd_list = step_uop[`BV_UOP_PD];
 
   // BUFFER RINGS
@@ -260,13 +207,6 @@ module bv_perm_shuffle (
   reg [2:0] read_index_reg;  // next index register of the pass
   reg read_index_left_reg;  // index registers remain in this pass
 
-  wire [`BV_PLIST_W-1:0] pold_list = front_uop[`BV_UOP_POLD];
-  wire [`BV_PLIST_W-1:0] p1_list = front_uop[`BV_UOP_P1];
-  wire [`BV_PLIST_W-1:0] p2_list = front_uop[`BV_UOP_P2];
-  wire [7:0] zold_tags = front_uop[`BV_UOP_ZOLD];
-  wire [7:0] z1_tags = front_uop[`BV_UOP_Z1];
-  wire [7:0] z2_tags = front_uop[`BV_UOP_Z2];
-
   wire [2:0] read_source = front_pass_first + read_pass_reg;
   wire read_first_pass = (read_pass_reg == 3'd0);
   wire read_last_pass = (read_source == front_pass_last);
@@ -286,75 +226,46 @@ module bv_perm_shuffle (
 
   wire tag_ready;
   wire settled;
-  reg read_want;
-  reg read_skip;
-  reg [5:0] rd_preg;
-  reg rd_zero;
-  reg [1:0] rd_target;
-  reg [1:0] rd_slot;
-  always @(*) begin
-    read_want = 1'b0;
-    read_skip = 1'b0;
-    rd_preg = front_uop[`BV_UOP_PM];
-    rd_zero = front_uop[`BV_UOP_ZM];
-    rd_target = TO_MASK;
-    rd_slot = 2'd0;
-    case (state_reg)
-      ST_MASK: begin
-        read_want = front_masked | (front_compress & ~older_live);
-        if (front_compress) begin
-          rd_preg = list_entry(p1_list, 3'd0);
-          rd_zero = z1_tags[0];
-        end
-      end
-      ST_AUX: begin
-        read_want = front_iota & (source_used != 3'd4);
-        rd_preg = list_entry(p2_list, 3'd0);
-        rd_zero = z2_tags[0];
-        rd_target = TO_SOURCE;
-        rd_slot = source_tail;
-      end
-      ST_SOURCE: begin
-        if (front_compress) begin
-          read_want = ~pack_sent_reg;
-          rd_preg = list_entry(p2_list, pack_source_reg);
-          rd_zero = z2_tags[pack_source_reg];
-          rd_slot = 2'd0;
-        end else begin
-          read_want = (source_used != 3'd4);
-          rd_preg = list_entry(p2_list, read_source);
-          rd_zero = z2_tags[read_source];
-          rd_slot = source_tail;
-        end
-        rd_target = TO_SOURCE;
-      end
-      ST_OLD: begin
-        if (front_compress) begin
-          read_want = 1'b1;
-          rd_preg = list_entry(pold_list, pack_dest_reg);
-          rd_zero = zold_tags[pack_dest_reg];
-          rd_slot = 2'd0;
-        end else begin
-          read_want = read_first_pass & (old_used != 3'd4);
-          rd_preg = list_entry(pold_list, read_dest_reg);
-          rd_zero = zold_tags[read_dest_reg];
-          rd_slot = old_tail;
-        end
-        rd_target = TO_OLD;
-      end
-      ST_INDEX: begin
-        read_want = front_index_vector & read_index_left_reg &
-                    (read_index_reg <= dest_index_last) & (index_used != 3'd4);
-        read_skip = ~front_index_vector | ~read_index_left_reg |
-                    (read_index_reg > dest_index_last);
-        rd_preg = list_entry(p1_list, read_index_reg);
-        rd_zero = z1_tags[read_index_reg];
-        rd_target = TO_INDEX;
-        rd_slot = index_tail;
-      end
-      default: ;
-    endcase
-  end
+  wire read_want;
+  wire read_skip;
+  wire [5:0] rd_preg;
+  wire rd_zero;
+  wire [1:0] rd_target;
+  wire [1:0] rd_slot;
+  bv_perm_shuffle_read u_read (
+      .s_uop         (front_uop),
+      .s_at_mask     (state_reg == ST_MASK),
+      .s_at_aux      (state_reg == ST_AUX),
+      .s_at_source   (state_reg == ST_SOURCE),
+      .s_at_old      (state_reg == ST_OLD),
+      .s_at_index    (state_reg == ST_INDEX),
+      .s_masked      (front_masked),
+      .s_compress    (front_compress),
+      .s_iota        (front_iota),
+      .s_index_vector(front_index_vector),
+      .s_older_live  (older_live),
+      .s_source_used (source_used),
+      .s_old_used    (old_used),
+      .s_index_used  (index_used),
+      .s_source_tail (source_tail),
+      .s_old_tail    (old_tail),
+      .s_index_tail  (index_tail),
+      .s_pack_sent   (pack_sent_reg),
+      .s_pack_source (pack_source_reg),
+      .s_pack_dest   (pack_dest_reg),
+      .s_source      (read_source),
+      .s_first_pass  (read_first_pass),
+      .s_dest        (read_dest_reg),
+      .s_index       (read_index_reg),
+      .s_index_left  (read_index_left_reg),
+      .s_index_last  (dest_index_last),
+      .m_want        (read_want),
+      .m_skip        (read_skip),
+      .m_preg        (rd_preg),
+      .m_zero        (rd_zero),
+      .m_target      (rd_target),
+      .m_slot        (rd_slot)
+  );
 
   // A read may still leave in the cycle of a kill, and its data is dropped with the slot.
   assign m_rd_valid = front_alive & read_want & tag_ready;
@@ -456,16 +367,26 @@ module bv_perm_shuffle (
     endcase
   end
 
-  // first read of a micro-op
+  // FIRST READ OF A NEW MICRO-OP
+  // The incoming micro-op is decoded for the flags and the first read state its slot keeps.
+  wire [3:0] new_flags;
+  wire new_read_mask;
   /* verilator lint_off UNUSEDSIGNAL */
-  function [2:0] first_state_of;
-    input [`BV_UOP_W-1:0] uop;
-    begin
-      first_state_of = (~uop[`BV_VM] | is_compress(uop)) ? ST_MASK :
-                       is_iota(uop) ? ST_AUX : ST_SOURCE;
-    end
-  endfunction
+  wire [19:0] new_unused;
   /* verilator lint_on UNUSEDSIGNAL */
+  bv_perm_shuffle_decode u_new_decode (
+      .s_uop         (s_uop),
+      .m_compress    (new_flags[3]),
+      .m_iota        (new_flags[2]),
+      .m_index16     (new_flags[1]),
+      .m_index_vector(new_flags[0]),
+      .m_read_mask   (new_read_mask),
+      .m_last_reg    (new_unused[2:0]),
+      .m_vlmax       (new_unused[13:3]),
+      .m_pass_first  (new_unused[16:14]),
+      .m_pass_last   (new_unused[19:17])
+  );
+  wire [2:0] new_state = new_read_mask ? ST_MASK : new_flags[2] ? ST_AUX : ST_SOURCE;
 
   // COMPLETION
   // Reads-done and done go out oldest first. A micro-op is done once all its steps have
@@ -559,7 +480,7 @@ module bv_perm_shuffle (
       .s_sew          (sew),
       .s_vl           (vl),
       .s_vstart       (vstart),
-      .s_vlmax        (vlmax_of(sew, step_uop[`BV_UOP_LMUL])),
+      .s_vlmax        (step_vlmax),
       .s_masked       (masked),
       .s_compress     (compress),
       .s_iota         (iota),
@@ -648,11 +569,11 @@ module bv_perm_shuffle (
       end
       if (front_go_new) begin
         front_reg <= new_slot;
-        state_reg <= first_state_of(s_uop);
+        state_reg <= new_state;
       end
       if (front_go_next) begin
         front_reg <= front_after;
-        state_reg <= first_state_of(uop_reg[front_after]);
+        state_reg <= slot_state_reg[front_after];
       end
       if (front_skip) begin
         front_reg <= front_after;
@@ -745,10 +666,11 @@ module bv_perm_shuffle (
     if (accept) uop_reg[new_slot] <= s_uop;
     if (front_go_new) front_uop <= s_uop;
     if (front_go_next) front_uop <= uop_reg[front_after];
-    if (accept) slot_flags_reg[new_slot] <= flags_of(s_uop);
+    if (accept) slot_flags_reg[new_slot] <= new_flags;
+    if (accept) slot_state_reg[new_slot] <= new_state;
     if (step_move) begin
       step_uop <= step_next_uop;
-      step_flags_reg <= (accept & step_idle) ? flags_of(s_uop) : slot_flags_reg[step_reg+2'd1];
+      step_flags_reg <= (accept & step_idle) ? new_flags : slot_flags_reg[step_reg+2'd1];
     end
   end
 
