@@ -179,118 +179,65 @@ module bv_perm_slide (
 
 
   // READER
-  reg read_busy;
-  reg [1:0] read_ctx;
-  reg [`BV_PLIST_W-1:0] read_pold;
-  reg [`BV_PLIST_W-1:0] read_p2;
-  reg [7:0] read_zold;
-  reg [7:0] read_z2;
-  reg [5:0] read_pm;
-  reg read_zm;
-  reg read_mask_left;
-  reg read_mask_whole;
-  reg [1:0] read_mask_group;
-  reg [31:0] read_need_old;
-  reg [7:0] read_old_left;
-  reg read_source_left;
-  reg [4:0] read_source_next;
-  reg [4:0] read_source_last;
-  reg [5:0] read_base;
-  reg read_shift_nonzero;
-  reg [4:0] read_first_body;
-
   wire ctx_full = (ctx_count == 3'd4);
-  wire read_killed = ctx_killed[read_ctx];
+  wire read_busy;
+  wire read_killed;
   wire read_finish;
   wire load = dec_valid & ~dec_killed & ~ctx_full & (~read_busy | read_finish | read_killed);
   wire accept = s_uop_valid & s_uop_ready;
   wire accept_killed = s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]];
-
-  // next old register and the group it first serves
-  reg [2:0] old_register;
-  always @(*) begin
-    old_register = 3'd0;
-    for (i = 7; i >= 0; i = i - 1) if (read_old_left[i]) old_register = i[2:0];
-  end
-  wire [3:0] old_slice = read_need_old[4*old_register+:4];
-  wire [1:0] old_first = old_slice[0] ? 2'd0 : old_slice[1] ? 2'd1 : old_slice[2] ? 2'd2 : 2'd3;
-  wire old_whole = |(old_slice & (old_slice - 4'd1));
-  wire [6:0] old_serve = {2'd0, old_register, old_first};
-
-  // first destination group served by the next source group
-  wire [6:0] source_serve_raw = {2'd0, read_source_next} - {read_base[5], read_base} -
-                                {6'd0, read_shift_nonzero};
-  wire [6:0] source_serve = ($signed(source_serve_raw) < $signed({2'd0, read_first_body})) ?
-                            {2'd0, read_first_body} : source_serve_raw;
-  wire old_left = |read_old_left;
-  wire pick_old = old_left & (~read_source_left | ($signed(old_serve) <= $signed(source_serve)));
-  wire [1:0] read_kind = read_mask_left ? KIND_MASK : pick_old ? KIND_OLD : KIND_SOURCE;
 
   // credits
   reg [3:0] source_used;  // responses in flight and entries held
   reg [1:0] old_used;
   reg [1:0] mask_used;
   wire tag_ready;
-  reg credit;
-  always @(*) begin
-    case (read_kind)
-      KIND_MASK: credit = (mask_used != MASK_SLOTS[1:0]);
-      KIND_OLD: credit = (old_used != OLD_SLOTS[1:0]);
-      default: credit = (source_used != SOURCE_DEPTH[3:0]);
-    endcase
-  end
-
-  reg [5:0] rd_preg;
-  reg [1:0] rd_group;
-  reg rd_zero;
-  reg rd_whole;
-  always @(*) begin
-    case (read_kind)
-      KIND_MASK: begin
-        rd_preg = read_pm;
-        rd_group = read_mask_whole ? 2'd0 : read_mask_group;
-        rd_zero = read_zm;
-        rd_whole = read_mask_whole;
-      end
-      KIND_OLD: begin
-        rd_preg = list_entry(read_pold, old_register);
-        rd_group = old_whole ? 2'd0 : old_first;
-        rd_zero = read_zold[old_register];
-        rd_whole = old_whole;
-      end
-      default: begin
-        rd_preg = list_entry(read_p2, read_source_next[4:2]);
-        rd_group = read_source_next[1:0];
-        rd_zero = read_z2[read_source_next[4:2]];
-        rd_whole = 1'b0;
-      end
-    endcase
-  end
-
-  wire [7:0] old_left_after = read_old_left & ~(8'd1 << old_register);
-  reg read_last;
-  always @(*) begin
-    case (read_kind)
-      KIND_MASK: read_last = ~old_left & ~read_source_left;
-      KIND_OLD: read_last = ~|old_left_after & ~read_source_left;
-      default: read_last = ~old_left & (read_source_next == read_source_last);
-    endcase
-  end
-
-  assign m_rd_valid = read_busy & ~read_killed & credit & tag_ready;
-  assign m_rd_preg = rd_preg;
-  assign m_rd_group = rd_group;
-  assign m_rd_zero = rd_zero;
-  assign m_rd_whole = rd_whole;
+  wire [1:0] read_kind;
+  wire read_last;
+  wire [1:0] read_ctx;
+  bv_perm_slide_read u_read (
+      .clk            (clk),
+      .rst            (rst),
+      .s_load         (load),
+      .s_ctx          (ctx_tail),
+      .s_uop          (dec_uop),
+      .s_has_mask     (d_has_mask),
+      .s_mask_whole   (d_mask_whole),
+      .s_mask_group   (d_mask_group),
+      .s_old_registers(d_old_registers),
+      .s_need_old     (d_need_old),
+      .s_source_none  (d_source_none),
+      .s_source_first (d_source_first),
+      .s_source_last  (d_source_last),
+      .s_base         (d_base),
+      .s_shift_nonzero(|d_shift),
+      .s_first_body   (d_first_body),
+      .s_killed       (ctx_killed),
+      .s_mask_room    (mask_used != MASK_SLOTS[1:0]),
+      .s_old_room     (old_used != OLD_SLOTS[1:0]),
+      .s_source_room  (source_used != SOURCE_DEPTH[3:0]),
+      .s_tag_ready    (tag_ready),
+      .m_rd_valid     (m_rd_valid),
+      .m_rd_ready     (m_rd_ready),
+      .m_rd_preg      (m_rd_preg),
+      .m_rd_group     (m_rd_group),
+      .m_rd_zero      (m_rd_zero),
+      .m_rd_whole     (m_rd_whole),
+      .m_kind         (read_kind),
+      .m_last         (read_last),
+      .m_finish       (read_finish),
+      .m_busy         (read_busy),
+      .m_killed       (read_killed),
+      .m_ctx          (read_ctx)
+  );
   wire rd_fire = m_rd_valid & m_rd_ready;
-  assign read_finish = rd_fire & read_last;
 
   // RESPONSE TAGS
   reg [1:0] old_alloc;
   reg [1:0] old_free;
   reg [1:0] mask_alloc;
   reg [1:0] mask_free;
-  wire [9:0] tag_in = {read_ctx, read_kind, rd_whole, rd_group,
+  wire [9:0] tag_in = {read_ctx, read_kind, m_rd_whole, m_rd_group,
                        (read_kind == KIND_MASK) ? mask_alloc : old_alloc, read_last};
   wire tag_valid;
   wire [9:0] tag;
@@ -518,7 +465,6 @@ module bv_perm_slide (
     if (rst) begin
       dec_valid <= 1'b0;
       dec_killed <= 1'b0;
-      read_busy <= 1'b0;
       ctx_valid <= 4'd0;
       ctx_killed <= 4'd0;
       ctx_tail <= 2'd0;
@@ -569,26 +515,6 @@ module bv_perm_slide (
         ctx_retire <= ctx_retire + 2'd1;
       end
       ctx_count <= ctx_count + {2'd0, load} - {2'd0, retire};
-
-      // reader
-      if (load) begin
-        read_busy <= 1'b1;
-      end else if (read_finish | (read_busy & read_killed)) begin
-        read_busy <= 1'b0;
-      end
-      if (load) begin
-        read_mask_left <= d_has_mask;
-        read_old_left <= d_old_registers;
-        read_source_left <= ~d_source_none;
-        read_source_next <= d_source_first;
-      end else if (rd_fire) begin
-        if (read_kind == KIND_MASK) read_mask_left <= 1'b0;
-        if (read_kind == KIND_OLD) read_old_left <= old_left_after;
-        if (read_kind == KIND_SOURCE) begin
-          read_source_next <= read_source_next + 5'd1;
-          read_source_left <= (read_source_next != read_source_last);
-        end
-      end
 
       // source queue and credits
       if (arrive_source) source_tail <= source_step(source_tail, 2'd1);
@@ -657,20 +583,6 @@ module bv_perm_slide (
     if (s_rd_valid) rdone_rob_reg <= ctx_rob[tag_ctx];
     if (write_pop) done_rob_reg <= w_rob;
     if (load) begin
-      read_ctx <= ctx_tail;
-      read_pold <= dec_uop[`BV_UOP_POLD];
-      read_p2 <= dec_uop[`BV_UOP_P2];
-      read_zold <= dec_uop[`BV_UOP_ZOLD];
-      read_z2 <= dec_uop[`BV_UOP_Z2];
-      read_pm <= dec_uop[`BV_UOP_PM];
-      read_zm <= dec_uop[`BV_UOP_ZM];
-      read_mask_whole <= d_mask_whole;
-      read_mask_group <= d_mask_group;
-      read_need_old <= d_need_old;
-      read_source_last <= d_source_last;
-      read_base <= d_base;
-      read_shift_nonzero <= |d_shift;
-      read_first_body <= d_first_body;
       ctx_rob[ctx_tail] <= d_rob;
       ctx_sew[ctx_tail] <= d_sew;
       ctx_masked[ctx_tail] <= d_masked;
