@@ -333,10 +333,6 @@ module bv_perm_core (
   // MASK GROUP BITS
   // The body bits of the next vs2 response come from the incoming micro-op in the cycle it is
   // taken.
-  wire [1:0] body_group_next = accept ? 2'd0 :
-                               resp_src2 ? resp_index_reg[1:0] + 2'd1 : resp_index_reg[1:0];
-  wire [10:0] body_vstart = accept ? s_uop[`BV_UOP_VSTART] : vstart;
-  wire [10:0] body_vl = accept ? s_uop[`BV_UOP_VL] : vl;
   wire [255:0] active_bits;
   wire set_any;
   wire [8:0] group_count;
@@ -346,20 +342,24 @@ module bv_perm_core (
   reg [10:0] count_reg;
   reg [10:0] first_reg;
   bv_perm_core_bits u_bits (
-      .clk         (clk),
-      .s_mask_valid(resp_mask),
-      .s_group     (body_group_next),
-      .s_vstart    (body_vstart),
-      .s_vl        (body_vl),
-      .s_masked    (masked),
-      .s_data      (s_rd_data),
-      .s_found     (found_reg),
-      .s_set_kind  (set_kind),
-      .m_active    (active_bits),
-      .m_any       (set_any),
-      .m_count     (group_count),
-      .m_first     (lowest_index),
-      .m_set       (set_result)
+      .clk           (clk),
+      .s_mask_valid  (resp_mask),
+      .s_start       (accept),
+      .s_start_vstart(s_uop[`BV_UOP_VSTART]),
+      .s_start_vl    (s_uop[`BV_UOP_VL]),
+      .s_step        (resp_src2),
+      .s_group       (resp_index_reg[1:0]),
+      .s_vstart      (vstart),
+      .s_vl          (vl),
+      .s_masked      (masked),
+      .s_data        (s_rd_data),
+      .s_found       (found_reg),
+      .s_set_kind    (set_kind),
+      .m_active      (active_bits),
+      .m_any         (set_any),
+      .m_count       (group_count),
+      .m_first       (lowest_index),
+      .m_set         (set_result)
   );
 
   // Mask results wait here for the matching old group.

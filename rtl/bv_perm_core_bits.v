@@ -4,6 +4,10 @@
 module bv_perm_core_bits (
     input wire clk,
     input wire s_mask_valid,  // v0 group arrives
+    input wire s_start,  // a micro-op is taken, its group 0 is next
+    input wire [10:0] s_start_vstart,
+    input wire [10:0] s_start_vl,
+    input wire s_step,  // a vs2 group arrives, the group after it is next
     input wire [1:0] s_group,  // body group of the next vs2 response
     input wire [10:0] s_vstart,
     input wire [10:0] s_vl,
@@ -20,16 +24,23 @@ module bv_perm_core_bits (
 
   // BODY BITS
   // The body bits of the next vs2 response are registered ahead of it, to keep the compares off
-  // the count and search.
+  // the count and search. The three candidates are compared in parallel, so the micro-op and
+  // response valids only pick one at the end.
+  wire [1:0] step_group = s_group + 2'd1;
   reg [255:0] mask_reg;
-  reg [255:0] body_next;
+  reg [255:0] start_body;
+  reg [255:0] hold_body;
+  reg [255:0] step_body;
   reg [255:0] body_reg;
   integer b;
   always @(*) begin
     for (b = 0; b < 256; b = b + 1) begin
-      body_next[b] = ({1'b0, s_group, b[7:0]} >= s_vstart) & ({1'b0, s_group, b[7:0]} < s_vl);
+      start_body[b] = ({3'd0, b[7:0]} >= s_start_vstart) & ({3'd0, b[7:0]} < s_start_vl);
+      hold_body[b] = ({1'b0, s_group, b[7:0]} >= s_vstart) & ({1'b0, s_group, b[7:0]} < s_vl);
+      step_body[b] = ({1'b0, step_group, b[7:0]} >= s_vstart) & ({1'b0, step_group, b[7:0]} < s_vl);
     end
   end
+  wire [255:0] body_next = s_start ? start_body : s_step ? step_body : hold_body;
   always @(posedge clk) begin
     body_reg <= body_next;
     if (s_mask_valid) mask_reg <= s_data;
