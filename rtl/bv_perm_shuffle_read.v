@@ -59,12 +59,12 @@ module bv_perm_shuffle_read (
   wire [7:0] z2_tags = s_uop[`BV_UOP_Z2];
 
   always @(*) begin
-    m_want = 1'b0;
-    m_skip = 1'b0;
-    m_preg = s_uop[`BV_UOP_PM];
-    m_zero = s_uop[`BV_UOP_ZM];
+    m_want   = 1'b0;
+    m_skip   = 1'b0;
+    m_preg   = s_uop[`BV_UOP_PM];
+    m_zero   = s_uop[`BV_UOP_ZM];
     m_target = TO_MASK;
-    m_slot = 2'd0;
+    m_slot   = 2'd0;
     if (s_at_mask) begin
       m_want = s_masked | (s_compress & ~s_older_live);
       if (s_compress) begin
@@ -73,11 +73,11 @@ module bv_perm_shuffle_read (
       end
     end
     if (s_at_aux) begin
-      m_want = s_iota & (s_source_used != 3'd4);
-      m_preg = list_entry(p2_list, 3'd0);
-      m_zero = z2_tags[0];
+      m_want   = s_iota & (s_source_used != 3'd4);
+      m_preg   = list_entry(p2_list, 3'd0);
+      m_zero   = z2_tags[0];
       m_target = TO_SOURCE;
-      m_slot = s_source_tail;
+      m_slot   = s_source_tail;
     end
     if (s_at_source) begin
       if (s_compress) begin
@@ -108,12 +108,12 @@ module bv_perm_shuffle_read (
       m_target = TO_OLD;
     end
     if (s_at_index) begin
-      m_want = s_index_vector & s_index_left & (s_index <= s_index_last) & (s_index_used != 3'd4);
-      m_skip = ~s_index_vector | ~s_index_left | (s_index > s_index_last);
-      m_preg = list_entry(p1_list, s_index);
-      m_zero = z1_tags[s_index];
+      m_want   = s_index_vector & s_index_left & (s_index <= s_index_last) & (s_index_used != 3'd4);
+      m_skip   = ~s_index_vector | ~s_index_left | (s_index > s_index_last);
+      m_preg   = list_entry(p1_list, s_index);
+      m_zero   = z1_tags[s_index];
       m_target = TO_INDEX;
-      m_slot = s_index_tail;
+      m_slot   = s_index_tail;
     end
   end
 

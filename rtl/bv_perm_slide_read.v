@@ -87,8 +87,11 @@ module bv_perm_slide_read (
   // first destination group served by the next source group
   wire [6:0] source_serve_raw = {2'd0, read_source_next} - {read_base[5], read_base} -
                                 {6'd0, read_shift_nonzero};
-  wire [6:0] source_serve = ($signed(source_serve_raw) < $signed({2'd0, read_first_body})) ?
-                            {2'd0, read_first_body} : source_serve_raw;
+  wire [6:0] source_serve = ($signed(
+      source_serve_raw
+  ) < $signed(
+      {2'd0, read_first_body}
+  )) ? {2'd0, read_first_body} : source_serve_raw;
   wire old_left = |read_old_left;
   wire pick_old = old_left & (~read_source_left | ($signed(old_serve) <= $signed(source_serve)));
   assign m_kind = read_mask_left ? KIND_MASK : pick_old ? KIND_OLD : KIND_SOURCE;
@@ -98,21 +101,21 @@ module bv_perm_slide_read (
   always @(*) begin
     case (m_kind)
       KIND_MASK: begin
-        m_rd_preg = read_pm;
+        m_rd_preg  = read_pm;
         m_rd_group = read_mask_whole ? 2'd0 : read_mask_group;
-        m_rd_zero = read_zm;
+        m_rd_zero  = read_zm;
         m_rd_whole = read_mask_whole;
       end
       KIND_OLD: begin
-        m_rd_preg = list_entry(read_pold, old_register);
+        m_rd_preg  = list_entry(read_pold, old_register);
         m_rd_group = old_whole ? 2'd0 : old_first;
-        m_rd_zero = read_zold[old_register];
+        m_rd_zero  = read_zold[old_register];
         m_rd_whole = old_whole;
       end
       default: begin
-        m_rd_preg = list_entry(read_p2, read_source_next[4:2]);
+        m_rd_preg  = list_entry(read_p2, read_source_next[4:2]);
         m_rd_group = read_source_next[1:0];
-        m_rd_zero = read_z2[read_source_next[4:2]];
+        m_rd_zero  = read_z2[read_source_next[4:2]];
         m_rd_whole = 1'b0;
       end
     endcase
@@ -122,12 +125,12 @@ module bv_perm_slide_read (
   always @(*) begin
     case (m_kind)
       KIND_MASK: m_last = ~old_left & ~read_source_left;
-      KIND_OLD: m_last = ~|old_left_after & ~read_source_left;
-      default: m_last = ~old_left & (read_source_next == read_source_last);
+      KIND_OLD:  m_last = ~|old_left_after & ~read_source_left;
+      default:   m_last = ~old_left & (read_source_next == read_source_last);
     endcase
   end
 
-  assign m_killed = s_killed[read_ctx];
+  assign m_killed   = s_killed[read_ctx];
   assign m_rd_valid = read_busy & ~m_killed & credit & s_tag_ready;
   wire rd_fire = m_rd_valid & m_rd_ready;
   assign m_finish = rd_fire & m_last;
