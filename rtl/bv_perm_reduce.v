@@ -82,24 +82,23 @@ module bv_perm_reduce (
 
   // ELEMENT ENABLES OF THE NEXT REGISTER
   // The enables of a register are prepared in the cycle before it arrives, from vl, vstart and
-  // its slice of v0, to keep the compares and the mask shift off the tree path. Both candidates
-  // (this register again, or the next one after a register arrives) and both mask sources are
-  // worked out in parallel, so the response valids only pick among them at the end.
+  // its slice of v0, to keep the compares and the mask shift off the tree path. The candidates
+  // (register 0 of a micro-op being taken, this register again, or the next one after a
+  // register arrives) and both mask sources are worked out in parallel, so the micro-op and
+  // response valids only pick among them at the end. Register 0 of a new micro-op starts at
+  // element 0 and is not masked yet, so its candidate needs no shift.
   reg  [   2:0] index_reg;  // register expected next
   reg  [1023:0] mask_reg;
   reg  [ 127:0] enable_reg;
-  wire [   2:0] hold_index = s_idle ? 3'd0 : index_reg;
   wire [   2:0] step_index = index_reg + 3'd1;
-  wire [   2:0] prepare_sew = s_idle ? s_start_sew : s_sew;
-  wire [  10:0] prepare_vstart = s_idle ? s_start_vstart : s_vstart;
-  wire [  10:0] prepare_vl = s_idle ? s_start_vl : s_vl;
-  wire [   7:0] elements = 8'd128 >> prepare_sew;
-  wire [  10:0] hold_base = {1'b0, hold_index, 7'd0} >> prepare_sew;
-  wire [  10:0] step_base = {1'b0, step_index, 7'd0} >> prepare_sew;
+  wire [   7:0] start_elements = 8'd128 >> s_start_sew;
+  wire [   7:0] elements = 8'd128 >> s_sew;
+  wire [  10:0] hold_base = {1'b0, index_reg, 7'd0} >> s_sew;
+  wire [  10:0] step_base = {1'b0, step_index, 7'd0} >> s_sew;
   wire [1023:0] hold_new_slice = s_mask >> hold_base;
   wire [1023:0] hold_old_slice = mask_reg >> hold_base;
   wire [1023:0] step_slice = mask_reg >> step_base;
-  wire          use_mask = ~s_idle & s_masked;
+  reg  [ 127:0] start_enable;
   reg  [ 127:0] hold_enable;
   reg  [ 127:0] step_enable;
   reg  [  10:0] hold_element;
@@ -109,14 +108,15 @@ module bv_perm_reduce (
     for (e = 0; e < 128; e = e + 1) begin
       hold_element = hold_base + e[10:0];
       step_element = step_base + e[10:0];
-      hold_enable[e] = (e[7:0] < elements) & (hold_element >= prepare_vstart) &
-                       (hold_element < prepare_vl) &
-                       (~use_mask | (s_mask_valid ? hold_new_slice[e] : hold_old_slice[e]));
-      step_enable[e] = (e[7:0] < elements) & (step_element >= prepare_vstart) &
-                       (step_element < prepare_vl) & (~use_mask | step_slice[e]);
+      start_enable[e] = (e[7:0] < start_elements) & (e[10:0] >= s_start_vstart) &
+                        (e[10:0] < s_start_vl);
+      hold_enable[e] = (e[7:0] < elements) & (hold_element >= s_vstart) & (hold_element < s_vl) &
+                       (~s_masked | (s_mask_valid ? hold_new_slice[e] : hold_old_slice[e]));
+      step_enable[e] = (e[7:0] < elements) & (step_element >= s_vstart) & (step_element < s_vl) &
+                       (~s_masked | step_slice[e]);
     end
   end
-  wire [127:0] enable_next = (s_register_valid & ~s_idle) ? step_enable : hold_enable;
+  wire [127:0] enable_next = s_idle ? start_enable : s_register_valid ? step_enable : hold_enable;
 
   always @(posedge clk) begin
     if (s_mask_valid) mask_reg <= s_mask;
