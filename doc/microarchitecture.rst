@@ -1170,15 +1170,17 @@ and only the busy one drives them:
      - Module
      - Instructions
    * - Core
-     - ``bv_perm_core``, ``bv_perm_reduce``
+     - ``bv_perm_core``, ``bv_perm_core_bits``, ``bv_perm_reduce``
      - scalar moves, vcpop, vfirst, vmsbf/sif/sof, integer reductions
        (vwredsum and vwredsumu included)
    * - Slide
-     - ``bv_perm_slide``, ``bv_perm_slide_plan``, ``bv_perm_slide_merge``
+     - ``bv_perm_slide``, ``bv_perm_slide_plan``, ``bv_perm_slide_read``,
+       ``bv_perm_slide_merge``
      - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
        vfslide1down
    * - Shuffle
-     - ``bv_perm_shuffle``, ``bv_perm_shuffle_path``, ``bv_perm_route``
+     - ``bv_perm_shuffle``, ``bv_perm_shuffle_decode``, ``bv_perm_shuffle_read``,
+       ``bv_perm_shuffle_path``, ``bv_perm_route``
      - vrgather, vrgatherei16, vcompress, viota
    * - FP reduction
      - ``bv_perm_fred``
@@ -1475,8 +1477,8 @@ the writes of earlier ones. Four slots cover a read latency of six with
 three reads a micro-op. A read is issued only while its tag FIFO has room,
 and the slot it fills is held from acceptance. Reads-done goes out with the
 last response and done one cycle after the last write grant, both in
-acceptance order. A kill stops the reads and writes of the slots it hits at
-once, and each of them is freed when its responses are back.
+acceptance order. A kill stops the reads and writes of the slots it hits,
+and each of them is freed when its responses are back.
 
 With free ports, a stream of 16 independent vmand.mm writes one group a
 cycle. The figures run from the first acceptance to the last write:
@@ -1507,6 +1509,29 @@ synth_unit UNIT=bv_perm_fred``).
 Every engine sees its last write grant one cycle before its done event, and
 the unit holds the event for six more cycles, so that the report follows the
 write in every lane (``top_perm_done_after_writes``).
+
+The unit registers the ROB's ``kill`` and ``kill_mask`` at its boundary and
+uses its copy only to set killed bits: of the micro-op in the core and FP
+reduction engines, of every shuffle and mask-logic slot, of the slide
+engine's decode stage and contexts, of the mask-logic and slide engines'
+registered done and reads-done events, and of every stage of the done
+delay. A micro-op taken from the permute queue in the cycle the copy is
+valid is checked against it as its slot is written. Every read, write,
+result, reads-done and done decision reads the killed bits, which take
+effect ``BV_KILL_APPLY_CYCLES`` (2) cycles after the ROB's kill, so no path
+runs from the kill mask into the unit's ready or valid logic.
+
+Until its bit is set, a killed micro-op can still read, write and report.
+The ROB ignores reports for entries it has killed, a result for a killed
+entry is dropped by the dispatch stage's lookup, and the registers it writes
+were freed by recovery and cool before they are picked again. A micro-op
+killed on its way in is taken all the same and drains like any other killed
+one, because the core engine sends its first read in the cycle it takes the
+micro-op. ``tb_perm`` accepts events of a killed micro-op in the kill cycle
+and the one after and fails any later one, offers killed micro-ops in the
+cycle after their kill (``COVER killed micro-ops taken in the cycle after
+their kill``), and the top kill tests (``top_perf_kill``,
+``top_perm_*_kill``, ``top_random_kill_reset_s9``) pass with it.
 
 Limits of this release:
 
