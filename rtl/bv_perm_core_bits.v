@@ -56,7 +56,18 @@ module bv_perm_core_bits (
       m_count = m_count + {8'd0, set_bits[b]};
     end
   end
-  wire [255:0] lowest = set_bits & (~set_bits + 256'd1);
+  // The first set bit comes from a prefix OR in eight levels, because synthesis built the
+  // 256-bit increment and decrement of the plain form as ripple chains from the read port.
+  reg [255:0] seen;  // a set bit at or below each position
+  integer span;
+  always @(*) begin
+    seen = set_bits;
+    for (span = 1; span < 256; span = span * 2) begin
+      seen = seen | (seen << span);
+    end
+  end
+  wire [255:0] below = ~seen;
+  wire [255:0] lowest = set_bits & ~(seen << 1);
   always @(*) begin
     m_first = 8'd0;
     for (b = 0; b < 256; b = b + 1) begin
@@ -65,7 +76,6 @@ module bv_perm_core_bits (
   end
 
   // SET BEFORE, INCLUDING AND ONLY FIRST
-  wire [255:0] below = lowest - 256'd1;
   always @(*) begin
     if (s_found) begin
       m_set = 256'd0;
