@@ -305,6 +305,26 @@ module bv_perm_fred (
   // and sat in front of the 64-bit compare.
   reg [1:0] format_reg;  // FP32, FP16, or neither for FP64
 
+  // unsigned left < right, from a Kogge-Stone carry of left + ~right + 1, because synthesis built
+  // the plain compare as a ripple chain
+  function below;
+    input [63:0] left;
+    input [63:0] right;
+    reg [63:0] generate_now;
+    reg [63:0] propagate_now;
+    integer span;
+    begin
+      generate_now  = left & ~right;
+      propagate_now = left ^ ~right;
+      generate_now[0] = generate_now[0] | propagate_now[0];
+      for (span = 1; span < 64; span = span * 2) begin
+        generate_now  = generate_now | (propagate_now & (generate_now << span));
+        propagate_now = propagate_now & ((propagate_now << span) | ({64{1'b1}} >> (64 - span)));
+      end
+      below = ~generate_now[63];
+    end
+  endfunction
+
   // NaNs give way to numbers, two NaNs give the canonical NaN, a signaling NaN raises NV, and
   // -0 orders below +0.
   reg [63:0] top_mask;
@@ -353,9 +373,9 @@ module bv_perm_fred (
     if (op_sign != acc_sign) begin
       op_less = op_sign;
     end else if (op_sign) begin
-      op_less = op_magnitude > acc_magnitude;
+      op_less = below(acc_magnitude, op_magnitude);
     end else begin
-      op_less = op_magnitude < acc_magnitude;
+      op_less = below(op_magnitude, acc_magnitude);
     end
     if (acc_nan & op_nan) begin
       chosen = canonical;
