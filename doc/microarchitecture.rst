@@ -1544,22 +1544,19 @@ Limits of this release:
 * A later pass routes every destination group even when none of its bytes
   comes from that pass's register. vcompress moves one element a cycle and
   runs alone.
-* Timing is not met for the whole unit. Each engine meets 2.5 ns when
-  synthesized alone (``make synth_unit UNIT=bv_perm_slide``: 48,598 cells,
-  270 ps of slack, ``bv_perm_shuffle``: 111,365 cells, 99 ps, ``bv_perm_mask``:
-  36,717 cells, 690 ps, ``bv_perm_fred``: 116 ps), but the unit synthesized
-  alone (``make synth_unit UNIT=bv_perm``) is 349,701 cells and misses by
-  106 ps, with 46 failing endpoints: the FP reduction engine's accumulator
-  and its FP32 adder (16, worst -106 ps, after the rounding of the FMA
-  element path) and the integer reduction tree (30, worst -68 ps). Before the
-  tree was narrowed it missed by 152 ps. The endpoints move between engines
-  from run to run: with the same tree, the run before the core engine's body
-  bits were registered failed by 97 ps at the tree's accumulator, which has
-  68 ps to spare in the run above. Plain sum and compare operators were
-  tried in every node of the earlier tree (-290 ps) and in its three- and
-  four-input nodes (-187 ps), and 16-bit carry-select blocks in the
-  accumulator of this tree (-212 ps). Synthesis built each of them as a
-  ripple chain.
+* Timing is not met for the unit synthesized alone (``make synth_unit
+  UNIT=bv_perm``). The kill mask no longer reaches any ready or valid path,
+  and the paths that failed in one run were rebuilt in the RTL: the
+  reduction enables of the next register (-97 ps from the micro-op port),
+  the core engine's body bits (-82 ps), the set masks of vmsbf, vmsif and
+  vmsof (-35 ps) and the FP min and max compare (-161 ps). Each run then
+  fails elsewhere, because the endpoints move by about 100 ps between
+  runs: the last run is 354,110 cells and misses by 90 ps at 25 endpoints,
+  from the read port through the first-set search and the set masks into
+  the core engine's first-index register and mask-result buffer. The best
+  run of this release missed by 35 ps at 11 endpoints. The FP reduction
+  engine's adders (``bv_fpu_fma_path``) failed by up to 107 ps in other
+  runs.
 
 Scalar-result budget
 ~~~~~~~~~~~~~~~~~~~~
