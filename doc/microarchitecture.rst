@@ -1200,10 +1200,16 @@ Permute unit
 The core and FP reduction engines take one micro-op at a time. The shuffle
 and mask-logic engines hold up to four micro-ops each, and the slide engine
 takes a new slide while it still finishes earlier ones, but a micro-op for
-another engine waits until no engine is busy. The unit reads its sources
-through the central read port and writes the groups of the destination
-merged with the old value. Five engines sit behind the two central ports,
-and only the busy one drives them:
+another engine waits until no engine is busy. The exception is a
+scalar-result micro-op (vmv.x.s, vfmv.f.s, vcpop.m, vfirst.m, or an integer
+reduction at LMUL 1 or less), which enters the core engine whenever the core
+engine is free, beside the micro-ops of any other engine. Its reads and
+writes then go ahead of the other engine's, and a bit per read in flight
+tells whose response comes back. Its reads-done and done reports wait a
+cycle when the other engine reports in the same cycle. The unit reads its
+sources through the central read port and writes the groups of the
+destination merged with the old value. Five engines sit behind the two
+central ports:
 
 .. list-table::
    :header-rows: 1
@@ -1212,15 +1218,17 @@ and only the busy one drives them:
      - Module
      - Instructions
    * - Core
-     - ``bv_perm_core``, ``bv_perm_reduce``
+     - ``bv_perm_core``, ``bv_perm_core_bits``, ``bv_perm_reduce``
      - scalar moves, vcpop, vfirst, vmsbf/sif/sof, integer reductions
        (vwredsum and vwredsumu included)
    * - Slide
-     - ``bv_perm_slide``, ``bv_perm_slide_plan``, ``bv_perm_slide_merge``
+     - ``bv_perm_slide``, ``bv_perm_slide_plan``, ``bv_perm_slide_read``,
+       ``bv_perm_slide_merge``
      - vslideup, vslidedown, vslide1up, vslide1down, vfslide1up,
        vfslide1down
    * - Shuffle
-     - ``bv_perm_shuffle``, ``bv_perm_shuffle_path``, ``bv_perm_route``
+     - ``bv_perm_shuffle``, ``bv_perm_shuffle_decode``, ``bv_perm_shuffle_read``,
+       ``bv_perm_shuffle_path``, ``bv_perm_route``
      - vrgather, vrgatherei16, vcompress, viota
    * - FP reduction
      - ``bv_perm_fred``
@@ -1517,8 +1525,8 @@ the writes of earlier ones. Four slots cover a read latency of six with
 three reads a micro-op. A read is issued only while its tag FIFO has room,
 and the slot it fills is held from acceptance. Reads-done goes out with the
 last response and done one cycle after the last write grant, both in
-acceptance order. A kill stops the reads and writes of the slots it hits at
-once, and each of them is freed when its responses are back.
+acceptance order. A kill stops the reads and writes of the slots it hits,
+and each of them is freed when its responses are back.
 
 With free ports, a stream of 16 independent vmand.mm writes one group a
 cycle. The figures run from the first acceptance to the last write:
@@ -1550,27 +1558,47 @@ Every engine sees its last write grant one cycle before its done event, and
 the unit holds the event for six more cycles, so that the report follows the
 write in every lane (``top_perm_done_after_writes``).
 
+The unit registers the ROB's ``kill`` and ``kill_mask`` at its boundary and
+uses its copy only to set killed bits: of the micro-op in the core and FP
+reduction engines, of every shuffle and mask-logic slot, of the slide
+engine's decode stage and contexts, of the mask-logic and slide engines'
+registered done and reads-done events, and of every stage of the done
+delay. A micro-op taken from the permute queue in the cycle the copy is
+valid is checked against it as its slot is written. Every read, write,
+result, reads-done and done decision reads the killed bits, which take
+effect ``BV_KILL_APPLY_CYCLES`` (2) cycles after the ROB's kill, so no path
+runs from the kill mask into the unit's ready or valid logic.
+
+Until its bit is set, a killed micro-op can still read, write and report.
+The ROB ignores reports for entries it has killed, a result for a killed
+entry is dropped by the dispatch stage's lookup, and the registers it writes
+were freed by recovery and cool before they are picked again. A micro-op
+killed on its way in is taken all the same and drains like any other killed
+one, because the core engine sends its first read in the cycle it takes the
+micro-op. ``tb_perm`` accepts events of a killed micro-op in the kill cycle
+and the one after and fails any later one, offers killed micro-ops in the
+cycle after their kill (``COVER killed micro-ops taken in the cycle after
+their kill``), and the top kill tests (``top_perf_kill``,
+``top_perm_*_kill``, ``top_random_kill_reset_s9``) pass with it.
+
 Limits of this release:
 
 * A later pass routes every destination group even when none of its bytes
   comes from that pass's register. vcompress moves one element a cycle and
   runs alone.
-* Timing is not met for the whole unit. Each engine meets 2.5 ns when
-  synthesized alone (``make synth_unit UNIT=bv_perm_slide``: 48,598 cells,
-  270 ps of slack, ``bv_perm_shuffle``: 111,365 cells, 99 ps, ``bv_perm_mask``:
-  36,717 cells, 690 ps, ``bv_perm_fred``: 116 ps), but the unit synthesized
-  alone (``make synth_unit UNIT=bv_perm``) is 349,701 cells and misses by
-  106 ps, with 46 failing endpoints: the FP reduction engine's accumulator
-  and its FP32 adder (16, worst -106 ps, after the rounding of the FMA
-  element path) and the integer reduction tree (30, worst -68 ps). Before the
-  tree was narrowed it missed by 152 ps. The endpoints move between engines
-  from run to run: with the same tree, the run before the core engine's body
-  bits were registered failed by 97 ps at the tree's accumulator, which has
-  68 ps to spare in the run above. Plain sum and compare operators were
-  tried in every node of the earlier tree (-290 ps) and in its three- and
-  four-input nodes (-187 ps), and 16-bit carry-select blocks in the
-  accumulator of this tree (-212 ps). Synthesis built each of them as a
-  ripple chain.
+* Timing is not met for the unit synthesized alone (``make synth_unit
+  UNIT=bv_perm``). The kill mask no longer reaches any ready or valid path,
+  and the paths that failed in one run were rebuilt in the RTL: the
+  reduction enables of the next register (-97 ps from the micro-op port),
+  the core engine's body bits (-82 ps), the set masks of vmsbf, vmsif and
+  vmsof (-35 ps) and the FP min and max compare (-161 ps). Each run then
+  fails elsewhere, because the endpoints move by about 100 ps between
+  runs: the last run is 354,110 cells and misses by 90 ps at 25 endpoints,
+  from the read port through the first-set search and the set masks into
+  the core engine's first-index register and mask-result buffer. The best
+  run of this release missed by 35 ps at 11 endpoints. The FP reduction
+  engine's adders (``bv_fpu_fma_path``) failed by up to 107 ps in other
+  runs.
 
 Scalar-result budget
 ~~~~~~~~~~~~~~~~~~~~
