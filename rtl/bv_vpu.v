@@ -276,7 +276,7 @@ module bv_vpu #(
   wire                    ld_tlb_resp_mega;
   wire                    st_tlb_valid;
   wire                    st_tlb_ready;
-  wire [            26:0] st_tlb_vpn;
+  wire [       PPN_W-1:0] st_tlb_vpn;
   wire [             1:0] st_tlb_priv;
   wire                    st_tlb_sum;
   wire                    st_tlb_mxr;
@@ -718,7 +718,7 @@ module bv_vpu #(
       .m_ld_mega       (ld_tlb_resp_mega),
       .s_st_valid      (st_tlb_valid),
       .s_st_ready      (st_tlb_ready),
-      .s_st_vpn        ({{(PPN_W - 27) {1'b0}}, st_tlb_vpn}),
+      .s_st_vpn        (st_tlb_vpn),
       .s_st_priv       (st_tlb_priv),
       .s_st_sum        (st_tlb_sum),
       .s_st_mxr        (st_tlb_mxr),
