@@ -16,7 +16,7 @@ module bv_store #(
     input wire [4:0] s_retire_rob,
     output wire m_tlb_valid,
     input wire m_tlb_ready,
-    output wire [26:0] m_tlb_vpn,
+    output wire [PA_W-13:0] m_tlb_vpn,
     output wire [1:0] m_tlb_priv,
     output wire m_tlb_sum,
     output wire m_tlb_mxr,
@@ -234,19 +234,25 @@ module bv_store #(
   wire high_zero = (base_high_reg == 25'd0);
   wire high_ones = (base_high_reg == {25{1'b1}});
   wire high_below_ones = (base_high_reg == {{24{1'b1}}, 1'b0});
-  wire req_canonical = req_line_sum[33] ?
+  wire sv39_canonical = req_line_sum[33] ?
       ((~req_line[32] & high_ones) | (req_line[32] & high_below_ones)) :
       ((~req_line[32] & high_zero) | (req_line[32] & high_ones));
   wire req_open = (state_reg == ST_XLATE) & ~elem_reg & (req_ptr_reg <= last_req) &
       ~walk_wait_reg & ~misaligned_reg & ~body_empty;
 
+  // An M-mode address is physical and must lie below 2^PA_W, else it takes an access fault.
+  wire machine = (priv_reg == `BV_PRIV_M);
+  wire [PA_W-6:0] phys_line_sum = {1'b0, uop_base[PA_W-1:6]} + {{(PA_W - 10) {1'b0}}, req_ptr_reg};
+  wire phys_canonical = ~phys_line_sum[PA_W-6] & (uop_base[63:PA_W] == {(64 - PA_W) {1'b0}});
+
   // ELEMENT CURSOR
   wire [63:0] uop_stride = uop_unit_seg ? ({58'd0, uop_fields} << uop_eew_log) : stride_reg;
   wire el_prep_last;
   wire el_lookup;
-  wire [26:0] el_vpn;
+  wire [PA_W-13:0] el_vpn;
   wire idx_want;
   wire [2:0] idx_reg_index;
+  wire req_canonical = machine ? phys_canonical : sv39_canonical;
   wire [1:0] idx_group;
   wire el_trap;
   wire [4:0] el_trap_cause;
@@ -277,7 +283,8 @@ module bv_store #(
   wire walk_seen = walk_prev_reg | s_tlb_walk_done;
 
   assign m_tlb_valid = lookup;
-  assign m_tlb_vpn   = elem_reg ? el_vpn : req_line[32:6];
+  assign m_tlb_vpn = elem_reg ? el_vpn : machine ? phys_line_sum[PA_W-7:6] :
+      {{(PA_W - 39) {req_line[32]}}, req_line[32:6]};
   assign m_tlb_priv  = priv_reg;
   assign m_tlb_sum   = sum_reg;
   assign m_tlb_mxr   = mxr_reg;
@@ -495,6 +502,7 @@ module bv_store #(
       .m_vpn              (el_vpn),
       .s_lookup_fire      (el_lookup_fire),
       .s_answer_hit       (answer_hit),
+      .s_machine          (machine),
       .s_answer_miss      (answer_miss),
       .s_answer_fault     (answer_fault),
       .s_answer_access    (s_tlb_access),
@@ -791,8 +799,8 @@ module bv_store #(
               // The faulting line lies in the body, so the scan always has a chunk to read.
               scan_chunk_reg <= {1'b0, fault_from[9:6]};
               scan_req_reg <= fault_req;
-              scan_cause_reg <= (answer_fault & s_tlb_access) ? `BV_CAUSE_ST_ACCESS :
-                  `BV_CAUSE_ST_PAGE;
+              scan_cause_reg <= ((answer_fault & s_tlb_access) | (outside & machine)) ?
+                  `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE;
               state_reg <= ST_SCAN;
             end
             if (answer_hit && answer_req_reg == last_req) begin

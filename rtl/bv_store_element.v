@@ -19,6 +19,7 @@ module bv_store_element #(
     output wire m_prep_last,
     input wire s_active,
     input wire [63:0] s_base,
+    input wire s_machine,  // M mode, addresses are physical
     input wire [11:0] s_start,
     input wire [11:0] s_end,
     input wire [1023:0] s_mask,
@@ -26,7 +27,7 @@ module bv_store_element #(
     input wire s_walk_seen,  // a walk ended in this cycle or the one before
     input wire s_answer_pending,
     output wire m_lookup,
-    output wire [26:0] m_vpn,
+    output wire [PA_W-13:0] m_vpn,
     input wire s_lookup_fire,
     input wire s_answer_hit,
     input wire s_answer_miss,
@@ -167,7 +168,8 @@ module bv_store_element #(
     endcase
   end
 
-  wire el_canonical = (el_va_reg[63:38] == {26{el_va_reg[38]}});
+  wire el_canonical = s_machine ? (el_va_reg[63:PA_W] == {(64 - PA_W) {1'b0}}) :
+      (el_va_reg[63:38] == {26{el_va_reg[38]}});
   // The mask bit of the cursor's element is kept in a register, loaded in the first
   // translation cycle and then a cycle ahead of each step.
   reg el_active_reg;
@@ -215,7 +217,7 @@ module bv_store_element #(
 
   assign m_prep_last = (prep_bit_reg == 4'd10);
   assign m_lookup = el_lookup;
-  assign m_vpn = el_va_reg[38:12];
+  assign m_vpn = el_va_reg[PA_W-1:12];
   assign m_idx_want = idx_want;
   assign m_idx_reg = el_idx_byte[9:7];
   assign m_idx_group = el_idx_byte[6:5];
@@ -233,7 +235,8 @@ module bv_store_element #(
   wire [2:0] trap_field = el_fault ? el_field_reg : answer_field_reg;
 
   assign m_trap = answer_fault | el_fault;
-  assign m_trap_cause = el_fault ? (el_aligned ? `BV_CAUSE_ST_PAGE : `BV_CAUSE_ST_MISALIGN) :
+  assign m_trap_cause = el_fault ? (~el_aligned ? `BV_CAUSE_ST_MISALIGN :
+      s_machine ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE) :
       (s_answer_access ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE);
   assign m_trap_vstart = trap_el;
   assign m_trap_tval = el_fault ? el_va_reg : answer_va_reg;

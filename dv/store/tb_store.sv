@@ -34,7 +34,7 @@ module tb_store;
   reg  [              4:0] retire_rob;
   wire                     tlb_valid;
   reg                      tlb_ready;
-  wire [             26:0] tlb_vpn;
+  wire [      PA_W-13:0]   tlb_vpn;
   wire [              1:0] tlb_priv;
   wire                     tlb_sum;
   wire                     tlb_mxr;
@@ -859,7 +859,8 @@ module tb_store;
       // lookups see the table as it was before this edge
       tlb_resp_valid <= 1'b0;
       if (tlb_valid && tlb_ready) begin
-        page = tlb_vpn == 27'(TOP_VA >> 12) ? PAGES - 1 : int'(tlb_vpn) - int'(VIRT_BASE >> 12);
+        page = tlb_vpn[26:0] == 27'(TOP_VA >> 12) ? PAGES - 1 :
+            int'(tlb_vpn[26:0]) - int'(VIRT_BASE >> 12);
         tlb_resp_valid <= 1'b1;
         tlb_resp_access <= page_kind[page] == 2;
         tlb_resp_ppn <= 36'(page_phys(page) >> 12);
