@@ -20,6 +20,7 @@
 `define BV_PREG_W 6
 `define BV_ROB_DEPTH 32
 `define BV_ROB_W 5
+`define BV_KILL_APPLY_CYCLES 2
 `define BV_IQ_DEPTH 8
 `define BV_IQ_W 3
 `define BV_VL_W 11
