@@ -164,7 +164,17 @@ module bv_store #(
   reg mask_zero_reg;
 
   wire front_busy = (state_reg != ST_IDLE);
-  wire front_kill = front_busy & ~retired_reg & s_kill & s_kill_mask[rob_reg];
+
+  // KILL
+  // The kill is registered here and only marks the front store, or the one taken in that
+  // cycle, as killed. Every decision reads the killed bit a cycle later. Retired stores in the
+  // data phase and the drain are never killed.
+  reg kill_reg;
+  reg [31:0] kill_mask_reg;
+  reg killed_reg;
+  wire kill_front = kill_reg & kill_mask_reg[rob_reg] & front_busy & ~retired_reg;
+  wire kill_take = kill_reg & kill_mask_reg[s_uop[`BV_UOP_ROB]];
+  wire front_kill = front_busy & killed_reg;
   wire retire_now = s_retire_valid & (s_retire_rob == rob_reg) & front_busy;
 
   // byte span of the body and the lines it touches
@@ -208,14 +218,14 @@ module bv_store #(
   end
 
   wire uop_fire = s_uop_valid & s_uop_ready;
-  wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
+  wire uop_take = uop_fire;
   wire [63:0] take_base = s_uop[`BV_UOP_SCALAR];
   assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & ((inflight_reg == 4'd0) | owner_data_reg);
 
   // MASK READS
   reg [2:0] mask_issue_reg;
   reg [2:0] mask_got_reg;
-  wire mask_want = (state_reg == ST_MASK) & ~mask_issue_reg[2];
+  wire mask_want = (state_reg == ST_MASK) & ~mask_issue_reg[2] & ~killed_reg;
   wire mask_read = mask_want & front_reads_ok;
 
   // TRANSLATION
@@ -230,6 +240,11 @@ module bv_store #(
   wire [33:0] req_line_sum = {1'b0, base_reg[38:6]} + {29'd0, req_ptr_reg};
   wire [32:0] req_line = req_line_sum[32:0];
 
+  // An M-mode address is physical and must lie below 2^PA_W, else it takes an access fault.
+  wire machine = (priv_reg == `BV_PRIV_M);
+  wire [PA_W-6:0] phys_line_sum = {1'b0, uop_base[PA_W-1:6]} + {{(PA_W - 10) {1'b0}}, req_ptr_reg};
+  wire phys_canonical = ~phys_line_sum[PA_W-6] & (uop_base[63:PA_W] == {(64 - PA_W) {1'b0}});
+
   // Sv39 range of the line, from the carry into VA bit 39 and the upper bits as they are
   wire high_zero = (base_high_reg == 25'd0);
   wire high_ones = (base_high_reg == {25{1'b1}});
@@ -237,13 +252,9 @@ module bv_store #(
   wire sv39_canonical = req_line_sum[33] ?
       ((~req_line[32] & high_ones) | (req_line[32] & high_below_ones)) :
       ((~req_line[32] & high_zero) | (req_line[32] & high_ones));
+  wire req_canonical = machine ? phys_canonical : sv39_canonical;
   wire req_open = (state_reg == ST_XLATE) & ~elem_reg & (req_ptr_reg <= last_req) &
-      ~walk_wait_reg & ~misaligned_reg & ~body_empty;
-
-  // An M-mode address is physical and must lie below 2^PA_W, else it takes an access fault.
-  wire machine = (priv_reg == `BV_PRIV_M);
-  wire [PA_W-6:0] phys_line_sum = {1'b0, uop_base[PA_W-1:6]} + {{(PA_W - 10) {1'b0}}, req_ptr_reg};
-  wire phys_canonical = ~phys_line_sum[PA_W-6] & (uop_base[63:PA_W] == {(64 - PA_W) {1'b0}});
+      ~walk_wait_reg & ~misaligned_reg & ~body_empty & ~killed_reg;
 
   // ELEMENT CURSOR
   wire [63:0] uop_stride = uop_unit_seg ? ({58'd0, uop_fields} << uop_eew_log) : stride_reg;
@@ -252,7 +263,6 @@ module bv_store #(
   wire [PA_W-13:0] el_vpn;
   wire idx_want;
   wire [2:0] idx_reg_index;
-  wire req_canonical = machine ? phys_canonical : sv39_canonical;
   wire [1:0] idx_group;
   wire el_trap;
   wire [4:0] el_trap_cause;
@@ -272,11 +282,11 @@ module bv_store #(
 
   // A line outside the Sv39 range faults without a lookup, once every older line has its answer.
   wire outside = req_open & ~req_canonical & ~answer_reg;
-  wire lookup_fire = lookup & m_tlb_ready & ~front_kill;
+  wire lookup_fire = lookup & m_tlb_ready;
   // The element cursor sees only its own lookups, which keeps the line path of unit-stride
   // stores off its loop.
-  wire el_lookup_fire = el_lookup & m_tlb_ready & ~front_kill;
-  wire answer = s_tlb_valid & answer_reg & ~squash_reg & (state_reg == ST_XLATE);
+  wire el_lookup_fire = el_lookup & m_tlb_ready;
+  wire answer = s_tlb_valid & answer_reg & ~squash_reg & (state_reg == ST_XLATE) & ~killed_reg;
   wire answer_hit = answer & (s_tlb_result == `BV_TLB_HIT);
   wire answer_miss = answer & (s_tlb_result == `BV_TLB_MISS);
   wire answer_fault = answer & (s_tlb_result == `BV_TLB_FAULT);
@@ -343,7 +353,7 @@ module bv_store #(
   reg [10:0] status_vstart_reg;
   reg [63:0] status_tval_reg;
 
-  assign m_status_valid = status_valid_reg;
+  assign m_status_valid = status_valid_reg & ~killed_reg;
   assign m_status_rob = rob_reg;
   assign m_status_trap = status_trap_reg;
   assign m_status_cause = status_cause_reg;
@@ -490,8 +500,9 @@ module bv_store #(
       .s_enter_indexed    (uop_indexed),
       .s_prep             (state_reg == ST_PREP),
       .m_prep_last        (el_prep_last),
-      .s_active           ((state_reg == ST_XLATE) & elem_reg),
+      .s_active           ((state_reg == ST_XLATE) & elem_reg & ~killed_reg),
       .s_base             (uop_base),
+      .s_machine          (machine),
       .s_start            (start_reg),
       .s_end              (end_reg),
       .s_mask             (mask_reg),
@@ -502,7 +513,6 @@ module bv_store #(
       .m_vpn              (el_vpn),
       .s_lookup_fire      (el_lookup_fire),
       .s_answer_hit       (answer_hit),
-      .s_machine          (machine),
       .s_answer_miss      (answer_miss),
       .s_answer_fault     (answer_fault),
       .s_answer_access    (s_tlb_access),
@@ -681,7 +691,7 @@ module bv_store #(
   wire [PA_W-13:0] check_ppn = s_ldchk_line[PA_W-7:6];
   wire [5:0] check_index = s_ldchk_line[5:0];
 
-  wire front_older = front_busy & ((rob_reg - s_rob_head) < load_age);
+  wire front_older = front_busy & ~killed_reg & ((rob_reg - s_rob_head) < load_age);
   wire unit_hit = ((check_ppn == hull_first_ppn) & (check_index >= hull_a_low) &
       (check_index <= hull_a_high)) |
       (hull_split & (check_ppn == hull_last_ppn) & (check_index <= hull_b_high));
@@ -693,6 +703,8 @@ module bv_store #(
   always @(posedge clk) begin
     if (rst) begin
       state_reg <= ST_IDLE;
+      kill_reg <= 1'b0;
+      killed_reg <= 1'b0;
       retired_reg <= 1'b0;
       hull_known_reg <= 1'b0;
       answer_reg <= 1'b0;
@@ -705,6 +717,10 @@ module bv_store #(
       mask_got_reg <= 3'd0;
     end else begin
       walk_prev_reg <= s_tlb_walk_done;
+      kill_reg <= s_kill;
+      if (kill_front) begin
+        killed_reg <= 1'b1;
+      end
       status_valid_reg <= 1'b0;
       answer_reg <= lookup_fire;
       squash_reg <= lookup_fire & ~elem_reg & (answer_miss | answer_fault);
@@ -715,6 +731,7 @@ module bv_store #(
       case (state_reg)
         ST_IDLE: begin
           if (uop_take) begin
+            killed_reg <= kill_take;
             retired_reg <= 1'b0;
             hull_known_reg <= 1'b0;
             walk_wait_reg <= 1'b0;
@@ -907,6 +924,7 @@ module bv_store #(
 
   // ENTRY FIELDS AND TABLES
   always @(posedge clk) begin
+    kill_mask_reg <= s_kill_mask;
     if (uop_take && state_reg == ST_IDLE) begin
       rob_reg <= s_uop[`BV_UOP_ROB];
       entry_width_reg <= s_uop[`BV_UOP_INSN_LSB+12+:3];

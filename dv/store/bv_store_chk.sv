@@ -5,7 +5,12 @@ module bv_store_chk #(
     input wire            clk,
     input wire            rst,
     input wire            s_uop_ready,
-    input wire            s_kill,
+    input wire            kill_reg,
+    input wire [    31:0] kill_mask_reg,
+    input wire            killed_reg,
+    input wire            m_tlb_valid,
+    input wire            mask_read,
+    input wire            idx_read,
     input wire            m_rf_rd_valid,
     input wire            m_rf_rd_ready,
     input wire [     5:0] m_rf_rd_preg,
@@ -53,10 +58,20 @@ module bv_store_chk #(
 
   // REGISTER READS
   a_read_stable :
-  assert property (@(posedge clk) disable iff (rst) m_rf_rd_valid && !m_rf_rd_ready && !s_kill |=>
+  assert property (@(posedge clk) disable iff (rst) m_rf_rd_valid && !m_rf_rd_ready && !kill_reg |=>
       m_rf_rd_valid && $stable(
       {m_rf_rd_preg, m_rf_rd_group}
   ));
+
+  // KILL
+  // The registered kill marks the front store, and from the next cycle it neither reports,
+  // looks up nor reads.
+  a_kill_marks :
+  assert property (@(posedge clk) disable iff (rst)
+      kill_reg && kill_mask_reg[rob_reg] && state_reg != 4'd0 && !retired_reg |=> killed_reg);
+  a_killed_silent :
+  assert property (@(posedge clk) disable iff (rst) killed_reg && state_reg != 4'd0 |->
+      !m_status_valid && !m_tlb_valid && !mask_read && !idx_read);
 
   // DATA PHASE
   // Every answer to a data read finds its tag, and none arrives while a tail beat goes out.

@@ -349,6 +349,7 @@ module tb_store;
     bit              status_seen;
     bit              retired;
     bit              killed;
+    int              kill_cycle;
     bit              rdone_seen;
     bit              done_seen;
     bit              accepted;
@@ -366,6 +367,7 @@ module tb_store;
   int sent = 0;
   int stat_traps = 0;
   int stat_killed = 0;
+  int stat_late_status = 0;  // status of a store killed a cycle before
   int stat_writes = 0;
   int stat_blocks = 0;
   int stat_walk_race = 0;
@@ -393,6 +395,15 @@ module tb_store;
   function automatic int find_store(bit [4:0] rob);
     foreach (stores[i]) if (stores[i].rob == rob && !stores[i].killed && !stores[i].done_seen) return i;
     return -1;
+  endfunction
+
+  // The unit applies a kill BV_KILL_APPLY_CYCLES cycles after the bus, so a status decided
+  // before that may still leave for a store killed on the bus.
+  function automatic bit killed_late(bit [4:0] rob);
+    foreach (stores[i])
+      if (stores[i].rob == rob && stores[i].killed && cycle - stores[i].kill_cycle < `BV_KILL_APPLY_CYCLES)
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit element_active(store_t s, int element);
@@ -963,7 +974,8 @@ module tb_store;
       // status
       if (status_valid) begin
         automatic int i = find_store(status_rob);
-        if (i < 0) fail($sformatf("status for unknown rob %0d", status_rob));
+        if (i < 0 && killed_late(status_rob)) stat_late_status++;
+        else if (i < 0) fail($sformatf("status for unknown rob %0d", status_rob));
         else begin
           if (stores[i].status_seen) fail($sformatf("second status for rob %0d", status_rob));
           stores[i].status_seen = 1'b1;
@@ -984,6 +996,7 @@ module tb_store;
         if (uop_valid && kill_mask[uop[`BV_UOP_ROB]]) uop_valid <= 1'b0;
         foreach (stores[i]) if (kill_mask[stores[i].rob] && !stores[i].retired && !stores[i].killed) begin
           stores[i].killed = 1'b1;
+          stores[i].kill_cycle = cycle;
           stat_killed++;
         end
         // The ROB tail rewinds to the youngest survivor, so a retired store that is still
@@ -1108,13 +1121,13 @@ module tb_store;
   end
 
   // LOAD CHECK
-  // An older store whose status is not yet known must block every line.
+  // An older store whose status is not yet known must block every line. The front may still
+  // hold a killed store under the index of an unaccepted one for a few cycles.
   always @(posedge clk) begin
     if (!rst) begin
       automatic int oldest_unknown = -1;
       foreach (stores[i])
-        if (oldest_unknown < 0 && !stores[i].killed && stores[i].status_seen == 0 && i < stores.size() &&
-            !(uop_valid && i == stores.size() - 1))
+        if (oldest_unknown < 0 && !stores[i].killed && stores[i].accepted && stores[i].status_seen == 0)
           oldest_unknown = i;
       if (oldest_unknown >= 0 && !ldchk_block && 5'(ldchk_rob - rob_head) > 5'(stores[oldest_unknown].rob - rob_head) &&
           dut.front_busy && dut.rob_reg == stores[oldest_unknown].rob)
@@ -1317,6 +1330,7 @@ module tb_store;
              stat_outside);
     $display("line writes %0d, stores reading behind an older one %0d, cycles translating beside a data phase %0d",
              stat_line_writes, stat_reads_overlap, stat_front_overlap);
+    $display("status reports of a store killed a cycle before %0d", stat_late_status);
     $display("walks in flight at most %0d", walks_peak);
     if (walks_peak < walks_expect) fail($sformatf("at most %0d walks in flight, %0d expected", walks_peak, walks_expect));
     if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
