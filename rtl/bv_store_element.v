@@ -78,9 +78,7 @@ module bv_store_element #(
 );
 
   localparam LINE_W = PA_W - 6;
-  // One missed page a probe. With four, strided stores in top_random_all_s5 and
-  // top_random_future_s1 and _s2 never finished translating; the cause is not found yet.
-  localparam [2:0] PROBE_MISSES = 3'd1;
+  localparam [2:0] PROBE_MISSES = 3'd4;
   localparam PROBE_W = (PROBE_MISSES > 3'd2) ? 2 : 1;  // index width of the probe's pages
 
   integer i;
@@ -178,15 +176,24 @@ module bv_store_element #(
   // After a miss the cursor goes on looking up later elements, so that the TLB starts walks
   // for their pages, until PROBE_MISSES pages have missed. Answers in this probe are dropped.
   // Once a walk has ended, the cursor returns to the element that missed first.
+  // An element on a page that already missed in this probe steps on without a lookup. The TLB
+  // tells a walk's fault once to the port, so a dropped probe lookup after the walk had ended
+  // would lose the fault and walk the page again, and with many elements a page that repeats
+  // at every walk.
   wire probe_full = probe_reg & (probe_misses_reg == PROBE_MISSES);
   wire [26:0] answer_vpn = answer_va_reg[38:12];
   reg probe_known;
+  reg el_page_missed;
 
   always @(*) begin
     probe_known = 1'b0;
+    el_page_missed = 1'b0;
     for (i = 0; i < PROBE_MISSES; i = i + 1) begin
       if ((i[2:0] < probe_misses_reg) && (probe_vpn_reg[i] == answer_vpn)) begin
         probe_known = 1'b1;
+      end
+      if ((i[2:0] < probe_misses_reg) && (probe_vpn_reg[i] == el_va_reg[38:12])) begin
+        el_page_missed = 1'b1;
       end
     end
   end
@@ -194,7 +201,10 @@ module bv_store_element #(
   wire answer_live = s_active & ~probe_reg;
 
   wire el_ready = s_active & (el_reg < s_end) & el_va_valid_reg & el_active_valid_reg & ~rewind;
-  wire el_lookup = el_ready & el_active_reg & el_aligned & el_canonical & ~probe_full;
+  wire el_probe_step = el_ready & el_active_reg & el_aligned & el_canonical & probe_reg &
+      el_page_missed;
+  wire el_lookup = el_ready & el_active_reg & el_aligned & el_canonical & ~probe_full &
+      ~el_probe_step;
   wire el_fault = el_ready & el_active_reg & ~(el_aligned & el_canonical) & ~s_answer_pending &
       ~probe_reg;
   wire el_skip = el_ready & ~el_active_reg;
@@ -340,7 +350,7 @@ module bv_store_element #(
           el_active_reg <= s_mask[el_reg[9:0]];
           el_active_valid_reg <= 1'b1;
         end
-        if (s_lookup_fire || el_skip) begin
+        if (s_lookup_fire || el_skip || el_probe_step) begin
           el_pair_reg <= el_next_pair;
           el_va_reg <= el_next_va;
           el_va_valid_reg <= el_next_valid;
