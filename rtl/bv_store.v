@@ -65,7 +65,6 @@ module bv_store #(
 
   localparam PPN_W = PA_W - 12;
   localparam REQS = 17;  // lines touched by 1024 bytes at any offset
-  localparam BEAT_W = PA_W - 5;
   localparam FIFO_DEPTH = 8;
 
   localparam ST_IDLE = 4'd0;
@@ -75,9 +74,6 @@ module bv_store #(
   localparam ST_RETIRE = 4'd4;
   localparam ST_PREP = 4'd8;
   localparam ST_ENTER = 4'd10;
-  localparam DATA_IDLE = 2'd0;
-  localparam DATA_READ = 2'd1;
-  localparam DATA_ELEM = 2'd3;
   localparam LINE_W = PA_W - 6;
   localparam COUNT_W = 11;
 
@@ -86,24 +82,16 @@ module bv_store #(
   // ENTRY DECODE
   // The micro-op is registered as it is taken and decoded in the next cycle, because it
   // arrives late from the scheduler's select.
-  reg [2:0] entry_width_reg;
-  reg [4:0] entry_sumop_reg;
-  reg [1:0] entry_mop_reg;
-  reg entry_vm_reg;
   reg [38:0] base_reg;
   reg [24:0] base_high_reg;  // VA bits 63:39
-  reg [2:0] entry_sew_reg;
-  reg [3:0] entry_nreg_reg;
-  reg [10:0] entry_vl_reg;
-  reg [10:0] entry_vstart_reg;
-  reg [2:0] entry_nf_reg;
 
+  wire uop_take = s_uop_valid & s_uop_ready;
   wire [63:0] uop_base = {base_high_reg, base_reg};
-  wire [1:0] uop_mop = entry_mop_reg;
+  wire uop_ordered;
+  wire [2:0] uop_seg_fields;
   wire uop_unit_seg;
   wire uop_elem;
   wire uop_indexed;
-  wire uop_seg;
   wire uop_masked;
   wire [1:0] uop_eew_log;
   wire [1:0] uop_width_log;
@@ -115,20 +103,15 @@ module bv_store #(
   wire [13:0] uop_first_pos;
 
   bv_store_decode u_decode (
-      .s_width       (entry_width_reg),
-      .s_sumop       (entry_sumop_reg),
-      .s_mop         (entry_mop_reg),
-      .s_vm          (entry_vm_reg),
-      .s_sew         (entry_sew_reg),
-      .s_nreg        (entry_nreg_reg),
-      .s_vl          (entry_vl_reg),
-      .s_vstart      (entry_vstart_reg),
-      .s_nf          (entry_nf_reg),
+      .clk           (clk),
+      .s_take        (uop_take),
+      .s_uop         (s_uop),
       .s_base_low    (base_reg[5:0]),
+      .m_ordered     (uop_ordered),
+      .m_seg_fields  (uop_seg_fields),
       .m_unit_seg    (uop_unit_seg),
       .m_elem        (uop_elem),
       .m_indexed     (uop_indexed),
-      .m_seg         (uop_seg),
       .m_masked      (uop_masked),
       .m_eew_log     (uop_eew_log),
       .m_width_log   (uop_width_log),
@@ -197,9 +180,8 @@ module bv_store #(
   wire rf_fire = m_rf_rd_valid & m_rf_rd_ready;
   wire front_want;
   wire data_read;
-  wire scatter_read;
   wire data_reads_ok = (data_held_reg | ~front_want) & ((inflight_reg == 4'd0) | owner_data_reg);
-  wire front_reads_ok = ~data_read & ~scatter_read & ((inflight_reg == 4'd0) | ~owner_data_reg);
+  wire front_reads_ok = ~data_read & ((inflight_reg == 4'd0) | ~owner_data_reg);
   wire front_rf_valid = s_rf_rd_valid & ~owner_data_reg;
   wire data_rf_valid = s_rf_rd_valid & owner_data_reg;
 
@@ -211,14 +193,12 @@ module bv_store #(
     end else begin
       inflight_reg <= inflight_reg + {3'd0, rf_fire} - {3'd0, s_rf_rd_valid};
       if (rf_fire) begin
-        owner_data_reg <= data_read | scatter_read;
+        owner_data_reg <= data_read;
       end
-      data_held_reg <= (data_read | scatter_read) & ~m_rf_rd_ready;
+      data_held_reg <= data_read & ~m_rf_rd_ready;
     end
   end
 
-  wire uop_fire = s_uop_valid & s_uop_ready;
-  wire uop_take = uop_fire;
   wire [63:0] take_base = s_uop[`BV_UOP_SCALAR];
   assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & ((inflight_reg == 4'd0) | owner_data_reg);
 
@@ -299,52 +279,50 @@ module bv_store #(
   assign m_tlb_sum   = sum_reg;
   assign m_tlb_mxr   = mxr_reg;
 
-  // FAULT SCAN
-  // A fault counts only at an active element of the faulting line, so the
-  // mask is scanned 64 elements a cycle from the first element of that line.
-  reg [11:0] scan_from_reg;
-  reg [4:0] scan_chunk_reg;
-  reg [4:0] scan_req_reg;
-  reg [4:0] scan_cause_reg;
-  reg scan_misaligned_reg;  // misaligned base or empty body, no line to match
-
-  wire [63:0] scan_bits = mask_reg[{scan_chunk_reg[3:0], 6'd0}+:64];
-  reg [63:0] scan_live;
-  reg scan_found;
-  reg [5:0] scan_index;
-
-  always @(*) begin
-    for (i = 0; i < 64; i = i + 1) begin
-      scan_live[i] = ({2'b0, scan_chunk_reg[3:0], i[5:0]} >= scan_from_reg) &
-          ({2'b0, scan_chunk_reg[3:0], i[5:0]} < end_reg) &
-          (scan_bits[i] | ~masked_reg) & ~scan_chunk_reg[4];
-    end
-    scan_found = 1'b0;
-    scan_index = 6'd0;
-    for (i = 63; i >= 0; i = i - 1) begin
-      if (scan_live[i]) begin
-        scan_found = 1'b1;
-        scan_index = i[5:0];
-      end
-    end
-  end
-
-  wire [11:0] scan_element = {2'd0, scan_chunk_reg[3:0], scan_index};
-
-  // The scan result is registered and acted on in the next cycle.
-  reg scan_done_reg;
-  reg scan_hit_reg;
-  reg [11:0] scan_hit_element_reg;
-  wire [11:0] scan_pos = {6'd0, base_reg[5:0]} + (scan_hit_element_reg << eew_log_reg);
-  wire scan_in_line = scan_misaligned_reg | (scan_pos[10:6] == scan_req_reg);
-  wire scan_end = scan_found | scan_chunk_reg[4] |
-      ({1'b0, scan_chunk_reg[3:0], 6'd63} >= end_reg[10:0] - 11'd1);
-
   // first element of the faulting line
   wire [4:0] fault_req = outside ? req_ptr_reg : answer_req_reg;
   wire [11:0] fault_line_pos = {1'b0, fault_req, 6'd0} - {6'd0, base_reg[5:0]};
   wire [11:0] fault_line_el = (fault_req == 5'd0) ? 12'd0 : (fault_line_pos >> eew_log_reg);
   wire [11:0] fault_from = (fault_line_el > start_reg) ? fault_line_el : start_reg;
+
+  // FAULT SCAN
+  wire line_xlate = (state_reg == ST_XLATE) & ~elem_reg;
+  wire scan_done;
+  wire scan_hit;
+  wire scan_in_line;
+  wire [10:0] scan_element;
+  wire [4:0] scan_cause;
+  wire [4:0] scan_req;
+  wire [11:0] scan_from;
+  wire scan_skip;
+
+  bv_store_scan u_scan (
+      .clk          (clk),
+      .rst          (rst),
+      .s_clear      (uop_take),
+      .s_start_skip (line_xlate & (misaligned_reg | body_empty)),
+      .s_start_fault(line_xlate & ~misaligned_reg & ~body_empty & (answer_fault | outside)),
+      .s_body_empty (body_empty),
+      .s_start_el   (start_reg),
+      .s_fault_from (fault_from),
+      .s_fault_req  (fault_req),
+      .s_fault_cause(((answer_fault & s_tlb_access) | (outside & machine)) ?
+                     `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE),
+      .s_run        (state_reg == ST_SCAN),
+      .s_mask       (mask_reg),
+      .s_masked     (masked_reg),
+      .s_end        (end_reg),
+      .s_base_low   (base_reg[5:0]),
+      .s_eew_log    (eew_log_reg),
+      .m_done       (scan_done),
+      .m_hit        (scan_hit),
+      .m_in_line    (scan_in_line),
+      .m_element    (scan_element),
+      .m_cause      (scan_cause),
+      .m_req        (scan_req),
+      .m_from       (scan_from),
+      .m_skip       (scan_skip)
+  );
 
   // STATUS
   reg status_valid_reg;
@@ -362,131 +340,26 @@ module bv_store #(
   assign m_status_vstart = status_vstart_reg;
 
   // DATA PHASE
-  // A retired store moves from the front to the data phase with a copy of what its reads
-  // and writes need, so the front can take and translate the next store meanwhile.
-  reg [1:0] data_state_reg;
-  reg [4:0] data_rob_reg;
-  reg [1:0] data_slot_reg;  // its drain table entry
-  reg [38:0] data_base_reg;
-  reg [1:0] data_eew_log_reg;
-  reg [11:0] data_start_reg;
-  reg [11:0] data_end_reg;
-  reg data_masked_reg;
-  reg [1023:0] data_mask_reg;
-  reg [47:0] data_pregs_reg;
-  reg [7:0] data_zero_reg;
-  reg [2:0] data_fields_reg;
-  reg [1:0] data_field_log_reg;
-  reg [10:0] data_pair_start_reg;
-  reg [10:0] data_pair_end_reg;
-  reg data_ordered_reg;
-  reg data_elem_start_reg;
-
-  wire data_idle = (data_state_reg == DATA_IDLE);
-  wire data_elem_busy = (data_state_reg == DATA_ELEM);
-
-  // DATA READS
   wire leave;
-  wire resp_busy;
-  wire fifo_ready;
-  wire [3:0] fifo_count;
-  wire [2:0] issue_reg_index;
-  wire [1:0] issue_group;
-  wire data_last_fire;
-  wire data_resp;
-  wire tag_valid;
-  wire tail_beat;
-  wire beat_push;
-  wire beat_pair;
-  wire [4:0] beat_rob;
-  wire [1:0] beat_slot;
-  wire [BEAT_W-1:0] beat_addr;
-  wire [255:0] beat_data;
-  wire [31:0] beat_en;
-  wire data_last_resp;
-  wire [4:0] tag_rob;
-  wire data_seal;
-  reg [REQS*PPN_W-1:0] leave_ppn;
+  wire [5:0] data_rd_preg;
+  wire [1:0] data_rd_group;
+  wire data_rd_zero;
+  wire data_elem_busy;
+  wire back_idle;
 
-  always @(*) begin
-    for (i = 0; i < REQS; i = i + 1) begin
-      leave_ppn[i*PPN_W+:PPN_W] = ppn_reg[i];
-    end
-  end
+  assign m_rf_rd_valid = mask_read | idx_read | data_read;
+  assign m_rf_rd_preg = mask_read ? mask_preg_reg : idx_read ? idx_pregs_reg[idx_reg_index*6+:6] :
+      data_rd_preg;
+  assign m_rf_rd_group = mask_read ? mask_issue_reg[1:0] : idx_read ? idx_group : data_rd_group;
+  assign m_rf_rd_zero = mask_read ? 1'b0 : idx_read ? idx_zero_reg[idx_reg_index] : data_rd_zero;
 
-  bv_store_data #(
-      .PA_W      (PA_W),
-      .REQS      (REQS),
-      .FIFO_DEPTH(FIFO_DEPTH)
-  ) u_data (
-      .clk            (clk),
-      .rst            (rst),
-      .s_start        (leave),
-      .s_start_group  (start_byte[9:5]),
-      .s_start_ppn    (leave_ppn),
-      .s_reading      (data_state_reg == DATA_READ),
-      .s_rob          (data_rob_reg),
-      .s_slot         (data_slot_reg),
-      .s_base         (data_base_reg),
-      .s_eew_log      (data_eew_log_reg),
-      .s_start_el     (data_start_reg),
-      .s_end_el       (data_end_reg),
-      .s_masked       (data_masked_reg),
-      .s_mask         (data_mask_reg),
-      .s_reads_ok     (data_reads_ok),
-      .s_rd_ready     (m_rf_rd_ready),
-      .s_inflight     (inflight_reg),
-      .s_queue_count  (fifo_count),
-      .s_resp_valid   (data_rf_valid),
-      .s_resp_untagged(data_elem_busy),
-      .s_resp_data    (s_rf_rd_data),
-      .m_rd_valid     (data_read),
-      .m_rd_index     (issue_reg_index),
-      .m_rd_group     (issue_group),
-      .m_last_fire    (data_last_fire),
-      .m_resp         (data_resp),
-      .m_tag_valid    (tag_valid),
-      .m_tail_beat    (tail_beat),
-      .m_beat_valid   (beat_push),
-      .m_beat_pair    (beat_pair),
-      .m_beat_rob     (beat_rob),
-      .m_beat_slot    (beat_slot),
-      .m_beat_addr    (beat_addr),
-      .m_beat_data    (beat_data),
-      .m_beat_strb    (beat_en),
-      .m_last_resp    (data_last_resp),
-      .m_last_rob     (tag_rob),
-      .m_seal         (data_seal)
-  );
-
-  wire sc_rd_valid;
-  wire [2:0] sc_rd_reg;
-  wire [1:0] sc_rd_group;
-  assign scatter_read = data_elem_busy & sc_rd_valid & data_reads_ok;
-
-  assign m_rf_rd_valid = mask_read | data_read | idx_read | scatter_read;
-  assign m_rf_rd_preg = mask_read ? mask_preg_reg :
-      idx_read ? idx_pregs_reg[idx_reg_index*6+:6] :
-      scatter_read ? data_pregs_reg[sc_rd_reg*6+:6] :
-      data_pregs_reg[issue_reg_index*6+:6];
-  assign m_rf_rd_group = mask_read ? mask_issue_reg[1:0] : idx_read ? idx_group :
-      scatter_read ? sc_rd_group : issue_group;
-  assign m_rf_rd_zero = mask_read ? 1'b0 : idx_read ? idx_zero_reg[idx_reg_index] :
-      scatter_read ? data_zero_reg[sc_rd_reg] : data_zero_reg[issue_reg_index];
-
-  // ELEMENT WRITES
-  wire sc_start = data_elem_start_reg;
-  wire sc_beat_valid;
-  wire [BEAT_W-1:0] sc_beat_addr;
-  wire [255:0] sc_beat_data;
-  wire [31:0] sc_beat_strb;
-  wire sc_busy;
-  wire sc_done;
-  wire sc_reads_done;
+  // ELEMENT CURSOR INSTANCE
+  wire el_req_valid;
+  wire [9:0] el_req_el;
+  wire [PA_W-1:0] el_req_addr;
 
   bv_store_element #(
-      .PA_W      (PA_W),
-      .BEAT_DEPTH(FIFO_DEPTH)
+      .PA_W(PA_W)
   ) u_element (
       .clk                (clk),
       .rst                (rst),
@@ -494,7 +367,7 @@ module bv_store #(
       .s_enter            (state_reg == ST_ENTER),
       .s_enter_start      (uop_start),
       .s_enter_stride     (uop_stride),
-      .s_enter_fields     (uop_seg ? entry_nf_reg : 3'd0),
+      .s_enter_fields     (uop_seg_fields),
       .s_enter_eew_log    (uop_eew_log),
       .s_enter_idx_eew_log(uop_width_log),
       .s_enter_indexed    (uop_indexed),
@@ -534,39 +407,10 @@ module bv_store #(
       .m_pair_end         (el_pair_end),
       .m_hull_low         (hull_low),
       .m_hull_high        (hull_high),
-      .s_write_start      (sc_start),
-      .s_write_start_el   (data_start_reg[10:0]),
-      .s_write_end_el     (data_end_reg[10:0]),
-      .s_write_start_pair (data_pair_start_reg),
-      .s_write_end_pair   (data_pair_end_reg),
-      .s_write_fields     (data_fields_reg),
-      .s_write_field_log  (data_field_log_reg),
-      .s_write_eew_log    (data_eew_log_reg),
-      .s_write_mask       (data_mask_reg),
-      .m_data_read        (sc_rd_valid),
-      .m_data_reg         (sc_rd_reg),
-      .m_data_group       (sc_rd_group),
-      .s_data_fire        (rf_fire & scatter_read),
-      .s_data_resp_valid  (data_rf_valid & data_elem_busy & ~tag_valid),
-      .s_write_hold       (resp_busy),
-      .m_beat_valid       (sc_beat_valid),
-      .m_beat_addr        (sc_beat_addr),
-      .m_beat_data        (sc_beat_data),
-      .m_beat_strb        (sc_beat_strb),
-      .s_beat_count       (fifo_count),
-      .s_beat_ready       (fifo_ready),
-      .m_busy             (sc_busy),
-      .m_done             (sc_done),
-      .m_reads_done       (sc_reads_done)
+      .m_req_valid        (el_req_valid),
+      .m_req_el           (el_req_el),
+      .m_req_addr         (el_req_addr)
   );
-
-  wire write_push = beat_push | sc_beat_valid;
-  wire [4:0] write_rob = sc_beat_valid ? data_rob_reg : beat_rob;
-  wire [1:0] write_slot = sc_beat_valid ? data_slot_reg : beat_slot;
-  wire [BEAT_W-1:0] write_beat = sc_beat_valid ? sc_beat_addr : beat_addr;
-  wire [255:0] write_data = sc_beat_valid ? sc_beat_data : beat_data;
-  wire [31:0] write_strb = sc_beat_valid ? sc_beat_strb : beat_en;
-  wire write_ordered = sc_beat_valid & data_ordered_reg;
 
   // HULL
   // The hull is the span of lines the store may write, in up to two pages.
@@ -594,53 +438,66 @@ module bv_store #(
   wire [5:0] hull_a_high = hull_split ? 6'd63 : hull_last_line[5:0];
   wire [5:0] hull_b_high = hull_last_line[5:0];
 
-  // HANDOFF
-  // A store may start its reads while the answers of older ones are on their way. Behind a
-  // store with a tail beat, a unit-stride store starts no earlier than the cycle after the
-  // last read, because the register file answers at a fixed latency and the tail takes the
-  // answer slot of that cycle. An element store writes only once every older answer is in.
-  // Empty stores wait until every answer is in.
-  reg resp_tail_reg;  // the last store to start its reads has a tail beat
-  assign resp_busy = tag_valid | tail_beat;
-  wire overlap_ok = ~body_empty;
-  wire handoff_ok = ~body_empty & (elem_reg | ~resp_tail_reg);
-  wire leave_ready;
-  wire [1:0] leave_slot;
-  wire leave_open = (state_reg == ST_RETIRE) & retired_reg &
-      ((data_idle & (~resp_busy | overlap_ok)) |
-       ((data_state_reg == DATA_READ) & data_last_fire & handoff_ok));
-  assign leave = leave_open & leave_ready;
-  wire seal = data_seal | sc_done;
-  wire [1:0] seal_slot = sc_done ? data_slot_reg : beat_slot;
-
-  // READS DONE
-  wire reads_done = data_last_resp | sc_reads_done | (leave & body_empty);
-  wire [4:0] reads_done_rob = data_last_resp ? tag_rob : (leave & body_empty) ? rob_reg :
-      data_rob_reg;
-
-  // DRAIN
-  wire [4:0] head_rob;
-  wire drain_busy;
+  // DATA PHASE INSTANCE
   wire drain_block;
+  wire [4:0] head_rob;  // oldest store in the drain
+  reg [REQS*PPN_W-1:0] leave_ppn;
 
-  bv_store_drain #(
+  always @(*) begin
+    for (i = 0; i < REQS; i = i + 1) begin
+      leave_ppn[i*PPN_W+:PPN_W] = ppn_reg[i];
+    end
+  end
+
+  bv_store_back #(
       .PA_W      (PA_W),
+      .REQS      (REQS),
       .FIFO_DEPTH(FIFO_DEPTH),
       .COUNT_W   (COUNT_W)
-  ) u_drain (
+  ) u_back (
       .clk            (clk),
       .rst            (rst),
-      .s_push_valid   (write_push),
-      .s_push_rob     (write_rob),
-      .s_push_slot    (write_slot),
-      .s_push_beat    (write_beat),
-      .s_push_data    (write_data),
-      .s_push_strb    (write_strb),
-      .s_push_pair    (beat_pair & ~sc_beat_valid),
-      .s_push_ordered (write_ordered),
-      .s_push_open    (~data_idle | resp_busy),
-      .m_push_ready   (fifo_ready),
-      .m_queue_count  (fifo_count),
+      .s_leave_valid  ((state_reg == ST_RETIRE) & retired_reg),
+      .m_leave        (leave),
+      .s_rob          (rob_reg),
+      .s_ordered      (uop_ordered),
+      .s_elem         (elem_reg),
+      .s_empty        (body_empty),
+      .s_base         (base_reg),
+      .s_eew_log      (eew_log_reg),
+      .s_start_el     (start_reg),
+      .s_end_el       (end_reg),
+      .s_start_group  (start_byte[9:5]),
+      .s_start_ppn    (leave_ppn),
+      .s_masked       (masked_reg),
+      .s_mask         (mask_reg),
+      .s_pregs        (entry_pregs_reg),
+      .s_zero         (entry_zero_reg),
+      .s_fields       (uop_seg_fields),
+      .s_field_log    (uop_field_log),
+      .s_pair_start   (el_pair_start),
+      .s_pair_end     (el_pair_end),
+      .s_hull_empty   (hull_empty),
+      .s_hull_split   (hull_split),
+      .s_hull_ppn_a   (hull_first_ppn),
+      .s_hull_ppn_b   (hull_last_ppn),
+      .s_hull_a_low   (hull_a_low),
+      .s_hull_a_high  (hull_a_high),
+      .s_hull_b_high  (hull_b_high),
+      .s_hull_low     (hull_low),
+      .s_hull_high    (hull_high),
+      .s_req_valid    (el_req_valid),
+      .s_req_el       (el_req_el),
+      .s_req_addr     (el_req_addr),
+      .s_reads_ok     (data_reads_ok),
+      .s_rd_ready     (m_rf_rd_ready),
+      .s_inflight     (inflight_reg),
+      .m_rd_valid     (data_read),
+      .m_rd_preg      (data_rd_preg),
+      .m_rd_group     (data_rd_group),
+      .m_rd_zero      (data_rd_zero),
+      .s_rd_resp_valid(data_rf_valid),
+      .s_rd_resp_data (s_rf_rd_data),
       .m_wr_valid     (m_wr_valid),
       .m_wr_ready     (m_wr_ready),
       .m_wr_addr      (m_wr_addr),
@@ -652,38 +509,20 @@ module bv_store #(
       .s_wr_done_valid(s_wr_done_valid),
       .s_wr_done_tag  (s_wr_done_tag),
       .s_wr_done_two  (s_wr_done_two),
-      .m_stchk_line   (m_stchk_line),
-      .m_stchk_rob    (m_stchk_rob),
-      .s_stchk_block  (s_stchk_block),
-      .s_leave_valid  (leave_open),
-      .m_leave_ready  (leave_ready),
-      .m_leave_slot   (leave_slot),
-      .s_leave_rob    (rob_reg),
-      .s_leave_sealed (body_empty),
-      .s_leave_elem   (elem_reg),
-      .s_leave_empty  (hull_empty),
-      .s_leave_split  (hull_split),
-      .s_leave_ppn_a  (hull_first_ppn),
-      .s_leave_ppn_b  (hull_last_ppn),
-      .s_leave_a_low  (hull_a_low),
-      .s_leave_a_high (hull_a_high),
-      .s_leave_b_high (hull_b_high),
-      .s_leave_low    (hull_low),
-      .s_leave_high   (hull_high),
-      .s_seal         (seal),
-      .s_seal_slot    (seal_slot),
-      .s_reads_done   (reads_done),
-      .s_reads_done_rob(reads_done_rob),
-      .s_rob_head     (s_rob_head),
-      .s_ldchk_line   (s_ldchk_line),
-      .s_ldchk_rob    (s_ldchk_rob),
-      .m_ldchk_block  (drain_block),
       .m_rdone_valid  (m_rdone_valid),
       .m_rdone_rob    (m_rdone_rob),
       .m_done_valid   (m_done_valid),
       .m_done_rob     (m_done_rob),
+      .s_ldchk_line   (s_ldchk_line),
+      .s_ldchk_rob    (s_ldchk_rob),
+      .s_rob_head     (s_rob_head),
+      .m_ldchk_block  (drain_block),
+      .m_stchk_line   (m_stchk_line),
+      .m_stchk_rob    (m_stchk_rob),
+      .s_stchk_block  (s_stchk_block),
       .m_head_rob     (head_rob),
-      .m_busy         (drain_busy)
+      .m_elem_busy    (data_elem_busy),
+      .m_idle         (back_idle)
   );
 
   // LOAD CHECK
@@ -711,7 +550,6 @@ module bv_store #(
       squash_reg <= 1'b0;
       walk_wait_reg <= 1'b0;
       walk_prev_reg <= 1'b0;
-      scan_done_reg <= 1'b0;
       status_valid_reg <= 1'b0;
       mask_issue_reg <= 3'd0;
       mask_got_reg <= 3'd0;
@@ -737,7 +575,6 @@ module bv_store #(
             walk_wait_reg <= 1'b0;
             mask_issue_reg <= 3'd0;
             mask_got_reg <= 3'd0;
-            scan_done_reg <= 1'b0;
             state_reg <= ST_ENTER;
           end
         end
@@ -793,10 +630,6 @@ module bv_store #(
           end else if (misaligned_reg | body_empty) begin
             // A misaligned or empty store is not translated. The scan finds
             // its first active element.
-            scan_misaligned_reg <= 1'b1;
-            scan_from_reg <= start_reg;
-            scan_chunk_reg <= {1'b0, start_reg[9:6]} | {body_empty, 4'd0};
-            scan_cause_reg <= `BV_CAUSE_ST_MISALIGN;
             state_reg <= ST_SCAN;
           end else begin
             if (lookup_fire) begin
@@ -811,13 +644,6 @@ module bv_store #(
               walk_wait_reg <= ~walk_seen;
             end
             if (answer_fault | outside) begin
-              scan_misaligned_reg <= 1'b0;
-              scan_from_reg <= fault_from;
-              // The faulting line lies in the body, so the scan always has a chunk to read.
-              scan_chunk_reg <= {1'b0, fault_from[9:6]};
-              scan_req_reg <= fault_req;
-              scan_cause_reg <= ((answer_fault & s_tlb_access) | (outside & machine)) ?
-                  `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE;
               state_reg <= ST_SCAN;
             end
             if (answer_hit && answer_req_reg == last_req) begin
@@ -832,28 +658,19 @@ module bv_store #(
         end
 
         ST_SCAN: begin
-          if (!scan_done_reg) begin
-            if (scan_end) begin
-              scan_done_reg <= 1'b1;
-              scan_hit_reg <= scan_found;
-              scan_hit_element_reg <= scan_element;
-            end else begin
-              scan_chunk_reg <= scan_chunk_reg + 5'd1;
-            end
-          end else begin
-            scan_done_reg <= 1'b0;
-            if (scan_hit_reg && scan_in_line) begin
+          if (scan_done) begin
+            if (scan_hit && scan_in_line) begin
               status_trap_reg   <= 1'b1;
-              status_cause_reg  <= scan_cause_reg;
-              status_vstart_reg <= scan_hit_element_reg[10:0];
+              status_cause_reg  <= scan_cause;
+              status_vstart_reg <= scan_element;
             end else begin
               status_trap_reg   <= 1'b0;
               status_cause_reg  <= 5'd0;
               status_vstart_reg <= 11'd0;
             end
-            if (scan_hit_reg && !scan_in_line) begin
+            if (scan_hit && !scan_in_line) begin
               // The faulting line holds no active element, so translation goes on.
-              req_ptr_reg <= scan_req_reg + 5'd1;
+              req_ptr_reg <= scan_req + 5'd1;
               state_reg   <= ST_XLATE;
             end else begin
               status_valid_reg <= 1'b1;
@@ -883,59 +700,11 @@ module bv_store #(
     end
   end
 
-  // DATA CONTROL
-  always @(posedge clk) begin
-    if (rst) begin
-      data_state_reg <= DATA_IDLE;
-      data_elem_start_reg <= 1'b0;
-      resp_tail_reg <= 1'b0;
-    end else begin
-      data_elem_start_reg <= leave & elem_reg & ~body_empty;
-      if (leave) begin
-        data_state_reg <= body_empty ? DATA_IDLE : elem_reg ? DATA_ELEM : DATA_READ;
-        resp_tail_reg <= ~elem_reg & ~body_empty & (base_reg[4:0] != 5'd0);
-      end else if (data_last_fire) begin
-        data_state_reg <= DATA_IDLE;
-      end else if (sc_done) begin
-        data_state_reg <= DATA_IDLE;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (leave) begin
-      data_rob_reg <= rob_reg;
-      data_ordered_reg <= (uop_mop == `BV_MOP_IDX_ORD);
-      data_slot_reg <= leave_slot;
-      data_base_reg <= base_reg;
-      data_eew_log_reg <= eew_log_reg;
-      data_start_reg <= start_reg;
-      data_end_reg <= end_reg;
-      data_masked_reg <= masked_reg;
-      data_mask_reg <= mask_reg;
-      data_pregs_reg <= entry_pregs_reg;
-      data_zero_reg <= entry_zero_reg;
-      data_fields_reg <= uop_seg ? entry_nf_reg : 3'd0;
-      data_field_log_reg <= uop_field_log;
-      data_pair_start_reg <= el_pair_start;
-      data_pair_end_reg <= el_pair_end;
-    end
-  end
-
   // ENTRY FIELDS AND TABLES
   always @(posedge clk) begin
     kill_mask_reg <= s_kill_mask;
     if (uop_take && state_reg == ST_IDLE) begin
       rob_reg <= s_uop[`BV_UOP_ROB];
-      entry_width_reg <= s_uop[`BV_UOP_INSN_LSB+12+:3];
-      entry_sumop_reg <= s_uop[`BV_UOP_INSN_LSB+20+:5];
-      entry_mop_reg <= s_uop[`BV_UOP_INSN_LSB+26+:2];
-      entry_vm_reg <= s_uop[`BV_UOP_INSN_LSB+`BV_VM];
-      entry_sew_reg <= s_uop[`BV_UOP_SEW];
-      entry_nreg_reg <= s_uop[`BV_UOP_NREG];
-      entry_vl_reg <= s_uop[`BV_UOP_VL];
-      entry_vstart_reg <= s_uop[`BV_UOP_VSTART];
-      entry_nf_reg <= s_uop[`BV_UOP_INSN_LSB+29+:3];
       base_reg <= take_base[38:0];
       base_high_reg <= take_base[63:39];
       priv_reg <= s_uop[`BV_UOP_PRIV];
@@ -963,8 +732,8 @@ module bv_store #(
     end
     // After a fault nothing at or above the faulting line is written, and a
     // misaligned store writes nothing at all.
-    if (state_reg == ST_SCAN && scan_done_reg && !(scan_hit_reg && !scan_in_line)) begin
-      end_reg <= scan_misaligned_reg ? start_reg : scan_from_reg;
+    if (state_reg == ST_SCAN && scan_done && !(scan_hit && !scan_in_line)) begin
+      end_reg <= scan_skip ? start_reg : scan_from;
     end
     if (state_reg == ST_XLATE && elem_reg && el_trap) begin
       end_reg <= el_trap_end;
@@ -978,9 +747,8 @@ module bv_store #(
   end
 
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
-      scan_pos, head_rob, data_resp, uop_first_pos, sc_busy};
+      uop_first_pos, head_rob};
 
-  assign m_idle = ~front_busy & data_idle & ~drain_busy &
-      (inflight_reg == 4'd0);
+  assign m_idle = ~front_busy & back_idle & (inflight_reg == 4'd0);
 
 endmodule

@@ -1,9 +1,8 @@
-// Element path of the store unit: translation cursor and writes of strided, indexed and segment stores.
+// Translation cursor of strided, indexed and segment stores.
 `include "bv_defs.vh"
 
 module bv_store_element #(
-    parameter PA_W = 48,
-    parameter BEAT_DEPTH = 8
+    parameter PA_W = 48
 ) (
     input wire clk,
     input wire rst,
@@ -51,30 +50,9 @@ module bv_store_element #(
     output wire [10:0] m_pair_end,
     output wire [PA_W-7:0] m_hull_low,
     output wire [PA_W-7:0] m_hull_high,
-    input wire s_write_start,
-    input wire [10:0] s_write_start_el,  // data-phase copies from here to s_write_mask
-    input wire [10:0] s_write_end_el,
-    input wire [10:0] s_write_start_pair,
-    input wire [10:0] s_write_end_pair,
-    input wire [2:0] s_write_fields,
-    input wire [1:0] s_write_field_log,
-    input wire [1:0] s_write_eew_log,
-    input wire [1023:0] s_write_mask,
-    output wire m_data_read,
-    output wire [2:0] m_data_reg,
-    output wire [1:0] m_data_group,
-    input wire s_data_fire,
-    input wire s_data_resp_valid,
-    input wire s_write_hold,
-    output wire m_beat_valid,
-    output wire [PA_W-6:0] m_beat_addr,
-    output wire [255:0] m_beat_data,
-    output wire [31:0] m_beat_strb,
-    input wire [3:0] s_beat_count,
-    input wire s_beat_ready,
-    output wire m_busy,
-    output wire m_done,
-    output wire m_reads_done
+    output wire m_req_valid,
+    output wire [9:0] m_req_el,
+    output wire [PA_W-1:0] m_req_addr
 );
 
   localparam LINE_W = PA_W - 6;
@@ -413,46 +391,11 @@ module bv_store_element #(
     end
   end
 
-  // ELEMENT WRITES
-  wire [10:0] write_el;
+  // TRANSLATED ELEMENTS
+  assign m_req_valid = s_answer_hit & answer_live;
+  assign m_req_el = answer_pair_reg[9:0];
+  assign m_req_addr = {s_answer_ppn, answer_va_reg[11:0]};
 
-  bv_store_scatter #(
-      .PA_W      (PA_W),
-      .BEAT_DEPTH(BEAT_DEPTH)
-  ) u_scatter (
-      .clk            (clk),
-      .rst            (rst),
-      .s_start        (s_write_start),
-      .s_start_el     (s_write_start_el),
-      .s_end_el       (s_write_end_el),
-      .s_start_pair   (s_write_start_pair),
-      .s_end_pair     (s_write_end_pair),
-      .s_fields       (s_write_fields),
-      .s_field_log    (s_write_field_log),
-      .s_eew_log      (s_write_eew_log),
-      .s_req_valid    (s_answer_hit & answer_live),
-      .s_req_el       (answer_pair_reg[9:0]),
-      .s_req_addr     ({s_answer_ppn, answer_va_reg[11:0]}),
-      .m_rd_valid     (m_data_read),
-      .s_rd_fire      (s_data_fire),
-      .m_rd_reg       (m_data_reg),
-      .m_rd_group     (m_data_group),
-      .s_rd_resp_valid(s_data_resp_valid),
-      .s_rd_resp_data (s_resp_data),
-      .s_hold         (s_write_hold),
-      .m_el           (write_el),
-      .s_el_active    (s_write_mask[write_el[9:0]]),
-      .m_beat_valid   (m_beat_valid),
-      .m_beat_addr    (m_beat_addr),
-      .m_beat_data    (m_beat_data),
-      .m_beat_strb    (m_beat_strb),
-      .s_beat_count   (s_beat_count),
-      .s_beat_ready   (s_beat_ready),
-      .m_busy         (m_busy),
-      .m_done         (m_done),
-      .m_reads_done   (m_reads_done)
-  );
-
-  wire unused = ^{el_idx_byte[13:10], next_idx_byte[13:10], next_idx_byte[4:0], write_el[10]};
+  wire unused = ^{el_idx_byte[13:10], next_idx_byte[13:10], next_idx_byte[4:0]};
 
 endmodule

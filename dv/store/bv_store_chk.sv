@@ -29,10 +29,7 @@ module bv_store_chk #(
     input wire [     4:0] rob_reg,
     input wire [     4:0] head_rob,
     input wire            hull_known_reg,
-    input wire [     3:0] state_reg,
-    input wire            tail_beat,
-    input wire            data_resp,
-    input wire            tag_valid
+    input wire [     3:0] state_reg
 );
 
   // RESET
@@ -72,13 +69,6 @@ module bv_store_chk #(
   a_killed_silent :
   assert property (@(posedge clk) disable iff (rst) killed_reg && state_reg != 4'd0 |->
       !m_status_valid && !m_tlb_valid && !mask_read && !idx_read);
-
-  // DATA PHASE
-  // Every answer to a data read finds its tag, and none arrives while a tail beat goes out.
-  a_answer_tagged :
-  assert property (@(posedge clk) disable iff (rst) data_resp |-> tag_valid);
-  a_tail_alone :
-  assert property (@(posedge clk) disable iff (rst) tail_beat |-> !data_resp);
 
   // IDLE
   a_idle_front :

@@ -1146,12 +1146,12 @@ module tb_store;
         else if (ldchk_block && stores[i].lines.exists(64'(ldchk_line))) stat_line_blocks++;
 
       // corner counts inside the unit
-      if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_hit_reg && !dut.scan_in_line) stat_skipped_lines++;
-      if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_misaligned_reg && dut.scan_hit_reg) stat_misaligned++;
-      if (dut.tail_beat && dut.beat_push) stat_tail_beats++;
+      if (dut.state_reg == 4'd3 && dut.u_scan.done_reg && dut.u_scan.hit_reg && !dut.u_scan.m_in_line) stat_skipped_lines++;
+      if (dut.state_reg == 4'd3 && dut.u_scan.done_reg && dut.u_scan.skip_reg && dut.u_scan.hit_reg) stat_misaligned++;
+      if (dut.u_back.tail_beat && dut.u_back.beat_push) stat_tail_beats++;
       if (wr_valid && wr_ready && wr_two) stat_line_writes++;
-      if (dut.leave && (dut.tag_valid || !dut.data_idle)) stat_reads_overlap++;
-      if (dut.front_busy && !dut.data_idle) stat_front_overlap++;
+      if (dut.leave && (dut.u_back.tag_valid || !dut.u_back.data_idle)) stat_reads_overlap++;
+      if (dut.front_busy && !dut.u_back.data_idle) stat_front_overlap++;
 
       // A store that got MISS must not wait while no walk is in flight.
       if (oldest_waiting() >= 0 && walks_busy == 0 && !walk_done && !tlb_valid &&
