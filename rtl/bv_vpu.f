@@ -64,6 +64,8 @@ ${BV_ROOT}/rtl/bv_store_element.v
 ${BV_ROOT}/rtl/bv_store_drain.v
 ${BV_ROOT}/rtl/bv_store_data.v
 ${BV_ROOT}/rtl/bv_store_decode.v
+${BV_ROOT}/rtl/bv_store_scan.v
+${BV_ROOT}/rtl/bv_store_back.v
 ${BV_ROOT}/rtl/bv_store.v
 ${BV_ROOT}/rtl/bv_tlb.v
 ${BV_ROOT}/rtl/bv_axi.v
