@@ -10,7 +10,7 @@ module tb_store;
   // Last page below 2^38, whose successor is outside the Sv39 range. It shares page 63's
   // frame and kind.
   localparam longint unsigned TOP_VA = 64'h3f_ffff_f000;
-  localparam int RF_LAT = 3;
+  localparam int RF_LAT_MAX = 8;  // register-file answer latency, at most
   int walk_min = 4;
   int walk_max = 30;
 
@@ -928,8 +928,9 @@ module tb_store;
   end
 
   // FAKE REGISTER READ PORT
-  reg [RF_LAT-1:0] rf_pipe_valid;
-  reg [255:0] rf_pipe_data[RF_LAT];
+  int rf_latency = 4;  // cycles from acceptance to the answer
+  reg [RF_LAT_MAX-1:0] rf_pipe_valid;
+  reg [255:0] rf_pipe_data[RF_LAT_MAX];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -937,11 +938,11 @@ module tb_store;
       rf_resp_valid <= 1'b0;
       rf_ready <= 1'b0;
     end else begin
-      rf_pipe_valid <= {rf_pipe_valid[RF_LAT-2:0], rf_valid && rf_ready};
+      rf_pipe_valid <= {rf_pipe_valid[RF_LAT_MAX-2:0], rf_valid && rf_ready};
       rf_pipe_data[0] <= rf_zero ? 256'd0 : rf[rf_preg][256*rf_group+:256];
-      for (int k = 1; k < RF_LAT; k++) rf_pipe_data[k] <= rf_pipe_data[k-1];
-      rf_resp_valid <= rf_pipe_valid[RF_LAT-1];
-      rf_resp_data <= rf_pipe_data[RF_LAT-1];
+      for (int k = 1; k < RF_LAT_MAX; k++) rf_pipe_data[k] <= rf_pipe_data[k-1];
+      rf_resp_valid <= rf_pipe_valid[rf_latency-2];
+      rf_resp_data <= rf_pipe_data[rf_latency-2];
       rf_ready <= measuring || $urandom_range(4) != 0;
     end
   end
@@ -1222,6 +1223,8 @@ module tb_store;
     aligned_bases = $test$plusargs("aligned");
     measuring = $test$plusargs("measure");
     void'($value$plusargs("kill_odds=%d", kill_odds));
+    void'($value$plusargs("rf_latency=%d", rf_latency));
+    if (rf_latency < 2 || rf_latency > RF_LAT_MAX + 1) fail($sformatf("rf_latency %0d out of range", rf_latency));
     void'($value$plusargs("walk_min=%d", walk_min));
     if ($test$plusargs("no_background")) background_walks = 1'b0;
     void'($value$plusargs("walks_expect=%d", walks_expect));
