@@ -65,7 +65,7 @@ module bv_store #(
 
   localparam PPN_W = PA_W - 12;
   localparam REQS = 17;  // lines touched by 1024 bytes at any offset
-  localparam FIFO_DEPTH = 8;
+  localparam FIFO_DEPTH = 16;
 
   localparam ST_IDLE = 4'd0;
   localparam ST_MASK = 4'd1;

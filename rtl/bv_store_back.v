@@ -4,7 +4,7 @@
 module bv_store_back #(
     parameter PA_W = 48,
     parameter REQS = 17,
-    parameter FIFO_DEPTH = 8,
+    parameter FIFO_DEPTH = 16,
     parameter COUNT_W = 11
 ) (
     input wire clk,
@@ -110,7 +110,7 @@ module bv_store_back #(
   // UNIT-STRIDE READS AND BEATS
   wire leave;
   wire fifo_ready;
-  wire [3:0] fifo_count;
+  wire [4:0] fifo_count;
   wire data_read;
   wire [2:0] issue_reg_index;
   wire [1:0] issue_group;

@@ -4,7 +4,7 @@
 module bv_store_data #(
     parameter PA_W = 48,
     parameter REQS = 17,
-    parameter FIFO_DEPTH = 8
+    parameter FIFO_DEPTH = 16
 ) (
     input wire clk,
     input wire rst,
@@ -23,7 +23,7 @@ module bv_store_data #(
     input wire s_reads_ok,
     input wire s_rd_ready,
     input wire [3:0] s_inflight,
-    input wire [3:0] s_queue_count,
+    input wire [4:0] s_queue_count,
     input wire s_resp_valid,
     input wire s_resp_untagged,  // an answer with no tag waiting belongs to the element path
     input wire [255:0] s_resp_data,
@@ -67,7 +67,7 @@ module bv_store_data #(
   // Queue credit counts the beats owed by reads in flight and the tails still to come, so it
   // never grows while a read waits to be taken.
   reg [3:0] tails_owed_reg;
-  wire [5:0] credit = {2'd0, s_queue_count} + {2'd0, s_inflight} + {2'd0, tails_owed_reg} + 6'd2;
+  wire [5:0] credit = {1'd0, s_queue_count} + {2'd0, s_inflight} + {2'd0, tails_owed_reg} + 6'd2;
 
   wire read = s_reading & (credit <= FIFO_DEPTH) & tag_room & s_reads_ok;
   wire fire = read & s_rd_ready;
@@ -140,7 +140,7 @@ module bv_store_data #(
 
   bv_fifo #(
       .WIDTH  (TAG_W),
-      .DEPTH  (FIFO_DEPTH),
+      .DEPTH  (8),
       .DEPTH_W(3)
   ) u_tags (
       .clk(clk),

@@ -3,7 +3,7 @@
 
 module bv_store_drain #(
     parameter PA_W = 48,
-    parameter FIFO_DEPTH = 8,
+    parameter FIFO_DEPTH = 16,
     parameter COUNT_W = 11
 ) (
     input wire clk,
@@ -18,7 +18,7 @@ module bv_store_drain #(
     input wire s_push_ordered,
     input wire s_push_open,
     output wire m_push_ready,
-    output wire [3:0] m_queue_count,
+    output wire [4:0] m_queue_count,
     output wire m_wr_valid,
     input wire m_wr_ready,
     output wire [PA_W-1:0] m_wr_addr,
@@ -68,7 +68,7 @@ module bv_store_drain #(
   localparam DRAINS = 4;
   localparam BEAT_W = PA_W - 5;
   localparam LINE_W = PA_W - 6;
-  localparam QUEUE_W = 3;  // pointer width, for the depth of 8
+  localparam QUEUE_W = 4;  // pointer width, for the depth of 16
 
   integer i;
 

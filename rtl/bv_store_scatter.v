@@ -31,7 +31,7 @@ module bv_store_scatter #(
     output wire [PA_W-6:0] m_beat_addr,
     output wire [255:0] m_beat_data,
     output wire [31:0] m_beat_strb,
-    input wire [3:0] s_beat_count,
+    input wire [4:0] s_beat_count,
     input wire s_beat_ready,
     output wire m_busy,
     output wire m_done,
@@ -113,7 +113,7 @@ module bv_store_scatter #(
   wire el_last_field = (field_reg == fields_reg);
   wire el_have = (ready_slots > {1'b0, field_reg});
   wire el_open = running_reg & ~s_hold & (pair_reg < end_pair_reg) & el_have &
-      (({1'b0, s_beat_count} + {4'd0, s1_valid_reg}) < BEAT_DEPTH);
+      (({1'b0, s_beat_count} + {5'd0, s1_valid_reg}) < BEAT_DEPTH);
   wire el_write = el_open & s_el_active;
   wire group_free = el_open & el_last_field & el_group_end;
 
