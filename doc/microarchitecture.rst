@@ -42,8 +42,9 @@ Units
      - address generation, translation requests, reads, byte steering,
        old-destination merges, load-store checks
    * - Store unit
-     - ``bv_store``, ``bv_store_element``, ``bv_store_scatter``,
-       ``bv_store_drain``
+     - ``bv_store``, ``bv_store_decode``, ``bv_store_scan``,
+       ``bv_store_element``, ``bv_store_back``, ``bv_store_data``,
+       ``bv_store_scatter``, ``bv_store_drain``
      - address generation, translation and status, release after
        retirement, write data, write queue and line pairing, B accounting,
        element-mode request RAM
@@ -1812,12 +1813,14 @@ Store unit
 ~~~~~~~~~~
 
 The store unit sends writes in program order after retirement. Its front
-takes, translates and reports one store at a time. It registers each micro-op as it is taken and decodes
-it in the next cycle (``bv_store_decode``), because the micro-op arrives late from the scheduler's
-select. A fault scan result is registered before it is acted on. Unit-stride, whole-register and mask stores are
+(``bv_store``) takes, translates and reports one store at a time. It registers each micro-op as it
+is taken and decodes it in the next cycle (``bv_store_decode``), because the micro-op arrives late
+from the scheduler's select. After a fault or for a misaligned store, the fault scan
+(``bv_store_scan``) looks for the first active element of the faulting line, 64 mask bits a cycle,
+and its result is registered before it is acted on. Unit-stride, whole-register and mask stores are
 translated by line, and the physical page of each of their up to 17 lines is
 kept in registers. Strided, indexed and segment stores run in element mode,
-in ``bv_store_element``:
+in the cursor of ``bv_store_element``:
 
 * The cursor holds the virtual address of one element in a register and
   looks up every active element, one a cycle. The next address is the
@@ -1832,6 +1835,12 @@ in ``bv_store_element``:
   walks are then in flight for one store, and pages whose walks have ended
   hit at once when the cursor comes back. A probe never traps, and a
   misaligned or non-canonical element stops it.
+* In a probe, an element on a page that has already missed in that probe
+  steps on without a lookup. The TLB tells a walk's fault only once to the
+  port that waits for it, so a probe lookup made after the walk had faulted
+  would take the fault and drop it. The page would then be walked again at
+  every return, and a store with many elements on a faulting page never
+  finished translating.
 * An indexed store takes its data EEW from the micro-op's SEW, its index
   EEW from the width field and its index registers from the P2 list.
 * A strided store resumed at a nonzero vstart first forms base + vstart x
@@ -1847,11 +1856,16 @@ in ``bv_store_element``:
 * A misaligned or non-canonical active element traps without a lookup, once
   the answer for the element before it is known.
 * Every translated element writes its physical address into a 1,024 x 64
-  request RAM (``bv_ram_1r1w``) at its pair index, so the write side never
-  translates again and a fence after retirement cannot change where the
-  store writes. A segment store has at most 1,024 pairs because fields x
-  EMUL is at most 8.
-* The write side (``bv_store_scatter``) reads the data groups into a ring
+  request RAM (``bv_ram_1r1w``), so the write side never translates again
+  and a fence after retirement cannot change where the store writes. A
+  segment store has at most 1,024 pairs because fields x EMUL is at most 8.
+  The RAM is a ring: pair p of a store sits at its ring base + p, and the
+  next element store's base follows the last pair of this one. The cursor
+  therefore translates while the older store's write side still reads its
+  entries, and a lookup waits only while its entry could reach one the
+  older store has not read. The test is registered a cycle ahead, for a
+  pair up to eight above the cursor's.
+* The write side (``bv_store_scatter``, in the data phase) reads the data groups into a ring
   of eight 256-bit slots, group g of every field in turn (field f sits
   f x EMUL registers above the first, a fractional EMUL counting as one).
   It frees a group's slots together once its last segment is written, reads
@@ -1867,12 +1881,12 @@ in ``bv_store_element``:
 The line range of an element-mode store is the span from its lowest to its
 highest translated physical line, so its load check is two compares.
 
-A retired store moves from the front to the data phase with a copy of its
-page numbers, mask, registers and byte span, and the front takes the next
-store while the data phase reads and writes. An element store also copies
-its pair range, field count and registers per field, and the write side of
-``bv_store_element`` works only from these copies, because the cursor is
-loaded again as soon as the next store enters. The unit-stride reads and
+A retired store moves from the front to the data phase (``bv_store_back``)
+with a copy of its page numbers, mask, registers and byte span, and the front
+takes the next store while the data phase reads and writes. An element store
+also copies its pair range, field count and registers per field, and the
+write side works only from these copies, because the cursor is loaded again
+as soon as the next store enters. The unit-stride reads and
 beats are formed in ``bv_store_data``. Each data read queues the byte
 enables and beat address of the memory beat its answer completes, and the
 page of the beat after it, so the next store starts its reads in the cycle
@@ -1884,11 +1898,34 @@ behind any older store and writes its first element once every older
 answer is in, so its beats never meet the older store's. Empty stores wait
 until all answers are in. The credit for the write queue counts the beats
 owed by reads in flight and the tails still to come, so it never grows
-while a read waits to be taken. An element store also waits before
-translating while an older one reads the request RAM. The write queue (``bv_store_drain``) holds eight beats and is
-read at its head and at the entry behind it. It sends the two halves of a
+while a read waits to be taken. The write queue
+(``bv_store_drain``) holds 16 beats and is read at its head and at the entry
+behind it. Because a read is issued only while the queue's beats, the reads
+in flight, the tails owed and two more fit in the queue, a stream of one
+beat a cycle needs about ten entries behind the register file's six-cycle
+answer; with eight entries it wrote 0.75 beats a cycle
+(``store_bandwidth_rf6``). It sends the two halves of a
 line of one store as a two-beat write, and a beat marked as the first half
 waits while its store may still send the second.
+
+An M-mode store is not translated by the TLB's tables. Its lines and
+elements carry the full physical page number to the TLB, which answers with
+the identity, and a line or element at or above 2^PA_W takes a store access
+fault without a lookup, as in the load unit. Outside M mode the Sv39 range
+check gives a store page fault.
+
+Only the front holds an unretired store, so only the front is killed. The
+unit registers the ROB's kill pulse and mask (its copy is valid
+``BV_KILL_APPLY_CYCLES`` after the ROB's kill, two cycles) and uses that copy
+only to set the front's killed bit, when the front holds an unretired store
+in the kill mask, or to set it as a micro-op is taken in that cycle, when the
+micro-op's ROB index is in the mask. From the next cycle the killed bit
+stops the front's lookups, mask and index reads, status report, load-check
+block and TLB answers, and returns the front to idle. Before that the front
+may still send a lookup, a register read or a status report for the killed
+store. Answers to its lookups are ignored, and answers to its register
+reads are counted, so the next store waits for them as before. A store in the data phase or the write queue
+has retired and is never killed.
 
 Memory port
 ~~~~~~~~~~~
