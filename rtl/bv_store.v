@@ -141,8 +141,6 @@ module bv_store #(
   reg retired_reg;
   reg hull_known_reg;
   reg elem_reg;
-  reg [9:0] ring_base_reg;  // request RAM entry of pair 0
-  reg [9:0] ring_next_reg;  // entry after the last element store to leave
   reg [63:0] stride_reg;
   reg [47:0] idx_pregs_reg;
   reg [7:0] idx_zero_reg;
@@ -346,7 +344,7 @@ module bv_store #(
   wire [5:0] data_rd_preg;
   wire [1:0] data_rd_group;
   wire data_rd_zero;
-  wire [10:0] pairs_left;
+  wire data_elem_busy;
   wire back_idle;
 
   assign m_rf_rd_valid = mask_read | idx_read | data_read;
@@ -374,8 +372,6 @@ module bv_store #(
       .s_enter_idx_eew_log(uop_width_log),
       .s_enter_indexed    (uop_indexed),
       .s_prep             (state_reg == ST_PREP),
-      .s_ring_base        (ring_base_reg),
-      .s_pairs_left       (pairs_left),
       .m_prep_last        (el_prep_last),
       .s_active           ((state_reg == ST_XLATE) & elem_reg & ~killed_reg),
       .s_base             (uop_base),
@@ -481,7 +477,6 @@ module bv_store #(
       .s_field_log    (uop_field_log),
       .s_pair_start   (el_pair_start),
       .s_pair_end     (el_pair_end),
-      .s_ring_base    (ring_base_reg),
       .s_hull_empty   (hull_empty),
       .s_hull_split   (hull_split),
       .s_hull_ppn_a   (hull_first_ppn),
@@ -526,7 +521,7 @@ module bv_store #(
       .m_stchk_rob    (m_stchk_rob),
       .s_stchk_block  (s_stchk_block),
       .m_head_rob     (head_rob),
-      .m_pairs_left   (pairs_left),
+      .m_elem_busy    (data_elem_busy),
       .m_idle         (back_idle)
   );
 
@@ -547,7 +542,6 @@ module bv_store #(
   always @(posedge clk) begin
     if (rst) begin
       state_reg <= ST_IDLE;
-      ring_next_reg <= 10'd0;
       kill_reg <= 1'b0;
       killed_reg <= 1'b0;
       retired_reg <= 1'b0;
@@ -561,9 +555,6 @@ module bv_store #(
       mask_got_reg <= 3'd0;
     end else begin
       walk_prev_reg <= s_tlb_walk_done;
-      if (leave && elem_reg) begin
-        ring_next_reg <= ring_base_reg + el_pair_end[9:0];
-      end
       kill_reg <= s_kill;
       if (kill_front) begin
         killed_reg <= 1'b1;
@@ -590,7 +581,10 @@ module bv_store #(
 
         ST_ENTER: begin
           req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
-          if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
+          // An element store fills the request RAM, so it waits while an older one reads it.
+          if (uop_elem & data_elem_busy) begin
+            state_reg <= ST_ENTER;
+          end else if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
             state_reg <= ST_PREP;
           end else begin
             state_reg <= (uop_masked & ~mask_zero_reg) ? ST_MASK : ST_XLATE;
@@ -725,7 +719,6 @@ module bv_store #(
       idx_zero_reg <= s_uop[`BV_UOP_Z2];
     end
     if (state_reg == ST_ENTER) begin
-      ring_base_reg <= ring_next_reg;
       eew_log_reg <= uop_eew_log;
       start_reg <= uop_start;
       end_reg <= uop_end;

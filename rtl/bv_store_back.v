@@ -29,7 +29,6 @@ module bv_store_back #(
     input wire [1:0] s_field_log,
     input wire [10:0] s_pair_start,
     input wire [10:0] s_pair_end,
-    input wire [9:0] s_ring_base,
     input wire s_hull_empty,
     input wire s_hull_split,
     input wire [PA_W-13:0] s_hull_ppn_a,
@@ -74,7 +73,7 @@ module bv_store_back #(
     output wire [4:0] m_stchk_rob,
     input wire s_stchk_block,
     output wire [4:0] m_head_rob,
-    output wire [10:0] m_pairs_left,  // request entries the element writes still need
+    output wire m_elem_busy,
     output wire m_idle
 );
 
@@ -101,7 +100,6 @@ module bv_store_back #(
   reg [1:0] data_field_log_reg;
   reg [10:0] data_pair_start_reg;
   reg [10:0] data_pair_end_reg;
-  reg [9:0] data_ring_base_reg;
   reg data_ordered_reg;
   reg data_elem_start_reg;
   reg resp_tail_reg;  // the last store to start its reads has a tail beat
@@ -190,7 +188,6 @@ module bv_store_back #(
   wire sc_busy;
   wire sc_done;
   wire sc_reads_done;
-  wire [10:0] sc_pairs_left;
 
   bv_store_scatter #(
       .PA_W      (PA_W),
@@ -206,7 +203,6 @@ module bv_store_back #(
       .s_fields       (data_fields_reg),
       .s_field_log    (data_field_log_reg),
       .s_eew_log      (data_eew_log_reg),
-      .s_ring_base    (data_ring_base_reg),
       .s_req_valid    (s_req_valid),
       .s_req_el       (s_req_el),
       .s_req_addr     (s_req_addr),
@@ -225,7 +221,6 @@ module bv_store_back #(
       .m_beat_strb    (sc_beat_strb),
       .s_beat_count   (fifo_count),
       .s_beat_ready   (fifo_ready),
-      .m_pairs_left   (sc_pairs_left),
       .m_busy         (sc_busy),
       .m_done         (sc_done),
       .m_reads_done   (sc_reads_done)
@@ -368,13 +363,10 @@ module bv_store_back #(
       data_field_log_reg <= s_field_log;
       data_pair_start_reg <= s_pair_start;
       data_pair_end_reg <= s_pair_end;
-      data_ring_base_reg <= s_ring_base;
     end
   end
 
-  // Until the write side starts, every pair of the store is still to be read.
-  assign m_pairs_left = ~data_elem_busy ? 11'd0 :
-      data_elem_start_reg ? (data_pair_end_reg - data_pair_start_reg) : sc_pairs_left;
+  assign m_elem_busy = data_elem_busy;
   assign m_idle = data_idle & ~drain_busy;
 
   wire unused = ^{data_resp, sc_busy, write_el[10]};

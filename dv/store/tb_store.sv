@@ -368,8 +368,6 @@ module tb_store;
   int stat_traps = 0;
   int stat_killed = 0;
   int stat_late_status = 0;  // status of a store killed a cycle before
-  int stat_element_overlap = 0;  // cycles an element store translates beside an element data phase
-  int stat_room_waits = 0;  // cycles a lookup waits for request RAM entries
   int stat_writes = 0;
   int stat_blocks = 0;
   int stat_walk_race = 0;
@@ -1155,9 +1153,6 @@ module tb_store;
       if (wr_valid && wr_ready && wr_two) stat_line_writes++;
       if (dut.leave && (dut.u_back.tag_valid || !dut.u_back.data_idle)) stat_reads_overlap++;
       if (dut.front_busy && !dut.u_back.data_idle) stat_front_overlap++;
-      if (dut.state_reg == 4'd2 && dut.elem_reg && dut.u_back.data_state_reg == 2'd3) stat_element_overlap++;
-      if (dut.u_element.el_ready && dut.u_element.el_active_reg && !dut.u_element.room_reg)
-        stat_room_waits++;
 
       // A store that got MISS must not wait while no walk is in flight.
       if (oldest_waiting() >= 0 && walks_busy == 0 && !walk_done && !tlb_valid &&
@@ -1339,8 +1334,6 @@ module tb_store;
     $display("line writes %0d, stores reading behind an older one %0d, cycles translating beside a data phase %0d",
              stat_line_writes, stat_reads_overlap, stat_front_overlap);
     $display("status reports of a store killed a cycle before %0d", stat_late_status);
-    $display("cycles translating an element store beside an element data phase %0d, waiting for request RAM entries %0d",
-             stat_element_overlap, stat_room_waits);
     $display("walks in flight at most %0d", walks_peak);
     if (walks_peak < walks_expect) fail($sformatf("at most %0d walks in flight, %0d expected", walks_peak, walks_expect));
     if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
