@@ -1859,12 +1859,8 @@ in the cursor of ``bv_store_element``:
   request RAM (``bv_ram_1r1w``), so the write side never translates again
   and a fence after retirement cannot change where the store writes. A
   segment store has at most 1,024 pairs because fields x EMUL is at most 8.
-  The RAM is a ring: pair p of a store sits at its ring base + p, and the
-  next element store's base follows the last pair of this one. The cursor
-  therefore translates while the older store's write side still reads its
-  entries, and a lookup waits only while its entry could reach one the
-  older store has not read. The test is registered a cycle ahead, for a
-  pair up to eight above the cursor's.
+  Entries are numbered by pair, so an element store waits before
+  translating while an older one's write side still reads the RAM.
 * The write side (``bv_store_scatter``, in the data phase) reads the data groups into a ring
   of eight 256-bit slots, group g of every field in turn (field f sits
   f x EMUL registers above the first, a fractional EMUL counting as one).
