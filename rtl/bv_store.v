@@ -169,38 +169,17 @@ module bv_store #(
   wire [4:0] first_req = first_pos[10:6];
   wire [4:0] last_req = last_pos[10:6];
 
-  // READ PORT COUNT
-  // The front (mask and index reads) and the data phase share the read port. Reads of only
-  // one of them are in flight at a time, so that every answer has a known owner. The front
-  // goes first once the data reads in flight have been answered, and a read offered and
-  // not taken is offered again in the next cycle.
-  reg [3:0] inflight_reg;
-  reg owner_data_reg;  // the reads in flight are data reads
-  reg data_held_reg;
-  wire rf_fire = m_rf_rd_valid & m_rf_rd_ready;
+  // READ PORT
+  // The data phase counts the reads in flight and lends the port to the front.
   wire front_want;
   wire data_read;
-  wire data_reads_ok = (data_held_reg | ~front_want) & ((inflight_reg == 4'd0) | owner_data_reg);
-  wire front_reads_ok = ~data_read & ((inflight_reg == 4'd0) | ~owner_data_reg);
-  wire front_rf_valid = s_rf_rd_valid & ~owner_data_reg;
-  wire data_rf_valid = s_rf_rd_valid & owner_data_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      inflight_reg <= 4'd0;
-      owner_data_reg <= 1'b0;
-      data_held_reg <= 1'b0;
-    end else begin
-      inflight_reg <= inflight_reg + {3'd0, rf_fire} - {3'd0, s_rf_rd_valid};
-      if (rf_fire) begin
-        owner_data_reg <= data_read;
-      end
-      data_held_reg <= data_read & ~m_rf_rd_ready;
-    end
-  end
+  wire front_reads_ok;
+  wire front_rf_valid;
+  wire take_ok;
+  wire rf_fire = m_rf_rd_valid & m_rf_rd_ready;
 
   wire [63:0] take_base = s_uop[`BV_UOP_SCALAR];
-  assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & ((inflight_reg == 4'd0) | owner_data_reg);
+  assign s_uop_ready = ~rst & (state_reg == ST_IDLE) & take_ok;
 
   // MASK READS
   reg [2:0] mask_issue_reg;
@@ -412,34 +391,7 @@ module bv_store #(
       .m_req_addr         (el_req_addr)
   );
 
-  // HULL
-  // The hull is the span of lines the store may write, in up to two pages.
-  wire [32:0] hull_first_line = base_reg[38:6] + {28'd0, first_req};
-  wire [32:0] hull_last_line = base_reg[38:6] + {28'd0, last_req};
-  reg [PPN_W-1:0] hull_first_ppn;
-  reg [PPN_W-1:0] hull_last_ppn;
-
-  always @(*) begin
-    hull_first_ppn = {PPN_W{1'b0}};
-    hull_last_ppn  = {PPN_W{1'b0}};
-    for (i = 0; i < REQS; i = i + 1) begin
-      if (first_req == i[4:0]) begin
-        hull_first_ppn = ppn_reg[i];
-      end
-      if (last_req == i[4:0]) begin
-        hull_last_ppn = ppn_reg[i];
-      end
-    end
-  end
-
-  wire hull_split = (hull_first_line[32:6] != hull_last_line[32:6]);
-  wire hull_empty = elem_reg ? (hull_low > hull_high) : body_empty;
-  wire [5:0] hull_a_low = hull_first_line[5:0];
-  wire [5:0] hull_a_high = hull_split ? 6'd63 : hull_last_line[5:0];
-  wire [5:0] hull_b_high = hull_last_line[5:0];
-
   // DATA PHASE INSTANCE
-  wire drain_block;
   wire [4:0] head_rob;  // oldest store in the drain
   reg [REQS*PPN_W-1:0] leave_ppn;
 
@@ -477,26 +429,26 @@ module bv_store #(
       .s_field_log    (uop_field_log),
       .s_pair_start   (el_pair_start),
       .s_pair_end     (el_pair_end),
-      .s_hull_empty   (hull_empty),
-      .s_hull_split   (hull_split),
-      .s_hull_ppn_a   (hull_first_ppn),
-      .s_hull_ppn_b   (hull_last_ppn),
-      .s_hull_a_low   (hull_a_low),
-      .s_hull_a_high  (hull_a_high),
-      .s_hull_b_high  (hull_b_high),
+      .s_first_req    (first_req),
+      .s_last_req     (last_req),
       .s_hull_low     (hull_low),
       .s_hull_high    (hull_high),
+      .s_front_live   (front_busy & ~killed_reg),
+      .s_hull_known   (hull_known_reg),
       .s_req_valid    (el_req_valid),
       .s_req_el       (el_req_el),
       .s_req_addr     (el_req_addr),
-      .s_reads_ok     (data_reads_ok),
+      .s_front_want   (front_want),
+      .s_front_read   (mask_read | idx_read),
+      .m_front_reads_ok(front_reads_ok),
+      .m_front_resp_valid(front_rf_valid),
+      .m_take_ok      (take_ok),
       .s_rd_ready     (m_rf_rd_ready),
-      .s_inflight     (inflight_reg),
       .m_rd_valid     (data_read),
       .m_rd_preg      (data_rd_preg),
       .m_rd_group     (data_rd_group),
       .m_rd_zero      (data_rd_zero),
-      .s_rd_resp_valid(data_rf_valid),
+      .s_rd_resp_valid(s_rf_rd_valid),
       .s_rd_resp_data (s_rf_rd_data),
       .m_wr_valid     (m_wr_valid),
       .m_wr_ready     (m_wr_ready),
@@ -516,7 +468,7 @@ module bv_store #(
       .s_ldchk_line   (s_ldchk_line),
       .s_ldchk_rob    (s_ldchk_rob),
       .s_rob_head     (s_rob_head),
-      .m_ldchk_block  (drain_block),
+      .m_ldchk_block  (m_ldchk_block),
       .m_stchk_line   (m_stchk_line),
       .m_stchk_rob    (m_stchk_rob),
       .s_stchk_block  (s_stchk_block),
@@ -524,19 +476,6 @@ module bv_store #(
       .m_elem_busy    (data_elem_busy),
       .m_idle         (back_idle)
   );
-
-  // LOAD CHECK
-  wire [4:0] load_age = s_ldchk_rob - s_rob_head;
-  wire [PA_W-13:0] check_ppn = s_ldchk_line[PA_W-7:6];
-  wire [5:0] check_index = s_ldchk_line[5:0];
-
-  wire front_older = front_busy & ~killed_reg & ((rob_reg - s_rob_head) < load_age);
-  wire unit_hit = ((check_ppn == hull_first_ppn) & (check_index >= hull_a_low) &
-      (check_index <= hull_a_high)) |
-      (hull_split & (check_ppn == hull_last_ppn) & (check_index <= hull_b_high));
-  wire elem_hit = (s_ldchk_line >= hull_low) & (s_ldchk_line <= hull_high);
-  wire front_hit = ~hull_empty & (elem_reg ? elem_hit : unit_hit);
-  assign m_ldchk_block = (front_older & (~hull_known_reg | front_hit)) | drain_block;
 
   // FRONT CONTROL
   always @(posedge clk) begin
@@ -749,6 +688,6 @@ module bv_store #(
   wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
       uop_first_pos, head_rob};
 
-  assign m_idle = ~front_busy & back_idle & (inflight_reg == 4'd0);
+  assign m_idle = ~front_busy & back_idle;
 
 endmodule

@@ -29,21 +29,21 @@ module bv_store_back #(
     input wire [1:0] s_field_log,
     input wire [10:0] s_pair_start,
     input wire [10:0] s_pair_end,
-    input wire s_hull_empty,
-    input wire s_hull_split,
-    input wire [PA_W-13:0] s_hull_ppn_a,
-    input wire [PA_W-13:0] s_hull_ppn_b,
-    input wire [5:0] s_hull_a_low,
-    input wire [5:0] s_hull_a_high,
-    input wire [5:0] s_hull_b_high,
-    input wire [PA_W-7:0] s_hull_low,
+    input wire [4:0] s_first_req,  // first and last line of a unit-stride body
+    input wire [4:0] s_last_req,
+    input wire [PA_W-7:0] s_hull_low,  // lowest and highest line of an element store
     input wire [PA_W-7:0] s_hull_high,
+    input wire s_front_live,  // the front holds a store that is not killed
+    input wire s_hull_known,
     input wire s_req_valid,
     input wire [9:0] s_req_el,
     input wire [PA_W-1:0] s_req_addr,
-    input wire s_reads_ok,
+    input wire s_front_want,
+    input wire s_front_read,
+    output wire m_front_reads_ok,
+    output wire m_front_resp_valid,
+    output wire m_take_ok,  // every read in flight is a data read
     input wire s_rd_ready,
-    input wire [3:0] s_inflight,
     output wire m_rd_valid,
     output wire [5:0] m_rd_preg,
     output wire [1:0] m_rd_group,
@@ -77,10 +77,13 @@ module bv_store_back #(
     output wire m_idle
 );
 
+  localparam PPN_W = PA_W - 12;
   localparam BEAT_W = PA_W - 5;
   localparam DATA_IDLE = 2'd0;
   localparam DATA_READ = 2'd1;
   localparam DATA_ELEM = 2'd3;
+
+  integer i;
 
   // STORE IN THE DATA PHASE
   // A retired store arrives with a copy of what its reads and writes need, so the front can
@@ -107,11 +110,42 @@ module bv_store_back #(
   wire data_idle = (data_state_reg == DATA_IDLE);
   wire data_elem_busy = (data_state_reg == DATA_ELEM);
 
+  // READ PORT COUNT
+  // The front (mask and index reads) and the data phase share the read port. Reads of only
+  // one of them are in flight at a time, so that every answer has a known owner. The front
+  // goes first once the data reads in flight have been answered, and a read offered and
+  // not taken is offered again in the next cycle.
+  reg [3:0] inflight_reg;
+  reg owner_data_reg;  // the reads in flight are data reads
+  reg data_held_reg;
+  wire data_read;
+  wire scatter_read;
+  wire rf_fire = (s_front_read | m_rd_valid) & s_rd_ready;
+  wire data_reads_ok = (data_held_reg | ~s_front_want) & ((inflight_reg == 4'd0) | owner_data_reg);
+  wire data_resp_valid = s_rd_resp_valid & owner_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inflight_reg   <= 4'd0;
+      owner_data_reg <= 1'b0;
+      data_held_reg  <= 1'b0;
+    end else begin
+      inflight_reg <= inflight_reg + {3'd0, rf_fire} - {3'd0, s_rd_resp_valid};
+      if (rf_fire) begin
+        owner_data_reg <= m_rd_valid;
+      end
+      data_held_reg <= m_rd_valid & ~s_rd_ready;
+    end
+  end
+
+  assign m_front_reads_ok = ~m_rd_valid & ((inflight_reg == 4'd0) | ~owner_data_reg);
+  assign m_front_resp_valid = s_rd_resp_valid & ~owner_data_reg;
+  assign m_take_ok = (inflight_reg == 4'd0) | owner_data_reg;
+
   // UNIT-STRIDE READS AND BEATS
   wire leave;
   wire fifo_ready;
   wire [4:0] fifo_count;
-  wire data_read;
   wire [2:0] issue_reg_index;
   wire [1:0] issue_group;
   wire data_last_fire;
@@ -148,11 +182,11 @@ module bv_store_back #(
       .s_end_el       (data_end_reg),
       .s_masked       (data_masked_reg),
       .s_mask         (data_mask_reg),
-      .s_reads_ok     (s_reads_ok),
+      .s_reads_ok     (data_reads_ok),
       .s_rd_ready     (s_rd_ready),
-      .s_inflight     (s_inflight),
+      .s_inflight     (inflight_reg),
       .s_queue_count  (fifo_count),
-      .s_resp_valid   (s_rd_resp_valid),
+      .s_resp_valid   (data_resp_valid),
       .s_resp_untagged(data_elem_busy),
       .s_resp_data    (s_rd_resp_data),
       .m_rd_valid     (data_read),
@@ -179,7 +213,7 @@ module bv_store_back #(
   wire sc_rd_valid;
   wire [2:0] sc_rd_reg;
   wire [1:0] sc_rd_group;
-  wire scatter_read = data_elem_busy & sc_rd_valid & s_reads_ok;
+  assign scatter_read = data_elem_busy & sc_rd_valid & data_reads_ok;
   wire [10:0] write_el;
   wire sc_beat_valid;
   wire [BEAT_W-1:0] sc_beat_addr;
@@ -210,7 +244,7 @@ module bv_store_back #(
       .s_rd_fire      (scatter_read & s_rd_ready),
       .m_rd_reg       (sc_rd_reg),
       .m_rd_group     (sc_rd_group),
-      .s_rd_resp_valid(s_rd_resp_valid & data_elem_busy & ~tag_valid),
+      .s_rd_resp_valid(data_resp_valid & data_elem_busy & ~tag_valid),
       .s_rd_resp_data (s_rd_resp_data),
       .s_hold         (resp_busy),
       .m_el           (write_el),
@@ -261,6 +295,47 @@ module bv_store_back #(
   wire reads_done = data_last_resp | sc_reads_done | (leave & s_empty);
   wire [4:0] reads_done_rob = data_last_resp ? tag_rob : (leave & s_empty) ? s_rob : data_rob_reg;
 
+  // HULL
+  // The hull of the front's store is the span of lines it may write, in up to two pages.
+  wire [32:0] hull_first_line = s_base[38:6] + {28'd0, s_first_req};
+  wire [32:0] hull_last_line = s_base[38:6] + {28'd0, s_last_req};
+  reg [PPN_W-1:0] hull_first_ppn;
+  reg [PPN_W-1:0] hull_last_ppn;
+
+  always @(*) begin
+    hull_first_ppn = {PPN_W{1'b0}};
+    hull_last_ppn  = {PPN_W{1'b0}};
+    for (i = 0; i < REQS; i = i + 1) begin
+      if (s_first_req == i[4:0]) begin
+        hull_first_ppn = s_start_ppn[i*PPN_W+:PPN_W];
+      end
+      if (s_last_req == i[4:0]) begin
+        hull_last_ppn = s_start_ppn[i*PPN_W+:PPN_W];
+      end
+    end
+  end
+
+  wire hull_split = (hull_first_line[32:6] != hull_last_line[32:6]);
+  wire hull_empty = s_elem ? (s_hull_low > s_hull_high) : s_empty;
+  wire [5:0] hull_a_low = hull_first_line[5:0];
+  wire [5:0] hull_a_high = hull_split ? 6'd63 : hull_last_line[5:0];
+  wire [5:0] hull_b_high = hull_last_line[5:0];
+
+  // LOAD CHECK
+  // A load is blocked by an older front store of unknown hull or whose hull holds its line,
+  // and by the drain.
+  wire drain_block;
+  wire [4:0] load_age = s_ldchk_rob - s_rob_head;
+  wire [PPN_W-1:0] check_ppn = s_ldchk_line[PA_W-7:6];
+  wire [5:0] check_index = s_ldchk_line[5:0];
+  wire front_older = s_front_live & ((s_rob - s_rob_head) < load_age);
+  wire unit_hit = ((check_ppn == hull_first_ppn) & (check_index >= hull_a_low) &
+      (check_index <= hull_a_high)) |
+      (hull_split & (check_ppn == hull_last_ppn) & (check_index <= hull_b_high));
+  wire elem_hit = (s_ldchk_line >= s_hull_low) & (s_ldchk_line <= s_hull_high);
+  wire front_hit = ~hull_empty & (s_elem ? elem_hit : unit_hit);
+  assign m_ldchk_block = (front_older & (~s_hull_known | front_hit)) | drain_block;
+
   // DRAIN
   wire drain_busy;
 
@@ -302,13 +377,13 @@ module bv_store_back #(
       .s_leave_rob     (s_rob),
       .s_leave_sealed  (s_empty),
       .s_leave_elem    (s_elem),
-      .s_leave_empty   (s_hull_empty),
-      .s_leave_split   (s_hull_split),
-      .s_leave_ppn_a   (s_hull_ppn_a),
-      .s_leave_ppn_b   (s_hull_ppn_b),
-      .s_leave_a_low   (s_hull_a_low),
-      .s_leave_a_high  (s_hull_a_high),
-      .s_leave_b_high  (s_hull_b_high),
+      .s_leave_empty   (hull_empty),
+      .s_leave_split   (hull_split),
+      .s_leave_ppn_a   (hull_first_ppn),
+      .s_leave_ppn_b   (hull_last_ppn),
+      .s_leave_a_low   (hull_a_low),
+      .s_leave_a_high  (hull_a_high),
+      .s_leave_b_high  (hull_b_high),
       .s_leave_low     (s_hull_low),
       .s_leave_high    (s_hull_high),
       .s_seal          (seal),
@@ -318,7 +393,7 @@ module bv_store_back #(
       .s_rob_head      (s_rob_head),
       .s_ldchk_line    (s_ldchk_line),
       .s_ldchk_rob     (s_ldchk_rob),
-      .m_ldchk_block   (m_ldchk_block),
+      .m_ldchk_block   (drain_block),
       .m_rdone_valid   (m_rdone_valid),
       .m_rdone_rob     (m_rdone_rob),
       .m_done_valid    (m_done_valid),
@@ -367,7 +442,7 @@ module bv_store_back #(
   end
 
   assign m_elem_busy = data_elem_busy;
-  assign m_idle = data_idle & ~drain_busy;
+  assign m_idle = data_idle & ~drain_busy & (inflight_reg == 4'd0);
 
   wire unused = ^{data_resp, sc_busy, write_el[10]};
 
