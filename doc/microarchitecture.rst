@@ -1882,7 +1882,10 @@ with a copy of its page numbers, mask, registers and byte span, and the front
 takes the next store while the data phase reads and writes. An element store
 also copies its pair range, field count and registers per field, and the
 write side works only from these copies, because the cursor is loaded again
-as soon as the next store enters. The unit-stride reads and
+as soon as the next store enters. ``bv_store_back`` also counts the register
+reads in flight and lends the read port to the front's mask and index reads,
+and it forms the hull of the front's store, which the load check and the
+drain use. The unit-stride reads and
 beats are formed in ``bv_store_data``. Each data read queues the byte
 enables and beat address of the memory beat its answer completes, and the
 page of the beat after it, so the next store starts its reads in the cycle
