@@ -1,9 +1,8 @@
-// Element path of the store unit: translation cursor and writes of strided, indexed and segment stores.
+// Translation cursor of strided, indexed and segment stores.
 `include "bv_defs.vh"
 
 module bv_store_element #(
-    parameter PA_W = 48,
-    parameter BEAT_DEPTH = 8
+    parameter PA_W = 48
 ) (
     input wire clk,
     input wire rst,
@@ -19,6 +18,7 @@ module bv_store_element #(
     output wire m_prep_last,
     input wire s_active,
     input wire [63:0] s_base,
+    input wire s_machine,  // M mode, addresses are physical
     input wire [11:0] s_start,
     input wire [11:0] s_end,
     input wire [1023:0] s_mask,
@@ -26,7 +26,7 @@ module bv_store_element #(
     input wire s_walk_seen,  // a walk ended in this cycle or the one before
     input wire s_answer_pending,
     output wire m_lookup,
-    output wire [26:0] m_vpn,
+    output wire [PA_W-13:0] m_vpn,
     input wire s_lookup_fire,
     input wire s_answer_hit,
     input wire s_answer_miss,
@@ -50,36 +50,13 @@ module bv_store_element #(
     output wire [10:0] m_pair_end,
     output wire [PA_W-7:0] m_hull_low,
     output wire [PA_W-7:0] m_hull_high,
-    input wire s_write_start,
-    input wire [10:0] s_write_start_el,  // data-phase copies from here to s_write_mask
-    input wire [10:0] s_write_end_el,
-    input wire [10:0] s_write_start_pair,
-    input wire [10:0] s_write_end_pair,
-    input wire [2:0] s_write_fields,
-    input wire [1:0] s_write_field_log,
-    input wire [1:0] s_write_eew_log,
-    input wire [1023:0] s_write_mask,
-    output wire m_data_read,
-    output wire [2:0] m_data_reg,
-    output wire [1:0] m_data_group,
-    input wire s_data_fire,
-    input wire s_data_resp_valid,
-    input wire s_write_hold,
-    output wire m_beat_valid,
-    output wire [PA_W-6:0] m_beat_addr,
-    output wire [255:0] m_beat_data,
-    output wire [31:0] m_beat_strb,
-    input wire [3:0] s_beat_count,
-    input wire s_beat_ready,
-    output wire m_busy,
-    output wire m_done,
-    output wire m_reads_done
+    output wire m_req_valid,
+    output wire [9:0] m_req_el,
+    output wire [PA_W-1:0] m_req_addr
 );
 
   localparam LINE_W = PA_W - 6;
-  // One missed page a probe. With four, strided stores in top_random_all_s5 and
-  // top_random_future_s1 and _s2 never finished translating; the cause is not found yet.
-  localparam [2:0] PROBE_MISSES = 3'd1;
+  localparam [2:0] PROBE_MISSES = 3'd4;
   localparam PROBE_W = (PROBE_MISSES > 3'd2) ? 2 : 1;  // index width of the probe's pages
 
   integer i;
@@ -167,7 +144,8 @@ module bv_store_element #(
     endcase
   end
 
-  wire el_canonical = (el_va_reg[63:38] == {26{el_va_reg[38]}});
+  wire el_canonical = s_machine ? (el_va_reg[63:PA_W] == {(64 - PA_W) {1'b0}}) :
+      (el_va_reg[63:38] == {26{el_va_reg[38]}});
   // The mask bit of the cursor's element is kept in a register, loaded in the first
   // translation cycle and then a cycle ahead of each step.
   reg el_active_reg;
@@ -176,15 +154,24 @@ module bv_store_element #(
   // After a miss the cursor goes on looking up later elements, so that the TLB starts walks
   // for their pages, until PROBE_MISSES pages have missed. Answers in this probe are dropped.
   // Once a walk has ended, the cursor returns to the element that missed first.
+  // An element on a page that already missed in this probe steps on without a lookup. The TLB
+  // tells a walk's fault once to the port, so a dropped probe lookup after the walk had ended
+  // would lose the fault and walk the page again, and with many elements a page that repeats
+  // at every walk.
   wire probe_full = probe_reg & (probe_misses_reg == PROBE_MISSES);
   wire [26:0] answer_vpn = answer_va_reg[38:12];
   reg probe_known;
+  reg el_page_missed;
 
   always @(*) begin
     probe_known = 1'b0;
+    el_page_missed = 1'b0;
     for (i = 0; i < PROBE_MISSES; i = i + 1) begin
       if ((i[2:0] < probe_misses_reg) && (probe_vpn_reg[i] == answer_vpn)) begin
         probe_known = 1'b1;
+      end
+      if ((i[2:0] < probe_misses_reg) && (probe_vpn_reg[i] == el_va_reg[38:12])) begin
+        el_page_missed = 1'b1;
       end
     end
   end
@@ -192,7 +179,10 @@ module bv_store_element #(
   wire answer_live = s_active & ~probe_reg;
 
   wire el_ready = s_active & (el_reg < s_end) & el_va_valid_reg & el_active_valid_reg & ~rewind;
-  wire el_lookup = el_ready & el_active_reg & el_aligned & el_canonical & ~probe_full;
+  wire el_probe_step = el_ready & el_active_reg & el_aligned & el_canonical & probe_reg &
+      el_page_missed;
+  wire el_lookup = el_ready & el_active_reg & el_aligned & el_canonical & ~probe_full &
+      ~el_probe_step;
   wire el_fault = el_ready & el_active_reg & ~(el_aligned & el_canonical) & ~s_answer_pending &
       ~probe_reg;
   wire el_skip = el_ready & ~el_active_reg;
@@ -215,7 +205,7 @@ module bv_store_element #(
 
   assign m_prep_last = (prep_bit_reg == 4'd10);
   assign m_lookup = el_lookup;
-  assign m_vpn = el_va_reg[38:12];
+  assign m_vpn = el_va_reg[PA_W-1:12];
   assign m_idx_want = idx_want;
   assign m_idx_reg = el_idx_byte[9:7];
   assign m_idx_group = el_idx_byte[6:5];
@@ -233,7 +223,8 @@ module bv_store_element #(
   wire [2:0] trap_field = el_fault ? el_field_reg : answer_field_reg;
 
   assign m_trap = answer_fault | el_fault;
-  assign m_trap_cause = el_fault ? (el_aligned ? `BV_CAUSE_ST_PAGE : `BV_CAUSE_ST_MISALIGN) :
+  assign m_trap_cause = el_fault ? (~el_aligned ? `BV_CAUSE_ST_MISALIGN :
+      s_machine ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE) :
       (s_answer_access ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE);
   assign m_trap_vstart = trap_el;
   assign m_trap_tval = el_fault ? el_va_reg : answer_va_reg;
@@ -337,7 +328,7 @@ module bv_store_element #(
           el_active_reg <= s_mask[el_reg[9:0]];
           el_active_valid_reg <= 1'b1;
         end
-        if (s_lookup_fire || el_skip) begin
+        if (s_lookup_fire || el_skip || el_probe_step) begin
           el_pair_reg <= el_next_pair;
           el_va_reg <= el_next_va;
           el_va_valid_reg <= el_next_valid;
@@ -400,46 +391,11 @@ module bv_store_element #(
     end
   end
 
-  // ELEMENT WRITES
-  wire [10:0] write_el;
+  // TRANSLATED ELEMENTS
+  assign m_req_valid = s_answer_hit & answer_live;
+  assign m_req_el = answer_pair_reg[9:0];
+  assign m_req_addr = {s_answer_ppn, answer_va_reg[11:0]};
 
-  bv_store_scatter #(
-      .PA_W      (PA_W),
-      .BEAT_DEPTH(BEAT_DEPTH)
-  ) u_scatter (
-      .clk            (clk),
-      .rst            (rst),
-      .s_start        (s_write_start),
-      .s_start_el     (s_write_start_el),
-      .s_end_el       (s_write_end_el),
-      .s_start_pair   (s_write_start_pair),
-      .s_end_pair     (s_write_end_pair),
-      .s_fields       (s_write_fields),
-      .s_field_log    (s_write_field_log),
-      .s_eew_log      (s_write_eew_log),
-      .s_req_valid    (s_answer_hit & answer_live),
-      .s_req_el       (answer_pair_reg[9:0]),
-      .s_req_addr     ({s_answer_ppn, answer_va_reg[11:0]}),
-      .m_rd_valid     (m_data_read),
-      .s_rd_fire      (s_data_fire),
-      .m_rd_reg       (m_data_reg),
-      .m_rd_group     (m_data_group),
-      .s_rd_resp_valid(s_data_resp_valid),
-      .s_rd_resp_data (s_resp_data),
-      .s_hold         (s_write_hold),
-      .m_el           (write_el),
-      .s_el_active    (s_write_mask[write_el[9:0]]),
-      .m_beat_valid   (m_beat_valid),
-      .m_beat_addr    (m_beat_addr),
-      .m_beat_data    (m_beat_data),
-      .m_beat_strb    (m_beat_strb),
-      .s_beat_count   (s_beat_count),
-      .s_beat_ready   (s_beat_ready),
-      .m_busy         (m_busy),
-      .m_done         (m_done),
-      .m_reads_done   (m_reads_done)
-  );
-
-  wire unused = ^{el_idx_byte[13:10], next_idx_byte[13:10], next_idx_byte[4:0], write_el[10]};
+  wire unused = ^{el_idx_byte[13:10], next_idx_byte[13:10], next_idx_byte[4:0]};
 
 endmodule

@@ -10,7 +10,7 @@ module tb_store;
   // Last page below 2^38, whose successor is outside the Sv39 range. It shares page 63's
   // frame and kind.
   localparam longint unsigned TOP_VA = 64'h3f_ffff_f000;
-  localparam int RF_LAT = 3;
+  localparam int RF_LAT_MAX = 8;  // register-file answer latency, at most
   int walk_min = 4;
   int walk_max = 30;
 
@@ -34,7 +34,7 @@ module tb_store;
   reg  [              4:0] retire_rob;
   wire                     tlb_valid;
   reg                      tlb_ready;
-  wire [             26:0] tlb_vpn;
+  wire [      PA_W-13:0]   tlb_vpn;
   wire [              1:0] tlb_priv;
   wire                     tlb_sum;
   wire                     tlb_mxr;
@@ -349,6 +349,7 @@ module tb_store;
     bit              status_seen;
     bit              retired;
     bit              killed;
+    int              kill_cycle;
     bit              rdone_seen;
     bit              done_seen;
     bit              accepted;
@@ -366,6 +367,7 @@ module tb_store;
   int sent = 0;
   int stat_traps = 0;
   int stat_killed = 0;
+  int stat_late_status = 0;  // status of a store killed a cycle before
   int stat_writes = 0;
   int stat_blocks = 0;
   int stat_walk_race = 0;
@@ -393,6 +395,15 @@ module tb_store;
   function automatic int find_store(bit [4:0] rob);
     foreach (stores[i]) if (stores[i].rob == rob && !stores[i].killed && !stores[i].done_seen) return i;
     return -1;
+  endfunction
+
+  // The unit applies a kill BV_KILL_APPLY_CYCLES cycles after the bus, so a status decided
+  // before that may still leave for a store killed on the bus.
+  function automatic bit killed_late(bit [4:0] rob);
+    foreach (stores[i])
+      if (stores[i].rob == rob && stores[i].killed && cycle - stores[i].kill_cycle < `BV_KILL_APPLY_CYCLES)
+        return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit element_active(store_t s, int element);
@@ -859,7 +870,8 @@ module tb_store;
       // lookups see the table as it was before this edge
       tlb_resp_valid <= 1'b0;
       if (tlb_valid && tlb_ready) begin
-        page = tlb_vpn == 27'(TOP_VA >> 12) ? PAGES - 1 : int'(tlb_vpn) - int'(VIRT_BASE >> 12);
+        page = tlb_vpn[26:0] == 27'(TOP_VA >> 12) ? PAGES - 1 :
+            int'(tlb_vpn[26:0]) - int'(VIRT_BASE >> 12);
         tlb_resp_valid <= 1'b1;
         tlb_resp_access <= page_kind[page] == 2;
         tlb_resp_ppn <= 36'(page_phys(page) >> 12);
@@ -916,8 +928,9 @@ module tb_store;
   end
 
   // FAKE REGISTER READ PORT
-  reg [RF_LAT-1:0] rf_pipe_valid;
-  reg [255:0] rf_pipe_data[RF_LAT];
+  int rf_latency = 4;  // cycles from acceptance to the answer
+  reg [RF_LAT_MAX-1:0] rf_pipe_valid;
+  reg [255:0] rf_pipe_data[RF_LAT_MAX];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -925,11 +938,11 @@ module tb_store;
       rf_resp_valid <= 1'b0;
       rf_ready <= 1'b0;
     end else begin
-      rf_pipe_valid <= {rf_pipe_valid[RF_LAT-2:0], rf_valid && rf_ready};
+      rf_pipe_valid <= {rf_pipe_valid[RF_LAT_MAX-2:0], rf_valid && rf_ready};
       rf_pipe_data[0] <= rf_zero ? 256'd0 : rf[rf_preg][256*rf_group+:256];
-      for (int k = 1; k < RF_LAT; k++) rf_pipe_data[k] <= rf_pipe_data[k-1];
-      rf_resp_valid <= rf_pipe_valid[RF_LAT-1];
-      rf_resp_data <= rf_pipe_data[RF_LAT-1];
+      for (int k = 1; k < RF_LAT_MAX; k++) rf_pipe_data[k] <= rf_pipe_data[k-1];
+      rf_resp_valid <= rf_pipe_valid[rf_latency-2];
+      rf_resp_data <= rf_pipe_data[rf_latency-2];
       rf_ready <= measuring || $urandom_range(4) != 0;
     end
   end
@@ -962,7 +975,8 @@ module tb_store;
       // status
       if (status_valid) begin
         automatic int i = find_store(status_rob);
-        if (i < 0) fail($sformatf("status for unknown rob %0d", status_rob));
+        if (i < 0 && killed_late(status_rob)) stat_late_status++;
+        else if (i < 0) fail($sformatf("status for unknown rob %0d", status_rob));
         else begin
           if (stores[i].status_seen) fail($sformatf("second status for rob %0d", status_rob));
           stores[i].status_seen = 1'b1;
@@ -983,6 +997,7 @@ module tb_store;
         if (uop_valid && kill_mask[uop[`BV_UOP_ROB]]) uop_valid <= 1'b0;
         foreach (stores[i]) if (kill_mask[stores[i].rob] && !stores[i].retired && !stores[i].killed) begin
           stores[i].killed = 1'b1;
+          stores[i].kill_cycle = cycle;
           stat_killed++;
         end
         // The ROB tail rewinds to the youngest survivor, so a retired store that is still
@@ -1107,13 +1122,13 @@ module tb_store;
   end
 
   // LOAD CHECK
-  // An older store whose status is not yet known must block every line.
+  // An older store whose status is not yet known must block every line. The front may still
+  // hold a killed store under the index of an unaccepted one for a few cycles.
   always @(posedge clk) begin
     if (!rst) begin
       automatic int oldest_unknown = -1;
       foreach (stores[i])
-        if (oldest_unknown < 0 && !stores[i].killed && stores[i].status_seen == 0 && i < stores.size() &&
-            !(uop_valid && i == stores.size() - 1))
+        if (oldest_unknown < 0 && !stores[i].killed && stores[i].accepted && stores[i].status_seen == 0)
           oldest_unknown = i;
       if (oldest_unknown >= 0 && !ldchk_block && 5'(ldchk_rob - rob_head) > 5'(stores[oldest_unknown].rob - rob_head) &&
           dut.front_busy && dut.rob_reg == stores[oldest_unknown].rob)
@@ -1132,12 +1147,12 @@ module tb_store;
         else if (ldchk_block && stores[i].lines.exists(64'(ldchk_line))) stat_line_blocks++;
 
       // corner counts inside the unit
-      if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_hit_reg && !dut.scan_in_line) stat_skipped_lines++;
-      if (dut.state_reg == 4'd3 && dut.scan_done_reg && dut.scan_misaligned_reg && dut.scan_hit_reg) stat_misaligned++;
-      if (dut.tail_beat && dut.beat_push) stat_tail_beats++;
+      if (dut.state_reg == 4'd3 && dut.u_scan.done_reg && dut.u_scan.hit_reg && !dut.u_scan.m_in_line) stat_skipped_lines++;
+      if (dut.state_reg == 4'd3 && dut.u_scan.done_reg && dut.u_scan.skip_reg && dut.u_scan.hit_reg) stat_misaligned++;
+      if (dut.u_back.tail_beat && dut.u_back.beat_push) stat_tail_beats++;
       if (wr_valid && wr_ready && wr_two) stat_line_writes++;
-      if (dut.leave && (dut.tag_valid || !dut.data_idle)) stat_reads_overlap++;
-      if (dut.front_busy && !dut.data_idle) stat_front_overlap++;
+      if (dut.leave && (dut.u_back.tag_valid || !dut.u_back.data_idle)) stat_reads_overlap++;
+      if (dut.front_busy && !dut.u_back.data_idle) stat_front_overlap++;
 
       // A store that got MISS must not wait while no walk is in flight.
       if (oldest_waiting() >= 0 && walks_busy == 0 && !walk_done && !tlb_valid &&
@@ -1208,6 +1223,8 @@ module tb_store;
     aligned_bases = $test$plusargs("aligned");
     measuring = $test$plusargs("measure");
     void'($value$plusargs("kill_odds=%d", kill_odds));
+    void'($value$plusargs("rf_latency=%d", rf_latency));
+    if (rf_latency < 2 || rf_latency > RF_LAT_MAX + 1) fail($sformatf("rf_latency %0d out of range", rf_latency));
     void'($value$plusargs("walk_min=%d", walk_min));
     if ($test$plusargs("no_background")) background_walks = 1'b0;
     void'($value$plusargs("walks_expect=%d", walks_expect));
@@ -1316,6 +1333,7 @@ module tb_store;
              stat_outside);
     $display("line writes %0d, stores reading behind an older one %0d, cycles translating beside a data phase %0d",
              stat_line_writes, stat_reads_overlap, stat_front_overlap);
+    $display("status reports of a store killed a cycle before %0d", stat_late_status);
     $display("walks in flight at most %0d", walks_peak);
     if (walks_peak < walks_expect) fail($sformatf("at most %0d walks in flight, %0d expected", walks_peak, walks_expect));
     if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
