@@ -624,6 +624,8 @@ module bv_tlm
     bit              store = insn.kind == KIND_STORE;
     faults = 1'b1;
     if (vaddr % insn.eew_bytes != 0) return store ? `BV_CAUSE_ST_MISALIGN : `BV_CAUSE_LD_MISALIGN;
+    if (insn.priv == `BV_PRIV_M && vaddr >> PA_W != 0)
+      return store ? `BV_CAUSE_ST_ACCESS : `BV_CAUSE_LD_ACCESS;
     if (insn.priv == `BV_PRIV_M || translated(vaddr, page) && permitted(insn, page)) begin
       faults = 1'b0;
       return 0;
