@@ -11,11 +11,18 @@ mkdir -p "$out/run"
 ln -sfn ../programs "$out/programs"
 
 # BUILD
+# The evaluation code and the testbench classes are optimized, which runs the tests about
+# 2.7 times as fast for about a thousand more CPU seconds of build. The coverage tables and the
+# initial settling run once, so they stay unoptimized.
+optimize="OPT_FAST=${COVERAGE_OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+if [ "$(cat "$out/obj/optimize" 2>/dev/null)" != "$optimize" ]; then
+  rm -rf "$out/obj"
+fi
 if [ ! -x "$out/obj/sim" ] || [ -n "$(find "$root/rtl" "$root/dv" \( -name "*.v" -o -name "*.sv" -o -name "*.vh" -o -name "*.f" \) -newer "$out/obj/sim" -print -quit)" ]; then
   (cd "$out" && verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-    --coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    --coverage-line --coverage-user -MAKEFLAGS "$optimize" \
     --top-module tb_top -f "$root/dv/top/tb_top.f" --Mdir obj -o sim -j "$build_jobs" --build-jobs "$build_jobs" \
-    >build.log 2>&1) || {
+    >build.log 2>&1 && echo "$optimize" >obj/optimize) || {
     tail -40 "$out/build.log"
     echo "coverage: build failed"
     exit 2
