@@ -121,7 +121,7 @@ Features
      - ``cg_class``
    * - LMUL splitting, fractional and grouped LMUL, SEW 8 to 64, masking
      - ``top_int_e8`` to ``top_int_e64``, ``top_random_all_*``,
-       ``dispatch_*``
+       ``top_cover_classes``, ``dispatch_*``
      - ``cg_class``
    * - Rename, free list, ROB, kill recovery
      - ``dispatch_*``, ``top_perf_kill``, ``top_kill_fifo_checkers``
@@ -152,7 +152,7 @@ Features
      - ``cg_class``
    * - Loads: unit-stride, strided, segment, indexed, fault-only-first,
        whole register, mask, coalescing
-     - ``load_*``, ``top_mem_unit_stride``, ``top_load_strided``,
+     - ``load_*``, ``top_cover_classes``, ``top_mem_unit_stride``, ``top_load_strided``,
        ``top_load_segment``, ``top_load_gather_*``,
        ``top_load_fault_first``, ``top_mem_whole_mask``
      - ``cg_memory``
@@ -165,6 +165,16 @@ Features
      - ``tlb_*``, ``top_page_cross``, ``top_vle32_fault_m8``,
        ``top_store_fault_mid_group``, ``top_priv_user``,
        ``top_priv_sum_mxr_remap``, ``top_walk_end_lookup_*``
+     - ``cg_trap``
+   * - Misaligned elements, and access faults from an M-mode address above
+       the physical width or a page mapped outside memory, at the first, a
+       middle and the last element
+     - ``top_trap_causes``, ``top_trap_access_s``, ``top_trap_store_far``
+       (known)
+     - ``cg_trap``
+   * - Page faults at the first, a middle and the last element, skipped
+       without a remap
+     - ``top_trap_page_s``
      - ``cg_trap``
    * - Memory port: read IDs, reordering, write responses, kills of reads
      - ``axi_*``, ``top_kill_late_beat``, ``top_store_load_line_slow_b``
