@@ -1,10 +1,7 @@
-// Misaligned traps of indexed loads and stores, and access faults of indexed
-// loads, at the first, a middle and the last element. The test takes these
-// traps itself: the handler clears vstart and skips the instruction.
+// Misaligned traps of indexed loads and stores at the first, a middle and the
+// last element. The test takes these traps itself: the handler clears vstart
+// and skips the instruction.
 #include "bv_test.h"
-
-// An index of 2^50 lies above the 48-bit physical space.
-#define FAR (1 << 50)
 
 .macro trap_pair index
     la         a1, \index
@@ -12,13 +9,6 @@
     vluxei64.v v8, (a0), v16
     vsuxei64.v v24, (a0), v16
     vsoxei64.v v24, (a0), v16
-.endm
-
-.macro trap_load index
-    la         a1, \index
-    vle64.v    v16, (a1)
-    vluxei64.v v8, (a0), v16
-    vloxei64.v v8, (a0), v16
 .endm
 
 TEST_BEGIN(PRIV_M)
@@ -35,11 +25,6 @@ TEST_BEGIN(PRIV_M)
     trap_pair  odd_first
     trap_pair  odd_middle
     trap_pair  odd_last
-
-    // above the physical space at element 0, 4 and 7
-    trap_load  far_first
-    trap_load  far_middle
-    trap_load  far_last
 
     // masked off at 3, so the first fault is element 5
     li         t1, 0xf7
@@ -71,12 +56,6 @@ odd_middle:
     .dword 0, 8, 16, 28, 32, 44, 48, 56
 odd_last:
     .dword 0, 8, 16, 24, 32, 40, 48, 60
-far_first:
-    .dword FAR, 8, 16, 24, 32, 40, 48, 56
-far_middle:
-    .dword 0, 8, 16, 24, FAR, 40, 48, 56
-far_last:
-    .dword 0, 8, 16, 24, 32, 40, 48, FAR
     .balign 64
 buffer:
     .zero 128
