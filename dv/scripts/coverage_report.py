@@ -36,6 +36,7 @@ def main():
     # LINES AND BRANCHES
     lines, lines_hit = collections.Counter(), collections.Counter()
     branches, branches_hit = collections.Counter(), collections.Counter()
+    copies = copies_hit = 0
     excluded_lines = 0
     current = None
     for text in open(info):
@@ -54,6 +55,11 @@ def main():
             if text.startswith("DA:"):
                 lines[current] += 1
                 lines_hit[current] += int(fields[1]) > 0
+            elif fields[2] == "block":
+                # The export lists a line of several module variants once a variant, as a
+                # "block" branch. These are copies of a line, not outcomes of a decision.
+                copies += 1
+                copies_hit += fields[3] not in ("-", "0")
             else:
                 branches[current] += 1
                 branches_hit[current] += fields[3] not in ("-", "0")
@@ -99,6 +105,7 @@ def main():
     print(f"coverage: lines {line_share:.1f}% ({total_lines_hit}/{total_lines}), "
           f"branches {branch_share:.1f}% ({total_branches_hit}/{total_branches}), "
           f"{excluded_lines} excluded line and branch points, limit {LIMIT:.0f}%")
+    print(f"coverage: line copies of module variants {copies_hit}/{copies} hit, not counted as branches")
     print(f"coverage: cover points {points - len(missed)}/{points} hit, {excluded_points} excluded, "
           f"tests left out: {left_out}")
     failed = line_share < LIMIT or branch_share < LIMIT or missed
