@@ -75,8 +75,7 @@ mutants:
 	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)
 
 # Line, branch and cover point coverage from a Verilator build of the top-level testbench, over
-# a set of the gate top-level tests chosen to reach every unit and every cover group in under
-# half of the top-level simulation time. It has not yet been run whole under coverage.
+# a set of the gate top-level tests chosen to reach every unit and every cover group.
 # COVERAGE_TESTS= (empty) runs every gate test.
 COVERAGE_TESTS ?= top_int_e8 top_int_e64 top_int_e32_kill top_fp_e16 top_fp_e32 top_fp_e64 \
 	top_fp_cvt_e8 top_muldiv_ops top_muldiv_ops_kill top_perm_slide top_perm_gather \
@@ -92,7 +91,7 @@ COVERAGE_TESTS ?= top_int_e8 top_int_e64 top_int_e32_kill top_fp_e16 top_fp_e32 
 	top_store_fault_mid_group top_page_cross top_priv_user top_priv_sum_mxr_remap \
 	top_kill_walk_page top_kill_late_beat top_store_fault_slow_walker top_load_segment_kill \
 	top_store_segment_resume top_cover_classes top_trap_causes top_trap_load_far top_trap_access_s \
-	top_trap_page_s
+	top_trap_page_s top_reset_permute top_reset_walk
 
 coverage:
 	COVERAGE_TESTS="$(COVERAGE_TESTS)" bash dv/scripts/coverage.sh

@@ -92,13 +92,26 @@ signals of the gather pass, which the bind names.
 
 ``make coverage`` builds the top-level testbench with Verilator's line,
 branch and user coverage, runs the gate top-level tests named by
-``COVERAGE_TESTS`` in the Makefile (56 of the 152 that a Verilator build can
-run, under half of their simulation time), merges the results and fails
-below 90% of the lines or of the branches of ``rtl/``. It also fails when a
-bin is not hit and has no exclusion. A bin or line that cannot be reached is
-excluded in ``dv/top/coverage_exclusions.txt`` with its reason. No test
-forces one. Tests that start from a random state are left out, because the
-random start is an option of the simulator.
+``COVERAGE_TESTS`` in the Makefile (62 of the 177 that a Verilator build can
+run), merges the results and fails below 90% of the lines or of the branches
+of ``rtl/``. It also fails when a bin is not hit and has no exclusion, and
+when a run fails, whose data is then left out. A bin or line that cannot be
+reached is excluded in ``dv/top/coverage_exclusions.txt`` with its reason. No
+test forces one. Tests that start from a random state are left out, because
+the random start is an option of the simulator.
+
+A branch is an outcome of an if, else, case item or conditional operator, in
+each module variant (each set of parameter values). Verilator's lcov export
+also lists a line that has points in several module variants once a variant,
+as a branch of type ``block``. We count these as copies of the line, not as
+branches, and the summary prints them apart. The body of a constant function
+that is called only in localparams or generate conditions never runs, so its
+lines are excluded.
+
+The build optimizes the evaluation code and the testbench classes at -O1 and
+leaves the coverage tables and the initial settling, which run once, at -O0.
+At -O0 throughout the tests spent most of their time in arithmetic helpers
+that were not inlined.
 
 Features
 --------
@@ -169,8 +182,8 @@ Features
    * - Misaligned elements, and access faults from an M-mode address above
        the physical width or a page mapped outside memory, at the first, a
        middle and the last element
-     - ``top_trap_causes``, ``top_trap_access_s``, ``top_trap_store_far``
-       (known)
+     - ``top_trap_causes``, ``top_trap_load_far``, ``top_trap_access_s``,
+       ``top_trap_store_far`` (known)
      - ``cg_trap``
    * - Page faults at the first, a middle and the last element, skipped
        without a remap
@@ -180,7 +193,9 @@ Features
      - ``axi_*``, ``top_kill_late_beat``, ``top_store_load_line_slow_b``
      - ``make formal``
    * - Reset alone, in mid-traffic and from a random start state
-     - ``top_reset_*``, ``top_short_vl_random_init``, ``fpu_random_state``
+     - ``top_reset_*`` (``top_reset_permute`` and ``top_reset_walk`` with the
+       permute unit and a walk busy), ``top_short_vl_random_init``,
+       ``fpu_random_state``
      - ``cg_reset``
    * - Random programs with kills, wrong-path instructions and L2 latency
      - ``top_random_*``
@@ -226,16 +241,55 @@ Corner cases
 Results
 -------
 
-The set named by ``COVERAGE_TESTS`` has not yet been run under coverage. A
-run of ``make coverage`` over six short tests (``top_vle32_fault_m8_kill``,
-``top_reset_mid_traffic``, ``top_load_segment_trap_field``,
-``top_scatter_kill_quarter``, ``top_load_fault_first`` and
-``top_vsetvl_edges``) reached 76.2% of 7,402 line points and 70.1% of 9,552
-branch points of ``rtl/``, and hit 80 of the 418 cover points that are not
-excluded (93 are). Of the corner cases it hit every one but
-``cp_segment_straddle_middle`` and ``cp_gather_alias_cross``, whose tests were
-not in the run. Each test took two to three times as long in the coverage
-build as in the simulator.
+We ran the tests of ``COVERAGE_TESTS`` under ``make coverage`` once, three at
+a time on a shared 8-core machine with a load average of 30 to 58. The run
+was not one clean call of the target, and its figures come with these
+conditions:
+
+* The build was made before the access-fault change of the reference model,
+  so ``top_trap_load_far`` was left out (its cover points are hit by
+  ``top_trap_access_s``).
+* ``top_fp_e16`` and ``top_fp_e32`` ran on the -O0 build, and the rest on the
+  same sources built with -O1 evaluation code, which gives the same
+  coverage points.
+* ``top_muldiv_ops`` and ``top_muldiv_ops_kill`` were stopped at -O0 after
+  about 1,200 CPU seconds each and run again at -O1. The class, trap and
+  reset tests added with this plan ran beside the set, and the merge and
+  summary were then run again over all 61 passing runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Lines of ``rtl/``
+     - 99.5% (7,603 of 7,641)
+   * - Branches of ``rtl/`` (if, else, case and conditional outcomes)
+     - 96.5% (5,597 of 5,802)
+   * - Line copies of module variants (``block``)
+     - 3,410 of 3,992, so 92.0% if they are counted as branches
+   * - Cover points
+     - 418 of 418 hit, 93 excluded
+   * - Excluded line and branch points
+     - 211, in seven constant functions
+
+The build's costs, from the same machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Measured
+   * - Verilator front end
+     - 328 CPU seconds on one thread, 5 min 48 s, 420 MB of C++ (311 MB and
+       235 s without coverage, 418 MB with the testbench's own coverage off)
+   * - C++ at -O0, 3 jobs
+     - 987 CPU seconds, 13 min 6 s
+   * - Evaluation code at -O1, 3 jobs
+     - 1,306 CPU seconds
+   * - Runs at -O1
+     - 3,277 CPU seconds over 57 runs, 1.0 to 3.3 times the simulator's
+       seconds of each test
 
 The write counter found that a write of a killed group-op can still reach a
 bank four or five cycles after the kill, into a register that dispatch has
