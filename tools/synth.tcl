@@ -6,6 +6,8 @@ set file_list [lindex $argv 2]
 set top [expr {[llength $argv] > 3 ? [lindex $argv 3] : "bv_vpu"}]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 file mkdir $out
+set threads [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
+set_thread_count $threads
 
 # LIBRARIES
 # The first library sets the time unit (ps); the macros come last.
@@ -43,4 +45,5 @@ report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_checks -group_count 1000000 -format end > $out/endpoints.rpt
 report_checks -path_count 5 > $out/worst_paths.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
 write_netlist $out/$top.v
