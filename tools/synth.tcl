@@ -38,7 +38,13 @@ if {$top eq "bv_vpu"} {
 read_rtl -top $top -include $::env(BV_ROOT)/rtl -define BV_ASAP7=1 {*}$sources
 link_design $top
 read_sdc $sdc
-synthesize
+
+# A unit alone keeps its inner stages, which guide the equivalence check of its layout.
+if {$top eq "bv_vpu"} {
+  synthesize
+} else {
+  synthesize -stages $out/stages
+}
 
 # REPORTS
 report_cell_usage > $out/cells.rpt

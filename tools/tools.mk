@@ -18,6 +18,12 @@ ELAB_MACROS = --ours syn/asap7_macros.v --empty-blackboxes
 # Full-size synthesis at the slow corner.
 SYNTH_SCRIPT = $(SYNTH) tools/synth.tcl
 
+# Layout of one unit: the stock flow with laypnr in place of OpenROAD, on the
+# netlist of the synthesis above, then the equivalence check of its result.
+PNR_CORES ?= 4
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_CORES)
+PNR_EQUIV  = bash tools/equiv_unit.sh
+
 export SIM_RUN SIM_RANDOM_START SIM_BUILD_ERROR SIM_THREADS ELAB_CHECK
 
 # Verilator build and run of one test, kept beside the simulator so that

@@ -1,0 +1,63 @@
+#!/bin/bash
+# Proves the routed netlist of one unit equal to its RTL with eqcheck.
+# Arguments: the unit and its layout folder (build/pnr/UNIT).
+set -euo pipefail
+unit=$1
+folder=$(realpath "$2")
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+netlist=$folder/results/asap7/$unit/base/6_final.v
+test -f "$netlist" || { echo "equiv: no routed netlist $netlist"; exit 1; }
+test -d "$folder/synth/stages" || { echo "equiv: no synthesis stages in $folder/synth"; exit 1; }
+
+# The checker takes its inputs from a folder below its own, with no links.
+work=$folder/equiv
+rm -rf "$work"
+mkdir -p "$work/in"
+cp "$netlist" "$work/in/net.v"
+cp -r "$folder/synth/stages" "$work/in/stages"
+
+libs=()
+for group in AO INVBUF OA SIMPLE SEQ; do
+  for lib in "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*; do
+    libs+=("$lib")
+  done
+done
+macro_libs=("$lib_dir/fakeregfile_64x64.lib" "$lib_dir/fakeregfile_128x64.lib")
+lib_args=()
+for lib in "${macro_libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+
+gatesyn ref --top "$unit" "${lib_args[@]}" --empty-blackboxes \
+  --findings "$work/in/ref.found" -o "$work/in/ref.v" \
+  -f "$BV_ROOT/rtl/bv_vpu_asap7.f" "$BV_ROOT/syn/asap7_macros.v" > "$work/ref.log" 2>&1
+
+# Undriven or x findings would need dont_care; stop rather than prove less.
+if grep -Eq '^(x|z|undriven|full_case|parallel_case|stop) ' "$work/in/ref.found"; then
+  echo "equiv: the reference of $unit has findings that the job does not handle:"
+  grep -E '^(x|z|undriven|full_case|parallel_case|stop) ' "$work/in/ref.found" | head
+  exit 1
+fi
+
+lib_list=$(printf "'%s', " "${libs[@]}" "${macro_libs[@]}")
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+ignored_cells: ['TAPCELL*']
+budget_wall_s: 3000
+report_json: 'report.json'
+log_file: 'equiv.log'
+JOB
+cd "$work"
+eqcheck --config job.yaml > run.log 2>&1 && status=0 || status=$?
+tail -5 run.log
+exit $status
