@@ -6,7 +6,7 @@ TESTS ?=
 export TESTS
 UNITS ?=
 
-.PHONY: all lint test test_seconds elab model synth synth_unit pnr mutants formal coverage clean
+.PHONY: all lint test test_seconds elab model synth synth_unit pnr pnr_units mutants formal coverage clean
 
 all: lint test elab
 
@@ -54,10 +54,21 @@ synth_unit:
 	$(SYNTH_SCRIPT) build/synth_$(UNIT) syn/bv_vpu.sdc rtl/bv_vpu.f $(UNIT) > build/synth_$(UNIT)/synth.log 2>&1 || (tail -40 build/synth_$(UNIT)/synth.log; exit 1)
 	python3 syn/synth_summary.py build/synth_$(UNIT) $(UNIT)
 
-# Place and route is not set up yet; the target fails rather than pass unrun.
+# Layout of one unit, its sign-off figures and the equivalence of its routed
+# netlist with the RTL: make pnr UNIT=bv_tlb. make pnr_units lays out PNR_UNITS.
+PNR_UNITS ?= bv_tlb bv_axi bv_sched bv_store bv_load
 pnr:
-	@echo "pnr: no layout configuration exists yet (see the README's known issues)"
-	@exit 1
+	@test -n "$(UNIT)" || (echo "pnr: set UNIT to a module name, or run make pnr_units"; exit 1)
+	rm -rf build/pnr/$(UNIT)
+	mkdir -p build/pnr/$(UNIT)/synth
+	$(SYNTH_SCRIPT) build/pnr/$(UNIT)/synth syn/pnr/bv_unit.sdc rtl/bv_vpu.f $(UNIT) > build/pnr/$(UNIT)/synth/synth.log 2>&1 || (tail -40 build/pnr/$(UNIT)/synth/synth.log; exit 1)
+	cd build/pnr/$(UNIT) && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$(UNIT) > flow.log 2>&1 || (tail -40 flow.log; exit 1)
+	python3 syn/pnr_summary.py build/pnr/$(UNIT) $(UNIT)
+	$(PNR_EQUIV) $(UNIT) build/pnr/$(UNIT)
+
+pnr_units:
+	@failed=""; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr UNIT=$$unit || failed="$$failed $$unit"; done; \
+	test -z "$$failed" || (echo "pnr failed:$$failed"; exit 1)
 
 # Proofs of the free list and the memory-port ID accounting, one job per FILE-TASK. Each
 # prints whether it is unbounded or bounded and at what depth, and fails unless decided.

@@ -1,0 +1,16 @@
+# Constraints of one unit laid out alone (times in picoseconds).
+set clock_period 2500
+set input_max 500
+set input_min 50
+set output_max 500
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Every port but the clock, the reset included, because the layout buffers it.
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]

@@ -1,0 +1,31 @@
+# One unit of the vector unit, placed and routed alone at the slow and fast corners.
+export PLATFORM    = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export SYNTH_NETLIST_FILES = $(BV_ROOT)/build/pnr/$(UNIT)/synth/$(UNIT).v
+export SDC_FILE = $(BV_ROOT)/syn/pnr/bv_unit.sdc
+
+# Register-file macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_64x64.lib \
+                         $(LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER  = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Slack at the fast corner after the router
+export HOLD_SLACK_MARGIN = 20
+export POST_FINAL_REPORT_TCL = $(BV_ROOT)/syn/pnr/signoff.tcl

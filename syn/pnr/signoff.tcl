@@ -1,0 +1,27 @@
+# Worst slack at each corner and the signal nets left without wires, for syn/pnr_summary.py.
+set summary [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts $summary "slack $corner $kind none"
+    } else {
+      puts $summary [format "slack %s %s %.1f" $corner $kind [sta::time_sta_ui [[lindex $paths 0] slack]]]
+    }
+  }
+}
+
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] eq "POWER" || [$net getSigType] eq "GROUND"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $summary "unrouted $unrouted"
+close $summary
