@@ -21,8 +21,16 @@ SYNTH_SCRIPT = $(SYNTH) tools/synth.tcl
 # Layout of one unit: the stock flow with laypnr in place of OpenROAD, on the
 # netlist of the synthesis above, then the equivalence check of its result.
 PNR_CORES ?= 4
-PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR)) NUM_CORES=$(PNR_CORES)
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR)) \
+             NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl
 PNR_EQUIV  = bash tools/equiv_unit.sh
+
+# Gate-level run of a synthesized netlist: the kit's cell models, timing
+# checks and paths off, every net unknown at the start.
+NETLIST_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NETLIST_SIM   = $(SIM) -nospecify --timescale 1ns/1ps --seed 1 --threads $(NETLIST_THREADS)
+NETLIST_THREADS ?= 4
 
 export SIM_RUN SIM_RANDOM_START SIM_BUILD_ERROR SIM_THREADS ELAB_CHECK
 
