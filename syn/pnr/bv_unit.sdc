@@ -8,9 +8,15 @@ set output_min 50
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Ports are timed against a virtual clock that the layout aligns with the
+# unit's own tree, because the neighbouring units sit on the same tree. Against
+# the ideal clock, the tree's latency turned every input into a hold miss.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 50 [get_clocks clk_ports]
+
 # Every port but the clock, the reset included, because the layout buffers it.
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -max $input_max -clock clk $inputs
-set_input_delay -min $input_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk_ports $inputs
+set_input_delay -min $input_min -clock clk_ports $inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
