@@ -6,7 +6,7 @@ TESTS ?=
 export TESTS
 UNITS ?=
 
-.PHONY: all lint test test_seconds elab model synth synth_unit pnr pnr_units mutants formal coverage clean
+.PHONY: all lint test test_seconds elab model synth synth_unit pnr pnr_units netlist_reset mutants formal coverage clean
 
 all: lint test elab
 
@@ -65,6 +65,16 @@ pnr:
 	cd build/pnr/$(UNIT) && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$(UNIT) > flow.log 2>&1 || (tail -40 flow.log; exit 1)
 	python3 syn/pnr_summary.py build/pnr/$(UNIT) $(UNIT)
 	$(PNR_EQUIV) $(UNIT) build/pnr/$(UNIT)
+
+# The synthesized netlist of the whole design (from make synth) started from
+# unknown state and reset with idle inputs.
+netlist_reset:
+	@test -f build/synth/bv_vpu.v || (echo "netlist_reset: no netlist, run make synth first"; exit 1)
+	mkdir -p build/netlist
+	cd build/netlist && $(NETLIST_SIM) --top tb_netlist_reset $(NETLIST_CELLS) \
+	  $(CURDIR)/dv/netlist/fakeregfile_64x64.v $(CURDIR)/dv/netlist/fakeregfile_128x64.v \
+	  $(CURDIR)/build/synth/bv_vpu.v $(CURDIR)/dv/netlist/tb_netlist_reset.sv > reset.log 2>&1 || (tail -40 reset.log; exit 1)
+	@grep '^PASS' build/netlist/reset.log || (tail -40 build/netlist/reset.log; exit 1)
 
 pnr_units:
 	@failed=""; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr UNIT=$$unit || failed="$$failed $$unit"; done; \
