@@ -22,7 +22,11 @@ SYNTH_SCRIPT = $(SYNTH) tools/synth.tcl
 # netlist of the synthesis above, then the equivalence check of its result.
 PNR_CORES ?= 4
 PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR)) \
-             NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl
+             NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl \
+             DETAILED_ROUTE_ARGS="$(PNR_ROUTE_ARGS)"
+# The router may slide wires off the tracks and move tracks to the pins, which
+# the register-file macros' one-edge pins need to route clean.
+PNR_ROUTE_ARGS = -spread_off_track -droute_end_iter 64 -verbose 1 -drc_report_iter_step 5
 PNR_EQUIV  = bash tools/equiv_unit.sh
 
 # Gate-level run of a synthesized netlist: the kit's cell models, timing
