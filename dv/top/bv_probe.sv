@@ -6,6 +6,7 @@ module bv_probe;
   // No other testbench file names a path inside the unit. The banks exist as
   // arrays only in the behavioural RAM model.
   localparam bit CONNECTED = 1'b1;
+  localparam bit NETLIST = 1'b0;
 
   function automatic bit [5:0] committed_preg(int areg);
     return tb_top.dut.u_dispatch.u_rename.commit_reg[areg];
