@@ -6,7 +6,7 @@ TESTS ?=
 export TESTS
 UNITS ?=
 
-.PHONY: all lint test test_seconds elab model synth synth_unit pnr pnr_units netlist_reset mutants formal coverage clean
+.PHONY: all lint test test_seconds elab model synth synth_unit pnr pnr_units netlist_reset netlist_test mutants formal coverage clean
 
 all: lint test elab
 
@@ -62,8 +62,11 @@ pnr:
 	rm -rf build/pnr/$(UNIT)
 	mkdir -p build/pnr/$(UNIT)/synth
 	$(SYNTH_SCRIPT) build/pnr/$(UNIT)/synth syn/pnr/bv_unit.sdc rtl/bv_vpu.f $(UNIT) > build/pnr/$(UNIT)/synth/synth.log 2>&1 || (tail -40 build/pnr/$(UNIT)/synth/synth.log; exit 1)
-	cd build/pnr/$(UNIT) && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$(UNIT) > flow.log 2>&1 || (tail -40 flow.log; exit 1)
-	python3 syn/pnr_summary.py build/pnr/$(UNIT) $(UNIT)
+	@status=0; \
+	(cd build/pnr/$(UNIT) && $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$(UNIT) > flow.log 2>&1) || \
+	  { tail -20 build/pnr/$(UNIT)/flow.log; status=1; }; \
+	python3 syn/pnr_summary.py build/pnr/$(UNIT) $(UNIT) || status=1; \
+	test $$status = 0
 	$(PNR_EQUIV) $(UNIT) build/pnr/$(UNIT)
 
 # The synthesized netlist of the whole design (from make synth) started from
@@ -75,6 +78,20 @@ netlist_reset:
 	  $(CURDIR)/dv/netlist/fakeregfile_64x64.v $(CURDIR)/dv/netlist/fakeregfile_128x64.v \
 	  $(CURDIR)/build/synth/bv_vpu.v $(CURDIR)/dv/netlist/tb_netlist_reset.sv > reset.log 2>&1 || (tail -40 reset.log; exit 1)
 	@grep '^PASS' build/netlist/reset.log || (tail -40 build/netlist/reset.log; exit 1)
+
+# One top-level test on that netlist, checked at the ports and in the memory
+# image, because the netlist keeps no register names for the probe. The
+# netlist has no parameters, so its copy gets the testbench's two at the
+# values it was synthesized with.
+NETLIST_TEST ?= mem_unit_stride
+netlist_test: build/programs/$(NETLIST_TEST).trace
+	@test -f build/synth/bv_vpu.v || (echo "netlist_test: no netlist, run make synth first"; exit 1)
+	mkdir -p build/netlist/$(NETLIST_TEST)
+	sed 's/^module bv_vpu(/module bv_vpu #(parameter PA_W = 48, parameter TAG_W = 8) (/' build/synth/bv_vpu.v > build/netlist/bv_vpu.v
+	cd build/netlist/$(NETLIST_TEST) && $(NETLIST_SIM) --top tb_top $(NETLIST_CELLS) \
+	  -f $(CURDIR)/dv/netlist/tb_top_netlist.f +seed=10 +program=../../programs/$(NETLIST_TEST) \
+	  +l2_stall=20 > sim.log 2>&1 || (tail -40 sim.log; exit 1)
+	@grep '^PASS' build/netlist/$(NETLIST_TEST)/sim.log || (tail -40 build/netlist/$(NETLIST_TEST)/sim.log; exit 1)
 
 pnr_units:
 	@failed=""; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr UNIT=$$unit || failed="$$failed $$unit"; done; \

@@ -21,12 +21,15 @@ def read(path):
 # Timing and wiring, from the final report's hook
 slack = {}
 unrouted = None
+final_drc = None
 for line in read(f"{reports}/6_signoff.rpt").splitlines():
     fields = line.split()
     if fields[:1] == ["slack"] and len(fields) == 4:
         slack[(fields[1], fields[2])] = None if fields[3] == "none" else float(fields[3])
     elif fields[:1] == ["unrouted"] and len(fields) == 2:
         unrouted = int(fields[1])
+    elif fields[:1] == ["drc"] and len(fields) == 2:
+        final_drc = int(fields[1])
     elif fields:
         failures.append(f"unparsed line in 6_signoff.rpt: {line}")
 
@@ -38,6 +41,10 @@ for corner in ("WC", "BC"):
             failures.append(f"no constrained {kind} path at corner {corner}")
         elif slack[(corner, kind)] < 0:
             failures.append(f"{kind} slack {slack[(corner, kind)]:.1f} ps at corner {corner}")
+if final_drc is None:
+    failures.append("no DRC check of the final layout")
+elif final_drc:
+    failures.append(f"{final_drc} DRC violations in the final layout")
 if unrouted is None:
     failures.append("no count of unrouted nets")
 elif unrouted:
@@ -71,7 +78,8 @@ def text(value, form):
 
 print(f"{unit}: {text(cells, 'd')} cells, {text(area, '.0f')} um2 placed"
       f" ({text(utilization, '.2f') if finish_text else 'none'} of the core), "
-      f"{text(unrouted, 'd')} unrouted nets, {text(drc, 'd')} DRC violations")
+      f"{text(unrouted, 'd')} unrouted nets, {text(drc, 'd')} router and"
+      f" {text(final_drc, 'd')} final DRC violations")
 for corner in ("WC", "BC"):
     print(f"  {corner}: setup slack {text(slack.get((corner, 'setup')), '.1f')} ps,"
           f" hold slack {text(slack.get((corner, 'hold')), '.1f')} ps")

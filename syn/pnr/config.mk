@@ -12,7 +12,9 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_64x64.lib \
                          $(LIB_DIR)/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Each macro has its 210 pins on one 33.6 um edge. With halos of 2 and 4 um the
+# router left 300 to 700 spacing faults in the channels beside these edges.
+export MACRO_PLACE_HALO = 10 10
 
 # Corners
 export CORNER  = WC
@@ -21,11 +23,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION ?= 50
+export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # Slack at the fast corner after the router
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 10
 export POST_FINAL_REPORT_TCL = $(BV_ROOT)/syn/pnr/signoff.tcl

@@ -1,4 +1,4 @@
-# Worst slack at each corner and the signal nets left without wires, for syn/pnr_summary.py.
+# Worst slack at each corner, signal nets left without wires and a DRC check of the final layout, for syn/pnr_summary.py.
 set summary [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 foreach corner $::env(CORNERS) {
   foreach {kind delay} {setup max hold min} {
@@ -24,4 +24,16 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $summary "unrouted $unrouted"
+
+set drc_file $::env(REPORTS_DIR)/6_drc.rpt
+drt::check_drc -output_file $drc_file
+set drc_count 0
+set drc_text [open $drc_file]
+foreach line [split [read $drc_text] "\n"] {
+  if {[string match "violation type:*" $line]} {
+    incr drc_count
+  }
+}
+close $drc_text
+puts $summary "drc $drc_count"
 close $summary

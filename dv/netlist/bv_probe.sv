@@ -1,0 +1,67 @@
+// Register probe of a netlist run: the netlist keeps no names inside the units.
+`include "bv_defs.vh"
+
+module bv_probe;
+
+  // Registers, issue and write events are not visible, so every function
+  // answers zero and the testbench checks the ports and the memory image alone.
+  localparam bit CONNECTED = 1'b0;
+  localparam bit NETLIST = 1'b1;
+
+  function automatic bit [5:0] committed_preg(int areg);
+    return 6'd0;
+  endfunction
+
+  function automatic bit preg_written(int preg);
+    return 1'b0;
+  endfunction
+
+  function automatic bit [63:0] bank_word(int lane, int bank, int word);
+    return 64'd0;
+  endfunction
+
+  function automatic bit perm_issue();
+    return 1'b0;
+  endfunction
+
+  function automatic bit [31:0] perm_issue_insn();
+    return 32'd0;
+  endfunction
+
+  function automatic bit [5:0] perm_issue_dest();
+    return 6'd0;
+  endfunction
+
+  function automatic bit [`BV_UOP_W-1:0] perm_issue_uop();
+    return '0;
+  endfunction
+
+  function automatic bit [8:0] perm_write();
+    return 9'd0;
+  endfunction
+
+  function automatic bit [6:0] lane0_write(int bank);
+    return 7'd0;
+  endfunction
+
+  function automatic bit [1023:0] physical_register(int preg);
+    return '0;
+  endfunction
+
+  function automatic bit [1023:0] arch_register(int areg);
+    return '0;
+  endfunction
+
+  function automatic bit permute_issued();
+    return 1'b0;
+  endfunction
+
+  function automatic bit uop_transfer();
+    return 1'b0;
+  endfunction
+
+  function automatic bit [31:0] groups_issued();
+    return 32'd0;
+  endfunction
+
+endmodule
