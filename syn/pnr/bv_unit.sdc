@@ -5,14 +5,21 @@ set input_min 50
 set output_max 500
 set output_min 50
 
+set setup_uncertainty 50
+set hold_uncertainty 10
+
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
 
 # Ports are timed against a virtual clock that the layout aligns with the
 # unit's own tree, because the neighbouring units sit on the same tree. Against
 # the ideal clock, the tree's latency turned every input into a hold miss.
 create_clock -name clk_ports -period $clock_period
-set_clock_uncertainty 50 [get_clocks clk_ports]
+
+# A register that holds its own value through an enable has about 50 ps from
+# clock to input at the fast corner, so the setup uncertainty would put a hold
+# buffer on nearly every one of them.
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_ports}]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_ports}]
 
 # Every port but the clock, the reset included, because the layout buffers it.
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
