@@ -15,6 +15,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # Each macro has its 210 pins on one 33.6 um edge. With halos of 2 and 4 um the
 # router left 300 to 700 spacing faults in the channels beside these edges.
 export MACRO_PLACE_HALO = 10 10
+export PRE_GLOBAL_ROUTE_TCL = $(BV_ROOT)/syn/pnr/macro_keepout.tcl
 
 # Corners
 export CORNER  = WC
