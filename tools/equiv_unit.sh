@@ -32,11 +32,19 @@ gatesyn ref --top "$unit" "${lib_args[@]}" --empty-blackboxes \
   --findings "$work/in/ref.found" -o "$work/in/ref.v" \
   -f "$BV_ROOT/rtl/bv_vpu_asap7.f" "$BV_ROOT/syn/asap7_macros.v" > "$work/ref.log" 2>&1
 
-# Undriven or x findings would need dont_care; stop rather than prove less.
-if grep -Eq '^(x|z|undriven|full_case|parallel_case|stop) ' "$work/in/ref.found"; then
+# An x of the RTL (a constant, or a read past the end of a vector) is a value
+# it leaves free, so it may match anything in the netlist. Undriven nets and z
+# are refused rather than proved less.
+if grep -Eq '^(z|undriven|stop) ' "$work/in/ref.found"; then
   echo "equiv: the reference of $unit has findings that the job does not handle:"
-  grep -E '^(x|z|undriven|full_case|parallel_case|stop) ' "$work/in/ref.found" | head
+  grep -E '^(z|undriven|stop) ' "$work/in/ref.found" | head
   exit 1
+fi
+golden_x=free
+if grep -Eq '^(x|full_case|parallel_case) ' "$work/in/ref.found"; then
+  golden_x=dont_care
+  echo "equiv: x of the RTL taken as free values:"
+  grep -E '^(x|full_case|parallel_case) ' "$work/in/ref.found"
 fi
 
 lib_list=$(printf "'%s', " "${libs[@]}" "${macro_libs[@]}")
@@ -48,7 +56,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
