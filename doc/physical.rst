@@ -1,0 +1,201 @@
+Physical design
+===============
+
+We synthesize the whole design at full size for ASAP7 at the slow corner, and
+lay it out unit by unit. The clock is 2.5 ns (400 MHz) in both steps. The
+register files and the RAMs of the memory path are the platform's
+``fakeregfile_64x64`` and ``fakeregfile_128x64`` macros, which the ASAP7 build
+of ``bv_ram_1r1w`` tiles (``BV_ASAP7``). The installed tools behind each step
+are listed in ``tools/README.rst``.
+
+Synthesis
+---------
+
+``make synth`` synthesizes ``bv_vpu`` with the nine units kept as modules and
+the macros as black boxes timed by their Liberty models. ``make synth_unit
+UNIT=...`` synthesizes one module alone with the same constraints
+(``syn/bv_vpu.sdc``): 500 ps of every port's budget belongs to the
+neighbouring unit on each side, and 50 ps of clock uncertainty.
+
+Synthesis gives two figures, and we quote both:
+
+* the endpoint report (``build/synth/endpoints.rpt``), which times every
+  path with an ideal clock and wires by fan-out alone, with less repair than
+  the layout will do,
+* the layout estimate (``FLOW-040`` in the log, paths in
+  ``build/synth/estimate.rpt``), which the synthesis aims at and which counts
+  wires, the clock tree and the port buffers.
+
+The endpoint report is the pessimistic one. On the units laid out below, the
+router met the clock with far more slack than either figure.
+``syn/synth_summary.py`` condenses the reports into cells, area and worst
+endpoint slack per unit.
+
+The last ``make synth`` (four threads) gave 1,223,136 cells, 202,624 of them
+registers, and 177,102 um2. The layout estimate misses the clock by 204 ps,
+on a path inside the store unit's element engine
+(``u_element.step_last_reg``), and the endpoint report by 545 ps, on a path
+from the ROB's kill mask into the sequencer's pattern stage. By unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst endpoint slack (ps)
+     - Start of that path
+   * - bv_lane (x4, all copies)
+     - 354,680
+     - 50,340
+     - -326
+     - sequencer command register
+   * - bv_perm
+     - 332,351
+     - 44,150
+     - -424
+     - ROB kill mask
+   * - bv_lane_seq
+     - 171,318
+     - 24,695
+     - -545
+     - ROB kill mask
+   * - bv_sched
+     - 127,732
+     - 17,833
+     - 31
+     - ROB kill mask
+   * - bv_load
+     - 81,471
+     - 14,486
+     - -232
+     - ROB kill mask
+   * - bv_dispatch
+     - 68,283
+     - 9,559
+     - -393
+     - ROB kill mask
+   * - bv_store
+     - 55,658
+     - 10,301
+     - -420
+     - ROB kill mask
+   * - bv_axi
+     - 18,000
+     - 3,817
+     - -462
+     - load unit's line ring
+   * - bv_tlb
+     - 13,640
+     - 1,920
+     - -403
+     - its own answer register
+
+Synthesized alone, the lane is 92,238 cells and misses by 431 ps in the
+endpoint report (``make synth_unit UNIT=bv_lane``), on the paths from the
+command's operand selects through the operand collector into the ALU's
+result register (64 endpoints) and the FMA multiplier's first stage
+(27 endpoints). Its layout estimate meets the clock with 69 ps to spare. The
+ALU alone (``make synth_unit UNIT=bv_alu``) misses by 8 ps with all its
+inputs at 500 ps.
+
+Layout
+------
+
+``make pnr UNIT=bv_tlb`` lays out one unit and ``make pnr_units`` the units of
+``PNR_UNITS``. Each run synthesizes the unit alone, keeping the inner stages
+that guide the equivalence check, and hands the netlist to the stock
+OpenROAD-flow-scripts flow for the ``asap7`` platform with one configuration
+(``syn/pnr/config.mk``) and one constraint file (``syn/pnr/bv_unit.sdc``).
+Results are in ``build/pnr/<unit>``.
+
+The configuration adds the two register-file macros, times the slow (WC) and
+fast (BC) corners together, places the macros with a halo of 10 um, keeps
+signal wires on M5 off their bodies and fills the core to 40%. The router may
+slide wires off the tracks and move tracks to the pins.
+
+The macros are the hard part of the route. Each has its 210 pins on one
+33.6 um edge of M4, with the macro's supply rails on M4 from 48 nm inside
+that edge. Where the router reaches a pin from an M5 track inside the macro,
+its wire ends beside a rail. On the memory port we measured:
+
+* halos of 2 and 4 um, 50% and 40% full: 0 in one run, then 345, 707 and
+  355 violations as the placement moved,
+* a halo of 10 um: 3 violations, at one pin,
+* a halo of 10 um with wires off the tracks: 3 violations, at one pin, and
+  3 again under two other router seeds,
+* each macro moved by less than one pitch so that an M5 track runs down the
+  middle of its pins: 579 violations, because the vias' M4 enclosure then
+  reaches the rails. This hook was taken out again.
+
+A hook before global routing (``syn/pnr/macro_keepout.tcl``) now blocks M5
+for signal wires over each macro's body, all but the strip of its pin edge.
+The route of that last placement, 579 violations without it, closed with
+none.
+
+The constraint file gives every port but the clock, the reset included, a
+maximum delay of 500 ps and a minimum delay of 50 ps. Port delays count from a
+virtual clock that the layout aligns with the unit's own clock tree, because
+the neighbouring units are on the same tree. Against the ideal clock the
+tree's latency of about 250 ps made every input a hold miss. Setup
+uncertainty is 50 ps and hold uncertainty 10 ps. A register that holds its own
+value through an enable has about 50 ps from clock to input at the fast
+corner, so a hold uncertainty of 50 ps asked for a hold buffer on nearly
+every such register.
+
+After the final report a hook (``syn/pnr/signoff.tcl``) writes the worst setup
+and hold slack at each corner and counts the signal nets that have no wire.
+``syn/pnr_summary.py`` reads that file and the router's metrics and fails on
+a negative slack, an unrouted net, a router DRC violation or a missing
+report. The routed netlist is then proved equal to the unit's RTL
+(``tools/equiv_unit.sh``), with registers free to be merged or copied, the
+macros compared at their pins and tap cells left out.
+
+Units
+-----
+
+Every unit below ran at full size. The slack is that of the final report,
+with parasitics extracted from the routed wires. ``make pnr UNIT=<unit>``
+measured each row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Cell area / die (um2)
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - DRC
+     - Equivalence
+   * - bv_tlb
+     - 15,376
+     - 2,035 / 5,308
+     - 1,076.8 / 41.0
+     - 1,477.1 / 31.2
+     - 0
+     - proved
+   * - bv_axi (5 macros)
+     - 25,462
+     - 3,003 / 10,415
+     - 386.7 / 34.8
+     - 1,103.5 / 24.9
+     - 0
+     - proved
+   * - bv_sched
+     - 162,556
+     - 20,250 / 46,414
+     - 341.0 / 26.7
+     - 1,022.6 / 23.1
+     - 0
+     - proved
+
+Netlist checks
+--------------
+
+``make netlist_reset`` simulates the netlist of ``make synth`` (1,223,136
+cells) with the kit's cell models and simulation models of the two macros
+(``dv/netlist``), from unknown state. It holds reset for eight cycles with
+idle inputs and then checks, in each of 64 cycles, that every valid and ready
+output, ``idle`` and the whole status and done ports are known, and that no
+valid output rises. The run takes about 30 s, building included.
