@@ -182,6 +182,20 @@ measured each row.
      - 1,103.5 / 24.9
      - 0
      - proved
+   * - bv_store (8 macros)
+     - 69,088
+     - 8,883 / 27,074
+     - 321.0 / 29.8
+     - 1,234.1 / 17.6
+     - 0
+     - proved
+   * - bv_load (12 macros)
+     - 99,422
+     - 12,672 / 37,363
+     - 110.1 / 18.6
+     - 930.8 / 16.4
+     - 0
+     - proved
    * - bv_sched
      - 162,556
      - 20,250 / 46,414
@@ -189,6 +203,13 @@ measured each row.
      - 1,022.6 / 23.1
      - 0
      - proved
+
+The sequencer (``bv_lane_seq``), the permute unit and the dispatch unit were
+not laid out. In the last ``make synth`` their worst paths start at the ROB's
+kill mask, which every unit decodes in the cycle after the kill, and the
+sequencer and the permute unit also missed 2.5 ns when synthesized alone.
+Each of them holds over 40,000 cells, and the units above show that the flow
+takes such a unit whole.
 
 Netlist checks
 --------------
@@ -199,3 +220,20 @@ cells) with the kit's cell models and simulation models of the two macros
 idle inputs and then checks, in each of 64 cycles, that every valid and ready
 output, ``idle`` and the whole status and done ports are known, and that no
 valid output rises. The run takes about 30 s, building included.
+
+In this release the check fails, and the RTL fails it the same way when the
+testbench runs it in place of the netlist. Every valid and ready output and
+``idle`` are known from the first cycle after reset, and no valid output
+rises, but the status port's tag, trap, cause, tval, vstart, vl_valid and vl,
+and from the second cycle the done port's tag, stay unknown while their
+valid is low. These come from the dispatch unit's output registers, which
+have no reset.
+
+``make netlist_test`` runs one top-level test (``mem_unit_stride`` by
+default, seed 10, with the L2 model stalling) on the same netlist. The
+netlist keeps no register names that the testbench's probe could read, so
+``dv/netlist/bv_probe.sv`` stands in for it and the testbench leaves the
+register checks out and says so. The ports, the scalar results, status, done
+and flags, and the final memory image are still checked against Spike. The
+test passed (340 instructions, memory image equal to Spike's) in 11 min 37 s
+on two threads of a loaded machine.
