@@ -22,7 +22,7 @@ Synthesis gives two figures, and we quote both:
 * the endpoint report (``build/synth/endpoints.rpt``), which times every
   path with an ideal clock and wires by fan-out alone, with less repair than
   the layout will do,
-* the layout estimate (``FLOW-040`` in the log, paths in
+* the layout estimate (a note in ``build/synth/synth.log``, paths in
   ``build/synth/estimate.rpt``), which the synthesis aims at and which counts
   wires, the clock tree and the port buffers.
 
@@ -97,7 +97,8 @@ command's operand selects through the operand collector into the ALU's
 result register (64 endpoints) and the FMA multiplier's first stage
 (27 endpoints). Its layout estimate meets the clock with 69 ps to spare. The
 ALU alone (``make synth_unit UNIT=bv_alu``) misses by 8 ps with all its
-inputs at 500 ps.
+inputs at 500 ps. Laid out, the lane meets the clock with 255.8 ps to spare
+at the slow corner (table below), so we left the lane's datapath as it is.
 
 Layout
 ------
@@ -144,10 +145,10 @@ corner, so a hold uncertainty of 50 ps asked for a hold buffer on nearly
 every such register.
 
 After the final report a hook (``syn/pnr/signoff.tcl``) writes the worst setup
-and hold slack at each corner and counts the signal nets that have no wire.
-``syn/pnr_summary.py`` reads that file and the router's metrics and fails on
-a negative slack, an unrouted net, a router DRC violation or a missing
-report. The routed netlist is then proved equal to the unit's RTL
+and hold slack at each corner, counts the signal nets that have no wire and
+runs a DRC check of the final layout. ``syn/pnr_summary.py`` reads that file
+and the router's metrics and fails on a negative slack, an unrouted net, a
+DRC violation of the router or of the final check, or a missing report. The routed netlist is then proved equal to the unit's RTL
 (``tools/equiv_unit.sh``), with registers free to be merged or copied, the
 macros compared at their pins and tap cells left out.
 
@@ -189,6 +190,13 @@ measured each row.
      - 1,234.1 / 17.6
      - 0
      - proved
+   * - bv_lane (4 macros)
+     - 102,675
+     - 12,778 / 33,877
+     - 255.8 / 33.1
+     - 1,014.4 / 8.9
+     - 0
+     - proved
    * - bv_load (12 macros)
      - 99,422
      - 12,672 / 37,363
@@ -204,10 +212,14 @@ measured each row.
      - 0
      - proved
 
+The lane was laid out once, as lane 0. The four copies differ only in
+their ``LANE`` parameter, which offsets the element index of each word.
+
 The sequencer (``bv_lane_seq``), the permute unit and the dispatch unit were
 not laid out. In the last ``make synth`` their worst paths start at the ROB's
 kill mask, which every unit decodes in the cycle after the kill, and the
-sequencer and the permute unit also missed 2.5 ns when synthesized alone.
+sequencer and the permute unit missed 2.5 ns by 142 and 106 ps in their last
+runs of ``make synth_unit``, which were not repeated here.
 Each of them holds over 40,000 cells, and the units above show that the flow
 takes such a unit whole.
 
@@ -226,8 +238,9 @@ testbench runs it in place of the netlist. Every valid and ready output and
 ``idle`` are known from the first cycle after reset, and no valid output
 rises, but the status port's tag, trap, cause, tval, vstart, vl_valid and vl,
 and from the second cycle the done port's tag, stay unknown while their
-valid is low. These come from the dispatch unit's output registers, which
-have no reset.
+valid is low. The status port reads the ROB entry at the report pointer,
+whose fields have no reset, and the done tag register copies the head
+entry's tag in every cycle (``rtl/bv_rob.v``).
 
 ``make netlist_test`` runs one top-level test (``mem_unit_stride`` by
 default, seed 10, with the L2 model stalling) on the same netlist. The
