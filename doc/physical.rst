@@ -204,6 +204,13 @@ measured each row.
      - 930.8 / 16.4
      - 0
      - proved
+   * - bv_dispatch
+     - 77,148
+     - 9,959 / 24,007
+     - 503.6 / 35.9
+     - 1,151.8 / 20.4
+     - 0
+     - proved
    * - bv_sched
      - 162,556
      - 20,250 / 46,414
@@ -215,13 +222,12 @@ measured each row.
 The lane was laid out once, as lane 0. The four copies differ only in
 their ``LANE`` parameter, which offsets the element index of each word.
 
-The sequencer (``bv_lane_seq``), the permute unit and the dispatch unit were
-not laid out. In the last ``make synth`` their worst paths start at the ROB's
-kill mask, which every unit decodes in the cycle after the kill, and the
-sequencer and the permute unit missed 2.5 ns by 142 and 106 ps in their last
-runs of ``make synth_unit``, which were not repeated here.
-Each of them holds over 40,000 cells, and the units above show that the flow
-takes such a unit whole.
+The sequencer (``bv_lane_seq``) and the permute unit were not laid out. In
+the last ``make synth`` their worst paths start at the ROB's kill mask, which
+every unit decodes in the cycle after the kill, and they missed 2.5 ns by
+142 and 106 ps in their last runs of ``make synth_unit``, which were not
+repeated here. Each holds over 40,000 cells, as do five of the units above,
+which the flow took whole.
 
 Netlist checks
 --------------
