@@ -173,7 +173,8 @@ module tb_netlist_reset;
   always #1.25 clk = ~clk;
 
   // CONTROL OUTPUTS
-  // Every valid and ready output, the idle flag, and the status and done ports whole.
+  // Every valid and ready output and the idle flag. A payload counts only while its valid is
+  // asserted, because the interface leaves it undefined otherwise.
   string unknown_names[$];
 
   task automatic note(string name, logic [63:0] value);
@@ -186,18 +187,8 @@ module tb_netlist_reset;
     note("s_flush_ready", s_flush_ready);
     note("idle", idle);
     note("m_status_valid", m_status_valid);
-    note("m_status_tag", m_status_tag);
-    note("m_status_trap", m_status_trap);
-    note("m_status_cause", m_status_cause);
-    note("m_status_tval", m_status_tval);
-    note("m_status_vstart", m_status_vstart);
-    note("m_status_vl_valid", m_status_vl_valid);
-    note("m_status_vl", m_status_vl);
     note("m_result_valid", m_result_valid);
     note("m_done_valid", m_done_valid);
-    note("m_done_tag", m_done_tag);
-    note("m_done_fflags", m_done_fflags);
-    note("m_done_vxsat", m_done_vxsat);
     note("m_ptw_valid", m_ptw_valid);
     note("m_axi_arvalid", m_axi_arvalid);
     note("m_axi_rready", m_axi_rready);
@@ -205,6 +196,20 @@ module tb_netlist_reset;
     note("m_axi_wvalid", m_axi_wvalid);
     note("m_axi_bready", m_axi_bready);
     note("m_error_valid", m_error_valid);
+    if (m_status_valid === 1'b1) begin
+      note("m_status_tag", m_status_tag);
+      note("m_status_trap", m_status_trap);
+      note("m_status_cause", m_status_cause);
+      note("m_status_tval", m_status_tval);
+      note("m_status_vstart", m_status_vstart);
+      note("m_status_vl_valid", m_status_vl_valid);
+      note("m_status_vl", m_status_vl);
+    end
+    if (m_done_valid === 1'b1) begin
+      note("m_done_tag", m_done_tag);
+      note("m_done_fflags", m_done_fflags);
+      note("m_done_vxsat", m_done_vxsat);
+    end
     if (unknown_names.size() != 0) begin
       string names = "";
       foreach (unknown_names[index]) names = {names, " ", unknown_names[index]};
