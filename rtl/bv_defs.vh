@@ -295,6 +295,7 @@
 `define BV_LAT_FMA 5
 `define BV_XLANE_D 3
 `define BV_WAKE_LEAD 2
+`define BV_KILL_APPLY_CYCLES 2
 
 // ITERATIVE UNITS
 // Cycles from a divider's start in a lane to its held result, per SEW or FP format. The result
