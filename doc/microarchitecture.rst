@@ -536,11 +536,27 @@ its own free bank matches it, after which both run at full rate.
 Narrowing group-ops write half of destination group s/2 on every step (lanes
 2h and 2h+1), and only the odd step announces the group. The mask-result
 packer derives its destination groups from the step number, and the v0 word
-of a group-op follows from its element index. A kill drops a group-op still
-in the stage, every write of a killed group-op that has not yet reached a
-bank, and the functional-unit start of a killed group-op that has not yet
-reached lane 0. Lanes 1 to 3 still start a group-op that lane 0 started
-before the kill, because lanes have no kill input.
+of a group-op follows from its element index.
+
+The sequencer registers the ROB's kill pulse and mask at its boundary and
+uses its copy only to set killed bits, ``BV_KILL_APPLY_CYCLES`` (2) cycles
+after the core's kill. The bits sit in both entries of each class stage, in
+the start slots, in the reservation entries of unit and held divider writes,
+in the skew chain to lanes 1 to 3, in the result and flag pipelines, in the
+divider write-back and in the open and report entries of completion
+tracking. An entry that is written in that cycle is checked against the
+registered mask as it is written, so a group-op placed in that cycle carries
+its killed bit into its start slot, its writes and its tracking entry. From
+the next cycle every placement, start, write enable, wakeup and report reads
+only the killed bits.
+
+A killed micro-op can therefore still be placed, start, write, wake a
+register or report in the cycle of the ROB's kill and in the cycle after.
+Its writes land in registers that recovery frees, and those cool for seven
+cycles before reuse. Its flags are cleared with the flags of its ROB index
+when the bits are set, and the result pipelines drop its starts in the same
+cycle, so nothing of it reaches the index's next owner. Lanes 1 to 3 still
+start a group-op that lane 0 started, because lanes have no kill input.
 
 Chaining budget
 ~~~~~~~~~~~~~~~

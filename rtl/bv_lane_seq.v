@@ -77,7 +77,22 @@ module bv_lane_seq (
   localparam CR_LAT = 5;  // central read grant to aligned lane words
   localparam FDIV_FLAGS_LAT = 6;  // held write grant to its aligned lane returns
 
-  wire [31:0] kill_vec = s_kill ? s_kill_mask : 32'd0;
+  // KILL
+  // The kill is registered here and only sets the killed bit of every stage and entry, in the
+  // cycle after it arrives. Every later decision reads those bits.
+  reg kill_reg;
+  reg [31:0] kill_mask_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_reg <= 1'b0;
+    end else begin
+      kill_reg <= s_kill;
+    end
+    kill_mask_reg <= s_kill_mask;
+  end
+
+  wire [31:0] kill_vec = kill_reg ? kill_mask_reg : 32'd0;
 
   // RESERVATIONS
   // Entry o describes the cycle o cycles from now; entry 0 is what lane 0 does this cycle.
@@ -259,6 +274,7 @@ module bv_lane_seq (
   wire [NCLS*`BV_GOP_W-1:0] stage_gop;
   wire [NCLS-1:0] stage_valid;
   wire [NCLS-1:0] stage_killed;
+  wire [NCLS-1:0] stage_killed_next;
   wire [NCLS*2-1:0] stage_age;
   wire [NCLS*`BV_GOP_W-1:0] stage_next_gop;
   wire [NCLS*8-1:0] stage_next_ahead;
@@ -417,7 +433,7 @@ module bv_lane_seq (
       wire [`BV_GOP_W-1:0] in_gop = s_gop[c*`BV_GOP_W+:`BV_GOP_W];
       wire take = s_gop_valid[c] & ~skid_valid_reg & ~rst;
       wire main_killed = main_killed_reg | kill_vec[main_gop_reg[`BV_GOP_ROB]];
-      wire main_free = ~main_valid_reg | accept[c] | main_killed;
+      wire main_free = ~main_valid_reg | accept[c] | main_killed_reg;
       wire skid_killed = skid_killed_reg | kill_vec[skid_gop_reg[`BV_GOP_ROB]];
       wire in_killed = kill_vec[in_gop[`BV_GOP_ROB]];
 
@@ -455,7 +471,8 @@ module bv_lane_seq (
 
       assign stage_gop[c*`BV_GOP_W+:`BV_GOP_W] = main_gop_reg;
       assign stage_valid[c] = main_valid_reg & ~rst;
-      assign stage_killed[c] = main_killed;
+      assign stage_killed[c] = main_killed_reg;
+      assign stage_killed_next[c] = main_killed;
       assign stage_age[c*2+:2] = main_age_reg;
       // The pattern of the next group-op is worked out here and held with it.
       assign stage_next_gop[c*`BV_GOP_W+:`BV_GOP_W] = skid_valid_reg ? skid_gop_reg : in_gop;
@@ -468,7 +485,7 @@ module bv_lane_seq (
       // Reads ahead only pay off while the class's starts are close behind placement, because the
       // collector holds an operand for three cycles at most. They are chosen before placement
       // decides whether the stage frees, and granted only if it does.
-      assign ahead_direct[c] = take & ~skid_valid_reg & ~in_killed & (last_start_reg[c] <= 5'd3);
+      assign ahead_direct[c] = take & ~skid_valid_reg & (last_start_reg[c] <= 5'd3);
       assign ahead_grant[c*3+:3] = ahead_pick[c*3+:3] & {3{main_free}};
 
       // READ AHEAD
@@ -797,6 +814,7 @@ module bv_lane_seq (
   reg [H*4-1:0] add_wr_wake;
   reg [H*4*5-1:0] add_wr_rob;
   reg [H*4-1:0] add_wr_killable;
+  reg [H*4-1:0] add_wr_killed;  // taken in the cycle its kill is applied
   reg [NCLS*H-1:0] add_fu;
   reg [NCLS*H-1:0] add_xw;
   reg [9*H-1:0] add_route_en;
@@ -815,6 +833,7 @@ module bv_lane_seq (
     add_wr_wake     = {H * 4{1'b0}};
     add_wr_rob      = {H * 4 * 5{1'b0}};
     add_wr_killable = {H * 4{1'b0}};
+    add_wr_killed   = {H * 4{1'b0}};
     add_fu          = {NCLS * H{1'b0}};
     add_xw          = {NCLS * H{1'b0}};
     add_route_en    = {9 * H{1'b0}};
@@ -842,6 +861,7 @@ module bv_lane_seq (
           add_wr_wake[entry] = 1'b1;
           add_wr_rob[entry*5+:5] = add_wr_rob[entry*5+:5] | divider_rob[ap*5+:5];
           add_wr_killable[entry] = 1'b1;
+          add_wr_killed[entry] = add_wr_killed[entry] | kill_vec[divider_rob[ap*5+:5]];
         end
       end
 
@@ -880,6 +900,7 @@ module bv_lane_seq (
       add_wr_wake     = add_wr_wake | take_wr_wake[ac*H*4+:H*4];
       add_wr_rob      = add_wr_rob | take_wr_rob[ac*H*20+:H*20];
       add_wr_killable = add_wr_killable | take_wr_en[ac*H*4+:H*4];
+      add_wr_killed   = add_wr_killed | (take_wr_en[ac*H*4+:H*4] & {H * 4{stage_killed_next[ac]}});
     end
     add_fu = take_fu;
     add_xw = take_xw;
@@ -930,7 +951,7 @@ module bv_lane_seq (
           rd_busy_reg[ke] <= rd_busy_reg[ke+4] | add_rd_en[ke+4];
           wr_busy_reg[ke] <= (wr_busy_reg[ke+4] &
                               ~(wr_killable_reg[ke+4] & kill_vec[wr_rob_reg[(ke+4)*5+:5]])) |
-                             add_wr_en[ke+4];
+                             (add_wr_en[ke+4] & ~add_wr_killed[ke+4]);
         end else begin
           rd_busy_reg[ke] <= 1'b0;
           wr_busy_reg[ke] <= 1'b0;
@@ -1161,7 +1182,7 @@ module bv_lane_seq (
       end else begin
         if (accept[hc] && start_later[hc]) last_start_reg[hc] <= start_before[hc*5+:5];
         else if (last_start_reg[hc] != 5'd0) last_start_reg[hc] <= last_start_reg[hc] - 5'd1;
-        placed_reg[hc] <= accept[hc];
+        placed_reg[hc] <= accept[hc] & ~stage_killed_next[hc];
       end
       placed_first_reg[hc] <= stage_gop[hc*`BV_GOP_W+76];
       placed_last_reg[hc] <= pattern_last[hc];
@@ -1256,12 +1277,13 @@ module bv_lane_seq (
 
       always @(posedge clk) begin
         for (sk = 0; sk < 8; sk = sk + 1) begin
-          if (rst || (accept[c] && slot_in == sk[2:0])) slot_killed_reg[sk] <= 1'b0;
+          if (rst) slot_killed_reg[sk] <= 1'b0;
+          else if (accept[c] && slot_in == sk[2:0]) slot_killed_reg[sk] <= stage_killed_next[c];
           else if (kill_vec[rob_mem[sk]]) slot_killed_reg[sk] <= 1'b1;
         end
       end
 
-      assign pop[c] = fu_busy_reg[c*H+1] & ~slot_killed_reg[pop_slot] & ~kill_vec[rob_mem[pop_slot]];
+      assign pop[c] = fu_busy_reg[c*H+1] & ~slot_killed_reg[pop_slot];
       assign head_field[c*FU_W+:FU_W] = field_mem[pop_slot];
       assign head_rob[c*5+:5] = rob_mem[pop_slot];
       assign head_post[c*24+:24] = post_mem[pop_slot];
@@ -1528,8 +1550,7 @@ module bv_lane_seq (
       localparam [1:0] BANK = bk;
       localparam WAKE_ENTRY = `BV_WAKE_LEAD * 4 + bk;
       wire [5:0] preg = wr_addr_reg[WAKE_ENTRY*6+:6];
-      assign m_wake_valid[bk] = wr_busy_reg[WAKE_ENTRY] & wr_wake_reg[WAKE_ENTRY] &
-                                ~(wr_killable_reg[WAKE_ENTRY] & kill_vec[wr_rob_reg[WAKE_ENTRY*5+:5]]);
+      assign m_wake_valid[bk] = wr_busy_reg[WAKE_ENTRY] & wr_wake_reg[WAKE_ENTRY];
       assign m_wake_preg[bk*6+:6] = preg;
       assign m_wake_group[bk*2+:2] = BANK - preg[1:0];
     end
@@ -1557,7 +1578,7 @@ module bv_lane_seq (
           .clk           (clk),
           .rst           (rst),
           .s_kill_vec    (kill_vec),
-          .s_start_valid (accept[CLS] & pattern_divide[CLS]),
+          .s_start_valid (accept[CLS] & pattern_divide[CLS] & ~stage_killed_next[CLS]),
           .s_start_offset(pattern_start[CLS*5+:5]),
           .s_start_delay (delay_pick[CLS*3+:3]),
           .s_sew         (sew),

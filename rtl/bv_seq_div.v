@@ -18,7 +18,7 @@ module bv_seq_div #(
     input  wire [ 3:0] s_bank_busy,     // write slots taken at the request offset
     output wire        m_busy,
     output wire        m_request,
-    output wire        m_waiting,          // m_request before a kill in this cycle
+    output wire        m_waiting,
     output wire [ 1:0] m_request_bank,
     output wire        m_grant,
     output wire [ 5:0] m_pd,
@@ -69,7 +69,7 @@ module bv_seq_div #(
 
   wire killed = (state_reg != IDLE) & s_kill_vec[rob_reg];
   wire [1:0] bank = bank_reg;
-  wire grant = (state_reg == WAITING) & ~killed & ~s_bank_busy[bank];
+  wire grant = (state_reg == WAITING) & ~s_bank_busy[bank];
 
   always @(posedge clk) begin
     if (rst || killed) begin
@@ -97,7 +97,7 @@ module bv_seq_div #(
   end
 
   assign m_busy = (state_reg != IDLE);
-  assign m_request = (state_reg == WAITING) & ~killed;
+  assign m_request = (state_reg == WAITING);
   assign m_waiting = (state_reg == WAITING);
   assign m_request_bank = bank;
   assign m_grant = grant;

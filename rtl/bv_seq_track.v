@@ -150,9 +150,8 @@ module bv_seq_track #(
     done_rob  = 5'd0;
     for (e = 0; e < ENTRIES; e = e + 1) begin
       killed[e] = used_reg[e] & s_kill_vec[rob_reg[e]];
-      rdone_ready[e] = rdone_pending_reg[e] & (rdone_count_reg[e] == 5'd0) & ~killed[e];
-      done_ready[e] = done_pending_reg[e] & (done_count_reg[e] == 5'd0) & ~rdone_pending_reg[e] &
-                      ~killed[e];
+      rdone_ready[e] = rdone_pending_reg[e] & (rdone_count_reg[e] == 5'd0);
+      done_ready[e] = done_pending_reg[e] & (done_count_reg[e] == 5'd0) & ~rdone_pending_reg[e];
     end
     free_first = first_of(~used_reg);
     rdone_pick = first_of(rdone_ready);

@@ -16,6 +16,9 @@ module tb_lane_seq;
   localparam NCLS = 3;
   localparam int LAT[3] = '{`BV_LAT_ALU, `BV_LAT_MUL, `BV_LAT_FMA};
   localparam RD_LATENCY = 6;  // one less on the permute port
+  // The sequencer registers the kill, so a killed micro-op may still write, wake and report in
+  // the cycle after the one in which the kill is seen here.
+  localparam KILL_LAG = `BV_KILL_APPLY_CYCLES - 1;
 
   // DUT
   logic [NCLS-1:0] gop_valid;
@@ -651,6 +654,14 @@ module tb_lane_seq;
     return null;
   endfunction
 
+  function automatic bit killed_lately(int cls, int rob);
+    foreach (active[i])
+    if (active[i].cls == cls && active[i].rob == rob && active[i].killed &&
+        cycle <= active[i].kill_at + KILL_LAG)
+      return 1;
+    return 0;
+  endfunction
+
   task automatic monitor();
     // group-op acceptance
     for (int c = 0; c < NCLS; c++) begin
@@ -727,7 +738,8 @@ module tb_lane_seq;
     for (int c = 0; c < NCLS; c++) begin
       if (rdone_valid[c]) begin
         Uop u = find_uop(c, rdone_rob[c*5+:5]);
-        if (u == null || u.rdone_seen || u.last_start3 < 0 || u.last_start3 > cycle) begin
+        if (u == null && killed_lately(c, rdone_rob[c*5+:5])) begin
+        end else if (u == null || u.rdone_seen || u.last_start3 < 0 || u.last_start3 > cycle) begin
           errors++;
           $display("ERROR cycle %0d class %0d: unexpected rdone rob %0d", cycle, c,
                    rdone_rob[c*5+:5]);
@@ -738,7 +750,8 @@ module tb_lane_seq;
       end
       if (done_valid[c]) begin
         Uop u = find_uop(c, done_rob[c*5+:5]);
-        if (u == null || u.done_seen || u.writes_seen != 16 || !u.rdone_seen) begin
+        if (u == null && killed_lately(c, done_rob[c*5+:5])) begin
+        end else if (u == null || u.done_seen || u.writes_seen != 16 || !u.rdone_seen) begin
           errors++;
           $display("ERROR cycle %0d class %0d: unexpected done rob %0d (writes %0d)", cycle, c,
                    done_rob[c*5+:5], (u == null) ? -1 : u.writes_seen);
@@ -774,11 +787,14 @@ module tb_lane_seq;
           int key = p * 16 + g * 4 + l;
           if (mix_mode && l == 0) mix_writes++;
           if (expq[key].size() == 0) begin
-            if (!(state[p] == SPENT && kill_cycle_of[p] >= cycle)) begin
+            if (!(state[p] == SPENT && kill_cycle_of[p] + KILL_LAG >= cycle)) begin
               errors++;
               $display("ERROR cycle %0d lane %0d: unexpected write preg %0d group %0d", cycle, l,
                        p, g);
             end
+            // a late write of a killed micro-op still changes the bank
+            rf[p][g][l*64+:64] = (rf[p][g][l*64+:64] & ~bank_wmask[l][b]) |
+                                 (bank_wdata[l][b] & bank_wmask[l][b]);
           end else begin
             Exp e = expq[key].pop_front();
             if (e.mask !== bank_wmask[l][b] || (bank_wdata[l][b] & e.mask) !== (e.data & e.mask))
@@ -819,7 +835,7 @@ module tb_lane_seq;
           errors++;
           $display("ERROR cycle %0d: wake on port %0d for preg %0d group %0d", cycle, b, p, g);
         end
-        if (state[p] == SPENT && cycle > kill_cycle_of[p]) begin
+        if (state[p] == SPENT && cycle > kill_cycle_of[p] + KILL_LAG) begin
           errors++;
           $display("ERROR cycle %0d: wake of killed preg %0d group %0d", cycle, p, g);
         end
