@@ -14,11 +14,18 @@ ${BV_ROOT}/rtl/bv_dispatch_result.v
 ${BV_ROOT}/rtl/bv_dispatch_uop.v
 ${BV_ROOT}/rtl/bv_sched_queue.v
 ${BV_ROOT}/rtl/bv_sched.v
+${BV_ROOT}/rtl/bv_seq_pattern_hold.v
 ${BV_ROOT}/rtl/bv_seq_pattern.v
 ${BV_ROOT}/rtl/bv_seq_place.v
 ${BV_ROOT}/rtl/bv_seq_track.v
 ${BV_ROOT}/rtl/bv_seq_div.v
 ${BV_ROOT}/rtl/bv_seq_xlane.v
+${BV_ROOT}/rtl/bv_seq_stage.v
+${BV_ROOT}/rtl/bv_seq_central.v
+${BV_ROOT}/rtl/bv_seq_resv.v
+${BV_ROOT}/rtl/bv_seq_start.v
+${BV_ROOT}/rtl/bv_seq_events.v
+${BV_ROOT}/rtl/bv_seq_chain.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/rtl/bv_alu.v
 ${BV_ROOT}/rtl/bv_muldiv_add.v
