@@ -403,17 +403,38 @@ Wakeups are announced two cycles ahead of every write.
 
    * - Module
      - Part of the sequencer
+   * - ``bv_seq_stage``
+     - the two-entry input stage of each class and the choice of its reads
+       ahead
    * - ``bv_seq_pattern``
-     - the fixed pattern of one group-op, worked out at the handshake and held
-       in the stage, per class
+     - the fixed pattern of one group-op, worked out at the handshake, per
+       class
+   * - ``bv_seq_pattern_hold``
+     - the pattern held beside the staged group-op, its slot masks shifted by
+       the reads ahead, and the fits of its start forms
    * - ``bv_seq_place``
-     - the form tests of the three classes and the slots of the taken forms
+     - the patterns of the three classes, their form tests and the slots of
+       the taken forms
+   * - ``bv_seq_central``
+     - the bank slots of the central read and write ports and of held divider
+       results
+   * - ``bv_seq_resv``
+     - the reservations of bank reads and writes, unit starts and routed
+       operands over the horizon
+   * - ``bv_seq_start``
+     - the start slots of each class and the tracking of each start to its
+       aligned results
+   * - ``bv_seq_events``
+     - the latest start of each class, completion tracking and the flags
+       gathered per ROB index
    * - ``bv_seq_track``
      - reads-done and done of each micro-op, per class
    * - ``bv_seq_div``
      - write-back of one held divider result
    * - ``bv_seq_xlane``
      - the lane-cross stage and the mask-result packer
+   * - ``bv_seq_chain``
+     - the skew chain that delays each lane-0 command by one cycle per lane
 
 Placement
 ~~~~~~~~~

@@ -3,7 +3,7 @@
 
 module bv_seq_pattern #(
     parameter CLS = 0,
-    parameter H = `BV_SEQ_HORIZON
+    parameter H   = `BV_SEQ_HORIZON
 ) (
     input wire clk,
     input wire s_load,  // the stage takes the group-op below
@@ -13,16 +13,16 @@ module bv_seq_pattern #(
     input wire s_ahead_take,  // the reads ahead are granted, late in the cycle
     input wire [1:0] s_age,  // cycles the staged group-op has waited
     input wire [4:0] s_last_start,  // latest start of the class, from now
-    output reg [7:0] m_rd_en,
-    output reg [8*5-1:0] m_rd_off,
+    output wire [7:0] m_rd_en,
+    output wire [8*5-1:0] m_rd_off,
     output wire [8*2-1:0] m_rd_bank,
     output wire [8*6-1:0] m_rd_addr,
-    output reg [7:0] m_rd_local,  // reads that move with the read shift of a form
+    output wire [7:0] m_rd_local,  // reads that move with the read shift of a form
     output wire [2:0] m_route_en,
     output wire [3*5-1:0] m_route_off,
     output wire [3*2-1:0] m_route_bank,
     output wire [3:0] m_wr_en,
-    output reg [4*5-1:0] m_wr_off,
+    output wire [4*5-1:0] m_wr_off,
     output wire [4*2-1:0] m_wr_bank,
     output wire [4*4-1:0] m_wr_src,
     output wire [3:0] m_wr_old_en,
@@ -35,8 +35,8 @@ module bv_seq_pattern #(
     output wire [4:0] m_wr_last,
     output wire m_last,
     output wire [`BV_LFU_MASKED:0] m_fu_field,  // start payload below the operand selects
-    output reg [9*15-1:0] m_operands,  // operand selects of each start form
-    output reg [8:0] m_forms_ok,
+    output wire [9*15-1:0] m_operands,  // operand selects of each start form
+    output wire [8:0] m_forms_ok,
     output wire [14:0] m_route_param,
     output wire [23:0] m_post_info,
     output wire [H*4-1:0] m_rd_local_mask,
@@ -267,7 +267,9 @@ module bv_seq_pattern #(
   wire [2:0] local_en_all = operand_en[2:0] & ~operand_cross[2:0];
 
   wire [1:0] early_v1 = 2'd0;
-  wire [1:0] early_v2 = free_early(local_en_all[0], operand_bank[1:0], 1'b0, 2'd0, operand_bank[3:2]);
+  wire [1:0] early_v2 = free_early(
+      local_en_all[0], operand_bank[1:0], 1'b0, 2'd0, operand_bank[3:2]
+  );
   wire [1:0] key_v2 = operand_bank[3:2] + early_v2;
   wire [1:0] early_old = free_early(
       local_en_all[0], operand_bank[1:0], local_en_all[1], key_v2, operand_bank[5:4]
@@ -334,7 +336,7 @@ module bv_seq_pattern #(
   reg [4:0] step_off;
 
   always @(*) begin
-    step_off      = 5'd0;
+    step_off         = 5'd0;
     next_rd_en       = 8'd0;
     next_rd_off      = 40'd0;
     next_rd_bank     = 16'd0;
@@ -370,11 +372,13 @@ module bv_seq_pattern #(
     end
   end
 
-  assign next_rd_local   = {5'd0, local_en_all};
+  assign next_rd_local = {5'd0, local_en_all};
 
   // Routed operands reach the lanes ALIGN cycles after their bank read.
-  assign next_route_en   = {cross_en[1], cross_en[0], cross_en[3]};
-  assign next_route_off  = {next_rd_off[5+:5] + ALIGN, next_rd_off[0+:5] + ALIGN, next_rd_off[15+:5] + ALIGN};
+  assign next_route_en = {cross_en[1], cross_en[0], cross_en[3]};
+  assign next_route_off = {
+    next_rd_off[5+:5] + ALIGN, next_rd_off[0+:5] + ALIGN, next_rd_off[15+:5] + ALIGN
+  };
   assign next_route_bank = {operand_bank[3:2], operand_bank[1:0], operand_bank[7:6]};
 
   // COMPLETION OFFSETS
@@ -510,7 +514,8 @@ module bv_seq_pattern #(
     variant_pick = 8'd0;
     for (vp = 0; vp < 8; vp = vp + 1) begin
       variant_pick[candidate(vp)] = variant_pick[candidate(vp)] | (s_ahead[vp] & s_ahead_chained);
-      variant_pick[~candidate(vp)] = variant_pick[~candidate(vp)] | (s_ahead[vp] & ~s_ahead_chained);
+      variant_pick[~candidate(vp)] = variant_pick[~candidate(vp)] |
+          (s_ahead[vp] & ~s_ahead_chained);
     end
   end
 
@@ -581,302 +586,111 @@ module bv_seq_pattern #(
   wire masked = rdm & ~mask_is_data;
   wire [2:0] rounding = (CLS == `BV_LCLS_FP) ? s_gop[`BV_GOP_FRM] : {1'b0, s_gop[`BV_GOP_VXRM]};
 
-  assign next_fu_field = {masked, body, ewl, base, s_gop[`BV_GOP_SCALAR], rounding, sew, insn, 1'b1};
+  assign next_fu_field = {
+    masked, body, ewl, base, s_gop[`BV_GOP_SCALAR], rounding, sew, insn, 1'b1
+  };
 
   assign next_route_param = {ewl, base[7:0], fl, q};
   assign next_post_info = {is_maskgen, is_narrow, sew, step, first, last, mask_emit, base};
 
-  // PATTERN REGISTERS
-  reg [7:0] rd_en_reg;
-  reg [8*5-1:0] rd_off_reg;
-  reg [8*2-1:0] rd_bank_reg;
-  reg [8*6-1:0] rd_addr_reg;
-  reg [7:0] rd_local_reg;
-  reg [2:0] route_en_reg;
-  reg [3*5-1:0] route_off_reg;
-  reg [3*2-1:0] route_bank_reg;
-  reg [3:0] wr_en_reg;
-  reg [4*5-1:0] wr_off_reg;
-  reg [4*2-1:0] wr_bank_reg;
-  reg [4*4-1:0] wr_src_reg;
-  reg [3:0] wr_old_en_reg;
-  reg [4*2-1:0] wr_old_bank_reg;
-  reg [3:0] wr_wake_reg;
-  reg unit_write_reg;
-  reg post_reg;
-  reg divide_reg;
-  reg [4:0] start_reg;
-  reg [4:0] rd_last_reg;
-  reg [4:0] wr_last_reg;
-  reg last_reg;
-  reg [`BV_LFU_MASKED:0] fu_field_reg;
-  reg [9*15-1:0] operands_reg;
-  reg [8:0] forms_ok_reg;
-  reg [14:0] route_param_reg;
-  reg [23:0] post_info_reg;
-  reg [H*4-1:0] rd_local_mask_reg;
-  reg [H*4-1:0] rd_other_mask_reg;
-  reg [H*4-1:0] wr_unit_mask_reg;
-  reg [H*4-1:0] wr_rest_mask_reg;
-  reg [H-1:0] xw_mask_reg;
-  reg [H-1:0] fu_mask_reg;
-  reg [3*H-1:0] route_mask_reg;
-  reg [2:0] local_all_reg;
-  reg [5:0] local_bank_reg;
-  reg [1:0] ahead_shift_reg;
-  reg [1:0] ahead_spread_reg;
-  reg [2:0] ahead_en_reg;
-  reg [5:0] ahead_early_reg;
-  reg [15:0] ahead_mask_reg;
-
-  always @(posedge clk) begin
-    if (s_load) begin
-      rd_en_reg         <= next_rd_en;
-      rd_off_reg        <= next_rd_off;
-      rd_bank_reg       <= next_rd_bank;
-      rd_addr_reg       <= next_rd_addr;
-      rd_local_reg      <= next_rd_local;
-      route_en_reg      <= next_route_en;
-      route_off_reg     <= next_route_off;
-      route_bank_reg    <= next_route_bank;
-      wr_en_reg         <= next_wr_en;
-      wr_off_reg        <= next_wr_off;
-      wr_bank_reg       <= next_wr_bank;
-      wr_src_reg        <= next_wr_src;
-      wr_old_en_reg     <= next_wr_old_en;
-      wr_old_bank_reg   <= next_wr_old_bank;
-      wr_wake_reg       <= next_wr_wake;
-      unit_write_reg    <= next_unit_write;
-      post_reg          <= next_post;
-      divide_reg        <= next_divide;
-      start_reg         <= next_start;
-      rd_last_reg       <= next_rd_last;
-      wr_last_reg       <= next_wr_last;
-      last_reg          <= next_last;
-      fu_field_reg      <= next_fu_field;
-      operands_reg      <= next_operands;
-      forms_ok_reg      <= next_forms_ok;
-      route_param_reg   <= next_route_param;
-      post_info_reg     <= next_post_info;
-      rd_local_mask_reg <= next_rd_local_mask;
-      rd_other_mask_reg <= next_rd_other_mask;
-      wr_unit_mask_reg  <= next_wr_unit_mask;
-      wr_rest_mask_reg  <= next_wr_rest_mask;
-      xw_mask_reg       <= next_xw_mask;
-      fu_mask_reg       <= next_fu_mask;
-      route_mask_reg    <= next_route_mask;
-      local_all_reg     <= next_local_all;
-      local_bank_reg    <= next_local_bank;
-      ahead_shift_reg   <= next_ahead_shift;
-      ahead_spread_reg  <= next_ahead_spread;
-      ahead_en_reg      <= next_ahead_en;
-      ahead_early_reg   <= next_ahead_early;
-      ahead_mask_reg    <= next_ahead_mask;
-    end
-  end
-
-  // STAGED PATTERN
-  // The collector holds an operand read ahead for three cycles at most. Once a waiting group-op
-  // can no longer start in time, it reads every operand after placement again. Whether the reads
-  // ahead are still used is decided a cycle early, so placement sees it from a register.
-  reg use_ahead;
-  reg [2:0] shift_pick;
-  // copies for the form tests and for the slot masks, each with a share of the loads
-  reg use_test;
-  reg [2:0] shift_test;
-  wire [2:0] ahead_hold = {1'b0, ahead_spread_reg} + 3'd1 + {1'b0, s_age};
-  wire use_next = s_load ? next_ahead_use :
-                           use_ahead & ({1'b0, ahead_spread_reg} + {1'b0, s_age} + 3'd2 <= 3'd3);
-  wire [1:0] shift_next = s_load ? next_ahead_shift : ahead_shift_reg;
-
-  always @(posedge clk) begin
-    use_ahead <= use_next;
-    shift_pick <= use_next ? (3'd1 << shift_next) : 3'b001;
-    use_test <= use_next;
-    shift_test <= use_next ? (3'd1 << shift_next) : 3'b001;
-  end
-
-  wire [1:0] shift = {shift_pick[2], shift_pick[1]};
-  wire [2:0] held = local_all_reg & ~ahead_en_reg;
-  wire [4:0] staged_start = start_reg - {3'd0, shift};
-  integer sr;
-
-  always @(*) begin
-    m_rd_en = rd_en_reg;
-    m_rd_off = rd_off_reg;
-    m_rd_local = rd_local_reg;
-    for (sr = 0; sr < 8; sr = sr + 1) m_rd_off[sr*5+:5] = rd_off_reg[sr*5+:5] - {3'd0, shift};
-    if (use_ahead) begin
-      for (sr = 0; sr < 3; sr = sr + 1) begin
-        m_rd_en[sr] = ahead_en_reg[sr];
-        m_rd_local[sr] = ahead_en_reg[sr];
-        m_rd_off[sr*5+:5] = {3'd0, ahead_spread_reg} + 5'd1 - {3'd0, ahead_early_reg[sr*2+:2]};
-      end
-    end
-    for (sr = 0; sr < 4; sr = sr + 1) m_wr_off[sr*5+:5] = wr_off_reg[sr*5+:5] - {3'd0, shift};
-  end
-
-  assign m_rd_bank = rd_bank_reg;
-  assign m_rd_addr = rd_addr_reg;
-  assign m_route_en = route_en_reg;
-  assign m_route_off = route_off_reg;
-  assign m_route_bank = route_bank_reg;
-  assign m_wr_en = wr_en_reg;
-  assign m_wr_bank = wr_bank_reg;
-  assign m_wr_src = wr_src_reg;
-  assign m_wr_old_en = wr_old_en_reg;
-  assign m_wr_old_bank = wr_old_bank_reg;
-  assign m_wr_wake = wr_wake_reg;
-  assign m_unit_write = unit_write_reg;
-  assign m_divide = divide_reg;
-  assign m_start = staged_start;
-  assign m_rd_last = rd_last_reg - {3'd0, shift};
-  assign m_wr_last = wr_last_reg - {3'd0, shift};
-  assign m_last = last_reg;
-  assign m_fu_field = fu_field_reg;
-  assign m_route_param = route_param_reg;
-  assign m_post_info = post_info_reg;
-
-  assign m_full_local_mask = rd_local_mask_reg;
-  assign m_full_other_mask = rd_other_mask_reg;
-  assign m_full_unit_mask = wr_unit_mask_reg;
-  assign m_full_rest_mask = wr_rest_mask_reg;
-  assign m_full_xw_mask = xw_mask_reg;
-  assign m_full_fu_mask = fu_mask_reg;
-  assign m_ahead_mask = ahead_mask_reg;
-  assign m_ahead_use = use_test;
-  assign m_ahead_shift = shift_test;
-
-  // SHIFTED MASKS
-  // The masks that placement lays down are held already shifted by the reads ahead, so the
-  // choice of the shift stays off the placement path. A loaded group-op takes its masks shifted
-  // three ways, selected by the granted reads ahead; a waiting one shifts its own.
-  reg [1:0] hold_shift;
-  reg [3:0] load_pick;  // shift of a loaded group-op, one-hot
-  reg [H*4-1:0] local_view_reg;
-  reg [H*4-1:0] other_view_reg;
-  reg [H*4-1:0] unit_view_reg;
-  reg [H*4-1:0] rest_view_reg;
-  reg [H-1:0] xw_view_reg;
-  reg [H-1:0] fu_view_reg;
-  integer lv;
-
-  always @(*) begin
-    hold_shift = (use_ahead & ({1'b0, ahead_spread_reg} + {1'b0, s_age} + 3'd2 <= 3'd3)) ?
-                 ahead_shift_reg : 2'd0;
-    load_pick  = 4'd0;
-    for (lv = 0; lv < 8; lv = lv + 1) begin
-      load_pick = load_pick | ({4{variant_pick[lv] & variant_use[lv] & s_ahead_take}} &
-                               (4'd1 << variant_shift[lv*2+:2]));
-    end
-    if (load_pick == 4'd0) load_pick = 4'd1;
-  end
-
-  always @(posedge clk) begin
-    if (s_load) begin
-      local_view_reg <= next_ahead_use ? {{H * 4 - 16{1'b0}}, next_ahead_mask} : next_rd_local_mask;
-      other_view_reg <= ({H * 4{load_pick[0]}} & next_rd_other_mask) |
-                        ({H * 4{load_pick[1]}} & (next_rd_other_mask >> 4)) |
-                        ({H * 4{load_pick[2]}} & (next_rd_other_mask >> 8)) |
-                        ({H * 4{load_pick[3]}} & (next_rd_other_mask >> 12));
-      unit_view_reg  <= ({H * 4{load_pick[0]}} & next_wr_unit_mask) |
-                        ({H * 4{load_pick[1]}} & (next_wr_unit_mask >> 4)) |
-                        ({H * 4{load_pick[2]}} & (next_wr_unit_mask >> 8)) |
-                        ({H * 4{load_pick[3]}} & (next_wr_unit_mask >> 12));
-      rest_view_reg  <= ({H * 4{load_pick[0]}} & next_wr_rest_mask) |
-                        ({H * 4{load_pick[1]}} & (next_wr_rest_mask >> 4)) |
-                        ({H * 4{load_pick[2]}} & (next_wr_rest_mask >> 8)) |
-                        ({H * 4{load_pick[3]}} & (next_wr_rest_mask >> 12));
-      xw_view_reg    <= ({H{load_pick[0]}} & next_xw_mask) |
-                        ({H{load_pick[1]}} & (next_xw_mask >> 1)) |
-                        ({H{load_pick[2]}} & (next_xw_mask >> 2)) |
-                        ({H{load_pick[3]}} & (next_xw_mask >> 3));
-      fu_view_reg    <= ({H{load_pick[0]}} & next_fu_mask) |
-                        ({H{load_pick[1]}} & (next_fu_mask >> 1)) |
-                        ({H{load_pick[2]}} & (next_fu_mask >> 2)) |
-                        ({H{load_pick[3]}} & (next_fu_mask >> 3));
-    end else begin
-      local_view_reg <= use_next ? {{H * 4 - 16{1'b0}}, ahead_mask_reg} : rd_local_mask_reg;
-      other_view_reg <= rd_other_mask_reg >> (hold_shift * 4);
-      unit_view_reg  <= wr_unit_mask_reg >> (hold_shift * 4);
-      rest_view_reg  <= wr_rest_mask_reg >> (hold_shift * 4);
-      xw_view_reg    <= xw_mask_reg >> hold_shift;
-      fu_view_reg    <= fu_mask_reg >> hold_shift;
-    end
-  end
-
-  assign m_rd_local_mask = local_view_reg;
-  assign m_rd_other_mask = other_view_reg;
-  assign m_wr_unit_mask = unit_view_reg;
-  assign m_wr_rest_mask = rest_view_reg;
-  assign m_xw_mask = xw_view_reg;
-  assign m_fu_mask = fu_view_reg;
-  assign m_route_mask = route_mask_reg;
-
-  // A local read at offset 3 or less can move to the next cycle in some form.
-  assign m_rd_next = m_rd_local_mask[7:4] | m_rd_local_mask[11:8] | m_rd_local_mask[15:12] |
-                     m_rd_other_mask[7:4];
-
-  // Forms of a group-op with reads ahead: a held operand was read in the cycle after the
-  // handshake, staged_start - 1 + age cycles ahead of its start. Results through the lane-cross
-  // stage keep the order of their starts, so such a start must come after the latest start of
-  // its class.
-  wire [2:0] held_early = staged_start[2:0] - 3'd1 + {1'b0, s_age};
-
-  // A start at start_reg + k for k = -2 to 2, against the latest start of the class. The sums
-  // are held from the handshake, so placement only compares.
-  reg [4:0] start_sum_reg[0:4];
-  reg [4:0] start_early;
-  integer sc;
-
-  always @(posedge clk) begin
-    for (sc = 0; sc < 5; sc = sc + 1) begin
-      if (s_load) start_sum_reg[sc] <= next_start + sc[4:0] - 5'd2;
-    end
-  end
-
-  always @(*) begin
-    for (sc = 0; sc < 5; sc = sc + 1) start_early[sc] = start_sum_reg[sc] <= s_last_start;
-  end
-  reg [3*3-1:0] staged_early;
-  reg [1:0] staged_d;
-  reg [1:0] staged_r;
-  reg staged_ok;
-  integer sf;
-  integer sk;
-
-  always @(*) begin
-    m_forms_ok = 9'd0;
-    m_operands = operands_reg;
-    staged_early = 9'd0;
-    staged_d = 2'd0;
-    staged_r = 2'd0;
-    staged_ok = 1'b0;
-    for (sf = 0; sf < 9; sf = sf + 1) begin
-      staged_d = (sf >= 6) ? 2'd2 : (sf >= 3) ? 2'd1 : 2'd0;
-      staged_r = (sf % 3 == 2) ? 2'd2 : (sf % 3 == 1) ? 2'd1 : 2'd0;
-      for (sk = 0; sk < 3; sk = sk + 1) begin
-        if (held[sk]) staged_early[sk*3+:3] = held_early + {1'b0, staged_d};
-        else staged_early[sk*3+:3] = {1'b0, ahead_early_reg[sk*2+:2]} + {1'b0, staged_r};
-      end
-      if (use_ahead) begin
-        staged_ok = (ahead_hold + {1'b0, staged_d} <= 3'd3) &
-                    ~((|ahead_en_reg) & (staged_r != 2'd0) &
-                      (({1'b0, ahead_spread_reg} + {1'b0, staged_r} > 3'd3) |
-                       (staged_d < staged_r)));
-        m_operands[sf*15+:15] = {
-          operand_field(local_all_reg[2], 1'b0, local_bank_reg[5:4], staged_early[8:6]),
-          operand_field(local_all_reg[1], 1'b0, local_bank_reg[3:2], staged_early[5:3]),
-          operand_field(local_all_reg[0], 1'b0, local_bank_reg[1:0], staged_early[2:0])
-        };
-      end else begin
-        staged_ok = forms_ok_reg[sf];
-      end
-      m_forms_ok[sf] = staged_ok & ~(post_reg & |(shift_pick & {start_early[staged_d],
-                                                                start_early[staged_d+1],
-                                                                start_early[staged_d+2]}));
-    end
-  end
+  // HELD PATTERN
+  bv_seq_pattern_hold #(
+      .H(H)
+  ) u_hold (
+      .clk                 (clk),
+      .s_load              (s_load),
+      .s_age               (s_age),
+      .s_last_start        (s_last_start),
+      .s_ahead_take        (s_ahead_take),
+      .s_variant_pick      (variant_pick),
+      .s_variant_shift     (variant_shift),
+      .s_variant_use       (variant_use),
+      .s_next_ahead_early  (next_ahead_early),
+      .s_next_ahead_en     (next_ahead_en),
+      .s_next_ahead_mask   (next_ahead_mask),
+      .s_next_ahead_shift  (next_ahead_shift),
+      .s_next_ahead_spread (next_ahead_spread),
+      .s_next_ahead_use    (next_ahead_use),
+      .s_next_divide       (next_divide),
+      .s_next_forms_ok     (next_forms_ok),
+      .s_next_fu_field     (next_fu_field),
+      .s_next_fu_mask      (next_fu_mask),
+      .s_next_last         (next_last),
+      .s_next_local_all    (next_local_all),
+      .s_next_local_bank   (next_local_bank),
+      .s_next_operands     (next_operands),
+      .s_next_post         (next_post),
+      .s_next_post_info    (next_post_info),
+      .s_next_rd_addr      (next_rd_addr),
+      .s_next_rd_bank      (next_rd_bank),
+      .s_next_rd_en        (next_rd_en),
+      .s_next_rd_last      (next_rd_last),
+      .s_next_rd_local     (next_rd_local),
+      .s_next_rd_local_mask(next_rd_local_mask),
+      .s_next_rd_off       (next_rd_off),
+      .s_next_rd_other_mask(next_rd_other_mask),
+      .s_next_route_bank   (next_route_bank),
+      .s_next_route_en     (next_route_en),
+      .s_next_route_mask   (next_route_mask),
+      .s_next_route_off    (next_route_off),
+      .s_next_route_param  (next_route_param),
+      .s_next_start        (next_start),
+      .s_next_unit_write   (next_unit_write),
+      .s_next_wr_bank      (next_wr_bank),
+      .s_next_wr_en        (next_wr_en),
+      .s_next_wr_last      (next_wr_last),
+      .s_next_wr_off       (next_wr_off),
+      .s_next_wr_old_bank  (next_wr_old_bank),
+      .s_next_wr_old_en    (next_wr_old_en),
+      .s_next_wr_rest_mask (next_wr_rest_mask),
+      .s_next_wr_src       (next_wr_src),
+      .s_next_wr_unit_mask (next_wr_unit_mask),
+      .s_next_wr_wake      (next_wr_wake),
+      .s_next_xw_mask      (next_xw_mask),
+      .m_rd_en             (m_rd_en),
+      .m_rd_off            (m_rd_off),
+      .m_rd_bank           (m_rd_bank),
+      .m_rd_addr           (m_rd_addr),
+      .m_rd_local          (m_rd_local),
+      .m_route_en          (m_route_en),
+      .m_route_off         (m_route_off),
+      .m_route_bank        (m_route_bank),
+      .m_wr_en             (m_wr_en),
+      .m_wr_off            (m_wr_off),
+      .m_wr_bank           (m_wr_bank),
+      .m_wr_src            (m_wr_src),
+      .m_wr_old_en         (m_wr_old_en),
+      .m_wr_old_bank       (m_wr_old_bank),
+      .m_wr_wake           (m_wr_wake),
+      .m_unit_write        (m_unit_write),
+      .m_divide            (m_divide),
+      .m_start             (m_start),
+      .m_rd_last           (m_rd_last),
+      .m_wr_last           (m_wr_last),
+      .m_last              (m_last),
+      .m_fu_field          (m_fu_field),
+      .m_operands          (m_operands),
+      .m_forms_ok          (m_forms_ok),
+      .m_route_param       (m_route_param),
+      .m_post_info         (m_post_info),
+      .m_rd_local_mask     (m_rd_local_mask),
+      .m_rd_other_mask     (m_rd_other_mask),
+      .m_wr_unit_mask      (m_wr_unit_mask),
+      .m_wr_rest_mask      (m_wr_rest_mask),
+      .m_xw_mask           (m_xw_mask),
+      .m_fu_mask           (m_fu_mask),
+      .m_route_mask        (m_route_mask),
+      .m_full_local_mask   (m_full_local_mask),
+      .m_full_other_mask   (m_full_other_mask),
+      .m_full_unit_mask    (m_full_unit_mask),
+      .m_full_rest_mask    (m_full_rest_mask),
+      .m_full_xw_mask      (m_full_xw_mask),
+      .m_full_fu_mask      (m_full_fu_mask),
+      .m_ahead_mask        (m_ahead_mask),
+      .m_ahead_use         (m_ahead_use),
+      .m_ahead_shift       (m_ahead_shift),
+      .m_rd_next           (m_rd_next)
+  );
 
   /* verilator lint_on WIDTHTRUNC */
   /* verilator lint_on WIDTHEXPAND */

@@ -4,43 +4,18 @@
 module bv_seq_place #(
     parameter H = `BV_SEQ_HORIZON
 ) (
+    input wire clk,
+    input wire [`BV_LANE_CLASSES-1:0] s_load,  // the stage takes the group-op below
+    input wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] s_next_gop,
+    input wire [`BV_LANE_CLASSES*8-1:0] s_next_ahead,
+    input wire [`BV_LANE_CLASSES-1:0] s_ahead_chained,
+    input wire [`BV_LANE_CLASSES-1:0] s_ahead_take,
+    input wire [`BV_LANE_CLASSES*2-1:0] s_age,
+    input wire [`BV_LANE_CLASSES*5-1:0] s_last_start,
     input wire [`BV_LANE_CLASSES-1:0] s_valid,
     input wire [`BV_LANE_CLASSES-1:0] s_killed,
     input wire [`BV_LANE_CLASSES*6-1:0] s_pd,
     input wire [`BV_LANE_CLASSES*5-1:0] s_rob,
-    input wire [`BV_LANE_CLASSES*8-1:0] s_rd_en,
-    input wire [`BV_LANE_CLASSES*40-1:0] s_rd_off,
-    input wire [`BV_LANE_CLASSES*16-1:0] s_rd_bank,
-    input wire [`BV_LANE_CLASSES*48-1:0] s_rd_addr,
-    input wire [`BV_LANE_CLASSES*8-1:0] s_rd_local,
-    input wire [`BV_LANE_CLASSES*3-1:0] s_route_en,
-    input wire [`BV_LANE_CLASSES*15-1:0] s_route_off,
-    input wire [`BV_LANE_CLASSES*6-1:0] s_route_bank,
-    input wire [`BV_LANE_CLASSES*H*4-1:0] s_rd_local_mask,
-    input wire [`BV_LANE_CLASSES*H*4-1:0] s_rd_other_mask,
-    input wire [`BV_LANE_CLASSES*H*4-1:0] s_wr_unit_mask,
-    input wire [`BV_LANE_CLASSES*H*4-1:0] s_wr_rest_mask,
-    input wire [`BV_LANE_CLASSES*H-1:0] s_xw_mask,
-    input wire [`BV_LANE_CLASSES*H-1:0] s_fu_mask,
-    input wire [`BV_LANE_CLASSES*3*H-1:0] s_route_mask,
-    input wire [`BV_LANE_CLASSES*H*4-1:0] s_full_local_mask,
-    input wire [`BV_LANE_CLASSES*H*4-1:0] s_full_other_mask,
-    input wire [`BV_LANE_CLASSES*H*4-1:0] s_full_unit_mask,
-    input wire [`BV_LANE_CLASSES*H*4-1:0] s_full_rest_mask,
-    input wire [`BV_LANE_CLASSES*H-1:0] s_full_xw_mask,
-    input wire [`BV_LANE_CLASSES*H-1:0] s_full_fu_mask,
-    input wire [`BV_LANE_CLASSES*16-1:0] s_ahead_mask,
-    input wire [`BV_LANE_CLASSES-1:0] s_ahead_use,
-    input wire [`BV_LANE_CLASSES*3-1:0] s_ahead_shift,
-    input wire [`BV_LANE_CLASSES*4-1:0] s_wr_en,
-    input wire [`BV_LANE_CLASSES*20-1:0] s_wr_off,
-    input wire [`BV_LANE_CLASSES*8-1:0] s_wr_bank,
-    input wire [`BV_LANE_CLASSES*4-1:0] s_wr_wake,
-    input wire [`BV_LANE_CLASSES-1:0] s_unit_write,
-    input wire [`BV_LANE_CLASSES-1:0] s_divide,
-    input wire [`BV_LANE_CLASSES*5-1:0] s_start,
-    input wire [`BV_LANE_CLASSES-1:0] s_last,
-    input wire [`BV_LANE_CLASSES*9-1:0] s_forms_ok,
     input wire [H*4-1:0] s_rd_blocked,
     input wire [H*4-1:0] s_wr_blocked,
     input wire [`BV_LANE_CLASSES*H-1:0] s_xw_busy,
@@ -63,7 +38,24 @@ module bv_seq_place #(
     output wire [`BV_LANE_CLASSES*H-1:0] m_fu,
     output wire [`BV_LANE_CLASSES*H-1:0] m_xw,
     output wire [`BV_LANE_CLASSES*3*H-1:0] m_route_en,
-    output wire [`BV_LANE_CLASSES*3*H*2-1:0] m_route_bank
+    output wire [`BV_LANE_CLASSES*3*H*2-1:0] m_route_bank,
+    output wire [`BV_LANE_CLASSES*4-1:0] m_pattern_wr_en,
+    output wire [`BV_LANE_CLASSES*20-1:0] m_pattern_wr_off,
+    output wire [`BV_LANE_CLASSES*8-1:0] m_pattern_wr_bank,
+    output wire [`BV_LANE_CLASSES*16-1:0] m_pattern_wr_src,
+    output wire [`BV_LANE_CLASSES*4-1:0] m_pattern_wr_old_en,
+    output wire [`BV_LANE_CLASSES*8-1:0] m_pattern_wr_old_bank,
+    output wire [`BV_LANE_CLASSES-1:0] m_pattern_unit_write,
+    output wire [`BV_LANE_CLASSES-1:0] m_pattern_divide,
+    output wire [`BV_LANE_CLASSES*5-1:0] m_pattern_start,
+    output wire [`BV_LANE_CLASSES*5-1:0] m_pattern_rd_last,
+    output wire [`BV_LANE_CLASSES*5-1:0] m_pattern_wr_last,
+    output wire [`BV_LANE_CLASSES-1:0] m_pattern_last,
+    output wire [`BV_LANE_CLASSES*(`BV_LFU_MASKED+1)-1:0] m_pattern_fu_field,
+    output wire [`BV_LANE_CLASSES*9*15-1:0] m_pattern_operands,
+    output wire [`BV_LANE_CLASSES*15-1:0] m_pattern_route_param,
+    output wire [`BV_LANE_CLASSES*24-1:0] m_pattern_post_info,
+    output wire [`BV_LANE_CLASSES*4-1:0] m_pattern_rd_next
 );
 
   // Offsets and bank numbers are summed in integer width and cut to their fields.
@@ -72,6 +64,130 @@ module bv_seq_place #(
 
   localparam NCLS = `BV_LANE_CLASSES;
   genvar c;
+
+  // PATTERNS
+  // Each class works out the pattern of its next group-op at the handshake and holds it.
+  wire [NCLS*8-1:0] pattern_rd_en;
+  wire [NCLS*40-1:0] pattern_rd_off;
+  wire [NCLS*16-1:0] pattern_rd_bank;
+  wire [NCLS*48-1:0] pattern_rd_addr;
+  wire [NCLS*8-1:0] pattern_rd_local;
+  wire [NCLS*3-1:0] pattern_route_en;
+  wire [NCLS*15-1:0] pattern_route_off;
+  wire [NCLS*6-1:0] pattern_route_bank;
+  wire [NCLS*H*4-1:0] pattern_rd_local_mask;
+  wire [NCLS*H*4-1:0] pattern_rd_other_mask;
+  wire [NCLS*H*4-1:0] pattern_wr_unit_mask;
+  wire [NCLS*H*4-1:0] pattern_wr_rest_mask;
+  wire [NCLS*H-1:0] pattern_xw_mask;
+  wire [NCLS*H-1:0] pattern_fu_mask;
+  wire [NCLS*3*H-1:0] pattern_route_mask;
+  wire [NCLS*H*4-1:0] pattern_full_local_mask;
+  wire [NCLS*H*4-1:0] pattern_full_other_mask;
+  wire [NCLS*H*4-1:0] pattern_full_unit_mask;
+  wire [NCLS*H*4-1:0] pattern_full_rest_mask;
+  wire [NCLS*H-1:0] pattern_full_xw_mask;
+  wire [NCLS*H-1:0] pattern_full_fu_mask;
+  wire [NCLS*16-1:0] pattern_ahead_mask;
+  wire [NCLS-1:0] pattern_ahead_use;
+  wire [NCLS*3-1:0] pattern_ahead_shift;
+  wire [NCLS*4-1:0] pattern_wr_en;
+  wire [NCLS*20-1:0] pattern_wr_off;
+  wire [NCLS*8-1:0] pattern_wr_bank;
+  wire [NCLS*4-1:0] pattern_wr_wake;
+  wire [NCLS-1:0] pattern_unit_write;
+  wire [NCLS-1:0] pattern_divide;
+  wire [NCLS*5-1:0] pattern_start;
+  wire [NCLS-1:0] pattern_last;
+  wire [NCLS*9-1:0] pattern_forms_ok;
+  wire [NCLS*16-1:0] pattern_wr_src;
+  wire [NCLS*4-1:0] pattern_wr_old_en;
+  wire [NCLS*8-1:0] pattern_wr_old_bank;
+  wire [NCLS*5-1:0] pattern_rd_last;
+  wire [NCLS*5-1:0] pattern_wr_last;
+  wire [NCLS*(`BV_LFU_MASKED+1)-1:0] pattern_fu_field;
+  wire [NCLS*9*15-1:0] pattern_operands;
+  wire [NCLS*15-1:0] pattern_route_param;
+  wire [NCLS*24-1:0] pattern_post_info;
+  wire [NCLS*4-1:0] pattern_rd_next;
+
+  generate
+    for (c = 0; c < NCLS; c = c + 1) begin : g_pattern
+      bv_seq_pattern #(
+          .CLS(c)
+      ) u_pattern (
+          .clk              (clk),
+          .s_load           (s_load[c]),
+          .s_gop            (s_next_gop[c*`BV_GOP_W+:`BV_GOP_W]),
+          .s_ahead          (s_next_ahead[c*8+:8]),
+          .s_ahead_chained  (s_ahead_chained[c]),
+          .s_ahead_take     (s_ahead_take[c]),
+          .s_age            (s_age[c*2+:2]),
+          .s_last_start     (s_last_start[c*5+:5]),
+          .m_rd_en          (pattern_rd_en[c*8+:8]),
+          .m_rd_off         (pattern_rd_off[c*40+:40]),
+          .m_rd_bank        (pattern_rd_bank[c*16+:16]),
+          .m_rd_addr        (pattern_rd_addr[c*48+:48]),
+          .m_route_en       (pattern_route_en[c*3+:3]),
+          .m_route_off      (pattern_route_off[c*15+:15]),
+          .m_route_bank     (pattern_route_bank[c*6+:6]),
+          .m_wr_en          (pattern_wr_en[c*4+:4]),
+          .m_wr_off         (pattern_wr_off[c*20+:20]),
+          .m_wr_bank        (pattern_wr_bank[c*8+:8]),
+          .m_wr_src         (pattern_wr_src[c*16+:16]),
+          .m_wr_old_en      (pattern_wr_old_en[c*4+:4]),
+          .m_wr_old_bank    (pattern_wr_old_bank[c*8+:8]),
+          .m_wr_wake        (pattern_wr_wake[c*4+:4]),
+          .m_unit_write     (pattern_unit_write[c]),
+          .m_divide         (pattern_divide[c]),
+          .m_start          (pattern_start[c*5+:5]),
+          .m_rd_last        (pattern_rd_last[c*5+:5]),
+          .m_wr_last        (pattern_wr_last[c*5+:5]),
+          .m_last           (pattern_last[c]),
+          .m_fu_field       (pattern_fu_field[c*(`BV_LFU_MASKED+1)+:(`BV_LFU_MASKED+1)]),
+          .m_operands       (pattern_operands[c*135+:135]),
+          .m_forms_ok       (pattern_forms_ok[c*9+:9]),
+          .m_rd_local       (pattern_rd_local[c*8+:8]),
+          .m_route_param    (pattern_route_param[c*15+:15]),
+          .m_post_info      (pattern_post_info[c*24+:24]),
+          .m_rd_local_mask  (pattern_rd_local_mask[c*H*4+:H*4]),
+          .m_rd_other_mask  (pattern_rd_other_mask[c*H*4+:H*4]),
+          .m_wr_unit_mask   (pattern_wr_unit_mask[c*H*4+:H*4]),
+          .m_wr_rest_mask   (pattern_wr_rest_mask[c*H*4+:H*4]),
+          .m_xw_mask        (pattern_xw_mask[c*H+:H]),
+          .m_fu_mask        (pattern_fu_mask[c*H+:H]),
+          .m_route_mask     (pattern_route_mask[c*3*H+:3*H]),
+          .m_full_local_mask(pattern_full_local_mask[c*H*4+:H*4]),
+          .m_full_other_mask(pattern_full_other_mask[c*H*4+:H*4]),
+          .m_full_unit_mask (pattern_full_unit_mask[c*H*4+:H*4]),
+          .m_full_rest_mask (pattern_full_rest_mask[c*H*4+:H*4]),
+          .m_full_xw_mask   (pattern_full_xw_mask[c*H+:H]),
+          .m_full_fu_mask   (pattern_full_fu_mask[c*H+:H]),
+          .m_ahead_mask     (pattern_ahead_mask[c*16+:16]),
+          .m_ahead_use      (pattern_ahead_use[c]),
+          .m_ahead_shift    (pattern_ahead_shift[c*3+:3]),
+          .m_rd_next        (pattern_rd_next[c*4+:4])
+      );
+    end
+  endgenerate
+
+  assign m_pattern_wr_en = pattern_wr_en;
+  assign m_pattern_wr_off = pattern_wr_off;
+  assign m_pattern_wr_bank = pattern_wr_bank;
+  assign m_pattern_wr_src = pattern_wr_src;
+  assign m_pattern_wr_old_en = pattern_wr_old_en;
+  assign m_pattern_wr_old_bank = pattern_wr_old_bank;
+  assign m_pattern_unit_write = pattern_unit_write;
+  assign m_pattern_divide = pattern_divide;
+  assign m_pattern_start = pattern_start;
+  assign m_pattern_rd_last = pattern_rd_last;
+  assign m_pattern_wr_last = pattern_wr_last;
+  assign m_pattern_last = pattern_last;
+  assign m_pattern_fu_field = pattern_fu_field;
+  assign m_pattern_operands = pattern_operands;
+  assign m_pattern_route_param = pattern_route_param;
+  assign m_pattern_post_info = pattern_post_info;
+  assign m_pattern_rd_next = pattern_rd_next;
 
   // FORM TESTS
   // Each class tests its staged pattern against the registered reservations and against the
@@ -163,30 +279,30 @@ module bv_seq_place #(
       xa = (xq == 2) ? 1 : 0;
       xb = (xq == 0) ? 1 : 2;
       for (xf = 0; xf < FORMS; xf = xf + 1) begin
-        ahead_rd = ((s_rd_local_mask[xa*H*4+:H*4] << ((xf / 3) * 4)) >> ((xf % 3) * 4)) |
-                   (s_rd_other_mask[xa*H*4+:H*4] << ((xf / 3) * 4));
+        ahead_rd = ((pattern_rd_local_mask[xa*H*4+:H*4] << ((xf / 3) * 4)) >> ((xf % 3) * 4)) |
+                   (pattern_rd_other_mask[xa*H*4+:H*4] << ((xf / 3) * 4));
         for (xg = 0; xg < FORMS; xg = xg + 1) begin
-          behind_rd = ((s_rd_local_mask[xb*H*4+:H*4] << ((xg / 3) * 4)) >> ((xg % 3) * 4)) |
-                      (s_rd_other_mask[xb*H*4+:H*4] << ((xg / 3) * 4));
+          behind_rd = ((pattern_rd_local_mask[xb*H*4+:H*4] << ((xg / 3) * 4)) >> ((xg % 3) * 4)) |
+                      (pattern_rd_other_mask[xb*H*4+:H*4] << ((xg / 3) * 4));
           rd_clash[(xq*FORMS+xf)*FORMS+xg] = |(ahead_rd & behind_rd);
         end
       end
       for (xs = 0; xs < US; xs = xs + 1) begin
         for (xt = 0; xt < US; xt = xt + 1) begin
-          unit_unit[(xq*US+xs)*US+xt] = |((s_wr_unit_mask[xa*H*4+:H*4] << (xs * 4)) &
-                                          (s_wr_unit_mask[xb*H*4+:H*4] << (xt * 4)));
+          unit_unit[(xq*US+xs)*US+xt] = |((pattern_wr_unit_mask[xa*H*4+:H*4] << (xs * 4)) &
+                                          (pattern_wr_unit_mask[xb*H*4+:H*4] << (xt * 4)));
         end
         for (xt = 0; xt < RS; xt = xt + 1) begin
-          unit_rest[(xq*US+xs)*RS+xt] = |((s_wr_unit_mask[xa*H*4+:H*4] << (xs * 4)) &
-                                          (s_wr_rest_mask[xb*H*4+:H*4] << (xt * 4)));
-          rest_unit[(xq*RS+xt)*US+xs] = |((s_wr_rest_mask[xa*H*4+:H*4] << (xt * 4)) &
-                                          (s_wr_unit_mask[xb*H*4+:H*4] << (xs * 4)));
+          unit_rest[(xq*US+xs)*RS+xt] = |((pattern_wr_unit_mask[xa*H*4+:H*4] << (xs * 4)) &
+                                          (pattern_wr_rest_mask[xb*H*4+:H*4] << (xt * 4)));
+          rest_unit[(xq*RS+xt)*US+xs] = |((pattern_wr_rest_mask[xa*H*4+:H*4] << (xt * 4)) &
+                                          (pattern_wr_unit_mask[xb*H*4+:H*4] << (xs * 4)));
         end
       end
       for (xs = 0; xs < RS; xs = xs + 1) begin
         for (xt = 0; xt < RS; xt = xt + 1) begin
-          rest_rest[(xq*RS+xs)*RS+xt] = |((s_wr_rest_mask[xa*H*4+:H*4] << (xs * 4)) &
-                                          (s_wr_rest_mask[xb*H*4+:H*4] << (xt * 4)));
+          rest_rest[(xq*RS+xs)*RS+xt] = |((pattern_wr_rest_mask[xa*H*4+:H*4] << (xs * 4)) &
+                                          (pattern_wr_rest_mask[xb*H*4+:H*4] << (xt * 4)));
         end
       end
       // alternative a = form * 3 + late, with delay form / 3
@@ -236,53 +352,53 @@ module bv_seq_place #(
         wr_view = (pk >= 0) ? (s_wr_blocked >> (pk * 4)) : (s_wr_blocked << (-pk * 4));
         xw_view = (pk >= 0) ? (s_xw_busy[pc*H+:H] >> pk) : (s_xw_busy[pc*H+:H] << -pk);
         fu_view = (pk >= 0) ? (s_fu_busy[pc*H+:H] >> pk) : (s_fu_busy[pc*H+:H] << -pk);
-        unit_hit[pc][pk+2] = |(s_full_unit_mask[pc*H*4+:H*4] & wr_view);
+        unit_hit[pc][pk+2] = |(pattern_full_unit_mask[pc*H*4+:H*4] & wr_view);
         if (pk <= 2) begin
-          local_hit[pc][pk+2] = |(s_full_local_mask[pc*H*4+:H*4] & rd_view);
-          ahead_hit[pc][pk+2] = |(s_ahead_mask[pc*16+:16] & rd_view[15:0]);
-          other_hit[pc][pk+2] = |(s_full_other_mask[pc*H*4+:H*4] & rd_view);
-          rest_hit[pc][pk+2] = |(s_full_rest_mask[pc*H*4+:H*4] & wr_view);
-          xw_hit[pc][pk+2] = |(s_full_xw_mask[pc*H+:H] & xw_view);
-          fu_hit[pc][pk+2] = |(s_full_fu_mask[pc*H+:H] & fu_view);
+          local_hit[pc][pk+2] = |(pattern_full_local_mask[pc*H*4+:H*4] & rd_view);
+          ahead_hit[pc][pk+2] = |(pattern_ahead_mask[pc*16+:16] & rd_view[15:0]);
+          other_hit[pc][pk+2] = |(pattern_full_other_mask[pc*H*4+:H*4] & rd_view);
+          rest_hit[pc][pk+2] = |(pattern_full_rest_mask[pc*H*4+:H*4] & wr_view);
+          xw_hit[pc][pk+2] = |(pattern_full_xw_mask[pc*H+:H] & xw_view);
+          fu_hit[pc][pk+2] = |(pattern_full_fu_mask[pc*H+:H] & fu_view);
         end
         if (pk >= 0 && pk <= 2) begin
           route_hit[pc][pk] = 1'b0;
           for (pch = 0; pch < 3; pch = pch + 1) begin
             route_hit[pc][pk] = route_hit[pc][pk] |
-                (|(s_route_mask[(pc*3+pch)*H+:H] & (s_route_busy[(pc*3+pch)*H+:H] >> pk)));
+                (|(pattern_route_mask[(pc*3+pch)*H+:H] & (s_route_busy[(pc*3+pch)*H+:H] >> pk)));
           end
         end
       end
     end
 
-    local_fail = 1'b0;
+    local_fail   = 1'b0;
     shifted_fail = 1'b0;
-    write_fail = 1'b0;
-    class_free = 1'b0;
+    write_fail   = 1'b0;
+    class_free   = 1'b0;
     for (pc = 0; pc < NCLS; pc = pc + 1) begin
-      class_free = s_valid[pc] & ~(s_divide[pc] & |(s_divider_busy & divider_of_class(pc))) &
-                   ~(s_last[pc] & ~s_track_room[pc]);
+      class_free = s_valid[pc] & ~(pattern_divide[pc] & |(s_divider_busy & divider_of_class(pc)))
+          & ~(pattern_last[pc] & ~s_track_room[pc]);
       for (pf = 0; pf < FORMS; pf = pf + 1) begin
         form_delay = pf / 3;
         form_shift = pf % 3;
-        local_fail = s_ahead_use[pc] ? ahead_hit[pc][form_delay-form_shift+2] :
+        local_fail = pattern_ahead_use[pc] ? ahead_hit[pc][form_delay-form_shift+2] :
                                        local_hit[pc][form_delay-form_shift+2];
         shifted_fail = 1'b0;
         for (ps = 0; ps < 3; ps = ps + 1) begin
-          shifted_fail = shifted_fail | (s_ahead_shift[pc*3+ps] &
+          shifted_fail = shifted_fail | (pattern_ahead_shift[pc*3+ps] &
               (other_hit[pc][form_delay-ps+2] | xw_hit[pc][form_delay-ps+2] |
                fu_hit[pc][form_delay-ps+2]));
         end
         own_fail[pc*FORMS+pf] = local_fail | shifted_fail | route_hit[pc][form_delay] |
-                                ~s_forms_ok[pc*FORMS+pf];
+                                ~pattern_forms_ok[pc*FORMS+pf];
         for (pa = 0; pa < 3; pa = pa + 1) begin
           write_fail = 1'b0;
           for (ps = 0; ps < 3; ps = ps + 1) begin
-            write_fail = write_fail | (s_ahead_shift[pc*3+ps] &
+            write_fail = write_fail | (pattern_ahead_shift[pc*3+ps] &
                 (unit_hit[pc][form_delay-ps+pa+2] | rest_hit[pc][form_delay-ps+2]));
           end
           fit[pc*ALTS+pf*3+pa] = class_free & ~own_fail[pc*FORMS+pf] & ~write_fail &
-                                 ((pa == 0) | s_unit_write[pc]);
+                                 ((pa == 0) | pattern_unit_write[pc]);
         end
       end
     end
@@ -349,9 +465,9 @@ module bv_seq_place #(
       assign m_delay[c*4+:4] = {3'd0, delay_pick[c*3+1]} | {2'd0, delay_pick[c*3+2], 1'b0};
       assign m_delay_pick[c*3+:3] = delay_pick[c*3+:3];
       assign m_late[c*2+:2] = {late_pick[c*3+2], late_pick[c*3+1]};
-      assign m_start[c*5+:5] = ({5{delay_pick[c*3]}} & s_start[c*5+:5]) |
-                               ({5{delay_pick[c*3+1]}} & (s_start[c*5+:5] + 5'd1)) |
-                               ({5{delay_pick[c*3+2]}} & (s_start[c*5+:5] + 5'd2));
+      assign m_start[c*5+:5] = ({5{delay_pick[c*3]}} & pattern_start[c*5+:5]) |
+                               ({5{delay_pick[c*3+1]}} & (pattern_start[c*5+:5] + 5'd1)) |
+                               ({5{delay_pick[c*3+2]}} & (pattern_start[c*5+:5] + 5'd2));
     end
   endgenerate
 
@@ -396,32 +512,32 @@ module bv_seq_place #(
       base_route_bank[tc] = {3 * H * 2{1'b0}};
       for (te = 0; te < H * 4; te = te + 1) begin
         for (tr = 0; tr < 8; tr = tr + 1) begin
-          hit = s_rd_en[tc*8+tr] && s_rd_off[(tc*8+tr)*5+:5] == te / 4 &&
-                s_rd_bank[(tc*8+tr)*2+:2] == te % 4;
-          if (s_rd_local[tc*8+tr]) begin
+          hit = pattern_rd_en[tc*8+tr] && pattern_rd_off[(tc*8+tr)*5+:5] == te / 4 &&
+                pattern_rd_bank[(tc*8+tr)*2+:2] == te % 4;
+          if (pattern_rd_local[tc*8+tr]) begin
             base_rd_local_addr[tc][te*6+:6] = base_rd_local_addr[tc][te*6+:6] |
-                                               ({6{hit}} & s_rd_addr[(tc*8+tr)*6+:6]);
+                                               ({6{hit}} & pattern_rd_addr[(tc*8+tr)*6+:6]);
           end else begin
             base_rd_other_addr[tc][te*6+:6] = base_rd_other_addr[tc][te*6+:6] |
-                                               ({6{hit}} & s_rd_addr[(tc*8+tr)*6+:6]);
+                                               ({6{hit}} & pattern_rd_addr[(tc*8+tr)*6+:6]);
           end
         end
       end
       for (tr = 0; tr < 3; tr = tr + 1) begin
         for (te = 0; te < H; te = te + 1) begin
-          hit = s_route_en[tc*3+tr] && s_route_off[(tc*3+tr)*5+:5] == te;
-          base_route_bank[tc][(tr*H+te)*2+:2] = {2{hit}} & s_route_bank[(tc*3+tr)*2+:2];
+          hit = pattern_route_en[tc*3+tr] && pattern_route_off[(tc*3+tr)*5+:5] == te;
+          base_route_bank[tc][(tr*H+te)*2+:2] = {2{hit}} & pattern_route_bank[(tc*3+tr)*2+:2];
         end
       end
       for (tl = 0; tl < 3; tl = tl + 1) begin
-        base_wr_en[tc][tl] = {H * 4{1'b0}};
+        base_wr_en[tc][tl]   = {H * 4{1'b0}};
         base_wr_wake[tc][tl] = {H * 4{1'b0}};
         for (te = 0; te < H * 4; te = te + 1) begin
           for (tr = 0; tr < 4; tr = tr + 1) begin
-            write_offset = s_wr_off[(tc*4+tr)*5+:5] + ((tr == 0 && s_unit_write[tc]) ? tl : 0);
-            hit = s_wr_en[tc*4+tr] && write_offset == te / 4 && s_wr_bank[(tc*4+tr)*2+:2] == te % 4;
+            write_offset = pattern_wr_off[(tc*4+tr)*5+:5] + ((tr == 0 && pattern_unit_write[tc]) ? tl : 0);
+            hit = pattern_wr_en[tc*4+tr] && write_offset == te / 4 && pattern_wr_bank[(tc*4+tr)*2+:2] == te % 4;
             base_wr_en[tc][tl][te] = base_wr_en[tc][tl][te] | hit;
-            base_wr_wake[tc][tl][te] = base_wr_wake[tc][tl][te] | (hit & s_wr_wake[tc*4+tr]);
+            base_wr_wake[tc][tl][te] = base_wr_wake[tc][tl][te] | (hit & pattern_wr_wake[tc*4+tr]);
           end
         end
       end
@@ -436,11 +552,10 @@ module bv_seq_place #(
       delay_rd_addr[tc] = {H * 4 * 6{1'b0}};
       for (tk = 0; tk < 3; tk = tk + 1) begin
         late_wr_en[tc] = late_wr_en[tc] | ({H * 4{late_pick[tc*3+tk]}} & base_wr_en[tc][tk]);
-        late_wr_wake[tc] = late_wr_wake[tc] |
-                           ({H * 4{late_pick[tc*3+tk]}} & base_wr_wake[tc][tk]);
+        late_wr_wake[tc] = late_wr_wake[tc] | ({H * 4{late_pick[tc*3+tk]}} & base_wr_wake[tc][tk]);
         delay_rd_en[tc] = delay_rd_en[tc] |
                           ({H * 4{live_pick[tc*3+tk]}} &
-                           (s_rd_local_mask[tc*H*4+:H*4] << (tk * 4)));
+                           (pattern_rd_local_mask[tc*H*4+:H*4] << (tk * 4)));
         delay_rd_addr[tc] = delay_rd_addr[tc] |
                             ({H * 4 * 6{live_pick[tc*3+tk]}} & (base_rd_local_addr[tc] << (tk * 24)));
       end
@@ -457,18 +572,18 @@ module bv_seq_place #(
         take_rd_en[tc] = take_rd_en[tc] |
                          ({H * 4{shift_pick[tc*3+tk]}} & (delay_rd_en[tc] >> (tk * 4))) |
                          ({H * 4{live_pick[tc*3+tk]}} &
-                          (s_rd_other_mask[tc*H*4+:H*4] << (tk * 4)));
+                          (pattern_rd_other_mask[tc*H*4+:H*4] << (tk * 4)));
         take_rd_addr[tc] = take_rd_addr[tc] |
                            ({H * 4 * 6{shift_pick[tc*3+tk]}} & (delay_rd_addr[tc] >> (tk * 24))) |
                            ({H * 4 * 6{live_pick[tc*3+tk]}} & (base_rd_other_addr[tc] << (tk * 24)));
         take_wr_en[tc] = take_wr_en[tc] | ({H * 4{live_pick[tc*3+tk]}} & (late_wr_en[tc] << (tk * 4)));
         take_wr_wake[tc] = take_wr_wake[tc] |
                            ({H * 4{live_pick[tc*3+tk]}} & (late_wr_wake[tc] << (tk * 4)));
-        take_xw[tc] = take_xw[tc] | ({H{live_pick[tc*3+tk]}} & (s_xw_mask[tc*H+:H] << tk));
-        take_fu[tc] = take_fu[tc] | ({H{live_pick[tc*3+tk]}} & (s_fu_mask[tc*H+:H] << tk));
+        take_xw[tc] = take_xw[tc] | ({H{live_pick[tc*3+tk]}} & (pattern_xw_mask[tc*H+:H] << tk));
+        take_fu[tc] = take_fu[tc] | ({H{live_pick[tc*3+tk]}} & (pattern_fu_mask[tc*H+:H] << tk));
         for (tr = 0; tr < 3; tr = tr + 1) begin
           take_route_en[tc][tr*H+:H] = take_route_en[tc][tr*H+:H] |
-              ({H{live_pick[tc*3+tk]}} & (s_route_mask[(tc*3+tr)*H+:H] << tk));
+              ({H{live_pick[tc*3+tk]}} & (pattern_route_mask[(tc*3+tr)*H+:H] << tk));
           take_route_bank[tc][tr*H*2+:H*2] = take_route_bank[tc][tr*H*2+:H*2] |
               ({H * 2{live_pick[tc*3+tk]}} & (base_route_bank[tc][tr*H*2+:H*2] << (tk * 2)));
         end

@@ -14,14 +14,15 @@ module bv_lane_seq_chk #(
     input logic [   14:0] start,
     input logic [    2:0] divide,
     input logic [    1:0] divider_busy,
-    input logic [    3:0] ahead_next,
+    input logic [    8:0] ahead_grant,
+    input logic [   17:0] ahead_bank,
+    input logic [3*H*4-1:0] take_rd_en,
+    input logic [3*H*4-1:0] take_wr_en,
+    input logic [    1:0] divider_grant,
+    input logic [    3:0] divider_bank,
     input logic [    3:0] central_next,
-    input logic [    3:0] placed_next,
     input logic [    3:0] central_second,
-    input logic [    3:0] placed_second,
     input logic [    3:0] central_write,
-    input logic [    3:0] divider_write,
-    input logic [    3:0] placed_write,
     input logic [    2:0] rd_valid,
     input logic [    2:0] rd_ready,
     input logic [    2:0] rd_resp_valid,
@@ -34,6 +35,20 @@ module bv_lane_seq_chk #(
 );
 
   localparam RD_LATENCY = 6;
+  localparam CW_LAT = 3;
+
+  // Slots taken this cycle by each kind of source, kept apart by construction.
+  logic [3:0] ahead_next;
+  always_comb begin
+    ahead_next = '0;
+    for (int a = 0; a < 9; a++) if (ahead_grant[a]) ahead_next[ahead_bank[a*2+:2]] = 1'b1;
+  end
+  wire [3:0] placed_next = take_rd_en[4+:4] | take_rd_en[H*4+4+:4] | take_rd_en[2*H*4+4+:4];
+  wire [3:0] placed_second = take_rd_en[8+:4] | take_rd_en[H*4+8+:4] | take_rd_en[2*H*4+8+:4];
+  wire [3:0] divider_write = (divider_grant[0] ? (4'd1 << divider_bank[1:0]) : 4'd0) |
+                             (divider_grant[1] ? (4'd1 << divider_bank[3:2]) : 4'd0);
+  wire [3:0] placed_write = take_wr_en[CW_LAT*4+:4] | take_wr_en[H*4+CW_LAT*4+:4] |
+                            take_wr_en[2*H*4+CW_LAT*4+:4];
 
   // SLOT RESERVATIONS
   a_rd_slot_free :
@@ -104,24 +119,25 @@ endmodule
 bind bv_lane_seq bv_lane_seq_chk u_chk (
     .clk          (clk),
     .rst          (rst),
-    .rd_busy      (rd_busy_reg),
-    .wr_busy      (wr_busy_reg),
+    .rd_busy      (rd_busy),
+    .wr_busy      (wr_busy),
     .add_rd_en    (add_rd_en),
     .add_wr_en    (add_wr_en),
-    .rd_addr_now  (rd_addr_reg[23:0]),
-    .wr_addr_now  (wr_addr_reg[23:0]),
+    .rd_addr_now  (rd_addr_now),
+    .wr_addr_now  (wr_addr[23:0]),
     .accept       (accept),
     .start        (start),
     .divide       (pattern_divide),
     .divider_busy (divider_busy),
-    .ahead_next   (ahead_next_banks),
+    .ahead_grant  (ahead_grant),
+    .ahead_bank   (ahead_bank),
+    .take_rd_en   (take_rd_en),
+    .take_wr_en   (take_wr_en),
+    .divider_grant(divider_grant),
+    .divider_bank (divider_request_bank),
     .central_next (central_next_banks),
-    .placed_next  (placed_next_banks),
     .central_second(central_second_banks),
-    .placed_second(placed_second_banks),
     .central_write(central_write_banks),
-    .divider_write(divider_write_banks),
-    .placed_write (placed_write_banks),
     .rd_valid     ({s_pm_rd_valid, s_st_rd_valid, s_ld_rd_valid}),
     .rd_ready     ({s_pm_rd_ready, s_st_rd_ready, s_ld_rd_ready}),
     .rd_resp_valid({m_pm_rd_valid, m_st_rd_valid, m_ld_rd_valid}),

@@ -20,11 +20,18 @@ ${BV_ROOT}/rtl/bv_fpu_div_slot.v
 ${BV_ROOT}/rtl/bv_fpu_div.v
 ${BV_ROOT}/rtl/bv_fpu.v
 ${BV_ROOT}/rtl/bv_lane.v
+${BV_ROOT}/rtl/bv_seq_pattern_hold.v
 ${BV_ROOT}/rtl/bv_seq_pattern.v
 ${BV_ROOT}/rtl/bv_seq_place.v
 ${BV_ROOT}/rtl/bv_seq_track.v
 ${BV_ROOT}/rtl/bv_seq_div.v
 ${BV_ROOT}/rtl/bv_seq_xlane.v
+${BV_ROOT}/rtl/bv_seq_stage.v
+${BV_ROOT}/rtl/bv_seq_central.v
+${BV_ROOT}/rtl/bv_seq_resv.v
+${BV_ROOT}/rtl/bv_seq_start.v
+${BV_ROOT}/rtl/bv_seq_events.v
+${BV_ROOT}/rtl/bv_seq_chain.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/dv/lane_seq/bv_lane_seq_chk.sv
 ${BV_ROOT}/dv/lane_seq/bv_seq_track_chk.sv
