@@ -665,7 +665,10 @@ micro-op. It reads ahead at most one cycle before placement, so the bound is
 not met for every offset (``lane_seq_chain_phases``, ``top_perf_chain``).
 The central phase takes one bank a cycle from the lane classes, so it must
 come together with the reads ahead in any group order, which let the lane
-classes use all three remaining banks.
+classes use all three remaining banks. Reading a micro-op's other operands
+while it waits for its producer also needs its registers in the sequencer
+before its first group is ready, and the stepping queues send a group-op only
+once its sources are ready.
 
 Dividers
 ~~~~~~~~
