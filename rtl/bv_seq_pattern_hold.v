@@ -282,7 +282,7 @@ module bv_seq_pattern_hold #(
   // choice of the shift stays off the placement path. A loaded group-op takes its masks shifted
   // three ways, selected by the granted reads ahead; a waiting one shifts its own.
   reg [1:0] hold_shift;
-  reg [3:0] load_pick;  // shift of a loaded group-op, one-hot
+  reg [3:0] load_pick;  // shift of the picked reads ahead, one-hot, before they are granted
   reg [H*4-1:0] local_view_reg;
   reg [H*4-1:0] other_view_reg;
   reg [H*4-1:0] unit_view_reg;
@@ -296,7 +296,7 @@ module bv_seq_pattern_hold #(
                  ahead_shift_reg : 2'd0;
     load_pick = 4'd0;
     for (lv = 0; lv < 8; lv = lv + 1) begin
-      load_pick = load_pick | ({4{s_variant_pick[lv] & s_variant_use[lv] & s_ahead_take}} &
+      load_pick = load_pick | ({4{s_variant_pick[lv] & s_variant_use[lv]}} &
                                (4'd1 << s_variant_shift[lv*2+:2]));
     end
     if (load_pick == 4'd0) load_pick = 4'd1;
@@ -305,26 +305,31 @@ module bv_seq_pattern_hold #(
   always @(posedge clk) begin
     if (s_load) begin
       local_view_reg <= s_next_ahead_use ? {{H * 4 - 16{1'b0}}, s_next_ahead_mask} : s_next_rd_local_mask;
-      other_view_reg <= ({H * 4{load_pick[0]}} & s_next_rd_other_mask) |
-                        ({H * 4{load_pick[1]}} & (s_next_rd_other_mask >> 4)) |
-                        ({H * 4{load_pick[2]}} & (s_next_rd_other_mask >> 8)) |
-                        ({H * 4{load_pick[3]}} & (s_next_rd_other_mask >> 12));
-      unit_view_reg  <= ({H * 4{load_pick[0]}} & s_next_wr_unit_mask) |
-                        ({H * 4{load_pick[1]}} & (s_next_wr_unit_mask >> 4)) |
-                        ({H * 4{load_pick[2]}} & (s_next_wr_unit_mask >> 8)) |
-                        ({H * 4{load_pick[3]}} & (s_next_wr_unit_mask >> 12));
-      rest_view_reg  <= ({H * 4{load_pick[0]}} & s_next_wr_rest_mask) |
-                        ({H * 4{load_pick[1]}} & (s_next_wr_rest_mask >> 4)) |
-                        ({H * 4{load_pick[2]}} & (s_next_wr_rest_mask >> 8)) |
-                        ({H * 4{load_pick[3]}} & (s_next_wr_rest_mask >> 12));
-      xw_view_reg    <= ({H{load_pick[0]}} & s_next_xw_mask) |
-                        ({H{load_pick[1]}} & (s_next_xw_mask >> 1)) |
-                        ({H{load_pick[2]}} & (s_next_xw_mask >> 2)) |
-                        ({H{load_pick[3]}} & (s_next_xw_mask >> 3));
-      fu_view_reg    <= ({H{load_pick[0]}} & s_next_fu_mask) |
-                        ({H{load_pick[1]}} & (s_next_fu_mask >> 1)) |
-                        ({H{load_pick[2]}} & (s_next_fu_mask >> 2)) |
-                        ({H{load_pick[3]}} & (s_next_fu_mask >> 3));
+      other_view_reg <= ~s_ahead_take ? s_next_rd_other_mask :
+          ({H * 4{load_pick[0]}} & s_next_rd_other_mask) |
+          ({H * 4{load_pick[1]}} & (s_next_rd_other_mask >> 4)) |
+          ({H * 4{load_pick[2]}} & (s_next_rd_other_mask >> 8)) |
+          ({H * 4{load_pick[3]}} & (s_next_rd_other_mask >> 12));
+      unit_view_reg <= ~s_ahead_take ? s_next_wr_unit_mask :
+          ({H * 4{load_pick[0]}} & s_next_wr_unit_mask) |
+          ({H * 4{load_pick[1]}} & (s_next_wr_unit_mask >> 4)) |
+          ({H * 4{load_pick[2]}} & (s_next_wr_unit_mask >> 8)) |
+          ({H * 4{load_pick[3]}} & (s_next_wr_unit_mask >> 12));
+      rest_view_reg <= ~s_ahead_take ? s_next_wr_rest_mask :
+          ({H * 4{load_pick[0]}} & s_next_wr_rest_mask) |
+          ({H * 4{load_pick[1]}} & (s_next_wr_rest_mask >> 4)) |
+          ({H * 4{load_pick[2]}} & (s_next_wr_rest_mask >> 8)) |
+          ({H * 4{load_pick[3]}} & (s_next_wr_rest_mask >> 12));
+      xw_view_reg <= ~s_ahead_take ? s_next_xw_mask :
+          ({H{load_pick[0]}} & s_next_xw_mask) |
+          ({H{load_pick[1]}} & (s_next_xw_mask >> 1)) |
+          ({H{load_pick[2]}} & (s_next_xw_mask >> 2)) |
+          ({H{load_pick[3]}} & (s_next_xw_mask >> 3));
+      fu_view_reg <= ~s_ahead_take ? s_next_fu_mask :
+          ({H{load_pick[0]}} & s_next_fu_mask) |
+          ({H{load_pick[1]}} & (s_next_fu_mask >> 1)) |
+          ({H{load_pick[2]}} & (s_next_fu_mask >> 2)) |
+          ({H{load_pick[3]}} & (s_next_fu_mask >> 3));
     end else begin
       local_view_reg <= use_next ? {{H * 4 - 16{1'b0}}, ahead_mask_reg} : rd_local_mask_reg;
       other_view_reg <= rd_other_mask_reg >> (hold_shift * 4);
