@@ -662,9 +662,20 @@ module tb_lane_seq;
     return 0;
   endfunction
 
+  int done_count = 0;
+  // A group-op offered to a class must be taken within this many cycles.
+  localparam GOP_WAIT_MAX = 2000;
+  int gop_wait[NCLS];
+
   task automatic monitor();
     // group-op acceptance
     for (int c = 0; c < NCLS; c++) begin
+      gop_wait[c] = (gop_valid[c] && !gop_ready[c]) ? gop_wait[c] + 1 : 0;
+      if (gop_wait[c] == GOP_WAIT_MAX) begin
+        errors++;
+        $display("ERROR cycle %0d class %0d: group-op not taken in %0d cycles", cycle, c,
+                 GOP_WAIT_MAX);
+      end
       if (gop_valid[c] && gop_ready[c]) begin
         Gop g = cur_gop[c];
         g.issue = cycle;
@@ -769,6 +780,7 @@ module tb_lane_seq;
                      cycle, c, u.rob, u.last_write, u.rdone_cycle);
           end
           u.done_seen = 1;
+          done_count++;
           done_port_busy[c][cycle] = 1;
           if (done_vxsat[c] !== u.vxsat || done_fflags[c*5+:5] !== u.fflags) begin
             errors++;
@@ -1853,7 +1865,13 @@ module tb_lane_seq;
       end
     end
 
-    $display("uops %0d cycles %0d", next_id, cycle);
+    $display("uops %0d done %0d cycles %0d", next_id, done_count, cycle);
+    // Kills take a few micro-ops at a time, so most must finish; a sequencer that stops placing
+    // would otherwise pass once its stuck micro-ops are killed.
+    if (2 * done_count < next_id) begin
+      errors++;
+      $display("ERROR: only %0d of %0d micro-ops reported done", done_count, next_id);
+    end
     $display("group-ops elem %0d widen %0d widen_w %0d narrow %0d maskgen %0d ext %0d",
              shape_count[`BV_SHAPE_ELEM], shape_count[`BV_SHAPE_WIDEN],
              shape_count[`BV_SHAPE_WIDEN_W], shape_count[`BV_SHAPE_NARROW],
