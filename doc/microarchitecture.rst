@@ -415,17 +415,38 @@ Wakeups are announced two cycles ahead of every write.
 
    * - Module
      - Part of the sequencer
+   * - ``bv_seq_stage``
+     - the two-entry input stage of each class and the choice of its reads
+       ahead
    * - ``bv_seq_pattern``
-     - the fixed pattern of one group-op, worked out at the handshake and held
-       in the stage, per class
+     - the fixed pattern of one group-op, worked out at the handshake, per
+       class
+   * - ``bv_seq_pattern_hold``
+     - the pattern held beside the staged group-op, its slot masks shifted by
+       the reads ahead, and the fits of its start forms
    * - ``bv_seq_place``
-     - the form tests of the three classes and the slots of the taken forms
+     - the patterns of the three classes, their form tests and the slots of
+       the taken forms
+   * - ``bv_seq_central``
+     - the bank slots of the central read and write ports and of held divider
+       results
+   * - ``bv_seq_resv``
+     - the reservations of bank reads and writes, unit starts and routed
+       operands over the horizon
+   * - ``bv_seq_start``
+     - the start slots of each class and the tracking of each start to its
+       aligned results
+   * - ``bv_seq_events``
+     - the latest start of each class, completion tracking and the flags
+       gathered per ROB index
    * - ``bv_seq_track``
      - reads-done and done of each micro-op, per class
    * - ``bv_seq_div``
      - write-back of one held divider result
    * - ``bv_seq_xlane``
      - the lane-cross stage and the mask-result packer
+   * - ``bv_seq_chain``
+     - the skew chain that delays each lane-0 command by one cycle per lane
 
 Placement
 ~~~~~~~~~
@@ -548,11 +569,27 @@ its own free bank matches it, after which both run at full rate.
 Narrowing group-ops write half of destination group s/2 on every step (lanes
 2h and 2h+1), and only the odd step announces the group. The mask-result
 packer derives its destination groups from the step number, and the v0 word
-of a group-op follows from its element index. A kill drops a group-op still
-in the stage, every write of a killed group-op that has not yet reached a
-bank, and the functional-unit start of a killed group-op that has not yet
-reached lane 0. Lanes 1 to 3 still start a group-op that lane 0 started
-before the kill, because lanes have no kill input.
+of a group-op follows from its element index.
+
+The sequencer registers the ROB's kill pulse and mask at its boundary and
+uses its copy only to set killed bits, ``BV_KILL_APPLY_CYCLES`` (2) cycles
+after the core's kill. The bits sit in both entries of each class stage, in
+the start slots, in the reservation entries of unit and held divider writes,
+in the skew chain to lanes 1 to 3, in the result and flag pipelines, in the
+divider write-back and in the open and report entries of completion
+tracking. An entry that is written in that cycle is checked against the
+registered mask as it is written, so a group-op placed in that cycle carries
+its killed bit into its start slot, its writes and its tracking entry. From
+the next cycle every placement, start, write enable, wakeup and report reads
+only the killed bits.
+
+A killed micro-op can therefore still be placed, start, write, wake a
+register or report in the cycle of the ROB's kill and in the cycle after.
+Its writes land in registers that recovery frees, and those cool for seven
+cycles before reuse. Its flags are cleared with the flags of its ROB index
+when the bits are set, and the result pipelines drop its starts in the same
+cycle, so nothing of it reaches the index's next owner. Lanes 1 to 3 still
+start a group-op that lane 0 started, because lanes have no kill input.
 
 Chaining budget
 ~~~~~~~~~~~~~~~
@@ -640,7 +677,10 @@ micro-op. It reads ahead at most one cycle before placement, so the bound is
 not met for every offset (``lane_seq_chain_phases``, ``top_perf_chain``).
 The central phase takes one bank a cycle from the lane classes, so it must
 come together with the reads ahead in any group order, which let the lane
-classes use all three remaining banks.
+classes use all three remaining banks. Reading a micro-op's other operands
+while it waits for its producer also needs its registers in the sequencer
+before its first group is ready, and the stepping queues send a group-op only
+once its sources are ready.
 
 Dividers
 ~~~~~~~~
