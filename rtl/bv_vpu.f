@@ -67,4 +67,5 @@ ${BV_ROOT}/rtl/bv_store_decode.v
 ${BV_ROOT}/rtl/bv_store.v
 ${BV_ROOT}/rtl/bv_tlb.v
 ${BV_ROOT}/rtl/bv_axi.v
+${BV_ROOT}/rtl/bv_mem.v
 ${BV_ROOT}/rtl/bv_vpu.v

@@ -399,14 +399,14 @@ bind bv_vpu bv_cover #(
     .rob_dispatched   (u_dispatch.u_rob.dispatched_reg),
     .rob_known        (u_dispatch.u_rob.known_reg),
     .rob_retired      (u_dispatch.u_rob.retired_reg),
-    .load_idle        (load_idle),
-    .store_idle       (store_idle),
+    .load_idle        (u_mem.load_idle),
+    .store_idle       (u_mem.store_idle),
     .perm_idle        (perm_idle),
     .seq_idle         (seq_idle),
-    .tlb_idle         (tlb_idle),
-    .axi_idle         (axi_idle),
-    .gather_start     (u_load.u_gather.s_uop_valid & u_load.u_gather.s_uop_ready),
-    .gather_mop       (u_load.u_gather.s_uop[`BV_UOP_INSN_LSB+26+:2]),
-    .gather_join      (u_load.u_gather.u_request.rc_join),
-    .gather_lookup    (u_load.u_gather.m_tlb_valid & u_load.u_gather.m_tlb_ready)
+    .tlb_idle         (u_mem.tlb_idle),
+    .axi_idle         (u_mem.axi_idle),
+    .gather_start     (u_mem.u_load.u_gather.s_uop_valid & u_mem.u_load.u_gather.s_uop_ready),
+    .gather_mop       (u_mem.u_load.u_gather.s_uop[`BV_UOP_INSN_LSB+26+:2]),
+    .gather_join      (u_mem.u_load.u_gather.u_request.rc_join),
+    .gather_lookup    (u_mem.u_load.u_gather.m_tlb_valid & u_mem.u_load.u_gather.m_tlb_ready)
 );
