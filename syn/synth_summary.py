@@ -32,7 +32,10 @@ for line in open(f"{folder}/endpoints.rpt"):
     if not match:
         continue
     end, slack, start = match.group(1), float(match.group(2)), match.group(3)
-    unit = INSTANCES.get(end.split("/")[0].split(".")[0].split("[")[0], top) if top == "bv_vpu" else top
+    parts = [part.split("[")[0] for part in re.split(r"[/.]", end)]
+    if parts[0] == "u_mem" and len(parts) > 1:
+        parts = parts[1:]
+    unit = INSTANCES.get(parts[0], top) if top == "bv_vpu" else top
     if unit not in worst or slack < worst[unit][0]:
         worst[unit] = (slack, start, end)
 
