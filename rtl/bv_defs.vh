@@ -25,6 +25,7 @@
 `define BV_VL_W 11
 `define BV_MAXREG 8
 `define BV_RELEASE_CAP 24
+`define BV_KILL_APPLY_CYCLES 2
 
 // MEMORY
 `define BV_VA_W 39
