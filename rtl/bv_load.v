@@ -14,7 +14,7 @@ module bv_load #(
     input  wire [          4:0] s_rob_head,
     output wire                 m_tlb_valid,
     input  wire                 m_tlb_ready,
-    output wire [   PA_W-12-1:0] m_tlb_vpn,
+    output wire [  PA_W-12-1:0] m_tlb_vpn,
     output wire [          1:0] m_tlb_priv,
     output wire                 m_tlb_sum,
     output wire                 m_tlb_mxr,
@@ -68,6 +68,27 @@ module bv_load #(
     output wire                 m_stchk_block,
     output wire                 m_idle
 );
+
+  // KILL
+  // The kill is registered here and only sets the killed bits of the engines and the done
+  // delay, which every squash reads from the cycle after.
+  reg kill_reg;
+  reg [31:0] kill_mask_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_reg <= 1'b0;
+      kill_mask_reg <= 32'd0;
+    end else begin
+      kill_reg <= s_kill;
+      kill_mask_reg <= s_kill_mask;
+    end
+  end
+
+  // No read leaves in the apply cycle. A memory port that marks the reads of killed loads
+  // by the kill it takes a cycle earlier then never misses one.
+  wire rd_open = ~kill_reg;
+  wire rd_ready = m_rd_ready & rd_open;
 
   // ROUTING
   // The two engines never hold a load at the same time, so each port is driven by one of them.
@@ -168,8 +189,8 @@ module bv_load #(
       .s_uop_valid      (line_uop_valid),
       .s_uop_ready      (line_ready),
       .s_uop            (s_uop),
-      .s_kill           (s_kill),
-      .s_kill_mask      (s_kill_mask),
+      .s_kill           (kill_reg),
+      .s_kill_mask      (kill_mask_reg),
       .s_rob_head       (s_rob_head),
       .m_tlb_valid      (line_tlb_valid),
       .m_tlb_ready      (m_tlb_ready),
@@ -184,7 +205,7 @@ module bv_load #(
       .s_tlb_mega       (s_tlb_mega),
       .s_tlb_walk_done  (s_tlb_walk_done),
       .m_rd_valid       (line_rd_valid),
-      .m_rd_ready       (m_rd_ready),
+      .m_rd_ready       (rd_ready),
       .m_rd_addr        (line_rd_addr),
       .m_rd_two         (line_rd_two),
       .m_rd_rob         (line_rd_rob),
@@ -236,8 +257,8 @@ module bv_load #(
       .s_uop_valid      (gather_uop_valid),
       .s_uop_ready      (gather_ready),
       .s_uop            (s_uop),
-      .s_kill           (s_kill),
-      .s_kill_mask      (s_kill_mask),
+      .s_kill           (kill_reg),
+      .s_kill_mask      (kill_mask_reg),
       .s_rob_head       (s_rob_head),
       .m_tlb_valid      (gather_tlb_valid),
       .m_tlb_ready      (m_tlb_ready),
@@ -252,7 +273,7 @@ module bv_load #(
       .s_tlb_mega       (s_tlb_mega),
       .s_tlb_walk_done  (s_tlb_walk_done),
       .m_rd_valid       (gather_rd_valid),
-      .m_rd_ready       (m_rd_ready),
+      .m_rd_ready       (rd_ready),
       .m_rd_addr        (gather_rd_addr),
       .m_rd_two         (gather_rd_two),
       .m_rd_rob         (gather_rd_rob),
@@ -305,16 +326,17 @@ module bv_load #(
 
   reg  [  DONE_LAG-1:0] done_valid_reg;
   reg  [DONE_LAG*5-1:0] done_rob_reg;
-  wire [    DONE_LAG:0] killed;
+  wire [  DONE_LAG-1:0] killed;
   wire                  done_in = line_done_valid | gather_done_valid;
   wire [           4:0] done_in_rob = gather_done_valid ? gather_done_rob : line_done_rob;
 
-  wire [(DONE_LAG+1)*5-1:0] stage_rob = {done_rob_reg, done_in_rob};
+  wire [DONE_LAG*5-1:0] stage_rob = {done_rob_reg[(DONE_LAG-1)*5-1:0], done_in_rob};
 
+  // A report is dropped as it moves on, so a killed one can still leave in the apply cycle.
   genvar stage;
   generate
-    for (stage = 0; stage <= DONE_LAG; stage = stage + 1) begin : g_done_kill
-      assign killed[stage] = s_kill & s_kill_mask[stage_rob[stage*5+:5]];
+    for (stage = 0; stage < DONE_LAG; stage = stage + 1) begin : g_done_kill
+      assign killed[stage] = kill_reg & kill_mask_reg[stage_rob[stage*5+:5]];
     end
   endgenerate
 
@@ -322,7 +344,7 @@ module bv_load #(
     if (rst) begin
       done_valid_reg <= {DONE_LAG{1'b0}};
     end else begin
-      done_valid_reg <= {done_valid_reg[DONE_LAG-2:0], done_in} & ~killed[DONE_LAG-1:0];
+      done_valid_reg <= {done_valid_reg[DONE_LAG-2:0], done_in} & ~killed;
     end
     done_rob_reg <= {done_rob_reg[(DONE_LAG-1)*5-1:0], done_in_rob};
   end
@@ -334,7 +356,7 @@ module bv_load #(
   assign m_tlb_priv = gather_tlb_valid ? gather_tlb_priv : line_tlb_priv;
   assign m_tlb_sum = gather_tlb_valid ? gather_tlb_sum : line_tlb_sum;
   assign m_tlb_mxr = gather_tlb_valid ? gather_tlb_mxr : line_tlb_mxr;
-  assign m_rd_valid = line_rd_valid | gather_rd_valid;
+  assign m_rd_valid = (line_rd_valid | gather_rd_valid) & rd_open;
   assign m_rd_addr = gather_rd_valid ? gather_rd_addr : line_rd_addr;
   assign m_rd_two = gather_rd_valid ? gather_rd_two : line_rd_two;
   assign m_rd_rob = gather_rd_valid ? gather_rd_rob : line_rd_rob;
@@ -359,7 +381,7 @@ module bv_load #(
   assign m_status_vl = gather_status_valid ? gather_status_vl : line_status_vl;
   assign m_rdone_valid = line_rdone_valid | gather_rdone_valid;
   assign m_rdone_rob = gather_rdone_valid ? gather_rdone_rob : line_rdone_rob;
-  assign m_done_valid = done_valid_reg[DONE_LAG-1] & ~killed[DONE_LAG];
+  assign m_done_valid = done_valid_reg[DONE_LAG-1];
   assign m_done_rob = done_rob_reg[(DONE_LAG-1)*5+:5];
   assign m_ldchk_line = ~gather_idle ? gather_ldchk_line : line_ldchk_line;
   assign m_ldchk_rob = ~gather_idle ? gather_ldchk_rob : line_ldchk_rob;

@@ -152,8 +152,8 @@ module bv_load_gather #(
   reg [6:0] dead_tracks_reg;
 
   wire active = (state_reg != ST_IDLE);
-  wire kill_now = s_kill & s_kill_mask[rob_reg] & active;
-  wire kill_back = s_kill & s_kill_mask[back_rob_reg] & back_active_reg;
+  wire kill_now;
+  wire kill_back;
   wire quiet = rst | kill_now;
   wire back_quiet = rst | kill_back;
   wire running = (state_reg == ST_RUN);
@@ -184,7 +184,6 @@ module bv_load_gather #(
   wire [10:0] uop_vstart = s_uop[`BV_UOP_VSTART];
   wire [10:0] uop_first = uop_vstart & ~11'd3;
   wire uop_fire = s_uop_valid & s_uop_ready;
-  wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
   wire uop_masked = ~insn[`BV_VM];
   wire [10:0] uop_vl = s_uop[`BV_UOP_VL];
   wire [13:0] uop_first_byte = {3'd0, uop_first} << width_log;
@@ -246,7 +245,7 @@ module bv_load_gather #(
   ) u_pass (
       .clk            (clk),
       .rst            (rst),
-      .s_clear        (kill_now | uop_take),
+      .s_clear        (kill_now | uop_fire),
       .s_start        (start & ~kill_now),
       .s_indexed      (indexed_reg),
       .s_base         (base_reg),
@@ -352,7 +351,7 @@ module bv_load_gather #(
   ) u_request (
       .clk           (clk),
       .rst           (rst),
-      .s_clear       (rst | kill_now | uop_take),
+      .s_clear       (rst | kill_now | uop_fire),
       .s_kill_now    (kill_now),
       .s_kill_back   (kill_back),
       .s_init        (uop_fire),
@@ -465,7 +464,7 @@ module bv_load_gather #(
       .s_rd_valid      (s_rd_valid & back_active_reg),
       .s_rd_ready      (s_rd_ready),
       .s_rd_data       (s_rd_data),
-      .s_old_clear     (uop_take),
+      .s_old_clear     (uop_fire),
       .s_old_clear_slot(next_slot),
       .s_old_valid     (answer_old),
       .s_old_slot      (tag_slot),
@@ -540,7 +539,7 @@ module bv_load_gather #(
   wire kill_front_alone = kill_now & ~kill_back;
 
   always @(posedge clk) begin
-    if (rst | uop_take) begin
+    if (rst | uop_fire) begin
       front_elems_reg  <= 7'd0;
       front_tracks_reg <= 7'd0;
     end else begin
@@ -563,7 +562,7 @@ module bv_load_gather #(
     rst_hold_reg <= rst;
     if (rst | kill_now) begin
       state_reg <= ST_IDLE;
-    end else if (uop_take) begin
+    end else if (uop_fire) begin
       state_reg <= ST_SETUP;
     end else if (start) begin
       state_reg <= ST_RUN;
@@ -571,6 +570,23 @@ module bv_load_gather #(
       state_reg <= ST_IDLE;
     end
   end
+
+  // KILL
+  bv_load_kill u_kill (
+      .clk           (clk),
+      .rst           (rst),
+      .s_kill        (s_kill),
+      .s_kill_mask   (s_kill_mask),
+      .s_uop_fire    (uop_fire),
+      .s_uop_rob     (s_uop[`BV_UOP_ROB]),
+      .s_front_active(active),
+      .s_front_rob   (rob_reg),
+      .s_back_load   (back_load),
+      .s_back_active (back_active_reg),
+      .s_back_rob    (back_rob_reg),
+      .m_kill_front  (kill_now),
+      .m_kill_back   (kill_back)
+  );
 
   // HANDOFF
   always @(posedge clk) begin
@@ -581,7 +597,7 @@ module bv_load_gather #(
       front_gen_reg <= 2'd0;
       front_slot_reg <= 1'b0;
     end else begin
-      if (uop_take) begin
+      if (uop_fire) begin
         front_in_back_reg <= 1'b0;
         front_gen_reg <= front_gen_reg + 2'd1;
         front_slot_reg <= next_slot;
@@ -620,7 +636,7 @@ module bv_load_gather #(
   end
 
   always @(posedge clk) begin
-    if (rst | kill_now | uop_take) begin
+    if (rst | kill_now | uop_fire) begin
       mask_sent_reg <= 3'd0;
       mask_got_reg <= 3'd0;
       started_reg <= 1'b0;
@@ -664,7 +680,6 @@ module bv_load_gather #(
     end
   end
 
-  // The fields are taken on every handshake, killed or not, to keep the kill off this path.
   always @(posedge clk) begin
     if (uop_fire) begin
       rob_reg <= s_uop[`BV_UOP_ROB];

@@ -175,8 +175,8 @@ module bv_load_line #(
 
   wire accept_ok = ~rst & ~rst_hold_reg;
   wire active = (state_reg != ST_IDLE);
-  wire kill_front = s_kill & s_kill_mask[rob_reg] & active;
-  wire kill_back = s_kill & s_kill_mask[back_rob_reg] & back_active_reg;
+  wire kill_front;
+  wire kill_back;
   wire quiet = rst | kill_front;
   wire back_quiet = rst | kill_back;
 
@@ -227,7 +227,6 @@ module bv_load_line #(
   wire [10:0] first_offset = first_offset_reg;
   wire [10:0] last_offset = last_offset_reg;
   wire uop_fire = s_uop_valid & s_uop_ready;
-  wire uop_take = uop_fire & ~(s_kill & s_kill_mask[s_uop[`BV_UOP_ROB]]);
   wire uop_mask_reads = is_masked & ~s_uop[`BV_UOP_ZM];
 
   wire mask_read = (state_reg == ST_MASK) & (mask_sent_reg != mask_groups_reg);
@@ -596,7 +595,7 @@ module bv_load_line #(
     rst_hold_reg <= rst;
     if (rst | kill_front) begin
       state_reg <= ST_IDLE;
-    end else if (uop_take) begin
+    end else if (uop_fire) begin
       state_reg <= ST_SETUP;
     end else if (state_reg == ST_SETUP) begin
       state_reg <= mask_reads_reg ? ST_MASK : ST_RUN;
@@ -612,6 +611,23 @@ module bv_load_line #(
   wire [10:0] fill_fault_byte = (back_load | back_same_reg) ? fault_byte_reg : back_fault_byte_reg;
   wire [10:0] fill_last = back_load ? end_reg : back_end_reg;
 
+  // KILL
+  bv_load_kill u_kill (
+      .clk           (clk),
+      .rst           (rst),
+      .s_kill        (s_kill),
+      .s_kill_mask   (s_kill_mask),
+      .s_uop_fire    (uop_fire),
+      .s_uop_rob     (s_uop[`BV_UOP_ROB]),
+      .s_front_active(active),
+      .s_front_rob   (rob_reg),
+      .s_back_load   (back_load),
+      .s_back_active (back_active_reg),
+      .s_back_rob    (back_rob_reg),
+      .m_kill_front  (kill_front),
+      .m_kill_back   (kill_back)
+  );
+
   // HANDOFF
   always @(posedge clk) begin
     if (rst) begin
@@ -620,7 +636,7 @@ module bv_load_line #(
       front_in_back_reg <= 1'b0;
       front_gen_reg <= 2'd0;
     end else begin
-      if (uop_take) begin
+      if (uop_fire) begin
         front_in_back_reg <= 1'b0;
         front_gen_reg <= front_gen_reg + 2'd1;
       end
@@ -665,7 +681,6 @@ module bv_load_line #(
     end
   end
 
-  // The fields are taken on every handshake, killed or not, to keep the kill off this path.
   always @(posedge clk) begin
     if (uop_fire) begin
       rob_reg <= s_uop[`BV_UOP_ROB];

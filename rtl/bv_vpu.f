@@ -52,6 +52,7 @@ ${BV_ROOT}/rtl/bv_perm_fred.v
 ${BV_ROOT}/rtl/bv_perm_mask.v
 ${BV_ROOT}/rtl/bv_perm_core.v
 ${BV_ROOT}/rtl/bv_perm.v
+${BV_ROOT}/rtl/bv_load_kill.v
 ${BV_ROOT}/rtl/bv_load_fill.v
 ${BV_ROOT}/rtl/bv_load_line.v
 ${BV_ROOT}/rtl/bv_load_pass.v

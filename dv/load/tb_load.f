@@ -3,6 +3,7 @@ ${BV_ROOT}/rtl/bv_fifo.v
 ${BV_ROOT}/rtl/bv_skid.v
 ${BV_ROOT}/rtl/bv_ram_1r1w.v
 ${BV_ROOT}/rtl/bv_tlb.v
+${BV_ROOT}/rtl/bv_load_kill.v
 ${BV_ROOT}/rtl/bv_load_fill.v
 ${BV_ROOT}/rtl/bv_load_line.v
 ${BV_ROOT}/rtl/bv_load_pass.v

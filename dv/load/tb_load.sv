@@ -628,6 +628,31 @@ module tb_load;
     end
   end
 
+  // KILL APPLICATION
+  // A killed load may still report or read in the kill cycle and the one after, while the
+  // unit applies the kill. From then on until its ROB index is sent again, nothing may name it.
+  bit [31:0] dead_robs = 0;
+  bit [31:0] dying_robs[$];
+  int late_kill_events = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dead_robs = 0;
+      dying_robs.delete();
+    end else begin
+      if ((status_valid && dead_robs[status_rob]) || (rdone_valid && dead_robs[rdone_rob]) ||
+          (done_valid && dead_robs[done_rob]) || (rd_valid && dead_robs[rd_rob])) begin
+        $error("a killed load reported or read after the unit applied the kill (cycle %0d)",
+               cycle);
+        errors++;
+        late_kill_events++;
+      end
+      dying_robs.push_back(kill ? kill_mask : 32'd0);
+      if (dying_robs.size() >= `BV_KILL_APPLY_CYCLES) dead_robs |= dying_robs.pop_front();
+      if (uop_valid && uop_ready) dead_robs[uop[`BV_UOP_ROB]] = 1'b0;
+    end
+  end
+
   // STORE-SIDE TRAFFIC
   // Half of the store queries name a line whose beat has not been handed over yet, and a
   // sixth a line of the last load sent that it has translated but not yet asked for.
@@ -1347,9 +1372,9 @@ module tb_load;
     kill <= 1'b0;
     kill_mask <= 0;
     repeat (3) @(posedge clk);
-    // a done sampled before the kill took effect is legal
-    if (done_count != 0 && done_cycle >= kill_edge) begin
-      $error("killed load reported done in or after the kill cycle");
+    // a done sampled before the unit has applied the kill is legal
+    if (done_count != 0 && done_cycle >= kill_edge + `BV_KILL_APPLY_CYCLES) begin
+      $error("killed load reported done after the unit applied the kill");
       errors++;
     end
     stat_killed++;
@@ -1406,7 +1431,8 @@ module tb_load;
       $error("pair of loads rob %0d and %0d never finished", first.rob, second.rob);
       stuck("a pair of loads never finished");
     end
-    if (!second_live && rob_done[second.rob] != 0 && done_cycle >= kill_edge) begin
+    if (!second_live && rob_done[second.rob] != 0 &&
+        done_cycle >= kill_edge + `BV_KILL_APPLY_CYCLES) begin
       $error("killed load rob %0d reported done after its kill", second.rob);
       errors++;
     end
@@ -1442,6 +1468,8 @@ module tb_load;
       kill <= 1'b0;
       kill_mask <= 0;
       stat_killed++;
+      // the ROB index comes back only once the unit has applied the kill
+      repeat (`BV_KILL_APPLY_CYCLES - 1) @(posedge clk);
       send(second);
     end
     guard = 0;
