@@ -77,10 +77,6 @@ module bv_load_gather #(
   localparam ST_SETUP = 2'd1;
   localparam ST_RUN = 2'd2;
 
-  localparam TAG_MASK = 2'd0;
-  localparam TAG_INDEX = 2'd1;
-  localparam TAG_OLD = 2'd2;
-
   localparam CAUSE_ACCESS = 2'd1;
   localparam CAUSE_MISALIGN = 2'd2;
 
@@ -114,15 +110,10 @@ module bv_load_gather #(
   reg [1023:0] mask_reg;
 
   // SETUP
-  reg [2:0] mask_sent_reg;
-  reg [2:0] mask_got_reg;
   reg started_reg;
 
   // REGISTER READS
-  reg [5:0] idx_group_reg;
   reg [5:0] idx_last_reg;
-  reg [2:0] idx_flight_reg;
-  reg [5:0] old_ptr_reg;
   reg status_sent_reg;
   reg issued_reg;
   reg rdone_sent_reg;
@@ -146,10 +137,6 @@ module bv_load_gather #(
   reg [LINE_W-1:0] back_hull_low_reg;
   reg [LINE_W-1:0] back_hull_high_reg;
   reg back_hull_valid_reg;
-  reg [6:0] front_elems_reg;  // records queued by the front load
-  reg [6:0] front_tracks_reg;
-  reg [6:0] dead_elems_reg;  // records of loads killed on the front alone
-  reg [6:0] dead_tracks_reg;
 
   wire active = (state_reg != ST_IDLE);
   wire kill_now;
@@ -189,33 +176,6 @@ module bv_load_gather #(
   wire [13:0] uop_first_byte = {3'd0, uop_first} << width_log;
   wire [13:0] uop_last_byte = ({3'd0, uop_vl} - 14'd1) << width_log;
 
-  // REGISTER READ TAGS
-  wire tag_push;
-  wire tag_ready;
-  wire tag_valid;
-  wire [7:0] tag_head;
-  wire [3:0] tag_count;
-  wire [1:0] tag_kind = tag_head[7:6];
-  wire tag_slot = tag_head[5];
-  wire [4:0] tag_index = tag_head[4:0];
-  reg [7:0] tag_in;
-
-  bv_fifo #(
-      .WIDTH  (8),
-      .DEPTH  (8),
-      .DEPTH_W(3)
-  ) u_tags (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(tag_push),
-      .s_ready(tag_ready),
-      .s_data (tag_in),
-      .m_valid(tag_valid),
-      .m_ready(s_rf_rd_valid),
-      .m_data (tag_head),
-      .m_count(tag_count)
-  );
-
   // PASS
   wire [2:0] idx_count;
   wire [3:0] tab_valid;
@@ -233,12 +193,12 @@ module bv_load_gather #(
   wire hull_valid;
   wire [10:0] r_front;
   wire pass_tlb_valid;
-  wire answer_index = s_rf_rd_valid & (tag_kind == TAG_INDEX) & active;
   wire setup_done;
   wire [63:0] setup_acc;
   wire [63:0] setup_stride3;
-  wire start = (state_reg == ST_SETUP) & setup_done & (mask_got_reg == mask_sent_reg) &
-      (~mask_reads_reg | (mask_sent_reg == 3'd4)) & ~started_reg;
+  wire mask_done;
+  wire answer_index;
+  wire start = (state_reg == ST_SETUP) & setup_done & mask_done & ~started_reg;
 
   bv_load_pass #(
       .PA_W(PA_W)
@@ -295,46 +255,56 @@ module bv_load_gather #(
   assign m_tlb_valid = pass_tlb_valid & ~quiet;
 
   // REGISTER READS
-  // v0 comes first, then index groups as the pass has room for them, and old values between.
-  wire mask_read = (state_reg == ST_SETUP) & mask_reads_reg & (mask_sent_reg != 3'd4);
-  wire idx_read = running & indexed_reg & ~pass_done & (idx_group_reg <= idx_last_reg) &
-      ({1'b0, idx_count} + {1'b0, idx_flight_reg} < 4'd4);
-  wire [2:0] old_reg_index = old_ptr_reg[4:2];
-  wire old_pending = running & (old_ptr_reg != groups_reg);
-  wire old_skip = old_pending & zold_reg[old_reg_index];
-  wire old_read = old_pending & ~zold_reg[old_reg_index] & ~idx_read;
-  wire [2:0] idx_reg_index = idx_group_reg[4:2];
+  wire answer_mask;
+  wire answer_old;
+  wire tag_slot;
+  wire [4:0] tag_index;
+  wire tags_empty;
+  wire reads_done;
 
-  assign m_rf_rd_valid = (mask_read | idx_read | old_read) & tag_ready & ~quiet;
-  assign m_rf_rd_preg = mask_read ? pm_reg : idx_read ? pidx_reg[idx_reg_index*6+:6] :
-      pold_reg[old_reg_index*6+:6];
-  assign m_rf_rd_group = mask_read ? mask_sent_reg[1:0] : idx_read ? idx_group_reg[1:0] :
-      old_ptr_reg[1:0];
-  assign m_rf_rd_zero = idx_read & ~mask_read & zidx_reg[idx_reg_index];
-  assign tag_push = m_rf_rd_valid & m_rf_rd_ready;
-
-  always @* begin
-    if (mask_read) begin
-      tag_in = {TAG_MASK, front_slot_reg, 3'd0, mask_sent_reg[1:0]};
-    end else if (idx_read) begin
-      tag_in = {TAG_INDEX, front_slot_reg, idx_group_reg[4:0]};
-    end else begin
-      tag_in = {TAG_OLD, front_slot_reg, old_ptr_reg[4:0]};
-    end
-  end
-
-  wire answer_mask = s_rf_rd_valid & (tag_kind == TAG_MASK) & active;
-  wire answer_old = s_rf_rd_valid & (tag_kind == TAG_OLD);
+  bv_load_gather_reads u_reads (
+      .clk           (clk),
+      .rst           (rst),
+      .s_clear       (rst | kill_now | uop_fire),
+      .s_init        (uop_fire),
+      .s_first_group ({1'b0, uop_first_byte[9:5]}),
+      .s_quiet       (quiet),
+      .s_active      (active),
+      .s_setup       (state_reg == ST_SETUP),
+      .s_running     (running),
+      .s_mask_reads  (mask_reads_reg),
+      .s_indexed     (indexed_reg),
+      .s_pass_done   (pass_done),
+      .s_idx_count   (idx_count),
+      .s_idx_last    (idx_last_reg),
+      .s_groups      (groups_reg),
+      .s_slot        (front_slot_reg),
+      .s_pm          (pm_reg),
+      .s_pold        (pold_reg),
+      .s_zold        (zold_reg),
+      .s_pidx        (pidx_reg),
+      .s_zidx        (zidx_reg),
+      .m_rf_rd_valid (m_rf_rd_valid),
+      .m_rf_rd_ready (m_rf_rd_ready),
+      .m_rf_rd_preg  (m_rf_rd_preg),
+      .m_rf_rd_group (m_rf_rd_group),
+      .m_rf_rd_zero  (m_rf_rd_zero),
+      .s_rf_rd_valid (s_rf_rd_valid),
+      .m_answer_mask (answer_mask),
+      .m_answer_index(answer_index),
+      .m_answer_old  (answer_old),
+      .m_tag_slot    (tag_slot),
+      .m_tag_index   (tag_index),
+      .m_tags_empty  (tags_empty),
+      .m_mask_done   (mask_done),
+      .m_reads_done  (reads_done)
+  );
 
   // REQUEST STAGES
   wire [4:0] stq_age = s_stq_rob - s_rob_head;
   wire [4:0] load_age = rob_reg - s_rob_head;
   wire older_store = s_stq_valid & (stq_age < load_age);
   wire track_ready;
-  wire track_valid;
-  wire track_pop;
-  wire [3:0] track_head;
-  wire [6:0] track_count;
   wire req_two;
   wire req_half;
   wire req_valid;
@@ -406,35 +376,41 @@ module bv_load_gather #(
   assign m_rd_rob = rob_reg;
   assign m_ldchk_rob = rob_reg;
 
-  bv_fifo #(
-      .WIDTH  (4),
-      .DEPTH  (64),
-      .DEPTH_W(6)
-  ) u_track (
-      .clk    (clk),
-      .rst    (rst | kill_back),
-      .s_valid(m_rd_valid & m_rd_ready),
-      .s_ready(track_ready),
-      .s_data ({front_gen_reg, req_two, req_half}),
-      .m_valid(track_valid),
-      .m_ready(track_pop),
-      .m_data (track_head),
-      .m_count(track_count)
-  );
-
   // RECORDS OF THE WRITE SIDE
-  // Records of a load killed on the front alone are dropped when they reach the head, because
-  // the memory port drops its beats.
-  wire [1:0] elem_gen = elem_head[21:20];
-  wire [1:0] track_gen = track_head[3:2];
-  wire elem_mine = elem_valid & back_active_reg & (elem_gen == back_gen_reg);
-  wire track_mine = track_valid & back_active_reg & (track_gen == back_gen_reg);
-  wire elem_dead = elem_valid & ~elem_mine & ~(active & (elem_gen == front_gen_reg));
-  wire track_dead = track_valid & ~track_mine & ~(active & (track_gen == front_gen_reg));
+  wire elem_mine;
   wire elem_apply;
+  wire track_mine;
   wire track_apply;
-  assign elem_pop  = elem_apply | elem_dead;
-  assign track_pop = track_apply | track_dead;
+  wire track_two;
+  wire track_half;
+  wire dead_pending;
+
+  bv_load_records u_records (
+      .clk           (clk),
+      .rst           (rst),
+      .s_kill_front  (kill_now),
+      .s_kill_back   (kill_back),
+      .s_init        (uop_fire),
+      .s_front_gen   (front_gen_reg),
+      .s_front_active(active),
+      .s_back_gen    (back_gen_reg),
+      .s_back_active (back_active_reg),
+      .s_track_push  (m_rd_valid & m_rd_ready),
+      .s_track_two   (req_two),
+      .s_track_half  (req_half),
+      .m_track_ready (track_ready),
+      .s_elem_valid  (elem_valid),
+      .s_elem_gen    (elem_head[21:20]),
+      .s_elem_push   (rc_move),
+      .m_elem_pop    (elem_pop),
+      .m_elem_mine   (elem_mine),
+      .s_elem_apply  (elem_apply),
+      .m_track_mine  (track_mine),
+      .s_track_apply (track_apply),
+      .m_track_two   (track_two),
+      .m_track_half  (track_half),
+      .m_dead_pending(dead_pending)
+  );
 
   // WRITE SIDE
   wire steer_done;
@@ -459,8 +435,8 @@ module bv_load_gather #(
       .s_elem          (elem_head[19:0]),
       .s_track_valid   (track_mine),
       .s_track_ready   (track_apply),
-      .s_track_two     (track_head[1]),
-      .s_track_half    (track_head[0]),
+      .s_track_two     (track_two),
+      .s_track_half    (track_half),
       .s_rd_valid      (s_rd_valid & back_active_reg),
       .s_rd_ready      (s_rd_ready),
       .s_rd_data       (s_rd_data),
@@ -488,8 +464,7 @@ module bv_load_gather #(
   // A fault-only-first segment load trims vl at a fault past segment 0 instead of trapping.
   wire trim = ff_reg & pass_fault & (fault_unit != 11'd0);
   wire status_now = running & pass_done & ~status_sent_reg;
-  wire reads_finished = running & pass_done & (old_ptr_reg == groups_reg) & (tag_count == 4'd0) &
-      (idx_flight_reg == 3'd0);
+  wire reads_finished = running & pass_done & reads_done;
   wire rdone_now = reads_finished & ~rdone_sent_reg;
   wire front_finished = running & r_finished & ~req_valid &
       (rdone_sent_reg | rdone_now) & (status_sent_reg | status_now);
@@ -527,35 +502,8 @@ module bv_load_gather #(
       back_in_hull;
   assign m_stchk_block = front_block | back_block;
 
-  // A new load waits until every record of a load killed on the front alone has drained.
-  // Otherwise the write side could take the dead records ahead of the new load's for the end
-  // of its stream, and after a few kills in a row the generation could come round to theirs.
-  wire dead_pending = (dead_elems_reg != 7'd0) | (dead_tracks_reg != 7'd0);
-  assign s_uop_ready = ~rst & ~rst_hold_reg & ~active & (tag_count == 4'd0) & ~dead_pending;
-  assign m_idle = ~active & ~back_active_reg & (tag_count == 4'd0);
-
-  // DEAD RECORDS
-  wire track_push = m_rd_valid & m_rd_ready;
-  wire kill_front_alone = kill_now & ~kill_back;
-
-  always @(posedge clk) begin
-    if (rst | uop_fire) begin
-      front_elems_reg  <= 7'd0;
-      front_tracks_reg <= 7'd0;
-    end else begin
-      front_elems_reg  <= front_elems_reg + {6'd0, rc_move};
-      front_tracks_reg <= front_tracks_reg + {6'd0, track_push};
-    end
-    if (rst | kill_back) begin
-      dead_elems_reg  <= 7'd0;
-      dead_tracks_reg <= 7'd0;
-    end else begin
-      dead_elems_reg <= dead_elems_reg - {6'd0, elem_dead} +
-          (kill_front_alone ? front_elems_reg + {6'd0, rc_move} : 7'd0);
-      dead_tracks_reg <= dead_tracks_reg - {6'd0, track_dead} +
-          (kill_front_alone ? front_tracks_reg + {6'd0, track_push} : 7'd0);
-    end
-  end
+  assign s_uop_ready = ~rst & ~rst_hold_reg & ~active & tags_empty & ~dead_pending;
+  assign m_idle = ~active & ~back_active_reg & tags_empty;
 
   // CONTROL
   always @(posedge clk) begin
@@ -637,27 +585,13 @@ module bv_load_gather #(
 
   always @(posedge clk) begin
     if (rst | kill_now | uop_fire) begin
-      mask_sent_reg <= 3'd0;
-      mask_got_reg <= 3'd0;
       started_reg <= 1'b0;
-      idx_flight_reg <= 3'd0;
-      old_ptr_reg <= 6'd0;
       status_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
       issued_reg <= 1'b0;
     end else begin
-      if (mask_read & tag_push) begin
-        mask_sent_reg <= mask_sent_reg + 3'd1;
-      end
-      if (answer_mask) begin
-        mask_got_reg <= mask_got_reg + 3'd1;
-      end
       if (start) begin
         started_reg <= 1'b1;
-      end
-      idx_flight_reg <= idx_flight_reg + {2'd0, idx_read & tag_push} - {2'd0, answer_index};
-      if (old_skip | (old_read & tag_push)) begin
-        old_ptr_reg <= old_ptr_reg + 6'd1;
       end
       if (status_now) begin
         status_sent_reg <= 1'b1;
@@ -672,14 +606,6 @@ module bv_load_gather #(
   end
 
   // DATAPATH
-  always @(posedge clk) begin
-    if (uop_fire) begin
-      idx_group_reg <= {1'b0, uop_first_byte[9:5]};
-    end else if (idx_read & tag_push) begin
-      idx_group_reg <= idx_group_reg + 6'd1;
-    end
-  end
-
   always @(posedge clk) begin
     if (uop_fire) begin
       rob_reg <= s_uop[`BV_UOP_ROB];
@@ -716,6 +642,6 @@ module bv_load_gather #(
   wire unused = &{s_uop[502:479], s_uop[464:417], s_uop[368:321], s_uop[220:216], s_uop[87:74],
                   s_uop[48:37], insn[28], insn[19:15], insn[11:0], uop_sew[2],
                   uop_first_byte[13:10], uop_first_byte[4:0], uop_last_byte[13:10],
-                  uop_last_byte[4:0], tag_valid, track_count, 1'b0};
+                  uop_last_byte[4:0], 1'b0};
 
 endmodule

@@ -69,22 +69,13 @@ module bv_load_line #(
     output wire                 m_idle
 );
 
-  localparam PPN_W = PA_W - 12;
   localparam LINE_W = PA_W - 6;
-  localparam RING = 4;
 
   localparam ST_IDLE = 2'd0;
   localparam ST_MASK = 2'd1;
   localparam ST_RUN = 2'd2;
   localparam ST_SETUP = 2'd3;
 
-  localparam ENT_PEND = 3'd0;  // lookup sent, answer next cycle
-  localparam ENT_WAIT = 3'd1;  // missed, waiting for a walk to end
-  localparam ENT_RETRY = 3'd2;
-  localparam ENT_HIT = 3'd3;
-  localparam ENT_FAULT = 3'd4;
-
-  localparam CAUSE_PAGE = 2'd0;
   localparam CAUSE_ACCESS = 2'd1;
   localparam CAUSE_MISALIGN = 2'd2;
 
@@ -109,7 +100,6 @@ module bv_load_line #(
   reg [52:0] base_up_reg;  // base bits 63:11 plus one
   reg [10:0] last_offset_reg;
   reg [5:0] groups_reg;
-  reg [4:0] last_line_reg;
   reg misaligned_reg;
   reg ff_reg;
   reg [1023:0] byte_mask_reg;  // one bit per destination byte, from v0
@@ -117,33 +107,7 @@ module bv_load_line #(
   reg [2:0] mask_groups_reg;
   reg mask_reads_reg;
 
-  // TRANSLATION STATE
-  reg [4:0] line_ptr_reg;
-  reg [57:0] line_number_reg;
-  reg signed [13:0] window_low_reg;  // first active byte, counted from the current line
-  reg signed [13:0] window_high_reg;
-  reg line_done_reg;
-  reg [1:0] ring_head_reg;
-  reg [1:0] ring_tail_reg;
-  reg [2:0] ring_count_reg;
-  reg [2:0] ent_state_reg[0:RING-1];
-  reg [4:0] ent_line_reg[0:RING-1];
-  reg [PA_W-12-1:0] ent_vpn_reg[0:RING-1];
-  reg [5:0] ent_first_reg[0:RING-1];
-  reg [RING-1:0] ent_two_reg;
-  reg [RING-1:0] ent_half_reg;
-  reg [1:0] ent_cause_reg[0:RING-1];
-  reg [PPN_W-1:0] ent_ppn_reg[0:RING-1];
-  reg answer_due_reg;
-  reg answer_done_seen_reg;  // a walk ended while the lookup was accepted
-  reg [1:0] answer_index_reg;
-  reg fault_reg;
-  reg [1:0] fault_cause_reg;
-  reg [10:0] fault_byte_reg;
   reg status_sent_reg;
-  reg [LINE_W-1:0] hull_low_reg;
-  reg [LINE_W-1:0] hull_high_reg;
-  reg hull_valid_reg;
 
   // WRITE SIDE
   // The write side finishes the older of two loads (old values, beats, group writes,
@@ -224,8 +188,6 @@ module bv_load_line #(
     end
   end
 
-  wire [10:0] first_offset = first_offset_reg;
-  wire [10:0] last_offset = last_offset_reg;
   wire uop_fire = s_uop_valid & s_uop_ready;
   wire uop_mask_reads = is_masked & ~s_uop[`BV_UOP_ZM];
 
@@ -258,211 +220,87 @@ module bv_load_line #(
       .m_count(tag_count)
   );
 
-  // LINE WINDOW
-  wire [5:0] base_line_offset = base_reg[5:0];
-  // The line number and the active byte window of the current line are kept in registers
-  // and stepped with the line, to keep the base add off the lookup path.
-  wire [57:0] line_number = line_number_reg;
-  // The first line number is base line + first line, with the upper bits taken from the base
-  // or from its increment, made when the load is taken.
-  wire [5:0] first_line_low = {1'b0, base_reg[10:6]} + {1'b0, first_offset[10:6]};
-  wire first_carry = first_line_low[5];
-  wire signed [13:0] first_line_byte = {3'b000, first_offset[10:6], 6'd0} - {8'd0, base_line_offset};
-  wire [2175:0] mask_padded = {1088'd0, byte_mask_reg, 64'd0};
-  wire [127:0] mask_pair = mask_padded[{1'b0, line_ptr_reg, 6'd0}+:128];
-  wire [127:0] mask_shifted = mask_pair >> (7'd64 - {1'b0, base_line_offset});
-  reg [63:0] line_active;
-  reg [5:0] line_first;
-  reg signed [13:0] byte_pos;
 
-  always @* begin
-    for (i = 0; i < 64; i = i + 1) begin
-      byte_pos = {8'd0, i[5:0]};
-      line_active[i] = mask_shifted[i] & (byte_pos >= window_low_reg) & (byte_pos < window_high_reg);
-    end
-    line_first = 6'd0;
-    for (i = 63; i >= 0; i = i - 1) begin
-      if (line_active[i]) begin
-        line_first = i[5:0];
-      end
-    end
-  end
+  // TRANSLATION
+  wire fault_reg;
+  wire [1:0] fault_cause_reg;
+  wire [10:0] fault_byte_reg;
+  wire head_hit;
+  wire [4:0] head_line;
+  wire head_two;
+  wire head_half;
+  wire [LINE_W-1:0] head_pa_line;
+  wire translated;
+  wire hit_any;
+  wire issue_finished;
+  wire [LINE_W-1:0] hull_low;
+  wire [LINE_W-1:0] hull_high;
+  wire hull_valid;
+  wire issue_fire;
 
-  wire line_any = |line_active;
-  wire line_low = |line_active[31:0];
-  wire line_high = |line_active[63:32];
-  // An M-mode address is physical and must lie below 2^PA_W, else it takes an access fault.
-  wire machine = (priv_reg == `BV_PRIV_M);
-  wire line_canonical = machine ? (line_number[57:PA_W-6] == {(64 - PA_W) {1'b0}}) :
-      (line_number[57:32] == {26{line_number[32]}});
+  bv_load_ring #(
+      .PA_W(PA_W)
+  ) u_ring (
+      .clk             (clk),
+      .s_clear         (rst | kill_front | (state_reg == ST_SETUP)),
+      .s_quiet         (quiet),
+      .s_run           (state_reg == ST_RUN),
+      .s_base          (base_reg),
+      .s_base_up       (base_up_reg),
+      .s_first_offset  (first_offset_reg),
+      .s_last_offset   (last_offset_reg),
+      .s_start         (start_reg),
+      .s_end           (end_reg),
+      .s_mask          (byte_mask_reg),
+      .s_misaligned    (misaligned_reg),
+      .s_priv          (priv_reg),
+      .m_tlb_valid     (m_tlb_valid),
+      .m_tlb_ready     (m_tlb_ready),
+      .m_tlb_vpn       (m_tlb_vpn),
+      .s_tlb_valid     (s_tlb_valid),
+      .s_tlb_result    (s_tlb_result),
+      .s_tlb_access    (s_tlb_access),
+      .s_tlb_ppn       (s_tlb_ppn),
+      .s_tlb_walk_done (s_tlb_walk_done),
+      .s_issue         (issue_fire),
+      .m_head_hit      (head_hit),
+      .m_head_line     (head_line),
+      .m_head_two      (head_two),
+      .m_head_half     (head_half),
+      .m_head_pa_line  (head_pa_line),
+      .m_translated    (translated),
+      .m_hit_any       (hit_any),
+      .m_issue_finished(issue_finished),
+      .m_fault         (fault_reg),
+      .m_fault_cause   (fault_cause_reg),
+      .m_fault_byte    (fault_byte_reg),
+      .m_hull_low      (hull_low),
+      .m_hull_high     (hull_high),
+      .m_hull_valid    (hull_valid)
+  );
 
-  // LOOKUP CHOICE
-  reg [RING-1:0] retry_vec;
-  reg [RING-1:0] hit_vec;
-  reg [RING-1:0] fault_vec;
-  reg [RING-1:0] live_vec;
-  reg retry_found;
-  reg [1:0] retry_index;
-  reg [1:0] position;
-  reg [1:0] slot;
-
-  always @* begin
-    for (i = 0; i < RING; i = i + 1) begin
-      position = i[1:0] - ring_head_reg;
-      live_vec[i] = {1'b0, position} < ring_count_reg;
-      retry_vec[i] = live_vec[i] & (ent_state_reg[i] == ENT_RETRY);
-      hit_vec[i] = live_vec[i] & (ent_state_reg[i] == ENT_HIT);
-      fault_vec[i] = live_vec[i] & (ent_state_reg[i] == ENT_FAULT);
-    end
-    retry_found = 1'b0;
-    retry_index = ring_head_reg;
-    for (i = RING - 1; i >= 0; i = i - 1) begin
-      slot = ring_head_reg + i[1:0];
-      if (retry_vec[slot]) begin
-        retry_found = 1'b1;
-        retry_index = slot;
-      end
-    end
-  end
-
-  wire running = (state_reg == ST_RUN) & ~fault_reg;
-  wire new_lines = running & ~line_done_reg & ~(|fault_vec);
-  wire ring_full = (ring_count_reg == RING);
-  wire line_fault = line_any & (misaligned_reg | ~line_canonical);
-  wire new_lookup = new_lines & ~ring_full & line_any & ~line_fault & ~retry_found;
-  wire new_fault = new_lines & ~ring_full & line_fault & ~retry_found;
-  wire line_skip = new_lines & ~line_any;
-  wire retry_lookup = running & retry_found;
-
-  assign m_tlb_valid = (retry_lookup | new_lookup) & ~quiet;
-  assign m_tlb_vpn   = retry_found ? ent_vpn_reg[retry_index] : line_number[PA_W-7:6];
-  assign m_tlb_priv  = priv_reg;
-  assign m_tlb_sum   = sum_reg;
-  assign m_tlb_mxr   = mxr_reg;
-
-  wire tlb_fire = m_tlb_valid & m_tlb_ready;
-  wire line_step = (new_lookup & tlb_fire) | new_fault | line_skip;
-  wire ring_push = (new_lookup & tlb_fire) | new_fault;
+  assign m_tlb_priv = priv_reg;
+  assign m_tlb_sum  = sum_reg;
+  assign m_tlb_mxr  = mxr_reg;
 
   // READ ISSUE
-  wire [2:0] head_state = ent_state_reg[ring_head_reg];
-  wire head_live = (ring_count_reg != 3'd0);
-  wire head_hit = head_live & (head_state == ENT_HIT);
-  wire head_fault = head_live & (head_state == ENT_FAULT);
-  wire [4:0] head_line = ent_line_reg[ring_head_reg];
-  wire [5:0] head_line_pa = base_reg[11:6] + {1'b0, head_line};
-  wire [LINE_W-1:0] head_pa_line = {ent_ppn_reg[ring_head_reg], head_line_pa};
+  wire running = (state_reg == ST_RUN) & ~fault_reg;
   wire [4:0] stq_age = s_stq_rob - s_rob_head;
   wire [4:0] load_age = rob_reg - s_rob_head;
   wire older_store = s_stq_valid & (stq_age < load_age);
   wire track_ready;
   wire issue = running & head_hit & ~s_ldchk_block & ~older_store & track_ready;
-  wire issue_fire = m_rd_valid & m_rd_ready;
-  wire [5:0] first_beat = {head_line, ent_half_reg[ring_head_reg]} - {5'd0, base_reg[5]};
+  assign issue_fire = m_rd_valid & m_rd_ready;
+  wire [5:0] first_beat = {head_line, head_half} - {5'd0, base_reg[5]};
 
   assign m_rd_valid = issue & ~quiet;
-  assign m_rd_addr = {
-    head_pa_line, ~ent_two_reg[ring_head_reg] & ent_half_reg[ring_head_reg], 5'd0
-  };
-  assign m_rd_two = ent_two_reg[ring_head_reg];
+  assign m_rd_addr = {head_pa_line, ~head_two & head_half, 5'd0};
+  assign m_rd_two = head_two;
   assign m_rd_rob = rob_reg;
   assign m_ldchk_line = head_pa_line;
   assign m_ldchk_rob = rob_reg;
 
-  wire ring_pop = issue_fire | (running & head_fault);
-  wire lines_translated = line_done_reg & (hit_vec == live_vec);
-  wire translated = (state_reg == ST_RUN) & (fault_reg | lines_translated);
 
-  // RING AND TRANSLATION UPDATE
-  wire answer_hit = (state_reg == ST_RUN) & answer_due_reg & s_tlb_valid &
-      (s_tlb_result == `BV_TLB_HIT);
-  wire [5:0] answer_line_pa = base_reg[11:6] + {1'b0, ent_line_reg[answer_index_reg]};
-  wire [LINE_W-1:0] answer_pa_line = {s_tlb_ppn, answer_line_pa};
-
-  always @(posedge clk) begin
-    if (rst | kill_front | (state_reg == ST_SETUP)) begin
-      ring_head_reg <= 2'd0;
-      ring_tail_reg <= 2'd0;
-      ring_count_reg <= 3'd0;
-      answer_due_reg <= 1'b0;
-      fault_reg <= 1'b0;
-      hull_valid_reg <= 1'b0;
-      line_ptr_reg <= first_offset[10:6];
-      line_number_reg <= {first_carry ? base_up_reg : base_reg[63:11], first_line_low[4:0]};
-      window_low_reg <= $signed({3'd0, start_reg}) - first_line_byte;
-      window_high_reg <= $signed({3'd0, end_reg}) - first_line_byte;
-      line_done_reg <= (start_reg == end_reg);
-      last_line_reg <= last_offset[10:6];
-    end else if (state_reg == ST_RUN) begin
-      answer_due_reg <= tlb_fire;
-      answer_done_seen_reg <= s_tlb_walk_done;
-      answer_index_reg <= retry_found ? retry_index : ring_tail_reg;
-
-      if (line_step) begin
-        line_ptr_reg <= line_ptr_reg + 5'd1;
-        line_number_reg <= line_number_reg + 58'd1;
-        window_low_reg <= window_low_reg - 14'sd64;
-        window_high_reg <= window_high_reg - 14'sd64;
-        line_done_reg <= (line_ptr_reg == last_line_reg);
-      end
-
-      for (i = 0; i < RING; i = i + 1) begin
-        if (s_tlb_walk_done && ent_state_reg[i] == ENT_WAIT) begin
-          ent_state_reg[i] <= ENT_RETRY;
-        end
-      end
-      if (answer_due_reg & s_tlb_valid) begin
-        case (s_tlb_result)
-          `BV_TLB_HIT: ent_state_reg[answer_index_reg] <= ENT_HIT;
-          `BV_TLB_MISS:
-          ent_state_reg[answer_index_reg] <=
-              (s_tlb_walk_done | answer_done_seen_reg) ? ENT_RETRY : ENT_WAIT;
-          default: ent_state_reg[answer_index_reg] <= ENT_FAULT;
-        endcase
-        ent_ppn_reg[answer_index_reg]   <= s_tlb_ppn;
-        ent_cause_reg[answer_index_reg] <= s_tlb_access ? CAUSE_ACCESS : CAUSE_PAGE;
-      end
-      if (retry_lookup & tlb_fire) begin
-        ent_state_reg[retry_index] <= ENT_PEND;
-      end
-
-      if (ring_push) begin
-        ent_state_reg[ring_tail_reg] <= new_fault ? ENT_FAULT : ENT_PEND;
-        ent_cause_reg[ring_tail_reg] <= misaligned_reg ? CAUSE_MISALIGN :
-            machine ? CAUSE_ACCESS : CAUSE_PAGE;
-        ent_line_reg[ring_tail_reg] <= line_ptr_reg;
-        ent_vpn_reg[ring_tail_reg] <= line_number[PA_W-7:6];
-        ent_first_reg[ring_tail_reg] <= line_first;
-        ent_two_reg[ring_tail_reg] <= line_low & line_high;
-        ent_half_reg[ring_tail_reg] <= ~line_low;
-        ring_tail_reg <= ring_tail_reg + 2'd1;
-      end
-      if (ring_pop) begin
-        ring_head_reg <= ring_head_reg + 2'd1;
-      end
-      ring_count_reg <= ring_count_reg + {2'd0, ring_push} - {2'd0, ring_pop};
-
-      // The oldest entry holds the lowest unread element, so its fault is the precise one.
-      if (running & head_fault) begin
-        fault_reg <= 1'b1;
-        fault_cause_reg <= ent_cause_reg[ring_head_reg];
-        fault_byte_reg <= {head_line, ent_first_reg[ring_head_reg]} - {5'd0, base_line_offset};
-        ring_count_reg <= 3'd0;
-      end
-
-      // The hull grows with every translated line, not with every read sent, because a
-      // younger store must not write a line whose read is still held back.
-      if (answer_hit) begin
-        if (~hull_valid_reg || answer_pa_line < hull_low_reg) begin
-          hull_low_reg <= answer_pa_line;
-        end
-        if (~hull_valid_reg || answer_pa_line > hull_high_reg) begin
-          hull_high_reg <= answer_pa_line;
-        end
-        hull_valid_reg <= 1'b1;
-      end
-    end
-  end
 
   // OLD VALUE READS
   wire old_read;
@@ -508,7 +346,7 @@ module bv_load_line #(
       .s_fault_byte   (back_fault_byte_reg),
       .s_issue        (issue_fire),
       .s_issue_beat   (first_beat),
-      .s_issue_two    (ent_two_reg[ring_head_reg]),
+      .s_issue_two    (head_two),
       .m_issue_ready  (track_ready),
       .s_rd_valid     (s_rd_valid),
       .s_rd_ready     (s_rd_ready),
@@ -562,8 +400,8 @@ module bv_load_line #(
 
   // STORE CHECK
   wire [4:0] store_age = s_stchk_rob - s_rob_head;
-  wire reads_open = ~translated | (|hit_vec) | reads_pending;
-  wire in_hull = hull_valid_reg & (s_stchk_line >= hull_low_reg) & (s_stchk_line <= hull_high_reg);
+  wire reads_open = ~translated | hit_any | reads_pending;
+  wire in_hull = hull_valid & (s_stchk_line >= hull_low) & (s_stchk_line <= hull_high);
   wire front_block = active & (load_age < store_age) & reads_open & (~translated | in_hull);
   wire [4:0] back_age = back_rob_reg - s_rob_head;
   wire back_in_hull = back_hull_valid_reg & (s_stchk_line >= back_hull_low_reg) &
@@ -575,8 +413,7 @@ module bv_load_line #(
   // Fields of other load modes, and the page size, which the merged PPN already covers.
   wire unused_inputs = &{s_uop[502:479], s_uop[464:321], s_uop[220:152], s_uop[87:81],
                          s_uop[76:37], s_uop[31:26], s_uop[19:15], s_uop[11:0], s_tlb_mega,
-                         tag_valid, first_offset[5:0], last_offset[5:0], line_number[5:0],
-                         uop_vstart_bytes[13:11]};
+                         tag_valid, uop_vstart_bytes[13:11]};
 
   assign s_uop_ready = accept_ok & ~active & (tag_count == 4'd0);
   assign m_idle = ~active & ~back_active_reg & (tag_count == 4'd0);
@@ -585,7 +422,6 @@ module bv_load_line #(
   wire mask_done = (state_reg == ST_MASK) & (mask_sent_reg == mask_groups_reg) &
       (tag_count == 4'd0);
   wire enter_run = ((state_reg == ST_SETUP) & ~mask_reads_reg) | mask_done;
-  wire issue_finished = fault_reg | (line_done_reg & (ring_count_reg == 3'd0));
   wire front_release = (state_reg == ST_RUN) & back_same_reg & issue_finished & status_sent_reg;
   // The write side takes the next load in the cycle the last one is done, with no gap.
   assign back_load = (enter_run | (state_reg == ST_RUN)) & ~front_in_back_reg &
@@ -675,9 +511,9 @@ module bv_load_line #(
       back_fault_byte_reg <= fault_byte_reg;
     end
     if (front_release) begin
-      back_hull_low_reg   <= hull_low_reg;
-      back_hull_high_reg  <= hull_high_reg;
-      back_hull_valid_reg <= hull_valid_reg;
+      back_hull_low_reg   <= hull_low;
+      back_hull_high_reg  <= hull_high;
+      back_hull_valid_reg <= hull_valid;
     end
   end
 

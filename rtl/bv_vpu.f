@@ -53,11 +53,14 @@ ${BV_ROOT}/rtl/bv_perm_mask.v
 ${BV_ROOT}/rtl/bv_perm_core.v
 ${BV_ROOT}/rtl/bv_perm.v
 ${BV_ROOT}/rtl/bv_load_kill.v
+${BV_ROOT}/rtl/bv_load_ring.v
 ${BV_ROOT}/rtl/bv_load_fill.v
 ${BV_ROOT}/rtl/bv_load_line.v
 ${BV_ROOT}/rtl/bv_load_pass.v
 ${BV_ROOT}/rtl/bv_load_steer.v
 ${BV_ROOT}/rtl/bv_load_request.v
+${BV_ROOT}/rtl/bv_load_gather_reads.v
+${BV_ROOT}/rtl/bv_load_records.v
 ${BV_ROOT}/rtl/bv_load_gather.v
 ${BV_ROOT}/rtl/bv_load.v
 ${BV_ROOT}/rtl/bv_store_scatter.v

@@ -10,6 +10,7 @@ ${BV_ROOT}/dv/lane_seq/bv_seq_track_chk.sv
 ${BV_ROOT}/dv/load/bv_load_chk.sv
 ${BV_ROOT}/dv/load/bv_load_request_chk.sv
 ${BV_ROOT}/dv/load/bv_load_gather_chk.sv
+${BV_ROOT}/dv/load/bv_load_records_chk.sv
 ${BV_ROOT}/dv/perm/bv_perm_chk.sv
 ${BV_ROOT}/dv/sched/bv_sched_chk.sv
 ${BV_ROOT}/dv/sched/bv_sched_ready_chk.sv
