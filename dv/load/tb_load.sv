@@ -1557,10 +1557,11 @@ module tb_load;
     while (done_total - done_before < 4) @(posedge clk);
     pair_running = 1'b0;
     $display(
-        "MEASURE load_stream_e64%s loads=4 beats=%0d cycles=%0d beats_per_cycle=%.2f beat_span=%0d beats_per_cycle_in_span=%.2f memory_latency=20",
+        "MEASURE load_stream_e64%s loads=4 beats=%0d cycles=%0d beats_per_cycle=%.2f beat_span=%0d beats_per_cycle_in_span=%.2f to_first_read=%0d to_first_beat=%0d last_beat_to_done=%0d memory_latency=20",
         use_axi ? "_axi" : "", beats_returned, cycle - start_cycle,
         real'(beats_returned) / real'(cycle - start_cycle), last_beat_cycle - first_beat_cycle + 1,
-        real'(beats_returned) / real'(last_beat_cycle - first_beat_cycle + 1));
+        real'(beats_returned) / real'(last_beat_cycle - first_beat_cycle + 1),
+        first_read_cycle - start_cycle, first_beat_cycle - start_cycle, cycle - last_beat_cycle);
     repeat (RF_LATENCY + 2) @(posedge clk);
     memory_random();
     rf_ready_percent = 80;
