@@ -55,6 +55,12 @@ Units
      - AXI4 master, 64 read IDs, read buffer, 16 write IDs, line writes,
        overlap hold
 
+``bv_vpu`` holds dispatch, the scheduler, the sequencer, the lanes, the
+permute unit and the memory subsystem ``bv_mem``. The memory subsystem holds
+the load unit, the store unit, the TLB and the memory port with the nets
+between them, and passes the ROB broadcasts, the central register ports, the
+completion events, the walker and flush ports and the AXI4 master through.
+
 Data layout
 -----------
 
@@ -1718,9 +1724,11 @@ Load unit
 ~~~~~~~~~
 
 The load unit has two engines behind one set of ports. The line engine
-(``bv_load_line``, with its write side in ``bv_load_fill``) takes
-unit-stride, fault-only-first, whole-register and mask loads. The gather engine (``bv_load_gather`` with ``bv_load_pass``,
-``bv_load_request`` and ``bv_load_steer``) takes strided, indexed and segment
+(``bv_load_line``, with its translation ring in ``bv_load_ring`` and its
+write side in ``bv_load_fill``) takes unit-stride, fault-only-first,
+whole-register and mask loads. The gather engine (``bv_load_gather`` with
+``bv_load_gather_reads``, ``bv_load_pass``, ``bv_load_request``,
+``bv_load_records`` and ``bv_load_steer``) takes strided, indexed and segment
 loads. A load waits at
 the port until the other engine is idle, so the two never hold loads at the
 same time and every port has one driver.
@@ -1741,6 +1749,32 @@ load's line range grows as each line is translated and blocks younger stores
 until its last beat has been taken. A fault-only-first load that faults past element 0 reports the trimmed vl
 instead of a trap and fills the elements from the fault upward with old
 values.
+
+The unit registers the ROB's kill pulse and mask at its boundary. In the next
+cycle, the apply cycle, the registered copy does only two things:
+
+* it sets the killed bit of each load an engine holds (``bv_load_kill``), the
+  issuing one and the writing one, and of a load that is taken or handed to
+  the write side in that cycle, checked by its ROB index as it moves;
+* it clears the killed reports in the six stages of the done delay as they
+  move on.
+
+From the cycle after the apply cycle, ``BV_KILL_APPLY_CYCLES`` (2) cycles
+after the ROB's kill, the killed bits squash the engine. A
+killed issuing load stops its lookups, reads, register reads and reports, and
+its ring, pass, request stages and queued requests are cleared. A killed
+writing load stops its group writes and reports, and its beat tracking and
+records are cleared. Until then a killed load can still look up pages, read
+registers, write its own destination groups and send status, reads-done or
+done. Dispatch ignores reports for ROB entries it has killed, and the
+destination registers cool in the free list before they are reused (see Kill
+recovery).
+
+No read leaves in the apply cycle. A memory port that marks the reads of
+killed loads by the kill it takes from the ROB, a cycle earlier than the unit,
+therefore never misses one, and the beats of every killed read are dropped
+there. Reads of the kill cycle carry the killed load's ROB index and are
+marked by the port on acceptance.
 
 Gather engine
 ~~~~~~~~~~~~~
@@ -1788,7 +1822,9 @@ segment for segment accesses. It runs in four parts:
 
 Records, read tracking and old values carry the load's generation or buffer
 half, so the write side finishes one load while the front translates and
-requests the next. Records of a load killed on the front alone are dropped
+requests the next. The register reads (v0, index and old groups, with one
+answer tag per read) are kept in ``bv_load_gather_reads``, and the read
+tracks and record ownership in ``bv_load_records``. Records of a load killed on the front alone are dropped
 when they reach the head, and the memory port drops their beats. The front
 takes no new load until they have drained, because the write side would
 take them, queued ahead of the new load's records, for the end of its stream
