@@ -122,6 +122,7 @@ module bv_load_request #(
   reg [2:0] rc_field_reg;
   reg [LINE_W-1:0] rc_line_reg;
   reg [5:0] rc_offset_reg;
+  reg rc_same_reg;  // the element joins the open request
   reg open_valid_reg;  // the last request sent, which later elements may join
   reg [LINE_W-1:0] open_line_reg;
   reg open_half_reg;
@@ -250,12 +251,16 @@ module bv_load_request #(
   // any length costs one read and the element queue never waits on its own beats.
   wire elem_ready;
   wire req_ready;
-  wire rc_same = open_valid_reg & (rc_line_reg == open_line_reg) &
-      (rc_offset_reg[5] == open_half_reg);
+  // The join test is made as an element enters the stage, against the request that will be
+  // open then, to keep the line compare off the stage's ready chain.
+  wire rc_same = rc_same_reg;
   wire rc_join = rc_valid_reg & rc_same & elem_ready;
   wire rc_open = rc_valid_reg & ~rc_same & elem_ready & req_ready;
   wire rc_move = rc_join | rc_open;
   assign rc_free = ~rc_valid_reg | rc_move;
+  wire [LINE_W-1:0] rb_line = {rb_ppn, rb_va_reg[11:6]};
+  wire [LINE_W-1:0] next_open_line = rc_open ? rc_line_reg : open_line_reg;
+  wire next_open_half = rc_open ? rc_offset_reg[5] : open_half_reg;
   wire [12:0] rc_dest = {2'd0, rc_unit_reg} << s_eew_log;
   wire [ELEM_W-1:0] elem_in = {
     s_gen, rc_open, rc_offset_reg, rc_dest[9:5], rc_dest[4:0], rc_field_reg
@@ -328,6 +333,7 @@ module bv_load_request #(
       u_valid_reg <= 1'b0;
       rb_valid_reg <= 1'b0;
       rc_valid_reg <= 1'b0;
+      rc_same_reg <= 1'b0;
       open_valid_reg <= 1'b0;
     end else begin
       if (g_load) begin
@@ -354,6 +360,10 @@ module bv_load_request #(
         rc_valid_reg <= 1'b1;
       end else if (rc_move) begin
         rc_valid_reg <= 1'b0;
+      end
+      if (rb_move) begin
+        rc_same_reg <= (open_valid_reg | rc_open) & (rb_line == next_open_line) &
+            (rb_va_reg[5] == next_open_half);
       end
       if (rc_open) begin
         open_valid_reg <= 1'b1;
@@ -402,7 +412,7 @@ module bv_load_request #(
     if (rb_move) begin
       rc_unit_reg   <= rb_unit_reg;
       rc_field_reg  <= rb_field_reg;
-      rc_line_reg   <= {rb_ppn, rb_va_reg[11:6]};
+      rc_line_reg   <= rb_line;
       rc_offset_reg <= rb_va_reg[5:0];
     end
     if (rc_open) begin
