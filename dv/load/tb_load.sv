@@ -1442,6 +1442,55 @@ module tb_load;
     stat_pairs++;
   endtask
 
+  // A unit-stride load killed on the front alone once it has sent a read, while an older one
+  // waits on 150 cycles of memory, and another sent at once with the same ROB index, five
+  // times, so that the issue side's 2-bit generation comes round while the dead reads are
+  // still queued. Each killed load reads another page, so a dead read taken for a live one
+  // shows in the data.
+  task automatic run_line_resent(load_t first, load_t second);
+    int guard = 0;
+    first.bank = 0;
+    second.bank = 1;
+    first.rob = $urandom_range(0, 14);
+    second.rob = first.rob + $urandom_range(1, 16);
+    memory_fixed(150);
+    prepare_registers();
+    pair_running = 1'b1;
+    oldest_rob = first.rob;
+    send(first);
+    for (int n = 0; n < 5; n++) begin
+      int pages[5] = '{10, 11, 12, 14, 15};
+      load_t killed = second;
+      killed.base = PAGES_VA + 4096 * pages[n] + (second.base & 64'hfff);
+      send(killed);
+      guard = 0;
+      while (guard++ < 2000 && !(rd_valid && rd_ready && rd_rob == second.rob)) @(posedge clk);
+      if (guard >= 2000) stuck("the re-sent unit-stride load sent no read");
+      @(posedge clk);
+      kill <= 1'b1;
+      kill_mask <= 32'd1 << second.rob;
+      @(posedge clk);
+      kill <= 1'b0;
+      kill_mask <= 0;
+      stat_killed++;
+      repeat (`BV_KILL_APPLY_CYCLES - 1) @(posedge clk);
+    end
+    send(second);
+    guard = 0;
+    while (guard < 20000 && (rob_done[first.rob] == 0 || rob_done[second.rob] == 0)) begin
+      @(posedge clk);
+      guard++;
+      if (rob_done[first.rob] != 0) oldest_rob = second.rob;
+    end
+    repeat (RF_LATENCY + 40) @(posedge clk);
+    pair_running = 1'b0;
+    memory_random();
+    if (guard >= 20000) stuck("a re-sent unit-stride load never finished");
+    check_load(first);
+    check_load(second);
+    stat_loads += 2;
+  endtask
+
   // A strided load killed on the front alone once all its elements are queued behind an older
   // one that waits on slow memory, then sent again at once with the same ROB index. The
   // records of the killed send are still queued behind the older load's.
@@ -1675,6 +1724,37 @@ module tb_load;
     memory_random();
     repeat (4) @(posedge clk);
     rst <= 1'b0;
+
+    if ($test$plusargs("line_resent")) begin
+      $display("unit-stride loads sent again after a kill behind a slow one");
+      for (int n = 0; n < 4; n++) begin
+        load_t first;
+        load_t second;
+        random_load(first, KIND_UNIT);
+        first.eew_log = 0;
+        first.nreg = 8;
+        first.emul_log = 3;
+        first.vl = 1024;
+        first.vstart = 0;
+        first.masked = 0;
+        first.base = PAGES_VA + 4096 * 2 + 64 * n;
+        random_load(second, KIND_UNIT);
+        second.eew_log = 0;
+        second.nreg = 1;
+        second.emul_log = 0;
+        second.vl = 128;
+        second.vstart = 0;
+        second.masked = 0;
+        second.base = PAGES_VA + 4096 * 4 + 64 * n;
+        run_line_resent(first, second);
+      end
+      if (errors == 0) $display("PASS tb_load seed %0d", seed);
+      else begin
+        $display("FAIL tb_load seed %0d: %0d errors", seed, errors);
+        $fatal(1);
+      end
+      $finish;
+    end
 
     for (int e = 0; e < 4; e++) measure(e);
     measure_stream();
