@@ -1445,8 +1445,8 @@ module tb_load;
   // A unit-stride load killed on the front alone once it has sent a read, while an older one
   // waits on 150 cycles of memory, and another sent at once with the same ROB index, five
   // times, so that the issue side's 2-bit generation comes round while the dead reads are
-  // still queued. Each killed load reads another page, so a dead read taken for a live one
-  // shows in the data.
+  // still queued. Each killed load has another page, offset and length, so a dead read taken
+  // for a live one shows in the data.
   task automatic run_line_resent(load_t first, load_t second);
     int guard = 0;
     first.bank = 0;
@@ -1461,7 +1461,8 @@ module tb_load;
     for (int n = 0; n < 5; n++) begin
       int pages[5] = '{10, 11, 12, 14, 15};
       load_t killed = second;
-      killed.base = PAGES_VA + 4096 * pages[n] + (second.base & 64'hfff);
+      killed.base = PAGES_VA + 4096 * pages[n] + 64'(8 * (n + 1));
+      killed.vl = 128 - 16 * (n + 1);
       send(killed);
       guard = 0;
       while (guard++ < 2000 && !(rd_valid && rd_ready && rd_rob == second.rob)) @(posedge clk);
@@ -1745,7 +1746,7 @@ module tb_load;
         second.vl = 128;
         second.vstart = 0;
         second.masked = 0;
-        second.base = PAGES_VA + 4096 * 4 + 64 * n;
+        second.base = PAGES_VA + 4096 * 4 + 64 * n + 200;
         run_line_resent(first, second);
       end
       if (errors == 0) $display("PASS tb_load seed %0d", seed);
