@@ -1748,7 +1748,11 @@ one is done, so a stream of unit-stride loads keeps one beat a cycle. A
 load's line range grows as each line is translated and blocks younger stores
 until its last beat has been taken. A fault-only-first load that faults past element 0 reports the trimmed vl
 instead of a trap and fills the elements from the fault upward with old
-values.
+values. When the issuing load is killed alone, its reads stay queued behind
+the writing load's and are dropped as they reach the head. The engine takes
+no new load until the writing load is done and the queues are empty, because
+after four such kills the 2-bit generation would come round to that of the
+dead reads (``load_line_resent``).
 
 The unit registers the ROB's kill pulse and mask at its boundary. In the next
 cycle, the apply cycle, the registered copy does only two things:

@@ -47,7 +47,8 @@ module bv_load_fill (
     output wire [ 255:0] m_rf_wr_data,
     output wire [  31:0] m_rf_wr_strb,
     output wire          m_rf_wr_final,
-    output wire          m_written
+    output wire          m_written,
+    output wire          m_empty
 );
 
   integer i;
@@ -232,6 +233,7 @@ module bv_load_fill (
   assign m_rf_wr_strb = {32{1'b1}};
   assign m_rf_wr_final = 1'b1;
   assign m_written = s_active & (write_ptr_reg == s_groups);
+  assign m_empty = (track_count == 6'd0) & (beat_count == 4'd0);
 
   // STATE
   always @(posedge clk) begin

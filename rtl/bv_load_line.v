@@ -136,6 +136,7 @@ module bv_load_line #(
 
   // REGISTER READ AND WRITE STATE
   reg rdone_sent_reg;
+  reg dead_wait_reg;  // reads of a load killed alone may still be queued
 
   wire accept_ok = ~rst & ~rst_hold_reg;
   wire active = (state_reg != ST_IDLE);
@@ -321,6 +322,7 @@ module bv_load_line #(
   wire written;
   wire reads_pending;
   wire back_open;
+  wire fill_empty;
 
   bv_load_fill u_fill (
       .clk            (clk),
@@ -368,7 +370,8 @@ module bv_load_line #(
       .m_rf_wr_data   (m_rf_wr_data),
       .m_rf_wr_strb   (m_rf_wr_strb),
       .m_rf_wr_final  (m_rf_wr_final),
-      .m_written      (written)
+      .m_written      (written),
+      .m_empty        (fill_empty)
   );
 
   // COMPLETION
@@ -415,7 +418,7 @@ module bv_load_line #(
                          s_uop[76:37], s_uop[31:26], s_uop[19:15], s_uop[11:0], s_tlb_mega,
                          tag_valid, uop_vstart_bytes[13:11]};
 
-  assign s_uop_ready = accept_ok & ~active & (tag_count == 4'd0);
+  assign s_uop_ready = accept_ok & ~active & (tag_count == 4'd0) & ~dead_wait_reg;
   assign m_idle = ~active & ~back_active_reg & (tag_count == 4'd0);
 
   // CONTROL
@@ -446,6 +449,19 @@ module bv_load_line #(
       back_fault_reg;
   wire [10:0] fill_fault_byte = (back_load | back_same_reg) ? fault_byte_reg : back_fault_byte_reg;
   wire [10:0] fill_last = back_load ? end_reg : back_end_reg;
+
+  // A load killed on the issue side alone leaves its reads queued behind the writing load's.
+  // The next load waits until the write side is done and the queues are empty, because after
+  // a few such kills the 2-bit generation would come round to that of the dead reads.
+  always @(posedge clk) begin
+    if (rst) begin
+      dead_wait_reg <= 1'b0;
+    end else if (kill_front & ~kill_back) begin
+      dead_wait_reg <= 1'b1;
+    end else if (~back_active_reg & fill_empty) begin
+      dead_wait_reg <= 1'b0;
+    end
+  end
 
   // KILL
   bv_load_kill u_kill (
