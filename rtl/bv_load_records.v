@@ -75,6 +75,7 @@ module bv_load_records (
   // A new load waits until every record of a load killed on the front alone has drained.
   // Otherwise the write side could take the dead records ahead of the new load's for the end
   // of its stream, and after a few kills in a row the generation could come round to theirs.
+  // No read leaves while the front is squashed, so the read count of that cycle is final.
   wire kill_front_alone = s_kill_front & ~s_kill_back;
 
   always @(posedge clk) begin
@@ -92,7 +93,7 @@ module bv_load_records (
       dead_elems_reg <= dead_elems_reg - {6'd0, elem_dead} +
           (kill_front_alone ? front_elems_reg + {6'd0, s_elem_push} : 7'd0);
       dead_tracks_reg <= dead_tracks_reg - {6'd0, track_dead} +
-          (kill_front_alone ? front_tracks_reg + {6'd0, s_track_push} : 7'd0);
+          (kill_front_alone ? front_tracks_reg : 7'd0);
     end
   end
 
