@@ -628,6 +628,31 @@ module tb_load;
     end
   end
 
+  // KILL APPLICATION
+  // A killed load may still report or read in the kill cycle and the one after, while the
+  // unit applies the kill. From then on until its ROB index is sent again, nothing may name it.
+  bit [31:0] dead_robs = 0;
+  bit [31:0] dying_robs[$];
+  int late_kill_events = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dead_robs = 0;
+      dying_robs.delete();
+    end else begin
+      if ((status_valid && dead_robs[status_rob]) || (rdone_valid && dead_robs[rdone_rob]) ||
+          (done_valid && dead_robs[done_rob]) || (rd_valid && dead_robs[rd_rob])) begin
+        $error("a killed load reported or read after the unit applied the kill (cycle %0d)",
+               cycle);
+        errors++;
+        late_kill_events++;
+      end
+      dying_robs.push_back(kill ? kill_mask : 32'd0);
+      if (dying_robs.size() >= `BV_KILL_APPLY_CYCLES) dead_robs |= dying_robs.pop_front();
+      if (uop_valid && uop_ready) dead_robs[uop[`BV_UOP_ROB]] = 1'b0;
+    end
+  end
+
   // STORE-SIDE TRAFFIC
   // Half of the store queries name a line whose beat has not been handed over yet, and a
   // sixth a line of the last load sent that it has translated but not yet asked for.
@@ -1347,9 +1372,9 @@ module tb_load;
     kill <= 1'b0;
     kill_mask <= 0;
     repeat (3) @(posedge clk);
-    // a done sampled before the kill took effect is legal
-    if (done_count != 0 && done_cycle >= kill_edge) begin
-      $error("killed load reported done in or after the kill cycle");
+    // a done sampled before the unit has applied the kill is legal
+    if (done_count != 0 && done_cycle >= kill_edge + `BV_KILL_APPLY_CYCLES) begin
+      $error("killed load reported done after the unit applied the kill");
       errors++;
     end
     stat_killed++;
@@ -1406,7 +1431,8 @@ module tb_load;
       $error("pair of loads rob %0d and %0d never finished", first.rob, second.rob);
       stuck("a pair of loads never finished");
     end
-    if (!second_live && rob_done[second.rob] != 0 && done_cycle >= kill_edge) begin
+    if (!second_live && rob_done[second.rob] != 0 &&
+        done_cycle >= kill_edge + `BV_KILL_APPLY_CYCLES) begin
       $error("killed load rob %0d reported done after its kill", second.rob);
       errors++;
     end
@@ -1414,6 +1440,56 @@ module tb_load;
     if (second_live) check_load(second);
     stat_loads += first_live + second_live;
     stat_pairs++;
+  endtask
+
+  // A unit-stride load killed on the front alone once it has sent a read, while an older one
+  // waits on 150 cycles of memory, and another sent at once with the same ROB index, five
+  // times, so that the issue side's 2-bit generation comes round while the dead reads are
+  // still queued. Each killed load has another page, offset and length, so a dead read taken
+  // for a live one shows in the data.
+  task automatic run_line_resent(load_t first, load_t second);
+    int guard = 0;
+    first.bank = 0;
+    second.bank = 1;
+    first.rob = $urandom_range(0, 14);
+    second.rob = first.rob + $urandom_range(1, 16);
+    memory_fixed(150);
+    prepare_registers();
+    pair_running = 1'b1;
+    oldest_rob = first.rob;
+    send(first);
+    for (int n = 0; n < 5; n++) begin
+      int pages[5] = '{10, 11, 12, 14, 15};
+      load_t killed = second;
+      killed.base = PAGES_VA + 4096 * pages[n] + 64'(8 * (n + 1));
+      killed.vl = 128 - 16 * (n + 1);
+      send(killed);
+      guard = 0;
+      while (guard++ < 2000 && !(rd_valid && rd_ready && rd_rob == second.rob)) @(posedge clk);
+      if (guard >= 2000) stuck("the re-sent unit-stride load sent no read");
+      @(posedge clk);
+      kill <= 1'b1;
+      kill_mask <= 32'd1 << second.rob;
+      @(posedge clk);
+      kill <= 1'b0;
+      kill_mask <= 0;
+      stat_killed++;
+      repeat (`BV_KILL_APPLY_CYCLES - 1) @(posedge clk);
+    end
+    send(second);
+    guard = 0;
+    while (guard < 20000 && (rob_done[first.rob] == 0 || rob_done[second.rob] == 0)) begin
+      @(posedge clk);
+      guard++;
+      if (rob_done[first.rob] != 0) oldest_rob = second.rob;
+    end
+    repeat (RF_LATENCY + 40) @(posedge clk);
+    pair_running = 1'b0;
+    memory_random();
+    if (guard >= 20000) stuck("a re-sent unit-stride load never finished");
+    check_load(first);
+    check_load(second);
+    stat_loads += 2;
   endtask
 
   // A strided load killed on the front alone once all its elements are queued behind an older
@@ -1442,6 +1518,8 @@ module tb_load;
       kill <= 1'b0;
       kill_mask <= 0;
       stat_killed++;
+      // the ROB index comes back only once the unit has applied the kill
+      repeat (`BV_KILL_APPLY_CYCLES - 1) @(posedge clk);
       send(second);
     end
     guard = 0;
@@ -1529,10 +1607,11 @@ module tb_load;
     while (done_total - done_before < 4) @(posedge clk);
     pair_running = 1'b0;
     $display(
-        "MEASURE load_stream_e64%s loads=4 beats=%0d cycles=%0d beats_per_cycle=%.2f beat_span=%0d beats_per_cycle_in_span=%.2f memory_latency=20",
+        "MEASURE load_stream_e64%s loads=4 beats=%0d cycles=%0d beats_per_cycle=%.2f beat_span=%0d beats_per_cycle_in_span=%.2f to_first_read=%0d to_first_beat=%0d last_beat_to_done=%0d memory_latency=20",
         use_axi ? "_axi" : "", beats_returned, cycle - start_cycle,
         real'(beats_returned) / real'(cycle - start_cycle), last_beat_cycle - first_beat_cycle + 1,
-        real'(beats_returned) / real'(last_beat_cycle - first_beat_cycle + 1));
+        real'(beats_returned) / real'(last_beat_cycle - first_beat_cycle + 1),
+        first_read_cycle - start_cycle, first_beat_cycle - start_cycle, cycle - last_beat_cycle);
     repeat (RF_LATENCY + 2) @(posedge clk);
     memory_random();
     rf_ready_percent = 80;
@@ -1646,6 +1725,37 @@ module tb_load;
     memory_random();
     repeat (4) @(posedge clk);
     rst <= 1'b0;
+
+    if ($test$plusargs("line_resent")) begin
+      $display("unit-stride loads sent again after a kill behind a slow one");
+      for (int n = 0; n < 4; n++) begin
+        load_t first;
+        load_t second;
+        random_load(first, KIND_UNIT);
+        first.eew_log = 0;
+        first.nreg = 8;
+        first.emul_log = 3;
+        first.vl = 1024;
+        first.vstart = 0;
+        first.masked = 0;
+        first.base = PAGES_VA + 4096 * 2 + 64 * n;
+        random_load(second, KIND_UNIT);
+        second.eew_log = 0;
+        second.nreg = 1;
+        second.emul_log = 0;
+        second.vl = 128;
+        second.vstart = 0;
+        second.masked = 0;
+        second.base = PAGES_VA + 4096 * 4 + 64 * n + 200;
+        run_line_resent(first, second);
+      end
+      if (errors == 0) $display("PASS tb_load seed %0d", seed);
+      else begin
+        $display("FAIL tb_load seed %0d: %0d errors", seed, errors);
+        $fatal(1);
+      end
+      $finish;
+    end
 
     for (int e = 0; e < 4; e++) measure(e);
     measure_stream();
