@@ -1,6 +1,7 @@
 [tasks]
 bmc_full
-prove_small
+prove_small: prove
+prove_tiny: prove
 live_small: live
 live_tiny: live
 cover_small
@@ -11,13 +12,13 @@ cover_small: mode cover
 cover_small: depth 16
 bmc_full: mode bmc
 bmc_full: depth 16
-prove_small: mode prove
+prove: mode prove
 live: mode prove
 
 [engines]
 cover_small: smtbmc yices
 bmc_full: smtbmc yices
-prove_small: abc pdr
+prove: abc pdr
 live: abc pdr
 
 [script]
@@ -39,6 +40,7 @@ bv_axi_formal.sv
 bv_axi_formal_chk.sv
 bmc_full: ../../rtl/bv_defs.vh
 prove_small: bv_defs.vh small/bv_defs.vh
+prove_tiny: bv_defs.vh tiny/bv_defs.vh
 cover_small: bv_defs.vh small/bv_defs.vh
 live_small: bv_defs.vh small/bv_defs.vh
 live_tiny: bv_defs.vh tiny/bv_defs.vh
