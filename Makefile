@@ -61,7 +61,7 @@ pnr:
 
 # Proofs of the free list and the memory-port ID accounting, one job per FILE-TASK. Each
 # prints whether it is unbounded or bounded and at what depth, and fails unless decided.
-FORMAL_JOBS = bv_axi-prove_small bv_axi-live_tiny bv_axi-cover_small \
+FORMAL_JOBS = bv_axi-prove_tiny bv_axi-live_tiny bv_axi-cover_small \
 	bv_rename-core_tiny bv_rename-bmc_full bv_rename-cover_small
 
 .PHONY: $(FORMAL_JOBS:%=formal-%)
