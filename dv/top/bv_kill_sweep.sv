@@ -11,6 +11,9 @@ module bv_kill_sweep (
   // every cycle of the transfers that follow the marker. The core sends the
   // killed instructions again, so a marker that was killed starts the next
   // round itself. Every kill notes which transfers took place in its cycle.
+  // With +kill_need=A,B the transfers between the units (the probe's list) are
+  // noted instead in the kill cycle and the three cycles after it, and each
+  // named one must appear in every cycle of its window in the probe.
   localparam int EVENTS = 10;
   localparam int ACCEPT_LIMIT = 6;
 
@@ -30,6 +33,10 @@ module bv_kill_sweep (
   int        ready_worst;
   int        unanswered;  // kills with nothing left to send
   int        event_kills[EVENTS];
+  localparam int TRANSFERS = 35;  // the probe's transfer list
+  string     needed[$];  // +kill_need: transfers that must meet the units' kill
+  int        transfer_kills[4][TRANSFERS];  // in the kill cycle and the three cycles after it
+  int        since_kill = 4;
   string     event_names[EVENTS] = '{
       "dispatch_to_queue",
       "queue_to_sequencer",
@@ -51,6 +58,18 @@ module bv_kill_sweep (
     if (enabled && !$value$plusargs("kill_mark=%h", mark))
       $error("kill sweep: +kill_sweep needs +kill_mark=INSN");
     next_offset = first_offset;
+    if ($value$plusargs("kill_need=%s", window)) begin
+      automatic int start = 0;
+      for (int index = 0; index <= window.len(); index++)
+      if (index == window.len() || window[index] == ",") begin
+        needed.push_back(window.substr(start, index - 1));
+        start = index + 1;
+      end
+    end
+    if (needed.size() != 0 && !enabled) $error("kill sweep: +kill_need needs +kill_sweep");
+    if (TRANSFERS != tb_top.probe.KILL_TRANSFERS)
+      $error("kill sweep: %0d transfers here, %0d in the probe", TRANSFERS,
+             tb_top.probe.KILL_TRANSFERS);
   end
 
   // TRANSFERS IN THE KILL CYCLE
@@ -73,9 +92,18 @@ module bv_kill_sweep (
     if (!enabled) begin
     end else if (rst) begin
       kill_due     = -1;
+      since_kill   = 4;
       await_accept = 1'b0;
       await_ready  = 1'b0;
     end else begin
+      // transfers in the kill cycle and the three cycles after it
+      since_kill = tb_top.s_kill ? 0 : since_kill < 4 ? since_kill + 1 : 4;
+      if (since_kill < 4) begin
+        automatic bit [TRANSFERS-1:0] moving = tb_top.probe.kill_transfers();
+        for (int index = 0; index < TRANSFERS; index++)
+        if (moving[index]) transfer_kills[since_kill][index]++;
+      end
+
       // the kill of this cycle
       if (tb_top.s_kill) begin
         bit [EVENTS-1:0] seen;
@@ -127,10 +155,32 @@ module bv_kill_sweep (
     $display("kill sweep: %0d of %0d offsets from %0d to %0d killed on time, %0d kills left nothing to send",
              offsets_hit.size(), last_offset - first_offset + 1, first_offset, last_offset,
              unanswered);
-    foreach (event_kills[index]) begin
-      $display("kill sweep: %0d kills with %s in their cycle", event_kills[index],
-               event_names[index]);
-      if (event_kills[index] == 0) missed = {missed, " ", event_names[index]};
+    if (needed.size() == 0) begin
+      foreach (event_kills[index]) begin
+        $display("kill sweep: %0d kills with %s in their cycle", event_kills[index],
+                 event_names[index]);
+        if (event_kills[index] == 0) missed = {missed, " ", event_names[index]};
+      end
+    end else begin
+      for (int index = 0; index < TRANSFERS; index++)
+      $display("kill sweep: %s in %0d, %0d, %0d and %0d kills at 0 to 3 cycles after s_kill",
+               tb_top.probe.kill_transfer_name(index), transfer_kills[0][index],
+               transfer_kills[1][index], transfer_kills[2][index], transfer_kills[3][index]);
+      foreach (needed[position]) begin
+        int found = -1;
+        bit [3:0] window;
+        for (int index = 0; index < TRANSFERS; index++)
+        if (tb_top.probe.kill_transfer_name(index) == needed[position]) found = index;
+        if (found < 0) begin
+          $error("kill sweep: +kill_need names no transfer %s", needed[position]);
+          failures++;
+        end else begin
+          window = tb_top.probe.kill_transfer_window(found);
+          for (int age = 0; age < 4; age++)
+          if (window[age] && transfer_kills[age][found] == 0)
+            missed = {missed, $sformatf(" %s(%0d)", needed[position], age)};
+        end
+      end
     end
     if (next_offset <= last_offset) begin
       $error("kill sweep: the program ended at offset %0d of %0d", next_offset, last_offset);
