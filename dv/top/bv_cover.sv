@@ -134,6 +134,7 @@ module bv_cover #(
   bit busy_sequencer;
   bit busy_walk;
   bit busy_memory_port;
+  int transfer;
 
   // COVERGROUPS
   covergroup cg_class;
@@ -222,15 +223,33 @@ module bv_cover #(
     cp_vstart_lmul8: coverpoint vstart_lmul8 {bins yes = {1};}
   endgroup
 
+  // A transfer between two units (the probe's list, in its order) in the first
+  // and the second cycle of its window around a kill. Transfers whose window
+  // is the s_kill cycle alone have no second bin.
+  localparam int KILL_TRANSFERS = 35;
+
+  covergroup cg_kill_transfer_first;
+    cp_transfer: coverpoint transfer {bins moving[] = {[0 : KILL_TRANSFERS - 1]};}
+  endgroup
+
+  covergroup cg_kill_transfer_second;
+    cp_transfer: coverpoint transfer {
+      bins moving[] = {[6 : 8], [11 : 14], [16 : 18], [21 : 23], [25 : 29], [31 : 34]};
+    }
+  endgroup
+
   cg_class class_cover = new;
   cg_memory memory_cover = new;
   cg_trap trap_cover = new;
   cg_kill kill_cover = new;
   cg_reset reset_cover = new;
   cg_corner corner_cover = new;
+  cg_kill_transfer_first kill_transfer_first_cover = new;
+  cg_kill_transfer_second kill_transfer_second_cover = new;
 
   // TRACKING
   bit rst_last = 1'b1;
+  int since_kill = 3;
   int scatter_walks[int];  // unreported indexed stores and the walks answered since their acceptance
   int gather_joins = 0;
   int gather_lookups = 0;
@@ -260,6 +279,7 @@ module bv_cover #(
     rst_last = rst;
 
     if (rst) begin
+      since_kill = 3;
       records.delete();
       scatter_walks.delete();
       gather_joins   = 0;
@@ -349,6 +369,19 @@ module bv_cover #(
         foreach (scatter_walks[tag]) if (scatter_walks[tag] != 0) scatter_half_translated = 1;
         corner_cover.sample();
         scatter_walks.delete();
+      end
+
+      // TRANSFERS AROUND A KILL
+      since_kill = s_kill ? 0 : since_kill < 3 ? since_kill + 1 : 3;
+      if (since_kill < 3) begin
+        automatic bit [KILL_TRANSFERS-1:0] moving = tb_top.probe.kill_transfers();
+        for (int index = 0; index < KILL_TRANSFERS; index++) begin
+          automatic bit [3:0] window = tb_top.probe.kill_transfer_window(index);
+          automatic bit opens = since_kill == 0 || !window[since_kill-1];
+          transfer = index;
+          if (moving[index] && window[since_kill] && opens) kill_transfer_first_cover.sample();
+          if (moving[index] && window[since_kill] && !opens) kill_transfer_second_cover.sample();
+        end
       end
 
       // GATHER MICRO-OPS
