@@ -4,19 +4,20 @@ prove_small: prove
 prove_tiny: prove
 live_small: live
 live_tiny: live
-cover_small
+cover_small: cover
+cover_tiny: cover
 
 [options]
 timeout 1200
-cover_small: mode cover
-cover_small: depth 16
+cover: mode cover
+cover: depth 16
 bmc_full: mode bmc
 bmc_full: depth 16
 prove: mode prove
 live: mode prove
 
 [engines]
-cover_small: smtbmc yices
+cover: smtbmc yices
 bmc_full: smtbmc yices
 prove: abc pdr
 live: abc pdr
@@ -42,5 +43,6 @@ bmc_full: ../../rtl/bv_defs.vh
 prove_small: bv_defs.vh small/bv_defs.vh
 prove_tiny: bv_defs.vh tiny/bv_defs.vh
 cover_small: bv_defs.vh small/bv_defs.vh
+cover_tiny: bv_defs.vh tiny/bv_defs.vh
 live_small: bv_defs.vh small/bv_defs.vh
 live_tiny: bv_defs.vh tiny/bv_defs.vh
