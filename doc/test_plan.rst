@@ -89,6 +89,12 @@ signals of the gather pass, which the bind names.
      - the status of the instruction concerned, a kill, or a gather
        micro-op
      - the five corner cases of the requirements (table below)
+   * - ``cg_kill_transfer_first``, ``cg_kill_transfer_second``
+     - every transfer between two units in the first and the second cycle
+       of its window around a kill (``kill_transfer_window`` in
+       ``bv_probe``)
+     - each of the 35 transfers of the probe's list in the first cycle, and
+       the 22 whose window has two cycles in the second
 
 ``make coverage`` builds the top-level testbench with Verilator's line,
 branch and user coverage, runs the gate top-level tests named by
@@ -126,6 +132,13 @@ Features
    * - Rename, free list, ROB, kill recovery
      - ``dispatch_*``, ``top_perf_kill``, ``top_kill_fifo_checkers``
      - ``cg_kill``, write counter, ``make formal``
+   * - A kill in every cycle of the transfers between the units (dispatch
+       to each queue, each queue to the sequencer or its unit, the lane
+       buses, register reads and writes of the load, store and permute
+       units, lookups and walks, the memory port and AXI)
+     - ``top_kill_transfer_lanes``, ``top_kill_transfer_perm``,
+       ``top_kill_transfer_memory``, ``top_kill_sweep``
+     - ``cg_kill_transfer_first``, ``cg_kill_transfer_second``
    * - Issue queues, oldest-ready selection, per-group wakeup and chaining
      - ``sched_*``, ``top_perf_chain``, ``top_perf_chain_int``,
        ``top_mask_compare_chain``, ``top_mask_v0_chain``
