@@ -91,7 +91,7 @@ COVERAGE_TESTS ?= top_int_e8 top_int_e64 top_int_e32_kill top_fp_e16 top_fp_e32 
 	top_scatter_kill_quarter top_scatter_kill_3quarters top_load_fault_first_kill \
 	top_store_fault_mid_group top_page_cross top_priv_user top_priv_sum_mxr_remap \
 	top_kill_walk_page top_kill_late_beat top_store_fault_slow_walker top_load_segment_kill \
-	top_store_segment_resume
+	top_store_segment_resume top_kill_transfer_lanes top_kill_transfer_perm top_kill_transfer_memory
 
 coverage:
 	COVERAGE_TESTS="$(COVERAGE_TESTS)" bash dv/scripts/coverage.sh
