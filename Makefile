@@ -99,7 +99,7 @@ pnr_units:
 
 # Proofs of the free list and the memory-port ID accounting, one job per FILE-TASK. Each
 # prints whether it is unbounded or bounded and at what depth, and fails unless decided.
-FORMAL_JOBS = bv_axi-prove_small bv_axi-live_tiny bv_axi-cover_small \
+FORMAL_JOBS = bv_axi-prove_tiny bv_axi-live_tiny bv_axi-cover_small \
 	bv_rename-core_tiny bv_rename-bmc_full bv_rename-cover_small
 
 .PHONY: $(FORMAL_JOBS:%=formal-%)
@@ -129,7 +129,8 @@ COVERAGE_TESTS ?= top_int_e8 top_int_e64 top_int_e32_kill top_fp_e16 top_fp_e32 
 	top_store_fault_mid_group top_page_cross top_priv_user top_priv_sum_mxr_remap \
 	top_kill_walk_page top_kill_late_beat top_store_fault_slow_walker top_load_segment_kill \
 	top_store_segment_resume top_cover_classes top_trap_causes top_trap_load_far top_trap_access_s \
-	top_trap_page_s top_reset_permute top_reset_walk
+	top_trap_page_s top_reset_permute top_reset_walk top_kill_transfer_lanes top_kill_transfer_perm \
+	top_kill_transfer_memory
 
 coverage:
 	COVERAGE_TESTS="$(COVERAGE_TESTS)" bash dv/scripts/coverage.sh
