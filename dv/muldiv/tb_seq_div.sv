@@ -82,8 +82,9 @@ module seq_div_bench #(
   // MODEL
   // A run placed at p starts in lane 0 at p + offset and holds its result from p + offset + run.
   // The request for the write three cycles ahead may go out from p + offset + run - 3, and not
-  // before p + 1. The divider stays busy until the cycle after the grant. A kill of the run's
-  // micro-op frees it in the next cycle and drops the write.
+  // before p + 1. The divider stays busy until the cycle after the grant. The kill vector is the
+  // sequencer's registered copy, so a request or grant in the kill cycle still goes out, and the
+  // kill frees the divider in the next cycle and drops any later write.
   bit model_busy = 0;
   bit model_granted = 0;
   int model_grant_cycle = 0;
@@ -105,7 +106,7 @@ module seq_div_bench #(
   task automatic check_and_advance();
     bit killed = model_busy && !model_granted && kill_vec[model_rob];
     bit killed_after = model_busy && model_granted && kill_vec[model_rob];
-    bit want_request = model_busy && !model_granted && cycle >= model_request_from && !killed;
+    bit want_request = model_busy && !model_granted && cycle >= model_request_from;
     logic [1:0] bank = model_pd[1:0] + model_gd;
     bit want_grant = want_request && !bank_busy[bank];
 
@@ -121,7 +122,8 @@ module seq_div_bench #(
     end
 
     if (killed) begin
-      drops++;
+      if (want_grant) grants++;
+      else drops++;
       if (cycle >= model_request_from) kills_waiting++;
       model_busy = 0;
     end else if (killed_after) begin
