@@ -1247,16 +1247,10 @@ Permute unit
 The core and FP reduction engines take one micro-op at a time. The shuffle
 and mask-logic engines hold up to four micro-ops each, and the slide engine
 takes a new slide while it still finishes earlier ones, but a micro-op for
-another engine waits until no engine is busy. The exception is a
-scalar-result micro-op (vmv.x.s, vfmv.f.s, vcpop.m, vfirst.m, or an integer
-reduction at LMUL 1 or less), which enters the core engine whenever the core
-engine is free, beside the micro-ops of any other engine. Its reads and
-writes then go ahead of the other engine's, and a bit per read in flight
-tells whose response comes back. Its reads-done and done reports wait a
-cycle when the other engine reports in the same cycle. The unit reads its
-sources through the central read port and writes the groups of the
-destination merged with the old value. Five engines sit behind the two
-central ports:
+another engine waits until no engine is busy. The unit reads its sources
+through the central read port and writes the groups of the destination
+merged with the old value. Five engines sit behind the two central ports,
+and only the busy one drives them:
 
 .. list-table::
    :header-rows: 1

@@ -65,8 +65,7 @@ module bv_perm (
   // ENGINE ROUTING
   // Slides run in their own engine, gathers, vcompress and viota in the shuffle engine, FP
   // reductions and mask logic in engines of their own. Only one engine holds micro-ops at a
-  // time, except that a scalar-result micro-op enters the core engine beside another engine's
-  // and takes the ports ahead of it.
+  // time, so the ports are shared by a plain mux.
   wire in_opi = (in_funct3 == `BV_OPIVV) | (in_funct3 == `BV_OPIVX) | (in_funct3 == `BV_OPIVI);
   wire in_slide = (in_funct6[5:1] == 5'b00111) &
                   ((in_funct3 == `BV_OPIVX) | (in_funct3 == `BV_OPIVI) |
@@ -84,67 +83,18 @@ module bv_perm (
   wire mask_busy;
   wire slide_busy;
   wire engine_busy = shuffle_busy | fred_busy | mask_busy | slide_busy;
-  wire in_core = ~in_shuffle & ~in_fred & ~in_mask_logic & ~in_slide;
-
-  // vmv.x.s, vfmv.f.s, vcpop.m, vfirst.m and integer reductions at LMUL 1 or less
-  wire [2:0] in_lmul = s_uop[`BV_UOP_LMUL];
-  wire in_unary = (in_funct6 == `BV_F6_VWXUNARY0);
-  wire in_scalar = in_core &
-                   (in_unary ? in_opm | (in_funct3 == `BV_OPFVV) :
-                    ~(in_opm & (in_funct6 == `BV_F6_VMUNARY0)) &
-                    ((in_lmul == `BV_LMUL_1) | (in_lmul == `BV_LMUL_F2) |
-                     (in_lmul == `BV_LMUL_F4) | (in_lmul == `BV_LMUL_F8)));
-  wire core_uop_valid = s_uop_valid & in_core & (in_scalar | ~engine_busy);
-
-  // The core engine's requests and reports go first, except that its read in the cycle it
-  // takes a micro-op waits for the other engine's, which keeps the incoming micro-op off the
-  // other engine's read ready. The other engine's reports are pulses, so the core engine's wait
-  // a cycle when both come together.
-  wire core_wr_valid;
-  wire core_wr_due;
-  wire core_busy;
-  wire core_rd_valid;
-  wire other_rd_valid;
-  wire core_rd_first = core_rd_valid & (core_busy | ~other_rd_valid);
-  wire core_rd_ready = m_rd_ready & (core_busy | ~other_rd_valid);
-  wire other_rd_ready = m_rd_ready & ~(core_busy & core_rd_valid);
-  wire other_wr_ready = m_wr_ready & ~core_wr_valid & ~core_wr_due;
-  wire other_rdone_valid;
-  wire other_done_valid;
-
-  // RESPONSE OWNERS
-  // Responses come back in request order, so a queue of one bit a read tells the core engine's
-  // responses from the other engine's.
-  wire rd_fire = m_rd_valid & m_rd_ready;
-  wire owner_valid;
-  wire owner_core;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire owner_ready;  // reads in flight stay below the read latency, as the checker asserts
-  wire [3:0] owner_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  bv_fifo #(
-      .WIDTH  (1),
-      .DEPTH  (8),
-      .DEPTH_W(3)
-  ) u_owners (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rd_fire),
-      .s_ready(owner_ready),
-      .s_data (core_rd_first),
-      .m_valid(owner_valid),
-      .m_ready(s_rd_valid),
-      .m_data (owner_core),
-      .m_count(owner_count)
-  );
-  wire core_resp_valid = s_rd_valid & owner_valid & owner_core;
-  wire other_resp_valid = s_rd_valid & ~(owner_valid & owner_core);
+  wire core_uop_valid = s_uop_valid & ~in_shuffle & ~in_fred & ~in_mask_logic & ~in_slide &
+                        ~engine_busy;
+  wire core_resp_valid = s_rd_valid & ~engine_busy;
 
   // CORE ENGINE
+  wire core_busy;
+  wire core_rd_valid;
   wire [5:0] core_rd_preg;
   wire [1:0] core_rd_group;
   wire core_rd_zero;
   wire core_rd_whole;
+  wire core_wr_valid;
   wire [5:0] core_wr_preg;
   wire [1:0] core_wr_group;
   wire [255:0] core_wr_data;
@@ -163,7 +113,7 @@ module bv_perm (
       .s_kill        (kill_reg),
       .s_kill_mask   (kill_mask_reg),
       .m_rd_valid    (core_rd_valid),
-      .m_rd_ready    (core_rd_ready),
+      .m_rd_ready    (m_rd_ready),
       .m_rd_preg     (core_rd_preg),
       .m_rd_group    (core_rd_group),
       .m_rd_zero     (core_rd_zero),
@@ -180,16 +130,13 @@ module bv_perm (
       .m_wr_old      (core_wr_old),
       .m_wr_old_preg (core_wr_old_preg),
       .m_wr_late     (core_wr_late),
-      .m_wr_due      (core_wr_due),
       .m_result_valid(m_result_valid),
       .m_result_ready(m_result_ready),
       .m_result_rob  (m_result_rob),
       .m_result_fp   (m_result_fp),
       .m_result_data (m_result_data),
       .m_rdone_valid (core_rdone_valid),
-      .m_rdone_ready (~other_rdone_valid),
       .m_done_valid  (core_done_valid),
-      .m_done_ready  (~other_done_valid),
       .m_rob         (core_rob),
       .m_busy        (core_busy)
   );
@@ -197,7 +144,7 @@ module bv_perm (
   // SHUFFLE ENGINE
   wire shuffle_uop_valid = s_uop_valid & in_shuffle & ~core_busy & ~fred_busy & ~mask_busy &
                            ~slide_busy;
-  wire shuffle_resp_valid = other_resp_valid & shuffle_busy;
+  wire shuffle_resp_valid = s_rd_valid & shuffle_busy;
   wire shuffle_ready;
   wire shuffle_rd_valid;
   wire [5:0] shuffle_rd_preg;
@@ -223,7 +170,7 @@ module bv_perm (
       .s_kill       (kill_reg),
       .s_kill_mask  (kill_mask_reg),
       .m_rd_valid   (shuffle_rd_valid),
-      .m_rd_ready   (other_rd_ready),
+      .m_rd_ready   (m_rd_ready),
       .m_rd_preg    (shuffle_rd_preg),
       .m_rd_group   (shuffle_rd_group),
       .m_rd_zero    (shuffle_rd_zero),
@@ -232,7 +179,7 @@ module bv_perm (
       .s_rd_data    (s_rd_data),
       .s_rd_upper   (s_rd_upper),
       .m_wr_valid   (shuffle_wr_valid),
-      .m_wr_ready   (other_wr_ready),
+      .m_wr_ready   (m_wr_ready),
       .m_wr_preg    (shuffle_wr_preg),
       .m_wr_group   (shuffle_wr_group),
       .m_wr_data    (shuffle_wr_data),
@@ -248,7 +195,7 @@ module bv_perm (
   // FP REDUCTION ENGINE
   wire fred_uop_valid = s_uop_valid & in_fred & ~core_busy & ~shuffle_busy & ~mask_busy &
                         ~slide_busy;
-  wire fred_resp_valid = other_resp_valid & fred_busy;
+  wire fred_resp_valid = s_rd_valid & fred_busy;
   wire fred_ready;
   wire fred_rd_valid;
   wire [5:0] fred_rd_preg;
@@ -272,14 +219,14 @@ module bv_perm (
       .s_kill       (kill_reg),
       .s_kill_mask  (kill_mask_reg),
       .m_rd_valid   (fred_rd_valid),
-      .m_rd_ready   (other_rd_ready),
+      .m_rd_ready   (m_rd_ready),
       .m_rd_preg    (fred_rd_preg),
       .m_rd_group   (fred_rd_group),
       .m_rd_zero    (fred_rd_zero),
       .s_rd_valid   (fred_resp_valid),
       .s_rd_data    (s_rd_data),
       .m_wr_valid   (fred_wr_valid),
-      .m_wr_ready   (other_wr_ready),
+      .m_wr_ready   (m_wr_ready),
       .m_wr_preg    (fred_wr_preg),
       .m_wr_group   (fred_wr_group),
       .m_wr_data    (fred_wr_data),
@@ -294,7 +241,7 @@ module bv_perm (
   // MASK-LOGIC ENGINE
   wire mask_uop_valid = s_uop_valid & in_mask_logic & ~core_busy & ~shuffle_busy & ~fred_busy &
                         ~slide_busy;
-  wire mask_resp_valid = other_resp_valid & mask_busy;
+  wire mask_resp_valid = s_rd_valid & mask_busy;
   wire mask_ready;
   wire mask_rd_valid;
   wire [5:0] mask_rd_preg;
@@ -318,7 +265,7 @@ module bv_perm (
       .s_kill       (kill_reg),
       .s_kill_mask  (kill_mask_reg),
       .m_rd_valid   (mask_rd_valid),
-      .m_rd_ready   (other_rd_ready),
+      .m_rd_ready   (m_rd_ready),
       .m_rd_preg    (mask_rd_preg),
       .m_rd_group   (mask_rd_group),
       .m_rd_zero    (mask_rd_zero),
@@ -327,7 +274,7 @@ module bv_perm (
       .s_rd_data    (s_rd_data),
       .s_rd_upper   (s_rd_upper),
       .m_wr_valid   (mask_wr_valid),
-      .m_wr_ready   (other_wr_ready),
+      .m_wr_ready   (m_wr_ready),
       .m_wr_preg    (mask_wr_preg),
       .m_wr_group   (mask_wr_group),
       .m_wr_data    (mask_wr_data),
@@ -343,7 +290,7 @@ module bv_perm (
   // other engine holds a micro-op.
   wire slide_uop_valid = s_uop_valid & in_slide & ~core_busy & ~shuffle_busy & ~fred_busy &
                          ~mask_busy;
-  wire slide_resp_valid = other_resp_valid & slide_busy;
+  wire slide_resp_valid = s_rd_valid & slide_busy;
   wire slide_ready;
   wire slide_rd_valid;
   wire [5:0] slide_rd_preg;
@@ -367,7 +314,7 @@ module bv_perm (
       .s_kill       (kill_reg),
       .s_kill_mask  (kill_mask_reg),
       .m_rd_valid   (slide_rd_valid),
-      .m_rd_ready   (other_rd_ready),
+      .m_rd_ready   (m_rd_ready),
       .m_rd_preg    (slide_rd_preg),
       .m_rd_group   (slide_rd_group),
       .m_rd_zero    (slide_rd_zero),
@@ -376,7 +323,7 @@ module bv_perm (
       .s_rd_data    (s_rd_data),
       .s_rd_upper   (s_rd_upper),
       .m_wr_valid   (slide_wr_valid),
-      .m_wr_ready   (other_wr_ready),
+      .m_wr_ready   (m_wr_ready),
       .m_wr_preg    (slide_wr_preg),
       .m_wr_group   (slide_wr_group),
       .m_wr_data    (slide_wr_data),
@@ -388,61 +335,45 @@ module bv_perm (
   );
 
   // PORT MUX
-  // A shuffle, mask-logic or slide micro-op may follow another one into its engine, and a
-  // scalar-result micro-op may enter the core engine beside any of them; any other waits.
-  assign s_uop_ready = in_scalar ? ~core_busy :
-                       ~core_busy & fred_ready & (in_shuffle ? shuffle_ready : ~shuffle_busy) &
+  // A shuffle, mask-logic or slide micro-op may follow another one into its engine; any other
+  // waits.
+  assign s_uop_ready = ~core_busy & fred_ready & (in_shuffle ? shuffle_ready : ~shuffle_busy) &
                        (in_mask_logic ? mask_ready : ~mask_busy) &
                        (in_slide ? slide_ready : ~slide_busy);
-  assign other_rd_valid = slide_busy ? slide_rd_valid : shuffle_busy ? shuffle_rd_valid :
-                        fred_busy ? fred_rd_valid : mask_busy & mask_rd_valid;
-  wire [5:0] other_rd_preg = slide_busy ? slide_rd_preg : shuffle_busy ? shuffle_rd_preg :
-                             fred_busy ? fred_rd_preg : mask_rd_preg;
-  wire [1:0] other_rd_group = slide_busy ? slide_rd_group : shuffle_busy ? shuffle_rd_group :
-                              fred_busy ? fred_rd_group : mask_rd_group;
-  wire other_rd_zero = slide_busy ? slide_rd_zero : shuffle_busy ? shuffle_rd_zero :
-                       fred_busy ? fred_rd_zero : mask_rd_zero;
-  wire other_rd_whole = slide_busy ? slide_rd_whole : shuffle_busy ? shuffle_rd_whole :
-                        mask_busy & mask_rd_whole;
-  assign m_rd_valid = core_rd_valid | other_rd_valid;
-  assign m_rd_preg = core_rd_first ? core_rd_preg : other_rd_preg;
-  assign m_rd_group = core_rd_first ? core_rd_group : other_rd_group;
-  assign m_rd_zero = core_rd_first ? core_rd_zero : other_rd_zero;
-  assign m_rd_whole = core_rd_first ? core_rd_whole : other_rd_whole;
-
-  wire core_wr = core_wr_valid | core_wr_due;
-  wire other_wr_valid = slide_busy ? slide_wr_valid : shuffle_busy ? shuffle_wr_valid :
-                        fred_busy ? fred_wr_valid : mask_busy & mask_wr_valid;
-  wire [5:0] other_wr_preg = slide_busy ? slide_wr_preg : shuffle_busy ? shuffle_wr_preg :
-                             fred_busy ? fred_wr_preg : mask_wr_preg;
-  wire [1:0] other_wr_group = slide_busy ? slide_wr_group : shuffle_busy ? shuffle_wr_group :
-                              fred_busy ? fred_wr_group : mask_wr_group;
-  wire [255:0] other_wr_data = slide_busy ? slide_wr_data : shuffle_busy ? shuffle_wr_data :
-                               fred_busy ? fred_wr_data : mask_wr_data;
-  wire [31:0] other_wr_strb = shuffle_busy ? shuffle_wr_strb : {32{1'b1}};
-  assign m_wr_valid = core_wr_valid | (other_wr_valid & ~core_wr_due);
-  assign m_wr_preg = core_wr ? core_wr_preg : other_wr_preg;
-  assign m_wr_group = core_wr ? core_wr_group : other_wr_group;
-  assign m_wr_data = core_wr ? core_wr_data : other_wr_data;
-  assign m_wr_strb = core_wr ? core_wr_strb : other_wr_strb;
-  assign m_wr_old = core_wr_valid & core_wr_old;
+  assign m_rd_valid = slide_busy ? slide_rd_valid : shuffle_busy ? shuffle_rd_valid :
+                      fred_busy ? fred_rd_valid : mask_busy ? mask_rd_valid : core_rd_valid;
+  assign m_rd_preg = slide_busy ? slide_rd_preg : shuffle_busy ? shuffle_rd_preg :
+                     fred_busy ? fred_rd_preg : mask_busy ? mask_rd_preg : core_rd_preg;
+  assign m_rd_group = slide_busy ? slide_rd_group : shuffle_busy ? shuffle_rd_group :
+                      fred_busy ? fred_rd_group : mask_busy ? mask_rd_group : core_rd_group;
+  assign m_rd_zero = slide_busy ? slide_rd_zero : shuffle_busy ? shuffle_rd_zero :
+                     fred_busy ? fred_rd_zero : mask_busy ? mask_rd_zero : core_rd_zero;
+  assign m_rd_whole = slide_busy ? slide_rd_whole : shuffle_busy ? shuffle_rd_whole :
+                      mask_busy ? mask_rd_whole : ~fred_busy & core_rd_whole;
+  assign m_wr_valid = slide_busy ? slide_wr_valid : shuffle_busy ? shuffle_wr_valid :
+                      fred_busy ? fred_wr_valid : mask_busy ? mask_wr_valid : core_wr_valid;
+  assign m_wr_preg = slide_busy ? slide_wr_preg : shuffle_busy ? shuffle_wr_preg :
+                     fred_busy ? fred_wr_preg : mask_busy ? mask_wr_preg : core_wr_preg;
+  assign m_wr_group = slide_busy ? slide_wr_group : shuffle_busy ? shuffle_wr_group :
+                      fred_busy ? fred_wr_group : mask_busy ? mask_wr_group : core_wr_group;
+  assign m_wr_data = slide_busy ? slide_wr_data : shuffle_busy ? shuffle_wr_data :
+                     fred_busy ? fred_wr_data : mask_busy ? mask_wr_data : core_wr_data;
+  assign m_wr_strb = shuffle_busy ? shuffle_wr_strb :
+                     (slide_busy | fred_busy | mask_busy) ? {32{1'b1}} : core_wr_strb;
+  assign m_wr_old = ~slide_busy & ~shuffle_busy & ~fred_busy & ~mask_busy & core_wr_old;
   assign m_wr_old_preg = core_wr_old_preg;
-  assign m_wr_late = core_wr_valid & core_wr_late;
-  assign m_wr_final = core_wr | ~shuffle_busy | shuffle_wr_final;
-
-  assign other_rdone_valid = slide_busy ? slide_rdone_valid : shuffle_busy ? shuffle_rdone_valid :
-                             fred_busy ? fred_rdone_valid : mask_busy & mask_rdone_valid;
-  wire [4:0] other_rdone_rob = slide_busy ? slide_rdone_rob : shuffle_busy ? shuffle_rdone_rob :
-                               fred_busy ? fred_rdone_rob : mask_rdone_rob;
-  assign m_rdone_valid = other_rdone_valid | core_rdone_valid;
-  assign m_rdone_rob = other_rdone_valid ? other_rdone_rob : core_rob;
-  assign other_done_valid = slide_busy ? slide_done_valid : shuffle_busy ? shuffle_done_valid :
-                            fred_busy ? fred_done_valid : mask_busy & mask_done_valid;
-  wire [4:0] other_done_rob = slide_busy ? slide_done_rob : shuffle_busy ? shuffle_done_rob :
-                              fred_busy ? fred_done_rob : mask_done_rob;
-  wire done_any = other_done_valid | core_done_valid;
-  wire [4:0] done_any_rob = other_done_valid ? other_done_rob : core_rob;
-  wire [4:0] done_any_fflags = (fred_busy & fred_done_valid) ? fred_done_fflags : 5'd0;
+  assign m_wr_late = ~slide_busy & ~shuffle_busy & ~fred_busy & ~mask_busy & core_wr_late;
+  assign m_wr_final = ~shuffle_busy | shuffle_wr_final;
+  assign m_rdone_valid = slide_busy ? slide_rdone_valid : shuffle_busy ? shuffle_rdone_valid :
+                         fred_busy ? fred_rdone_valid : mask_busy ? mask_rdone_valid :
+                         core_rdone_valid;
+  assign m_rdone_rob = slide_busy ? slide_rdone_rob : shuffle_busy ? shuffle_rdone_rob :
+                       fred_busy ? fred_rdone_rob : mask_busy ? mask_rdone_rob : core_rob;
+  wire done_any = slide_busy ? slide_done_valid : shuffle_busy ? shuffle_done_valid :
+                  fred_busy ? fred_done_valid : mask_busy ? mask_done_valid : core_done_valid;
+  wire [4:0] done_any_rob = slide_busy ? slide_done_rob : shuffle_busy ? shuffle_done_rob :
+                            fred_busy ? fred_done_rob : mask_busy ? mask_done_rob : core_rob;
+  wire [4:0] done_any_fflags = fred_busy ? fred_done_fflags : 5'd0;
 
   // DONE DELAY
   // Every engine reports done one cycle after the grant of its last write, and the sequencer

@@ -26,16 +26,13 @@ module bv_perm_core (
     output wire m_wr_old,
     output wire [5:0] m_wr_old_preg,
     output wire m_wr_late,
-    output wire m_wr_due,  // the data of a late write granted in the last cycle
     output wire m_result_valid,
     input wire m_result_ready,
     output wire [4:0] m_result_rob,
     output wire m_result_fp,
     output wire [63:0] m_result_data,
     output wire m_rdone_valid,
-    input wire m_rdone_ready,  // another engine's report goes first
     output wire m_done_valid,
-    input wire m_done_ready,
     output wire [4:0] m_rob,
     output wire m_busy
 );
@@ -553,8 +550,7 @@ module bv_perm_core (
   // Reads-done may come before that, because the old register is released only with this
   // micro-op, after its done.
   wire rdone_now = busy_reg & ~killed_reg & reads_done & ~rdone_sent_reg;
-  wire rdone_take = rdone_now & m_rdone_ready;
-  wire done_now = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_take) & writes_done &
+  wire done_now = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_now) & writes_done &
                   result_done;
   wire drained = ~tag_valid & ~s_rd_valid & ~old_valid & ~new_valid & ~write_valid;
 
@@ -628,13 +624,13 @@ module bv_perm_core (
         result_sent_reg  <= 1'b1;
       end
       late_reg <= wr_fire & core_wr_late;
-      if (rdone_take) rdone_sent_reg <= 1'b1;
-      if (done_now & m_done_ready) begin
+      if (rdone_now) rdone_sent_reg <= 1'b1;
+      if (done_now) begin
         busy_reg <= 1'b0;
       end
 
       // kill: the micro-op is dropped and the buffers drain
-      if (busy_reg & ~(done_now & m_done_ready) & kill_hit) begin
+      if (busy_reg & ~done_now & kill_hit) begin
         killed_reg <= 1'b1;
         result_valid_reg <= 1'b0;
       end
@@ -679,7 +675,6 @@ module bv_perm_core (
   assign m_wr_old = core_wr_old;
   assign m_wr_old_preg = core_wr_old_preg;
   assign m_wr_late = core_wr_late;
-  assign m_wr_due = late_reg;
   assign m_result_valid = result_valid_reg;
   assign m_result_rob = rob;
   assign m_result_fp = (funct3 == `BV_OPFVV);

@@ -16,11 +16,7 @@ module bv_perm_chk (
     input wire [63:0] m_result_data,
     input wire        m_rdone_valid,
     input wire        m_done_valid,
-    input wire        m_idle,
-    input wire        rd_fire,
-    input wire        owner_ready,
-    input wire        core_busy,
-    input wire        engine_busy
+    input wire        m_idle
 );
 
   // NO EMPTY WRITES
@@ -42,17 +38,6 @@ module bv_perm_chk (
   assert property (@(posedge clk) disable iff (rst) m_idle |-> s_uop_ready);
   a_reset_idle :
   assert property (@(posedge clk) rst |=> m_idle);
-
-  // ROOM FOR EVERY READ OWNER
-  // The unit keeps one owner bit per read in flight and never checks for room.
-  a_owner_room :
-  assert property (@(posedge clk) disable iff (rst) rd_fire |-> owner_ready);
-
-  // SCALAR RESULTS BESIDE ANOTHER ENGINE
-  // The count shows in each log whether the test ran the core engine beside another one.
-  longint beside_cycles = 0;
-  always @(posedge clk) if (!rst && core_busy && engine_busy) beside_cycles <= beside_cycles + 1;
-  final $display("COVER perm core engine beside another engine: %0d cycles", beside_cycles);
 
   // SCALAR RESULT HELD UNTIL TAKEN
   a_result_stable :
