@@ -1787,13 +1787,15 @@ scheduler. The permute unit offers the rest.
   before in the lane's write register, and no other writer can take that
   slot. The old group's copy is written before it.
 
-Where the unit stands. The first stage of the table is built: the core engine
-takes a scalar-result micro-op beside any other engine, and its reads and
-writes go first among the unit's. The one exception is its read in the cycle
-it is taken, which waits a cycle when another engine reads then, because the
-path from the incoming micro-op to the other engine's ready missed the clock.
-The budget needs that read to go first too, so it must be taken from a
-registered copy of the permute queue's candidate. The lanes do not fold yet,
+Where the unit stands. The first stage of the table is not built. Letting
+the core engine take a scalar-result micro-op beside the other engines, with
+its reads and writes first among the unit's, was tried twice and withdrawn.
+The first time ``top_random_s4`` failed with the write FIFO count unknown
+(the port's write ready was unknown while the core engine wrote). The second
+time, on the registered kill, that program passed, but the slide engine
+then wrote 32 groups of an LMUL 8 slide in 33 to 35 cycles instead of 32
+(``top_perm_slide_rate``). Bisection put the drop on that change, and its
+cause inside the unit was not traced. The lanes do not fold yet,
 and the central port reads whole registers with a latency of five cycles, so
 the unit still folds in its own four-stage tree. At LMUL 1 unmasked in an idle
 unit, the vs2 read is granted in the issue cycle and its words arrive 5 cycles
