@@ -246,6 +246,37 @@ eligible when every group of its sources is ready. The scheduler exports the
 ROB index of the oldest store still in its queue (``stq_valid``,
 ``stq_rob``), which the load unit treats as a store of unknown hull.
 
+Read-ahead descriptors
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each stepping queue also shows the sequencer, on ``ahead`` (valid only, one
+port per lane class), the oldest ``ELEM`` micro-op of the queue that has sent
+no group-op yet, so that the sequencer can read the operands that are not
+chained into the collector while the micro-op waits for its producer, or
+while the micro-op ahead of it runs. The descriptor is a register of the
+queue. It names the micro-op by ROB index and micro-op index and gives its
+three register operands with their never-written tags. An operand's ready bit
+is set only when the micro-op reads it and every one of its four groups is
+ready in the queue entry, so the write of every such group lands no later
+than the cycle in which the descriptor shows it. A descriptor is a hint. The
+group-ops of the micro-op still come on ``gop`` with every field, and the
+sequencer matches them to what it read ahead by ROB index and micro-op index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field (``BV_AHD_*``)
+     - Meaning
+   * - ``ROB``, ``IDX``
+     - ROB index and micro-op index k
+   * - ``P1``, ``Z1``, ``R1``
+     - vs1 register, never-written tag, read and every group ready
+   * - ``P2``, ``Z2``, ``R2``
+     - vs2 register, never-written tag, read and every group ready
+   * - ``POLD``, ``ZOLD``, ``ROLD``
+     - old destination (accumulator), never-written tag, read and every
+       group ready
+
 Scoreboard and wakeups
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -346,6 +346,20 @@
 `define BV_UOP_ZM 503
 `define BV_UOP_W 504
 
+// READ-AHEAD DESCRIPTOR (scheduler to lane sequencer, one per lane class, valid only)
+`define BV_AHD_ROB 4:0
+`define BV_AHD_IDX 7:5
+`define BV_AHD_P1 13:8
+`define BV_AHD_Z1 14
+`define BV_AHD_R1 15
+`define BV_AHD_P2 21:16
+`define BV_AHD_Z2 22
+`define BV_AHD_R2 23
+`define BV_AHD_POLD 29:24
+`define BV_AHD_ZOLD 30
+`define BV_AHD_ROLD 31
+`define BV_AHD_W 32
+
 // GROUP-OP BUS (scheduler to lane sequencer, one per lane class)
 `define BV_GOP_INSN 31:0
 `define BV_GOP_ROB 36:32

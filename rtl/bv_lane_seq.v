@@ -7,6 +7,10 @@ module bv_lane_seq (
     input  wire [          `BV_LANE_CLASSES-1:0] s_gop_valid,
     output wire [          `BV_LANE_CLASSES-1:0] s_gop_ready,
     input  wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] s_gop,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [          `BV_LANE_CLASSES-1:0] s_ahead_valid,
+    input  wire [`BV_LANE_CLASSES*`BV_AHD_W-1:0] s_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                  s_kill,
     input  wire [                          31:0] s_kill_mask,
     output wire [                           3:0] m_wake_valid,

@@ -21,6 +21,8 @@ module bv_sched (
     output wire [`BV_LANE_CLASSES-1:0] m_gop_valid,
     input wire [`BV_LANE_CLASSES-1:0] m_gop_ready,
     output wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] m_gop,
+    output wire [`BV_LANE_CLASSES-1:0] m_ahead_valid,
+    output wire [`BV_LANE_CLASSES*`BV_AHD_W-1:0] m_ahead,
     output wire m_ld_valid,
     input wire m_ld_ready,
     output wire [`BV_UOP_W-1:0] m_ld_uop,
@@ -219,5 +221,9 @@ module bv_sched (
   );
 
   assign m_idle = &empty;
+
+  // READ-AHEAD DESCRIPTORS
+  assign m_ahead_valid = {`BV_LANE_CLASSES{1'b0}};
+  assign m_ahead       = {`BV_LANE_CLASSES * `BV_AHD_W{1'b0}};
 
 endmodule

@@ -140,6 +140,8 @@ module bv_vpu #(
   wire [         NLC-1:0] gop_valid;
   wire [         NLC-1:0] gop_ready;
   wire [   NLC*GOP_W-1:0] gop;
+  wire [         NLC-1:0] ahead_valid;
+  wire [NLC*`BV_AHD_W-1:0] ahead;
   wire                    ldq_valid;
   wire                    ldq_ready;
   wire [       UOP_W-1:0] ldq_uop;
@@ -372,6 +374,8 @@ module bv_vpu #(
       .m_gop_valid  (gop_valid),
       .m_gop_ready  (gop_ready),
       .m_gop        (gop),
+      .m_ahead_valid(ahead_valid),
+      .m_ahead      (ahead),
       .m_ld_valid   (ldq_valid),
       .m_ld_ready   (ldq_ready),
       .m_ld_uop     (ldq_uop),
@@ -393,6 +397,8 @@ module bv_vpu #(
       .s_gop_valid     (gop_valid),
       .s_gop_ready     (gop_ready),
       .s_gop           (gop),
+      .s_ahead_valid   (ahead_valid),
+      .s_ahead         (ahead),
       .s_kill          (kill),
       .s_kill_mask     (kill_mask),
       .m_wake_valid    (wake_valid),

@@ -61,6 +61,8 @@ module tb_lane_seq;
       .s_gop_valid  (gop_valid),
       .s_gop_ready  (gop_ready),
       .s_gop        (gop),
+      .s_ahead_valid({`BV_LANE_CLASSES{1'b0}}),
+      .s_ahead      ({`BV_LANE_CLASSES * `BV_AHD_W{1'b0}}),
       .s_kill       (kill),
       .s_kill_mask  (kill_mask),
       .m_wake_valid (wake_valid),
