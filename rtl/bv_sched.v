@@ -138,6 +138,8 @@ module bv_sched (
           .m_gop         (m_gop[c*`BV_GOP_W+:`BV_GOP_W]),
           .m_oldest_valid(unused_oldest[c]),
           .m_oldest_rob  (unused_rob[c]),
+          .m_ahead_valid (m_ahead_valid[c]),
+          .m_ahead       (m_ahead[c*`BV_AHD_W+:`BV_AHD_W]),
           .m_empty       (empty[LANE_QUEUE[3*c+:3]])
       );
     end
@@ -145,6 +147,8 @@ module bv_sched (
 
   // LOAD QUEUE
   wire [`BV_GOP_W-1:0] unused_gop[0:2];
+  wire [2:0] unused_ahead_valid;
+  wire [`BV_AHD_W-1:0] unused_ahead[0:2];
   wire unused_ld_oldest;
   wire [`BV_ROB_W-1:0] unused_ld_rob;
   bv_sched_queue #(
@@ -167,6 +171,8 @@ module bv_sched (
       .m_gop         (unused_gop[0]),
       .m_oldest_valid(unused_ld_oldest),
       .m_oldest_rob  (unused_ld_rob),
+      .m_ahead_valid (unused_ahead_valid[0]),
+      .m_ahead       (unused_ahead[0]),
       .m_empty       (empty[`BV_CLS_LD])
   );
 
@@ -191,6 +197,8 @@ module bv_sched (
       .m_gop         (unused_gop[1]),
       .m_oldest_valid(m_stq_valid),
       .m_oldest_rob  (m_stq_rob),
+      .m_ahead_valid (unused_ahead_valid[1]),
+      .m_ahead       (unused_ahead[1]),
       .m_empty       (empty[`BV_CLS_ST])
   );
 
@@ -217,13 +225,11 @@ module bv_sched (
       .m_gop         (unused_gop[2]),
       .m_oldest_valid(unused_pm_oldest),
       .m_oldest_rob  (unused_pm_rob),
+      .m_ahead_valid (unused_ahead_valid[2]),
+      .m_ahead       (unused_ahead[2]),
       .m_empty       (empty[`BV_CLS_PERM])
   );
 
   assign m_idle = &empty;
-
-  // READ-AHEAD DESCRIPTORS
-  assign m_ahead_valid = {`BV_LANE_CLASSES{1'b0}};
-  assign m_ahead       = {`BV_LANE_CLASSES * `BV_AHD_W{1'b0}};
 
 endmodule

@@ -25,6 +25,8 @@ module bv_sched_queue #(
     output wire [`BV_GOP_W-1:0] m_gop,
     output wire                 m_oldest_valid,
     output wire [`BV_ROB_W-1:0] m_oldest_rob,
+    output wire                 m_ahead_valid,
+    output wire [`BV_AHD_W-1:0] m_ahead,
     output wire                 m_empty
 );
 
@@ -150,7 +152,13 @@ module bv_sched_queue #(
   wire [        N-1:0] step_ready;
   wire [        N-1:0] step_last;
   wire [        N-1:0] whole_ready;
-  wire [`BV_GOP_W-1:0] gop         [0:N-1];
+  wire [`BV_GOP_W-1:0] gop             [0:N-1];
+
+  // Only the stepping kind shows a descriptor.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        N-1:0] ahead_candidate;
+  wire [`BV_AHD_W-1:0] ahead_fields    [0:N-1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (i = 0; i < N; i = i + 1) begin : g_entry
@@ -295,11 +303,34 @@ module bv_sched_queue #(
           fields[`BV_GOP_WR] = wr;
         end
         assign gop[i] = fields;
+
+        // READ-AHEAD FIELDS
+        // An ELEM micro-op reads register 0 of each list, one group a step.
+        assign ahead_candidate[i] = valid_reg[i] & ~killed[i] & (shape == `BV_SHAPE_ELEM) &
+                                    (step == 5'd0);
+        reg [`BV_AHD_W-1:0] ahead_entry;
+        always @(*) begin
+          ahead_entry = {`BV_AHD_W{1'b0}};
+          ahead_entry[`BV_AHD_ROB] = rob;
+          ahead_entry[`BV_AHD_IDX] = k;
+          ahead_entry[`BV_AHD_P1] = list_entry(uop_reg[i][`BV_UOP_P1], 3'd0);
+          ahead_entry[`BV_AHD_Z1] = tag_entry(uop_reg[i][`BV_UOP_Z1], 3'd0);
+          ahead_entry[`BV_AHD_R1] = rd1 & full[SLOT_P1];
+          ahead_entry[`BV_AHD_P2] = list_entry(uop_reg[i][`BV_UOP_P2], 3'd0);
+          ahead_entry[`BV_AHD_Z2] = tag_entry(uop_reg[i][`BV_UOP_Z2], 3'd0);
+          ahead_entry[`BV_AHD_R2] = rd2 & full[SLOT_P2];
+          ahead_entry[`BV_AHD_POLD] = pold;
+          ahead_entry[`BV_AHD_ZOLD] = tag_entry(uop_reg[i][`BV_UOP_ZOLD], 3'd0);
+          ahead_entry[`BV_AHD_ROLD] = full[SLOT_OLD];
+        end
+        assign ahead_fields[i] = ahead_entry;
       end else begin : g_whole
         assign maskgen[i] = 1'b0;
         assign step_ready[i] = 1'b0;
         assign step_last[i] = 1'b1;
         assign gop[i] = {`BV_GOP_W{1'b0}};
+        assign ahead_candidate[i] = 1'b0;
+        assign ahead_fields[i] = {`BV_AHD_W{1'b0}};
       end
     end
   endgenerate
@@ -369,6 +400,48 @@ module bv_sched_queue #(
   end
 
   wire take = m_valid & m_ready;
+
+  // READ-AHEAD DESCRIPTOR
+  // The descriptor is built from registered state only, to keep it off the selection path, and
+  // shows the queue a cycle late. Because a ready bit sets at the wake, two cycles ahead of the
+  // write, every group shown ready has been written by the cycle it is shown in.
+  generate
+    if (KIND == 0) begin : g_ahead
+      reg     [        N-1:0] ahead_pick;
+      reg     [`BV_AHD_W-1:0] ahead_next;
+      reg                     ahead_valid_reg;
+      reg     [`BV_AHD_W-1:0] ahead_reg;
+      integer                 x;
+      integer                 y;
+      always @(*) begin
+        ahead_next = {`BV_AHD_W{1'b0}};
+        for (x = 0; x < N; x = x + 1) begin
+          ahead_pick[x] = ahead_candidate[x];
+          for (y = 0; y < N; y = y + 1) begin
+            if (y != x) begin
+              ahead_pick[x] = ahead_pick[x] & (~ahead_candidate[y] | older_reg[x][y]);
+            end
+          end
+          ahead_next = ahead_next | ({`BV_AHD_W{ahead_pick[x]}} & ahead_fields[x]);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          ahead_valid_reg <= 1'b0;
+        end else begin
+          ahead_valid_reg <= |ahead_candidate;
+        end
+        ahead_reg <= ahead_next;
+      end
+
+      assign m_ahead_valid = ahead_valid_reg;
+      assign m_ahead = ahead_reg;
+    end else begin : g_no_ahead
+      assign m_ahead_valid = 1'b0;
+      assign m_ahead = {`BV_AHD_W{1'b0}};
+    end
+  endgenerate
 
   // SOURCE NEEDS OF A NEW ENTRY
   wire [SLOTS-1:0] in_need;
