@@ -16,7 +16,10 @@ module bv_sched_chk (
     input wire                                  m_pm_valid,
     input wire [                 `BV_UOP_W-1:0] m_pm_uop,
     input wire                                  m_stq_valid,
-    input wire                                  m_idle
+    input wire                                  m_idle,
+    input wire [          `BV_LANE_CLASSES-1:0] m_ahead_valid,
+    input wire [`BV_LANE_CLASSES*`BV_AHD_W-1:0] m_ahead,
+    input wire [                         255:0] board_reg
 );
 
   // KILL APPLIED
@@ -53,6 +56,30 @@ module bv_sched_chk (
       a_not_killed :
       assert property (@(posedge clk) disable iff (rst) m_gop_valid[c] |->
           !applied[gop[`BV_GOP_ROB]]);
+    end
+  endgenerate
+
+  // READ-AHEAD DESCRIPTORS
+  // An operand shown ready must have had its wake at least two cycles before, so that its
+  // write has landed by the cycle it is shown in.
+  logic [255:0] board_before;
+  always @(posedge clk) board_before <= board_reg;
+
+  generate
+    for (c = 0; c < `BV_LANE_CLASSES; c = c + 1) begin : g_ahead
+      wire [`BV_AHD_W-1:0] ahead = m_ahead[c*`BV_AHD_W+:`BV_AHD_W];
+      a_ahead_not_killed :
+      assert property (@(posedge clk) disable iff (rst) m_ahead_valid[c] |->
+          !applied[ahead[`BV_AHD_ROB]]);
+      a_ahead_vs1_written :
+      assert property (@(posedge clk) disable iff (rst) m_ahead_valid[c] && ahead[`BV_AHD_R1] |->
+          &board_before[{ahead[`BV_AHD_P1], 2'b00}+:4]);
+      a_ahead_vs2_written :
+      assert property (@(posedge clk) disable iff (rst) m_ahead_valid[c] && ahead[`BV_AHD_R2] |->
+          &board_before[{ahead[`BV_AHD_P2], 2'b00}+:4]);
+      a_ahead_old_written :
+      assert property (@(posedge clk) disable iff (rst) m_ahead_valid[c] && ahead[`BV_AHD_ROLD] |->
+          &board_before[{ahead[`BV_AHD_POLD], 2'b00}+:4]);
     end
   endgenerate
 

@@ -38,6 +38,8 @@ module tb_sched;
   wire                                     m_stq_valid;
   wire    [                           4:0] m_stq_rob;
   wire                                     m_idle;
+  wire    [          `BV_LANE_CLASSES-1:0] m_ahead_valid;
+  wire    [`BV_LANE_CLASSES*`BV_AHD_W-1:0] m_ahead;
 
   bv_sched u_dut (
       .clk          (clk),
@@ -67,7 +69,9 @@ module tb_sched;
       .m_pm_uop     (m_pm_uop),
       .m_stq_valid  (m_stq_valid),
       .m_stq_rob    (m_stq_rob),
-      .m_idle       (m_idle)
+      .m_idle       (m_idle),
+      .m_ahead_valid(m_ahead_valid),
+      .m_ahead      (m_ahead)
   );
 
   // INSTRUCTION TABLE
@@ -387,6 +391,7 @@ module tb_sched;
   int fill_preg;
   int fill_group;
   int fill_cases = 0;
+  bit fill_rest = 1;  // wake the other groups after the entry write
   int tail_case_rob[2] = '{-1, -1};
   int tail_case_old = -1;
   int tail_case_last = -1;
@@ -646,6 +651,92 @@ module tb_sched;
   // CHECK AND MODEL UPDATE
   localparam int LANE_CLASS[3] = '{`BV_CLS_INT, `BV_CLS_MUL, `BV_CLS_FP};
 
+  // READ-AHEAD MODEL
+  // The descriptor shown in cycle c+1 is the oldest ELEM entry at step 0 in cycle c, less the
+  // entries that the kill frees at the end of c. Operand readiness is the model's scoreboard.
+  bit ahead_expect_valid[3] = '{0, 0, 0};
+  logic [`BV_AHD_W-1:0] ahead_expect[3];
+  int ahead_shown = 0;
+  int ahead_ready[3] = '{0, 0, 0};  // vs1, vs2, old destination shown ready
+  int ahead_hidden = 0;  // cycles in which a killed entry would have been the oldest
+  int ahead_case_uid = -1;
+  int ahead_case_rob = -1;
+  int ahead_case_operand;
+  int ahead_case_push = -1;
+  int ahead_case_seen = -1;
+  int ahead_cases = 0;
+
+  function automatic bit all_ready(int p);
+    return board[p*4] && board[p*4+1] && board[p*4+2] && board[p*4+3];
+  endfunction
+
+  function automatic logic [`BV_AHD_W-1:0] ahead_of(entry_t e);
+    logic [`BV_AHD_W-1:0] d = '0;
+    logic [7:0] z1 = e.uop[`BV_UOP_Z1];
+    logic [7:0] z2 = e.uop[`BV_UOP_Z2];
+    logic [7:0] zold = e.uop[`BV_UOP_ZOLD];
+    int p1 = list_at(e.uop[`BV_UOP_P1], 0);
+    int p2 = list_at(e.uop[`BV_UOP_P2], 0);
+    int pold = list_at(e.uop[`BV_UOP_POLD], 0);
+    d[`BV_AHD_ROB] = fld_rob(e.uop);
+    d[`BV_AHD_IDX] = fld_idx(e.uop);
+    d[`BV_AHD_P1] = p1;
+    d[`BV_AHD_Z1] = z1[0];
+    d[`BV_AHD_R1] = e.rd1 && all_ready(p1);
+    d[`BV_AHD_P2] = p2;
+    d[`BV_AHD_Z2] = z2[0];
+    d[`BV_AHD_R2] = e.rd2 && all_ready(p2);
+    d[`BV_AHD_POLD] = pold;
+    d[`BV_AHD_ZOLD] = zold[0];
+    d[`BV_AHD_ROLD] = all_ready(pold);
+    return d;
+  endfunction
+
+  task automatic check_ahead;
+    logic [`BV_AHD_W-1:0] seen;
+    for (int c = 0; c < 3; c++) begin
+      int q = LANE_CLASS[c];
+      int best = -1;
+      int best_age = 1 << 30;
+      int any_age = 1 << 30;
+      bit any_killed = 0;
+      seen = m_ahead[c*`BV_AHD_W+:`BV_AHD_W];
+      if (m_ahead_valid[c] !== ahead_expect_valid[c])
+        fail($sformatf("class %0d descriptor valid %b, model %b", c, m_ahead_valid[c],
+                       ahead_expect_valid[c]));
+      else if (ahead_expect_valid[c] && seen !== ahead_expect[c])
+        fail($sformatf("class %0d descriptor %h, model %h", c, seen, ahead_expect[c]));
+      if (m_ahead_valid[c] === 1'b1) begin
+        ahead_shown++;
+        if (seen[`BV_AHD_R1]) ahead_ready[0]++;
+        if (seen[`BV_AHD_R2]) ahead_ready[1]++;
+        if (seen[`BV_AHD_ROLD]) ahead_ready[2]++;
+        if (seen[`BV_AHD_ROB] == ahead_case_rob && ahead_case_seen < 0 &&
+            seen[(ahead_case_operand == 0) ? `BV_AHD_R1 : (ahead_case_operand == 1) ?
+                 `BV_AHD_R2 : `BV_AHD_ROLD])
+          ahead_case_seen = cycle;
+      end
+
+      // next cycle's descriptor
+      for (int i = 0; i < model_q[q].size(); i++) begin
+        entry_t e = model_q[q][i];
+        if (e.uop[`BV_UOP_SHAPE] != `BV_SHAPE_ELEM || e.step != 0) continue;
+        if (age_of(e.uop) < any_age) begin
+          any_age = age_of(e.uop);
+          any_killed = killed_applied(e.uop);
+        end
+        if (killed_applied(e.uop)) continue;
+        if (age_of(e.uop) < best_age) begin
+          best = i;
+          best_age = age_of(e.uop);
+        end
+      end
+      if (any_killed) ahead_hidden++;
+      ahead_expect_valid[c] = best >= 0;
+      ahead_expect[c] = (best >= 0) ? ahead_of(model_q[q][best]) : '0;
+    end
+  endtask
+
   int sel;
   int q;
   bit progress;
@@ -664,6 +755,7 @@ module tb_sched;
   always @(posedge clk) begin
     if (!rst) begin
       progress = 0;
+      check_ahead();
 
       // store queue head, idle, ready
       sel = oldest_of(`BV_CLS_ST);
@@ -817,6 +909,8 @@ module tb_sched;
       end
 
       // accept
+      if (s_uop_valid && s_uop_ready && pending.size() != 0 && pending[0].uid == ahead_case_uid)
+        ahead_case_push = cycle;
       if (s_uop_valid && s_uop_ready) begin
         progress = 1;
         if (!killed_applied(s_uop)) begin
@@ -848,21 +942,25 @@ module tb_sched;
       kill_d1_mask = s_kill_mask;
       if (progress) last_progress = cycle;
       cycle++;
+    end else begin
+      ahead_expect_valid = '{0, 0, 0};
     end
   end
 
   // STIMULUS
   int ready_bias;
   int kill_period;
-  int mix;  // 0 uniform, 1 mostly mask compares, 2 mostly memory
+  bit ahead_mix;  // ELEM-heavy phases and frequent kills
+  int mix;  // 0 uniform, 1 mostly mask compares, 2 mostly memory, 3 mostly ELEM lane ops
 
   function automatic int pick_form();
     int i;
     if (mix == 0 || $urandom % 2) return $urandom % forms.size();
     do
     i = $urandom % forms.size();
-    while ((mix == 1) ? forms[i].shape !=
-           `BV_SHAPE_MASKGEN : (forms[i].cls != `BV_CLS_LD && forms[i].cls != `BV_CLS_ST));
+    while ((mix == 1) ? forms[i].shape != `BV_SHAPE_MASKGEN :
+           (mix == 3) ? forms[i].shape != `BV_SHAPE_ELEM :
+           (forms[i].cls != `BV_CLS_LD && forms[i].cls != `BV_CLS_ST));
     return i;
   endfunction
   logic [31:0] purge_mask = 0;
@@ -971,8 +1069,9 @@ module tb_sched;
       s_wake_valid[n] = 1;
       s_wake_preg[6*n+:6] = fill_preg;
       s_wake_group[2*n+:2] = fill_group;
-      for (int g = 0; g < 4; g++)
-        if (g != fill_group) add_wake(fill_preg, g, 2, fld_rob(pending[0].uop));
+      if (fill_rest)
+        for (int g = 0; g < 4; g++)
+          if (g != fill_group) add_wake(fill_preg, g, 2, fld_rob(pending[0].uop));
       fill_uid = -1;
     end
 
@@ -1221,6 +1320,79 @@ module tb_sched;
     $display("directed: %0d micro-ops written in the cycle of their source wake", fill_cases);
   endtask
 
+  // DIRECTED: DESCRIPTOR OF A REGISTER COMPLETED IN THE ENTRY-WRITE CYCLE
+  // One ELEM micro-op per lane class, operand and group. The operand names a fresh register
+  // whose other three groups are woken first, and the last wake comes with the entry write. The
+  // descriptor must show the operand ready two cycles after the write, while the class sink
+  // holds the micro-op at step 0.
+  task automatic ahead_fill_case(int c, int operand, int group);
+    entry_t e;
+    logic [`BV_UOP_W-1:0] u;
+    logic [`BV_PLIST_W-1:0] lists[3];
+    int which = -1;
+    int ready_reg = -1;
+    int x;
+    int rob = rob_tail;
+    foreach (forms[i]) begin
+      if (which < 0 && forms[i].cls == LANE_CLASS[c] && forms[i].shape == `BV_SHAPE_ELEM &&
+          forms[i].rd1 && forms[i].rd2)
+        which = i;
+    end
+    foreach (live_regs[i]) if (all_ready(live_regs[i])) ready_reg = live_regs[i];
+
+    // the fresh register is cleared and three of its groups written before the micro-op
+    dead_rob[rob] = 0;
+    x = alloc_reg(rob);
+    while (pending_clear.size() != 0) drive_cycle(0, 0);
+    for (int g = 0; g < 4; g++) if (g != group) add_wake(x, g, 0, rob);
+    while (wakes.size() != 0) drive_cycle(0, 0);
+
+    generate_insn(which, 2, 0, 1);
+    u = pending[pending.size()-1].uop;
+    for (int l = 0; l < 3; l++) lists[l] = {8{ready_reg[5:0]}};
+    lists[operand][5:0] = x;
+    u[`BV_UOP_P1] = lists[0];
+    u[`BV_UOP_P2] = lists[1];
+    u[`BV_UOP_POLD] = lists[2];
+    pending[pending.size()-1].uop = u;
+
+    // the sink holds step 0 until the descriptor has been seen
+    ahead_case_uid = pending[0].uid;
+    ahead_case_rob = rob;
+    ahead_case_operand = operand;
+    ahead_case_push = -1;
+    ahead_case_seen = -1;
+    fill_uid = pending[0].uid;
+    fill_preg = x;
+    fill_group = group;
+    fill_rest = 0;
+    ready_bias = 0;
+    for (int i = 0; i < 100 && ahead_case_push < 0; i++) drive_cycle(0, 0);
+    repeat (4) drive_cycle(0, 0);
+    ready_bias = 100;
+    for (int i = 0; i < 300; i++) begin
+      drive_cycle(0, 0);
+      if (pending.size() == 0 && wakes.size() == 0 && m_idle) break;
+    end
+    fill_rest = 1;
+    if (ahead_case_push < 0 || ahead_case_seen != ahead_case_push + 2)
+      fail($sformatf(
+           "class %0d operand %0d group %0d: written at %0d, shown ready at %0d", c, operand,
+           group, ahead_case_push, ahead_case_seen));
+    ahead_case_uid = -1;
+    ahead_case_rob = -1;
+    ahead_cases++;
+    for (int i = 0; i < 64; i++) recycle();
+  endtask
+
+  task automatic directed_ahead;
+    for (int c = 0; c < 3; c++)
+      for (int operand = 0; operand < 3; operand++)
+        for (int g = 0; g < 4; g++) ahead_fill_case(c, operand, g);
+    $display("directed: %0d descriptors of a register completed in the entry-write cycle",
+             ahead_cases);
+  endtask
+
   // RESET IN MID-TRAFFIC
   // The unit and every model behind it start again from their reset state.
   task automatic reset_midway;
@@ -1258,6 +1430,7 @@ module tb_sched;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    ahead_mix = $test$plusargs("ahead_mix");
     void'($urandom(seed));
     build_forms();
     s_uop_valid = 0;
@@ -1342,7 +1515,14 @@ module tb_sched;
     // wakes in the entry-write cycle, every kind, slot and group
     ready_bias = 100;
     directed_fill();
+    directed_ahead();
     ready_bias = 90;
+    if ($test$plusargs("ahead_only")) begin
+      if (errors == 0 && ahead_cases == 36)
+        $display("PASS tb_sched ahead seed=%0d cases=%0d", seed, ahead_cases);
+      else $error("FAIL tb_sched ahead seed=%0d errors=%0d cases=%0d", seed, errors, ahead_cases);
+      $finish;
+    end
     if ($test$plusargs("fill_only")) begin
       if (errors == 0 && fill_cases == 308) $display("PASS tb_sched fill seed=%0d cases=%0d", seed, fill_cases);
       else $error("FAIL tb_sched fill seed=%0d errors=%0d cases=%0d", seed, errors, fill_cases);
@@ -1355,6 +1535,10 @@ module tb_sched;
         ready_bias = rand_range(30, 100);
         kill_period = ($urandom % 2) ? 400 : 40;
         mix = $urandom % 3;
+        if (ahead_mix) begin
+          kill_period = ($urandom % 2) ? 40 : 15;
+          mix = ($urandom % 3 != 0) ? 3 : mix;
+        end
       end
       if (i == run_cycles / 2) reset_midway();
       drive_cycle(1, 1);
@@ -1398,9 +1582,13 @@ module tb_sched;
     if (kills > 10 && (late_issues == 0 || late_arrivals == 0))
       fail($sformatf("kill timing not exercised: %0d late issues, %0d late arrivals", late_issues,
                      late_arrivals));
+    if (ahead_mix && (ahead_ready[0] < 100 || ahead_ready[1] < 100 || ahead_ready[2] < 100 ||
+                      ahead_hidden == 0))
+      fail($sformatf("descriptors not exercised: ready %0d/%0d/%0d, hidden by a kill %0d",
+                     ahead_ready[0], ahead_ready[1], ahead_ready[2], ahead_hidden));
     if (errors == 0 && issued_steps > 1000)
       $display(
-          "PASS tb_sched seed=%0d accepted=%0d steps=%0d whole=%0d kills=%0d late=%0d/%0d full=%0d resets=%0d",
+          "PASS tb_sched seed=%0d accepted=%0d steps=%0d whole=%0d kills=%0d late=%0d/%0d full=%0d resets=%0d ahead=%0d ready=%0d/%0d/%0d hidden=%0d",
           seed,
           accepted,
           issued_steps,
@@ -1409,7 +1597,12 @@ module tb_sched;
           late_issues,
           late_arrivals,
           full_stalls,
-          resets
+          resets,
+          ahead_shown,
+          ahead_ready[0],
+          ahead_ready[1],
+          ahead_ready[2],
+          ahead_hidden
       );
     else
       $error(
