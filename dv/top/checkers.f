@@ -14,6 +14,8 @@ ${BV_ROOT}/dv/load/bv_load_records_chk.sv
 ${BV_ROOT}/dv/perm/bv_perm_chk.sv
 ${BV_ROOT}/dv/sched/bv_sched_chk.sv
 ${BV_ROOT}/dv/sched/bv_sched_ready_chk.sv
+${BV_ROOT}/dv/sched/bv_sched_ahead_chk.sv
+${BV_ROOT}/dv/sched/bv_sched_ahead_write_chk.sv
 ${BV_ROOT}/dv/store/bv_store_chk.sv
 ${BV_ROOT}/dv/store/bv_store_back_chk.sv
 ${BV_ROOT}/dv/tlb/bv_tlb_chk.sv
