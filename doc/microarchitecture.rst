@@ -251,16 +251,14 @@ Read-ahead descriptors
 
 Each stepping queue also shows the sequencer, on ``ahead`` (valid only, one
 port per lane class), the oldest ``ELEM`` micro-op of the queue that has sent
-no group-op yet, so that the sequencer can read the operands that are not
+no group-op yet. The sequencer uses it to read the operands that are not
 chained into the collector while the micro-op waits for its producer, or
-while the micro-op ahead of it runs. The descriptor is a register of the
-queue. It names the micro-op by ROB index and micro-op index and gives its
-three register operands with their never-written tags. An operand's ready bit
-is set only when the micro-op reads it and every one of its four groups is
-ready in the queue entry, so the write of every such group lands no later
-than the cycle in which the descriptor shows it. A descriptor is a hint. The
-group-ops of the micro-op still come on ``gop`` with every field, and the
-sequencer matches them to what it read ahead by ROB index and micro-op index.
+while the micro-op ahead of it runs. The descriptor names the micro-op by ROB
+index and micro-op index and gives register 0 of its vs1, vs2 and
+old-destination lists, which are the registers an ``ELEM`` micro-op reads,
+with their never-written tags. An operand's ready bit is set when the
+micro-op reads it and all four group bits of its slot are set in the queue
+entry.
 
 .. list-table::
    :header-rows: 1
@@ -274,8 +272,58 @@ sequencer matches them to what it read ahead by ROB index and micro-op index.
    * - ``P2``, ``Z2``, ``R2``
      - vs2 register, never-written tag, read and every group ready
    * - ``POLD``, ``ZOLD``, ``ROLD``
-     - old destination (accumulator), never-written tag, read and every
-       group ready
+     - old destination (accumulator), never-written tag, every group ready
+
+The descriptor is a register loaded from registered queue state only (the
+valid and killed bits, step numbers, ready bits and the age matrix), so it
+adds nothing to the selection path and shows the queue as it stood a cycle
+earlier. Two things follow:
+
+* A micro-op whose step 0 is sent in cycle t is still shown in t+1. A
+  descriptor is a hint. The group-ops still come on ``gop`` with every
+  field, and the sequencer matches them to what it read ahead by ROB index
+  and micro-op index.
+* An entry hit by a kill broadcast in cycle K is freed at the end of K+1 and
+  is not shown from K+2 on, the cycle from which its group-ops also stop.
+
+An operand shown ready has been written. Its ready bits set in the cycle of
+the wake, which comes ``BV_WAKE_LEAD`` (two) cycles ahead of the write, and
+the descriptor register adds a cycle, so a group is shown ready in the cycle
+of its write at the earliest (lane-0 time). A read placed from the descriptor
+therefore lands after the write in every lane. A wake in the entry-write
+cycle goes into the entry's bits with the fill, so it gives the same timing.
+In the sequencer the four wake ports are driven from the write reservations
+at offset ``BV_WAKE_LEAD``, and every write enters the reservations three or
+more cycles ahead, as ``dv/lane_seq/bv_lane_seq_chk.sv`` asserts. That covers
+the lane classes (at placement), the central load and permute writes and the
+held divider results (at the grant of the central write slot, three cycles
+ahead of the write), so no ready bit needs to wait longer. A write moved
+after its reservation, such as a lane result held in the write register, must
+move its wake with it, or both the descriptor and the chained consumer read
+too early.
+
+Three checkers cover the descriptor:
+
+* ``dv/sched/bv_sched_ahead_chk.sv``, bound into every queue, works the
+  descriptor out again from the previous cycle's state (valid, not killed,
+  ``ELEM``, at step 0, the oldest such, ready bits from the entry) and
+  compares every field.
+* ``dv/sched/bv_sched_chk.sv`` asserts that no shown micro-op has its kill
+  applied, and that the scoreboard held all four groups of every operand
+  shown ready in the cycle before, that is, the wakes came two or more
+  cycles earlier.
+* ``dv/sched/bv_sched_ahead_write_chk.sv``, bound at the top level, fails
+  when a lane writes a register after a descriptor showed it ready and
+  before it is allocated again, comparing in lane-0 time. A write within 16
+  cycles of a kill is counted apart, because a killed group-op can still
+  write a register that has been allocated again.
+
+The unit testbench also models the descriptor from its own queue model in
+every ``dv/sched`` test. ``sched_ahead_fill`` completes an operand's register
+with a wake in the entry-write cycle, for every lane class, operand and
+group, and requires the operand shown ready exactly two cycles after the
+entry write. ``sched_ahead_kill_1`` and ``sched_ahead_kill_2`` run mostly
+``ELEM`` traffic in all three classes with a kill about every 15 or 40 cycles.
 
 Scoreboard and wakeups
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -305,8 +353,9 @@ v0, the permute queue P1, P2, the old destinations and v0).
   are set. A whole entry is ready when every group of every slot it needs is
   set.
 
-The queue hands the sequencer only group-ops whose groups are ready, so no
-ready state crosses to the sequencer. A checker bound into every queue
+The queue hands the sequencer only group-ops whose groups are ready. The
+only ready state that crosses to the sequencer is the descriptor's operand
+bits, whose timing is set out above. A checker bound into every queue
 (``dv/sched/bv_sched_ready_chk.sv``) asserts in every cycle that no valid
 entry holds a clear bit for a group that the scoreboard holds set.
 
