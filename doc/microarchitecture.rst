@@ -236,7 +236,7 @@ entry whose ROB bit is set. A micro-op that arrives in that cycle is checked
 as it is written and written as a free entry if its bit is set. Selection and
 readiness never read the kill, so a killed entry can still be sent in the
 broadcast cycle and the one after it. Synthesized alone (``make synth_unit
-UNIT=bv_sched``), the scheduler is 128,263 cells and meets 2.5 ns with 269 ps
+UNIT=bv_sched``), the scheduler is 128,874 cells and meets 2.5 ns with 297 ps
 to spare. The load, store and permute
 queues send whole entries. A load entry is eligible only when it is the oldest
 entry in its queue and every group of its index, v0 and old-destination
