@@ -1309,6 +1309,12 @@ and only the busy one drives them:
      - ``bv_perm_mask``
      - vmand, vmnand, vmandn, vmxor, vmor, vmnor, vmorn, vmxnor (all .mm)
 
+The sequencer takes its central readies from the register and group of the
+request. While no request is valid, the unit drives those fields and the
+``zero``, ``whole`` and ``old`` flags as zeros. An idle engine's fields come
+from slots that may not have been written since reset, and would otherwise
+leave a ready unknown.
+
 Integer reductions fold in the core engine (``bv_perm_reduce``) instead of
 in the lanes, which keeps the lane slots free. The engine reads v0 (when
 masked), the first vs2 register whole, then vs1 and the other vs2 registers
@@ -1821,11 +1827,16 @@ scheduler. The permute unit offers the rest.
 Where the unit stands. The first stage of the table is not built. Letting
 the core engine take a scalar-result micro-op beside the other engines, with
 its reads and writes first among the unit's, was tried twice and withdrawn.
-The first time ``top_random_s4`` failed with the write FIFO count unknown
-(the port's write ready was unknown while the core engine wrote). The second
-time, on the registered kill, that program passed, but the slide engine
-then wrote 32 groups of an LMUL 8 slide in 33 to 35 cycles instead of 32
-(``top_perm_slide_rate``). Bisection put the drop on that change, and its
+The first time ``top_random_s4`` failed with the write FIFO count unknown.
+We traced it to a kill that dropped the core engine's write valid in a cycle
+in which its write bypass still took the port's ready. With no request valid,
+the port showed the mask-logic engine's register field from a slot never
+written since reset, so the sequencer's ready was unknown. The core engine
+has acted on the ready only with its valid since the kill was registered,
+and the unit now clears its request fields while no request is valid. The
+second time, on the registered kill, that program passed, but the slide
+engine then wrote 32 groups of an LMUL 8 slide in 33 to 35 cycles instead of
+32 (``top_perm_slide_rate``). Bisection put the drop on that change, and its
 cause inside the unit was not traced. The lanes do not fold yet,
 and the central port reads whole registers with a latency of five cycles, so
 the unit still folds in its own four-stage tree. At LMUL 1 unmasked in an idle

@@ -340,27 +340,37 @@ module bv_perm (
   assign s_uop_ready = ~core_busy & fred_ready & (in_shuffle ? shuffle_ready : ~shuffle_busy) &
                        (in_mask_logic ? mask_ready : ~mask_busy) &
                        (in_slide ? slide_ready : ~slide_busy);
+  // The sequencer's readies are taken from the register and group of the request, and an idle
+  // engine's fields come from slots never written since reset. The fields are cleared while no
+  // request is valid, so that no ready goes unknown.
   assign m_rd_valid = slide_busy ? slide_rd_valid : shuffle_busy ? shuffle_rd_valid :
                       fred_busy ? fred_rd_valid : mask_busy ? mask_rd_valid : core_rd_valid;
-  assign m_rd_preg = slide_busy ? slide_rd_preg : shuffle_busy ? shuffle_rd_preg :
-                     fred_busy ? fred_rd_preg : mask_busy ? mask_rd_preg : core_rd_preg;
-  assign m_rd_group = slide_busy ? slide_rd_group : shuffle_busy ? shuffle_rd_group :
-                      fred_busy ? fred_rd_group : mask_busy ? mask_rd_group : core_rd_group;
-  assign m_rd_zero = slide_busy ? slide_rd_zero : shuffle_busy ? shuffle_rd_zero :
-                     fred_busy ? fred_rd_zero : mask_busy ? mask_rd_zero : core_rd_zero;
-  assign m_rd_whole = slide_busy ? slide_rd_whole : shuffle_busy ? shuffle_rd_whole :
-                      mask_busy ? mask_rd_whole : ~fred_busy & core_rd_whole;
+  wire [5:0] rd_preg = slide_busy ? slide_rd_preg : shuffle_busy ? shuffle_rd_preg :
+                       fred_busy ? fred_rd_preg : mask_busy ? mask_rd_preg : core_rd_preg;
+  wire [1:0] rd_group = slide_busy ? slide_rd_group : shuffle_busy ? shuffle_rd_group :
+                        fred_busy ? fred_rd_group : mask_busy ? mask_rd_group : core_rd_group;
+  wire rd_zero = slide_busy ? slide_rd_zero : shuffle_busy ? shuffle_rd_zero :
+                 fred_busy ? fred_rd_zero : mask_busy ? mask_rd_zero : core_rd_zero;
+  wire rd_whole = slide_busy ? slide_rd_whole : shuffle_busy ? shuffle_rd_whole :
+                  mask_busy ? mask_rd_whole : ~fred_busy & core_rd_whole;
+  assign m_rd_preg = {6{m_rd_valid}} & rd_preg;
+  assign m_rd_group = {2{m_rd_valid}} & rd_group;
+  assign m_rd_zero = m_rd_valid & rd_zero;
+  assign m_rd_whole = m_rd_valid & rd_whole;
   assign m_wr_valid = slide_busy ? slide_wr_valid : shuffle_busy ? shuffle_wr_valid :
                       fred_busy ? fred_wr_valid : mask_busy ? mask_wr_valid : core_wr_valid;
-  assign m_wr_preg = slide_busy ? slide_wr_preg : shuffle_busy ? shuffle_wr_preg :
-                     fred_busy ? fred_wr_preg : mask_busy ? mask_wr_preg : core_wr_preg;
-  assign m_wr_group = slide_busy ? slide_wr_group : shuffle_busy ? shuffle_wr_group :
-                      fred_busy ? fred_wr_group : mask_busy ? mask_wr_group : core_wr_group;
+  wire [5:0] wr_preg = slide_busy ? slide_wr_preg : shuffle_busy ? shuffle_wr_preg :
+                       fred_busy ? fred_wr_preg : mask_busy ? mask_wr_preg : core_wr_preg;
+  wire [1:0] wr_group = slide_busy ? slide_wr_group : shuffle_busy ? shuffle_wr_group :
+                        fred_busy ? fred_wr_group : mask_busy ? mask_wr_group : core_wr_group;
+  assign m_wr_preg = {6{m_wr_valid}} & wr_preg;
+  assign m_wr_group = {2{m_wr_valid}} & wr_group;
   assign m_wr_data = slide_busy ? slide_wr_data : shuffle_busy ? shuffle_wr_data :
                      fred_busy ? fred_wr_data : mask_busy ? mask_wr_data : core_wr_data;
   assign m_wr_strb = shuffle_busy ? shuffle_wr_strb :
                      (slide_busy | fred_busy | mask_busy) ? {32{1'b1}} : core_wr_strb;
-  assign m_wr_old = ~slide_busy & ~shuffle_busy & ~fred_busy & ~mask_busy & core_wr_old;
+  assign m_wr_old = ~slide_busy & ~shuffle_busy & ~fred_busy & ~mask_busy & core_wr_valid &
+                    core_wr_old;
   assign m_wr_old_preg = core_wr_old_preg;
   assign m_wr_late = ~slide_busy & ~shuffle_busy & ~fred_busy & ~mask_busy & core_wr_late;
   assign m_wr_final = ~shuffle_busy | shuffle_wr_final;
