@@ -20,3 +20,4 @@ ${BV_ROOT}/dv/tlb/bv_tlb_chk.sv
 ${BV_ROOT}/dv/top/bv_write_count_chk.sv
 ${BV_ROOT}/dv/top/bv_cover.sv
 ${BV_ROOT}/dv/top/bv_done_chk.sv
+${BV_ROOT}/dv/top/bv_central_ready_chk.sv
