@@ -1442,6 +1442,15 @@ allocation a cycle as for a load, and the scheduler issues the micro-op only
 when every group of vs2, the vs1 or index group, the old destination group
 and v0 is ready.
 
+The micro-op port arrives late in the cycle, so the engine keeps the
+handshake off its wide registers. A free slot, an idle read front and an idle
+step view load the port in every cycle, whether the micro-op is taken or
+not, and the front's read counters restart whenever the front is free. None
+of them is read before its micro-op is live. Synthesized alone (``make
+synth_unit UNIT=bv_perm``), the worst path from the micro-op port into the
+engine has 1,228 ps of slack, against 1,017 ps with the handshake on those
+enables.
+
 The engine works in passes over the source registers. In the pass over
 source register s it routes every destination group in turn, and each group
 is written with byte strobes:

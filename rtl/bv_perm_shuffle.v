@@ -407,11 +407,9 @@ module bv_perm_shuffle (
   // the step pointer moves on to a younger micro-op once the older one has started every step
   wire step_over = ~empty & (steps_done_reg[step_reg] | steps_end);
   wire step_idle = empty | (step_over & ~live_reg[step_reg+2'd1]);
-  wire step_move = (accept & step_idle) | (step_over & live_reg[step_reg+2'd1]);
+  wire step_follow = step_over & live_reg[step_reg+2'd1];
+  wire step_move = (accept & step_idle) | step_follow;
   wire [1:0] step_next = (accept & step_idle) ? new_slot : step_reg + 2'd1;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`BV_UOP_W-1:0] step_next_uop = (accept & step_idle) ? s_uop : uop_reg[step_reg+2'd1];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // The front goes straight from the last read of one micro-op to the first of the next.
   wire [1:0] front_after = front_reg + 2'd1;
@@ -423,9 +421,9 @@ module bv_perm_shuffle (
   // a killed micro-op that has not started is passed over without reads
   wire front_skip = ((state_reg == ST_DONE) | front_finish) & front_waiting &
                     ~running[front_after];
-  wire front_go_new = accept & (empty | (((state_reg == ST_DONE) | front_finish) &
-                                              ~front_waiting & (front_reg == tail_reg)));
-  wire front_start = front_go_next | front_go_new;
+  wire front_take = empty | (((state_reg == ST_DONE) | front_finish) & ~front_waiting &
+                             (front_reg == tail_reg));
+  wire front_go_new = accept & front_take;
 
   // ring moves
   wire take_source = rd_fire & (rd_target == TO_SOURCE) & ~front_compress;
@@ -611,7 +609,7 @@ module bv_perm_shuffle (
 
   // PROGRAM COUNTERS
   always @(posedge clk) begin
-    if (front_start) begin
+    if (front_take | front_go_next) begin
       read_pass_reg <= 3'd0;
       read_dest_reg <= 3'd0;
       read_index_reg <= 3'd0;
@@ -662,15 +660,23 @@ module bv_perm_shuffle (
     if (step_go & ~step_move) step_fresh_reg <= 1'b0;
   end
 
+  // MICRO-OP COPIES
+  // The micro-op port arrives late in the cycle, so a free slot, an idle front and an idle step
+  // view load it whether or not it is taken. None of them is read before its micro-op is live.
   always @(posedge clk) begin
-    if (accept) uop_reg[new_slot] <= s_uop;
-    if (front_go_new) front_uop <= s_uop;
-    if (front_go_next) front_uop <= uop_reg[front_after];
-    if (accept) slot_flags_reg[new_slot] <= new_flags;
-    if (accept) slot_state_reg[new_slot] <= new_state;
-    if (step_move) begin
-      step_uop <= step_next_uop;
-      step_flags_reg <= (accept & step_idle) ? new_flags : slot_flags_reg[step_reg+2'd1];
+    if (s_uop_ready) begin
+      uop_reg[new_slot] <= s_uop;
+      slot_flags_reg[new_slot] <= new_flags;
+      slot_state_reg[new_slot] <= new_state;
+    end
+    if (front_take) front_uop <= s_uop;
+    else if (front_go_next) front_uop <= uop_reg[front_after];
+    if (step_idle) begin
+      step_uop <= s_uop;
+      step_flags_reg <= new_flags;
+    end else if (step_follow) begin
+      step_uop <= uop_reg[step_reg+2'd1];
+      step_flags_reg <= slot_flags_reg[step_reg+2'd1];
     end
   end
 
