@@ -399,7 +399,23 @@ module bv_fpu_fma_path #(
   end
 
   // Both roundings are built in full, so the sticky OR only drives the last select.
-  wire [SIG_W:0] incremented = {1'b0, kept} + {{SIG_W{1'b0}}, 1'b1};
+  wire [SIG_W:0] incremented;
+  generate
+    if (PREFIX_ADD != 0) begin : g_prefix_round
+      // The FP reduction engine's accumulator takes the rounded sum in the same cycle, and
+      // synthesis built the plain increment as a ripple chain there.
+      bv_fpu_increment #(
+          .WIDTH(SIG_W)
+      ) u_round (
+          .s_value    (kept),
+          .s_carry_in (1'b1),
+          .m_sum      (incremented[SIG_W-1:0]),
+          .m_carry_out(incremented[SIG_W])
+      );
+    end else begin : g_plain_round
+      assign incremented = {1'b0, kept} + {{SIG_W{1'b0}}, 1'b1};
+    end
+  endgenerate
   wire carry = incremented[SIG_W];
   wire over_plain = $signed(exp4_reg) >= $signed(MAX_EXP_X);
   wire over_carry = $signed(exp4_reg) >= $signed(MAX_EXP_X - ONE_X);

@@ -13,6 +13,7 @@ ${BV_ROOT}/rtl/bv_perm_slide_read.v
 ${BV_ROOT}/rtl/bv_perm_slide.v
 ${BV_ROOT}/rtl/bv_fpu_fma_lzc.v
 ${BV_ROOT}/rtl/bv_fpu_fma_path.v
+${BV_ROOT}/rtl/bv_fpu_increment.v
 ${BV_ROOT}/rtl/bv_perm_fred.v
 ${BV_ROOT}/rtl/bv_perm_mask.v
 ${BV_ROOT}/rtl/bv_perm_core_bits.v
