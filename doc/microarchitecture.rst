@@ -1678,14 +1678,17 @@ Limits of this release:
   and the paths that failed in one run were rebuilt in the RTL: the
   reduction enables of the next register (-97 ps from the micro-op port),
   the core engine's body bits (-82 ps), the set masks of vmsbf, vmsif and
-  vmsof (-35 ps) and the FP min and max compare (-161 ps). Each run then
-  fails elsewhere, because the endpoints move by about 100 ps between
-  runs: the last run is 354,110 cells and misses by 90 ps at 25 endpoints,
-  from the read port through the first-set search and the set masks into
-  the core engine's first-index register and mask-result buffer. The best
-  run of this release missed by 35 ps at 11 endpoints. The FP reduction
-  engine's adders (``bv_fpu_fma_path``) failed by up to 107 ps in other
-  runs.
+  vmsof (-35 ps), the FP min and max compare (-161 ps) and the FP reduction
+  adder's rounding increment into the accumulator (-162 ps), which synthesis
+  had built as a ripple chain and which is now a log-depth incrementer. Each
+  run then fails elsewhere, because the endpoints move by about 100 ps
+  between runs. The last run is 336,356 cells and misses by 82 ps at 4
+  endpoints, all in the integer reduction tree (second stage to third, -82
+  ps, and first to second, -40 ps). A run with one more change, in the slide
+  engine's decode stage and since withdrawn, missed by 56 ps, from the read port through the first-set search into the core
+  engine's first-index register, and from the FP reduction adder's third
+  stage through the leading-zero count into its fourth-stage exponent (-49
+  ps).
 
 Scalar-result budget
 ~~~~~~~~~~~~~~~~~~~~
