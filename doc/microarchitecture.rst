@@ -1358,6 +1358,12 @@ and only the busy one drives them:
      - ``bv_perm_mask``
      - vmand, vmnand, vmandn, vmxor, vmor, vmnor, vmorn, vmxnor (all .mm)
 
+The sequencer takes its central readies from the register and group of the
+request. While no request is valid, the unit drives those fields and the
+``zero``, ``whole`` and ``old`` flags as zeros. An idle engine's fields come
+from slots that may not have been written since reset, and would otherwise
+leave a ready unknown.
+
 Integer reductions fold in the core engine (``bv_perm_reduce``) instead of
 in the lanes, which keeps the lane slots free. The engine reads v0 (when
 masked), the first vs2 register whole, then vs1 and the other vs2 registers
@@ -1484,6 +1490,15 @@ every register of the destination group for one permute micro-op, one
 allocation a cycle as for a load, and the scheduler issues the micro-op only
 when every group of vs2, the vs1 or index group, the old destination group
 and v0 is ready.
+
+The micro-op port arrives late in the cycle, so the engine keeps the
+handshake off its wide registers. A free slot, an idle read front and an idle
+step view load the port in every cycle, whether the micro-op is taken or
+not, and the front's read counters restart whenever the front is free. None
+of them is read before its micro-op is live. Synthesized alone (``make
+synth_unit UNIT=bv_perm``), the worst path from the micro-op port into the
+engine has 1,228 ps of slack, against 1,017 ps with the handshake on those
+enables.
 
 The engine works in passes over the source registers. In the pass over
 source register s it routes every destination group in turn, and each group
@@ -1712,14 +1727,17 @@ Limits of this release:
   and the paths that failed in one run were rebuilt in the RTL: the
   reduction enables of the next register (-97 ps from the micro-op port),
   the core engine's body bits (-82 ps), the set masks of vmsbf, vmsif and
-  vmsof (-35 ps) and the FP min and max compare (-161 ps). Each run then
-  fails elsewhere, because the endpoints move by about 100 ps between
-  runs: the last run is 354,110 cells and misses by 90 ps at 25 endpoints,
-  from the read port through the first-set search and the set masks into
-  the core engine's first-index register and mask-result buffer. The best
-  run of this release missed by 35 ps at 11 endpoints. The FP reduction
-  engine's adders (``bv_fpu_fma_path``) failed by up to 107 ps in other
-  runs.
+  vmsof (-35 ps), the FP min and max compare (-161 ps) and the FP reduction
+  adder's rounding increment into the accumulator (-162 ps), which synthesis
+  had built as a ripple chain and which is now a log-depth incrementer. Each
+  run then fails elsewhere, because the endpoints move by about 100 ps
+  between runs. The last run is 336,356 cells and misses by 82 ps at 4
+  endpoints, all in the integer reduction tree (second stage to third, -82
+  ps, and first to second, -40 ps). A run with one more change, in the slide
+  engine's decode stage and since withdrawn, missed by 56 ps, from the read port through the first-set search into the core
+  engine's first-index register, and from the FP reduction adder's third
+  stage through the leading-zero count into its fourth-stage exponent (-49
+  ps).
 
 Scalar-result budget
 ~~~~~~~~~~~~~~~~~~~~
@@ -1870,11 +1888,16 @@ scheduler. The permute unit offers the rest.
 Where the unit stands. The first stage of the table is not built. Letting
 the core engine take a scalar-result micro-op beside the other engines, with
 its reads and writes first among the unit's, was tried twice and withdrawn.
-The first time ``top_random_s4`` failed with the write FIFO count unknown
-(the port's write ready was unknown while the core engine wrote). The second
-time, on the registered kill, that program passed, but the slide engine
-then wrote 32 groups of an LMUL 8 slide in 33 to 35 cycles instead of 32
-(``top_perm_slide_rate``). Bisection put the drop on that change, and its
+The first time ``top_random_s4`` failed with the write FIFO count unknown.
+We traced it to a kill that dropped the core engine's write valid in a cycle
+in which its write bypass still took the port's ready. With no request valid,
+the port showed the mask-logic engine's register field from a slot never
+written since reset, so the sequencer's ready was unknown. The core engine
+has acted on the ready only with its valid since the kill was registered,
+and the unit now clears its request fields while no request is valid. The
+second time, on the registered kill, that program passed, but the slide
+engine then wrote 32 groups of an LMUL 8 slide in 33 to 35 cycles instead of
+32 (``top_perm_slide_rate``). Bisection put the drop on that change, and its
 cause inside the unit was not traced. The lanes do not fold yet,
 and the central port reads whole registers with a latency of five cycles, so
 the unit still folds in its own four-stage tree. At LMUL 1 unmasked in an idle
