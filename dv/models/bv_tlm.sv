@@ -551,8 +551,9 @@ module bv_tlm
     longint unsigned vaddr;
     if (insn.frozen || insn.pa[element] >= 0) return insn.pa[element];
     vaddr = insn.vaddr(element);
-    // M-privilege accesses use the address itself, up to the physical width.
-    if (insn.priv == `BV_PRIV_M) return longint'(vaddr[PA_W-1:0]);
+    // An M-privilege address at or above 2^PA_W faults, so it must not fold
+    // onto a physical byte that a load may read.
+    if (insn.priv == `BV_PRIV_M) return vaddr >> PA_W != 0 ? -1 : longint'(vaddr[PA_W-1:0]);
     if (!translated(vaddr, page) || !permitted(insn, page)) return -1;
     if (page.mega) return longint'({page.ppn[PA_W-13:9], vaddr[20:0]});
     return longint'({page.ppn, vaddr[11:0]});
@@ -774,10 +775,29 @@ module bv_tlm
   endtask
 
   // STORE BYTES
+  // The unit may release younger loads as soon as it finds a fault that
+  // needs no lookup, before the status arrives. An unreported store is
+  // therefore held to the elements below its first active element that is
+  // misaligned or, in M mode, at or above 2^PA_W.
+  function automatic int write_limit(insn_record store);
+    if (store.reported) return store.limit;
+    for (int e = store.vstart; e < store.limit; e++) begin
+      longint unsigned vaddr = store.vaddr(e);
+      if (!store.sure(e)) continue;
+      if (store.mode inside {MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED} &&
+          e / store.fields >= store.indices.size())
+        continue;
+      if (vaddr % store.eew_bytes != 0) return e;
+      if (store.priv == `BV_PRIV_M && vaddr >> PA_W != 0) return e;
+    end
+    return store.limit;
+  endfunction
+
   function automatic bit store_covers(insn_record store, longint signed addr, int bytes,
                                       bit pending_only);
+    int stop = write_limit(store);
     if (addr < 0) return 1'b0;
-    for (int e = store.vstart; e < store.limit; e++) begin
+    for (int e = store.vstart; e < stop; e++) begin
       longint signed base = store.frozen ? store.pa[e] : physical(store, e);
       if (base < 0 || !store.maybe(e)) continue;
       if (base + store.eew_bytes <= addr || addr + bytes <= base) continue;
