@@ -10,6 +10,12 @@ module tb_store;
   // Last page below 2^38, whose successor is outside the Sv39 range. It shares page 63's
   // frame and kind.
   localparam longint unsigned TOP_VA = 64'h3f_ffff_f000;
+  // M-mode stores address the first FRAMES frames above PHYS_BASE and the last frame below
+  // 2^PA_W. FAR_OFFSET in an index lands far above 2^PA_W, and its low PA_W bits alias a
+  // frame outside both, so a lookup of the truncated address is caught.
+  localparam int FRAMES = 256;
+  localparam longint unsigned TOP_PA = (64'd1 << PA_W) - 64'd4096;
+  localparam longint unsigned FAR_OFFSET = (64'd1 << 50) + 64'h0100_0000;
   localparam int RF_LAT_MAX = 8;  // register-file answer latency, at most
   int walk_min = 4;
   int walk_max = 30;
@@ -323,6 +329,7 @@ module tb_store;
   // STORES
   typedef struct {
     bit [4:0]        rob;
+    bit              machine;
     int              eew_log;
     int              kind;  // 0 unit stride, 1 whole register, 2 mask, 3 strided, 4 unordered, 5 ordered
     longint          stride;
@@ -391,6 +398,9 @@ module tb_store;
   bit streaming = 1'b0;  // send every cycle and retire at once
   bit aligned_bases = 1'b0;  // most unit-stride bases on a 32-byte boundary
   int idx_preg_base[4] = '{32, 40, 48, 24};
+  int machine_odds = 0;  // M-mode stores per 20
+  int stat_machine = 0;
+  int stat_far = 0;  // access faults at or above 2^PA_W
 
   function automatic int find_store(bit [4:0] rob);
     foreach (stores[i]) if (stores[i].rob == rob && !stores[i].killed && !stores[i].done_seen) return i;
@@ -447,6 +457,26 @@ module tb_store;
     return page_phys(page_of(va)) + (va & 12'hfff);
   endfunction
 
+  // Frames of the memory comparison: the pages' frames, or with M-mode stores every frame
+  // above PHYS_BASE and then the last one below 2^PA_W.
+  function automatic longint unsigned frame_base(int p);
+    if (machine_odds == 0) return page_phys(p);
+    return p == FRAMES ? TOP_PA : PHYS_BASE + 64'(p) * 4096;
+  endfunction
+
+  function automatic bit below_pa(longint unsigned va);
+    return va >> PA_W == 0;
+  endfunction
+
+  // An M-mode address is physical.
+  function automatic longint unsigned store_pa(store_t s, longint unsigned va);
+    return s.machine ? va : phys(va);
+  endfunction
+
+  function automatic bit addressable(store_t s, longint unsigned va);
+    return s.machine ? below_pa(va) : canonical(va);
+  endfunction
+
   function automatic int element_count(store_t s);
     int n;
     int limit = s.nreg * 128 >> s.eew_log;
@@ -470,6 +500,11 @@ module tb_store;
         if (va % bytes != 0) begin
           s.trap = 1'b1;
           s.cause = 6;
+        end else if (s.machine) begin
+          if (!below_pa(va)) begin
+            s.trap  = 1'b1;
+            s.cause = 7;
+          end
         end else if (!canonical(va)) begin
           s.trap  = 1'b1;
           s.cause = 15;
@@ -497,7 +532,7 @@ module tb_store;
     for (int e = s.vstart; e < last; e++) begin
       if (!element_active(s, e)) continue;
       for (int f = 0; f < s.nf; f++)
-        if (pair_written(s, e, f)) s.lines[phys(field_va(s, e, f)) >> 6] = 1'b1;
+        if (pair_written(s, e, f)) s.lines[store_pa(s, field_va(s, e, f)) >> 6] = 1'b1;
     end
   endfunction
 
@@ -508,7 +543,7 @@ module tb_store;
       for (int f = 0; f < s.nf; f++)
         for (int k = 0; k < bytes; k++) begin
           longint unsigned va = field_va(s, e, f) + k;
-          if (canonical(va)) unknown_bytes[phys(va)] = 1'b1;
+          if (addressable(s, va)) unknown_bytes[store_pa(s, va)] = 1'b1;
         end
   endfunction
 
@@ -526,7 +561,7 @@ module tb_store;
       for (int f = 0; f < s.nf; f++) begin
         if (!pair_written(s, e, f)) continue;
         for (int k = 0; k < bytes; k++) begin
-          longint unsigned pa = phys(field_va(s, e, f) + k);
+          longint unsigned pa = store_pa(s, field_va(s, e, f) + k);
           bit [7:0] value = field_byte(s, e, f, k);
           ref_image[pa] = value;
           unknown_bytes.delete(pa);
@@ -603,6 +638,20 @@ module tb_store;
     return s;
   endfunction
 
+  // M-mode bases: anywhere in the frames above PHYS_BASE, now and then in the last KiB
+  // below 2^PA_W, so that the store runs past it, or far above it.
+  function automatic longint unsigned machine_base(store_t s, int room);
+    longint unsigned base = PHYS_BASE + 64'($urandom_range(FRAMES * 4096 - room));
+    int pick = $urandom_range(9);
+    if (pick < 3) base = TOP_PA + 64'(4096 - $urandom_range(1, 1024));
+    if (pick == 3) base = base + FAR_OFFSET;
+    return base & ~64'((1 << s.eew_log) - 1);
+  endfunction
+
+  function automatic bit machine_in_range(longint unsigned va);
+    return (va >= PHYS_BASE && va < PHYS_BASE + FRAMES * 4096) || va >= TOP_PA;
+  endfunction
+
   function automatic store_t random_store();
     store_t s;
     int bytes;
@@ -610,6 +659,8 @@ module tb_store;
     int pick;
     s.rob = 5'(next_rob);
     next_rob++;
+    s.machine = machine_odds > 0 && $urandom_range(19) < machine_odds;
+    if (s.machine) stat_machine++;
     pick = $urandom_range(19);
     s.kind = pick < 8 ? 0 : pick < 10 ? 1 : pick < 11 ? 2 : pick < 14 ? 3 : pick < 17 ? 4 : 5;
     if (only_elements) s.kind = 3 + $urandom_range(2);
@@ -639,6 +690,7 @@ module tb_store;
     if (aligned_bases && $urandom_range(3) != 0) s.base = s.base & ~64'd31;
     // now and then near the end of the Sv39 range, so that the store runs out of it
     if ($urandom_range(24) == 0) s.base = TOP_VA + 64'(4096 - $urandom_range(1, 1024)) & ~64'(bytes - 1);
+    if (s.machine) s.base = machine_base(s, 2048);
     if ($urandom_range(19) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
     for (int r = 0; r < 8; r++) begin
       s.data_preg[r] = 6'($urandom_range(63));
@@ -739,23 +791,32 @@ module tb_store;
         s.base = VIRT_BASE + 64'($urandom_range(PAGES * 4096 - 1)) & ~64'(bytes - 1);
         if (s.nf > 1 && $urandom_range(3) == 0) s.base = straddle_base(s, span);
         if ($urandom_range(19) == 0) s.base = TOP_VA + 64'($urandom_range(4095)) & ~64'(bytes - 1);
+        if (s.machine) begin
+          s.base = machine_base(s, 1);
+          // a stride of 2^PA_W keeps the low bits, so a truncated address hits the base again
+          if ($urandom_range(7) == 0) s.stride = 64'd1 << PA_W;
+        end
         fits = 1'b1;
-        for (int e = 0; e < s.vl && fits; e++) fits = in_range(element_va(s, e)) && in_range(element_va(s, e) + span - 1);
+        for (int e = 0; e < s.vl && fits; e++)
+          fits = s.machine ? machine_in_range(element_va(s, e)) && machine_in_range(element_va(s, e) + span - 1) :
+              in_range(element_va(s, e)) && in_range(element_va(s, e) + span - 1);
         if (fits) break;
       end
       if (!fits) begin
         s.stride = bytes;
         s.vl = 1;
-        s.base = VIRT_BASE + 64'd4096;
+        s.base = s.machine ? PHYS_BASE + 64'd4096 : VIRT_BASE + 64'd4096;
       end
     end else if (s.kind == 0) begin
       // unit-stride segments, now and then running out of the Sv39 range or misaligned
       s.base = VIRT_BASE + 64'($urandom_range(PAGES * 4096 - 2048)) & ~64'(bytes - 1);
       if ($urandom_range(3) == 0) s.base = straddle_base(s, span) - 64'($urandom_range(s.vl - 1) * span);
       if ($urandom_range(24) == 0) s.base = TOP_VA + 64'(4096 - $urandom_range(1, 1024)) & ~64'(bytes - 1);
+      if (s.machine) s.base = machine_base(s, 2048 * s.nf);
       if ($urandom_range(19) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
     end else begin
       s.base = VIRT_BASE + 64'($urandom_range(PAGES * 4096 - 32768 - 64)) & ~64'(bytes - 1);
+      if (s.machine) s.base = machine_base(s, 32768 + 64);
       if ($urandom_range(39) == 0) s.base = s.base | 64'($urandom_range(bytes - 1));
     end
     s.vstart = s.vstart > s.vl ? s.vl : s.vstart;
@@ -804,7 +865,7 @@ module tb_store;
     u[`BV_UOP_VSTART] = 11'(s.vstart);
     u[`BV_UOP_NREG] = 4'(s.nreg * s.nf);
     u[`BV_UOP_SCALAR] = s.base;
-    u[`BV_UOP_PRIV] = `BV_PRIV_S;
+    u[`BV_UOP_PRIV] = s.machine ? `BV_PRIV_M : `BV_PRIV_S;
     for (int r = 0; r < 8; r++) begin
       pregs[6*r+:6] = s.data_preg[r];
       zeros[r] = s.data_zero[r];
@@ -869,7 +930,15 @@ module tb_store;
 
       // lookups see the table as it was before this edge
       tlb_resp_valid <= 1'b0;
-      if (tlb_valid && tlb_ready) begin
+      if (tlb_valid && tlb_ready && tlb_priv == `BV_PRIV_M) begin
+        // M mode: the identity, and only for frames that a store may write
+        automatic longint unsigned frame = 64'(tlb_vpn) << 12;
+        tlb_resp_valid <= 1'b1;
+        tlb_resp_access <= 1'b0;
+        tlb_resp_ppn <= tlb_vpn;
+        tlb_resp_result <= `BV_TLB_HIT;
+        if (!machine_in_range(frame)) fail($sformatf("M-mode lookup of frame %h outside memory", frame));
+      end else if (tlb_valid && tlb_ready) begin
         page = tlb_vpn[26:0] == 27'(TOP_VA >> 12) ? PAGES - 1 :
             int'(tlb_vpn[26:0]) - int'(VIRT_BASE >> 12);
         tlb_resp_valid <= 1'b1;
@@ -987,7 +1056,8 @@ module tb_store;
                            status_vstart, status_tval, stores[i].cause, stores[i].fault_element, stores[i].tval));
           if (status_trap) stat_traps++;
           if (status_trap && stores[i].trap && stores[i].fault_field > 0) stat_field_traps++;
-          if (status_trap && !canonical(status_tval)) stat_outside++;
+          if (status_trap && !canonical(status_tval) && !stores[i].machine) stat_outside++;
+          if (status_trap && !below_pa(status_tval) && stores[i].machine) stat_far++;
         end
       end
 
@@ -1229,6 +1299,8 @@ module tb_store;
     if ($test$plusargs("no_background")) background_walks = 1'b0;
     void'($value$plusargs("walks_expect=%d", walks_expect));
     void'($value$plusargs("walk_max=%d", walk_max));
+    void'($value$plusargs("machine_odds=%d", machine_odds));
+    if (machine_odds > 0) mem_add_range(TOP_PA, 4096);
     void'($urandom(seed));
     for (int p = 0; p < 64; p++) for (int w = 0; w < 32; w++) rf[p][32*w+:32] = $urandom();
     // index registers per index EEW: offsets below 32 KiB, mostly multiples of 8
@@ -1237,6 +1309,7 @@ module tb_store;
         for (int j = 0; j < (128 >> w); j++) begin
           automatic longint unsigned value = $urandom_range(w == 0 ? 31 : 4095) * 8;
           if ($urandom_range(63) == 0) value = value + $urandom_range(7);
+          if (w == 3 && machine_odds > 0 && $urandom_range(39) == 0) value = value + FAR_OFFSET;
           for (int k = 0; k < (1 << w); k++) rf[p][8*((j << w)+k)+:8] = value[8*k+:8];
         end
     // sparse masks leave whole lines without an active element
@@ -1310,8 +1383,8 @@ module tb_store;
       fail($sformatf("rob %0d: status %0d reads-done %0d", stores[i].rob, stores[i].status_seen, stores[i].rdone_seen));
 
     bad = 0;
-    for (int p = 0; p < PAGES; p++)
-      for (longint unsigned a = page_phys(p); a < page_phys(p) + 4096; a++) begin
+    for (int p = 0; p < (machine_odds > 0 ? FRAMES + 1 : PAGES); p++)
+      for (longint unsigned a = frame_base(p); a < frame_base(p) + 4096; a++) begin
         automatic bit [7:0] expect_byte = ref_image.exists(a) ? ref_image[a] : 8'h00;
         automatic bit either = 1'b0;
         automatic bit [7:0] choices[$];
@@ -1335,9 +1408,11 @@ module tb_store;
              stat_line_writes, stat_reads_overlap, stat_front_overlap);
     $display("status reports of a store killed a cycle before %0d", stat_late_status);
     $display("walks in flight at most %0d", walks_peak);
+    $display("M-mode stores %0d, access faults at or above 2^PA_W %0d", stat_machine, stat_far);
     if (walks_peak < walks_expect) fail($sformatf("at most %0d walks in flight, %0d expected", walks_peak, walks_expect));
     if (!measuring && (stat_writes < 200 || stat_traps == 0)) fail("too little traffic to judge");
     if (only_segments && stat_field_traps == 0) fail("no trap at a field above the first");
+    if (machine_odds > 0 && stat_far == 0) fail("no M-mode store faulted at or above 2^PA_W");
     if (errors == 0) $display("PASS tb_store seed %0d", seed);
     else begin
       $display("FAIL tb_store seed %0d: %0d errors", seed, errors);
