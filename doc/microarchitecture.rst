@@ -43,8 +43,8 @@ Units
        old-destination merges, load-store checks
    * - Store unit
      - ``bv_store``, ``bv_store_decode``, ``bv_store_scan``,
-       ``bv_store_element``, ``bv_store_back``, ``bv_store_data``,
-       ``bv_store_scatter``, ``bv_store_drain``
+       ``bv_store_lines``, ``bv_store_element``, ``bv_store_back``,
+       ``bv_store_data``, ``bv_store_scatter``, ``bv_store_drain``
      - address generation, translation and status, release after
        retirement, write data, write queue and line pairing, B accounting,
        element-mode request RAM
@@ -2008,8 +2008,8 @@ is taken and decodes it in the next cycle (``bv_store_decode``), because the mic
 from the scheduler's select. After a fault or for a misaligned store, the fault scan
 (``bv_store_scan``) looks for the first active element of the faulting line, 64 mask bits a cycle,
 and its result is registered before it is acted on. Unit-stride, whole-register and mask stores are
-translated by line, and the physical page of each of their up to 17 lines is
-kept in registers. Strided, indexed and segment stores run in element mode,
+translated by line (``bv_store_lines``), and the physical page of each of
+their up to 17 lines is kept in registers. Strided, indexed and segment stores run in element mode,
 in the cursor of ``bv_store_element``:
 
 * The cursor holds the virtual address of one element in a register and

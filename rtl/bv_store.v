@@ -77,8 +77,6 @@ module bv_store #(
   localparam LINE_W = PA_W - 6;
   localparam COUNT_W = 11;
 
-  integer i;
-
   // ENTRY DECODE
   // The micro-op is registered as it is taken and decoded in the next cycle, because it
   // arrives late from the scheduler's select.
@@ -188,32 +186,19 @@ module bv_store #(
   wire mask_read = mask_want & front_reads_ok;
 
   // TRANSLATION
-  reg [4:0] req_ptr_reg;
   reg answer_reg;
-  reg [4:0] answer_req_reg;
   reg squash_reg;
-  reg walk_wait_reg;
   reg walk_prev_reg;
-  reg [PPN_W-1:0] ppn_reg[0:REQS-1];
 
-  wire [33:0] req_line_sum = {1'b0, base_reg[38:6]} + {29'd0, req_ptr_reg};
-  wire [32:0] req_line = req_line_sum[32:0];
-
-  // An M-mode address is physical and must lie below 2^PA_W, else it takes an access fault.
   wire machine = (priv_reg == `BV_PRIV_M);
-  wire [PA_W-6:0] phys_line_sum = {1'b0, uop_base[PA_W-1:6]} + {{(PA_W - 10) {1'b0}}, req_ptr_reg};
-  wire phys_canonical = ~phys_line_sum[PA_W-6] & (uop_base[63:PA_W] == {(64 - PA_W) {1'b0}});
-
-  // Sv39 range of the line, from the carry into VA bit 39 and the upper bits as they are
-  wire high_zero = (base_high_reg == 25'd0);
-  wire high_ones = (base_high_reg == {25{1'b1}});
-  wire high_below_ones = (base_high_reg == {{24{1'b1}}, 1'b0});
-  wire sv39_canonical = req_line_sum[33] ?
-      ((~req_line[32] & high_ones) | (req_line[32] & high_below_ones)) :
-      ((~req_line[32] & high_zero) | (req_line[32] & high_ones));
-  wire req_canonical = machine ? phys_canonical : sv39_canonical;
-  wire req_open = (state_reg == ST_XLATE) & ~elem_reg & (req_ptr_reg <= last_req) &
-      ~walk_wait_reg & ~misaligned_reg & ~body_empty & ~killed_reg;
+  wire line_xlate = (state_reg == ST_XLATE) & ~elem_reg;
+  wire line_step = line_xlate & ~misaligned_reg & ~body_empty;
+  wire line_lookup;
+  wire [PA_W-13:0] line_vpn;
+  wire outside;
+  wire [4:0] fault_req;
+  wire line_last;
+  wire [REQS*PPN_W-1:0] leave_ppn;
 
   // ELEMENT CURSOR
   wire [63:0] uop_stride = uop_unit_seg ? ({58'd0, uop_fields} << uop_eew_log) : stride_reg;
@@ -237,10 +222,7 @@ module bv_store #(
   wire idx_read = idx_want & front_reads_ok;
   assign front_want = mask_want | idx_want;
 
-  wire lookup = (req_open & req_canonical) | el_lookup;
-
-  // A line outside the Sv39 range faults without a lookup, once every older line has its answer.
-  wire outside = req_open & ~req_canonical & ~answer_reg;
+  wire lookup = line_lookup | el_lookup;
   wire lookup_fire = lookup & m_tlb_ready;
   // The element cursor sees only its own lookups, which keeps the line path of unit-stride
   // stores off its loop.
@@ -252,20 +234,17 @@ module bv_store #(
   wire walk_seen = walk_prev_reg | s_tlb_walk_done;
 
   assign m_tlb_valid = lookup;
-  assign m_tlb_vpn = elem_reg ? el_vpn : machine ? phys_line_sum[PA_W-7:6] :
-      {{(PA_W - 39) {req_line[32]}}, req_line[32:6]};
+  assign m_tlb_vpn = elem_reg ? el_vpn : line_vpn;
   assign m_tlb_priv  = priv_reg;
   assign m_tlb_sum   = sum_reg;
   assign m_tlb_mxr   = mxr_reg;
 
   // first element of the faulting line
-  wire [4:0] fault_req = outside ? req_ptr_reg : answer_req_reg;
   wire [11:0] fault_line_pos = {1'b0, fault_req, 6'd0} - {6'd0, base_reg[5:0]};
   wire [11:0] fault_line_el = (fault_req == 5'd0) ? 12'd0 : (fault_line_pos >> eew_log_reg);
   wire [11:0] fault_from = (fault_line_el > start_reg) ? fault_line_el : start_reg;
 
   // FAULT SCAN
-  wire line_xlate = (state_reg == ST_XLATE) & ~elem_reg;
   wire scan_done;
   wire scan_hit;
   wire scan_in_line;
@@ -280,7 +259,7 @@ module bv_store #(
       .rst          (rst),
       .s_clear      (uop_take),
       .s_start_skip (line_xlate & (misaligned_reg | body_empty)),
-      .s_start_fault(line_xlate & ~misaligned_reg & ~body_empty & (answer_fault | outside)),
+      .s_start_fault(line_step & (answer_fault | outside)),
       .s_body_empty (body_empty),
       .s_start_el   (start_reg),
       .s_fault_from (fault_from),
@@ -301,6 +280,38 @@ module bv_store #(
       .m_req        (scan_req),
       .m_from       (scan_from),
       .m_skip       (scan_skip)
+  );
+
+  // LINE TRANSLATION
+  bv_store_lines #(
+      .PA_W(PA_W),
+      .REQS(REQS)
+  ) u_lines (
+      .clk             (clk),
+      .rst             (rst),
+      .s_enter         (state_reg == ST_ENTER),
+      .s_enter_req     (uop_misaligned ? 5'd0 : uop_first_pos[10:6]),
+      .s_step          (line_step),
+      .s_open          (line_step & ~killed_reg),
+      .s_base          (uop_base),
+      .s_machine       (machine),
+      .s_last_req      (last_req),
+      .s_answer_pending(answer_reg),
+      .s_tlb_ready     (m_tlb_ready),
+      .s_answer_hit    (answer_hit),
+      .s_answer_miss   (answer_miss),
+      .s_answer_fault  (answer_fault),
+      .s_walk_seen     (walk_seen),
+      .s_walk_done     (s_tlb_walk_done),
+      .s_ppn           (s_tlb_ppn),
+      .s_resume        ((state_reg == ST_SCAN) & scan_done & scan_hit & ~scan_in_line),
+      .s_resume_req    (scan_req),
+      .m_lookup        (line_lookup),
+      .m_vpn           (line_vpn),
+      .m_outside       (outside),
+      .m_fault_req     (fault_req),
+      .m_last          (line_last),
+      .m_ppn           (leave_ppn)
   );
 
   // STATUS
@@ -393,13 +404,6 @@ module bv_store #(
 
   // DATA PHASE INSTANCE
   wire [4:0] head_rob;  // oldest store in the drain
-  reg [REQS*PPN_W-1:0] leave_ppn;
-
-  always @(*) begin
-    for (i = 0; i < REQS; i = i + 1) begin
-      leave_ppn[i*PPN_W+:PPN_W] = ppn_reg[i];
-    end
-  end
 
   bv_store_back #(
       .PA_W      (PA_W),
@@ -487,7 +491,6 @@ module bv_store #(
       hull_known_reg <= 1'b0;
       answer_reg <= 1'b0;
       squash_reg <= 1'b0;
-      walk_wait_reg <= 1'b0;
       walk_prev_reg <= 1'b0;
       status_valid_reg <= 1'b0;
       mask_issue_reg <= 3'd0;
@@ -511,7 +514,6 @@ module bv_store #(
             killed_reg <= kill_take;
             retired_reg <= 1'b0;
             hull_known_reg <= 1'b0;
-            walk_wait_reg <= 1'b0;
             mask_issue_reg <= 3'd0;
             mask_got_reg <= 3'd0;
             state_reg <= ST_ENTER;
@@ -519,7 +521,6 @@ module bv_store #(
         end
 
         ST_ENTER: begin
-          req_ptr_reg <= uop_misaligned ? 5'd0 : uop_first_pos[10:6];
           // An element store fills the request RAM, so it waits while an older one reads it.
           if (uop_elem & data_elem_busy) begin
             state_reg <= ST_ENTER;
@@ -571,21 +572,10 @@ module bv_store #(
             // its first active element.
             state_reg <= ST_SCAN;
           end else begin
-            if (lookup_fire) begin
-              req_ptr_reg <= req_ptr_reg + 5'd1;
-              answer_req_reg <= req_ptr_reg;
-            end
-            if (walk_wait_reg && s_tlb_walk_done) begin
-              walk_wait_reg <= 1'b0;
-            end
-            if (answer_miss) begin
-              req_ptr_reg   <= answer_req_reg;
-              walk_wait_reg <= ~walk_seen;
-            end
             if (answer_fault | outside) begin
               state_reg <= ST_SCAN;
             end
-            if (answer_hit && answer_req_reg == last_req) begin
+            if (answer_hit && line_last) begin
               status_valid_reg <= 1'b1;
               status_trap_reg <= 1'b0;
               status_cause_reg <= 5'd0;
@@ -609,8 +599,7 @@ module bv_store #(
             end
             if (scan_hit && !scan_in_line) begin
               // The faulting line holds no active element, so translation goes on.
-              req_ptr_reg <= scan_req + 5'd1;
-              state_reg   <= ST_XLATE;
+              state_reg <= ST_XLATE;
             end else begin
               status_valid_reg <= 1'b1;
               hull_known_reg <= 1'b1;
@@ -677,16 +666,9 @@ module bv_store #(
     if (state_reg == ST_XLATE && elem_reg && el_trap) begin
       end_reg <= el_trap_end;
     end
-    if (answer_hit && !elem_reg) begin
-      ppn_reg[answer_req_reg] <= s_tlb_ppn;
-    end
-    if ((answer_fault && !elem_reg) || outside) begin
-      ppn_reg[fault_req] <= {PPN_W{1'b0}};
-    end
   end
 
-  wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, req_line[5:0],
-      uop_first_pos, head_rob};
+  wire unused_inputs = ^{s_uop, s_tlb_mega, first_pos, last_pos, uop_first_pos, head_rob};
 
   assign m_idle = ~front_busy & back_idle;
 

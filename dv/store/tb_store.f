@@ -8,6 +8,7 @@ ${BV_ROOT}/rtl/bv_store_drain.v
 ${BV_ROOT}/rtl/bv_store_data.v
 ${BV_ROOT}/rtl/bv_store_decode.v
 ${BV_ROOT}/rtl/bv_store_scan.v
+${BV_ROOT}/rtl/bv_store_lines.v
 ${BV_ROOT}/rtl/bv_store_back.v
 ${BV_ROOT}/rtl/bv_store.v
 -f ${BV_ROOT}/dv/models/bv_models.f

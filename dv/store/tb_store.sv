@@ -1226,7 +1226,7 @@ module tb_store;
 
       // A store that got MISS must not wait while no walk is in flight.
       if (oldest_waiting() >= 0 && walks_busy == 0 && !walk_done && !tlb_valid &&
-          !(dut.elem_reg && !dut.walk_wait_reg)) stuck_cycles++;
+          !(dut.elem_reg && !dut.u_lines.walk_wait_reg)) stuck_cycles++;
       else stuck_cycles = 0;
       if (stuck_cycles == 64) fail("store waits for translation with no walk in flight");
       if (store_idle && ldchk_block) fail("load check blocked with the store unit idle");
