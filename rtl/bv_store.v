@@ -239,11 +239,6 @@ module bv_store #(
   assign m_tlb_sum   = sum_reg;
   assign m_tlb_mxr   = mxr_reg;
 
-  // first element of the faulting line
-  wire [11:0] fault_line_pos = {1'b0, fault_req, 6'd0} - {6'd0, base_reg[5:0]};
-  wire [11:0] fault_line_el = (fault_req == 5'd0) ? 12'd0 : (fault_line_pos >> eew_log_reg);
-  wire [11:0] fault_from = (fault_line_el > start_reg) ? fault_line_el : start_reg;
-
   // FAULT SCAN
   wire scan_done;
   wire scan_hit;
@@ -262,7 +257,6 @@ module bv_store #(
       .s_start_fault(line_step & (answer_fault | outside)),
       .s_body_empty (body_empty),
       .s_start_el   (start_reg),
-      .s_fault_from (fault_from),
       .s_fault_req  (fault_req),
       .s_fault_cause(((answer_fault & s_tlb_access) | (outside & machine)) ?
                      `BV_CAUSE_ST_ACCESS : `BV_CAUSE_ST_PAGE),

@@ -9,7 +9,6 @@ module bv_store_scan (
     input wire s_start_fault,
     input wire s_body_empty,
     input wire [11:0] s_start_el,
-    input wire [11:0] s_fault_from,
     input wire [4:0] s_fault_req,
     input wire [4:0] s_fault_cause,
     input wire s_run,
@@ -59,6 +58,11 @@ module bv_store_scan (
     end
   end
 
+  // first element of the faulting line
+  wire [11:0] fault_line_pos = {1'b0, s_fault_req, 6'd0} - {6'd0, s_base_low};
+  wire [11:0] fault_line_el = (s_fault_req == 5'd0) ? 12'd0 : (fault_line_pos >> s_eew_log);
+  wire [11:0] fault_from = (fault_line_el > s_start_el) ? fault_line_el : s_start_el;
+
   // RESULT
   // The result is registered and acted on in the next cycle.
   reg done_reg;
@@ -86,9 +90,9 @@ module bv_store_scan (
     end
     if (s_start_fault) begin
       skip_reg  <= 1'b0;
-      from_reg  <= s_fault_from;
+      from_reg  <= fault_from;
       // The faulting line lies in the body, so the scan always has a chunk to read.
-      chunk_reg <= {1'b0, s_fault_from[9:6]};
+      chunk_reg <= {1'b0, fault_from[9:6]};
       req_reg   <= s_fault_req;
       cause_reg <= s_fault_cause;
     end
