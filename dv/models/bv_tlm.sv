@@ -941,9 +941,9 @@ module bv_tlm
 
   // Elements of one store that share a beat may leave as one write, later
   // elements overwriting earlier ones, so a write carries the claims of a run
-  // of elements on its bytes. An unordered scatter's write carries every claim
-  // still owed on its bytes, and one whose bytes it has written already
-  // carries none.
+  // of elements on its bytes. An unordered scatter's write carries the same
+  // runs, each from the lowest element still owing one of its bytes, so a
+  // repeated index further on keeps its claim for a later write.
   task automatic accept_write(write_record write, bit [31:0] strobes);
     insn_record      store = null;
     longint unsigned strobed               [$];
@@ -997,20 +997,32 @@ module bv_tlm
         flag(store, $sformatf("bytes at %h written before it retired", write.addr));
 
       if (order_free(store)) begin
-        // every claim still owed on the bytes
+        // From the lowest element still owing each byte, the run of
+        // consecutive elements inside the write. A repeated index further
+        // on is written again later and keeps its claim until then.
+        int starts[$];
         foreach (strobed[k]) begin
-          for (int e = store.vstart; e < store.limit; e++) begin
-            int offset;
-            if (!covers(store, e, strobed[k])) continue;
-            offset = byte_offset(store, e, strobed[k]);
-            if (store.written[offset] != 0) continue;
-            store.written[offset]++;
-            write.claims.push_back(offset);
-            stat_bytes_written++;
-          end
-          if (element_at(store, strobed[k]) < 0)
+          int e = element_at(store, strobed[k]);
+          if (e < 0)
             flag(store, $sformatf("byte %h written, not in any active element", strobed[k]));
+          else if (store.written[byte_offset(store, e, strobed[k])] == 0) starts.push_back(e);
           write.bytes.push_back(strobed[k]);
+        end
+        foreach (starts[k]) begin
+          if (element_inside(store, starts[k], strobes, write.addr)) begin
+            for (int x = starts[k]; x < store.limit && element_inside(store, x, strobes, write.addr);
+                 x++)
+              claim_element(store, x, write);
+          end else begin
+            // part of an element: only its strobed bytes
+            foreach (strobed[j]) begin
+              int offset = byte_offset(store, starts[k], strobed[j]);
+              if (!covers(store, starts[k], strobed[j]) || store.written[offset] != 0) continue;
+              store.written[offset]++;
+              write.claims.push_back(offset);
+              stat_bytes_written++;
+            end
+          end
         end
       end else begin
         void'(carry_run(store, write, strobes, 1'b1));
