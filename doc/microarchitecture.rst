@@ -2049,8 +2049,12 @@ in the cursor of ``bv_store_element``:
   request RAM (``bv_ram_1r1w``), so the write side never translates again
   and a fence after retirement cannot change where the store writes. A
   segment store has at most 1,024 pairs because fields x EMUL is at most 8.
-  Entries are numbered by pair, so an element store waits before
-  translating while an older one's write side still reads the RAM.
+  The RAM is a ring. Pair p of a store sits at its ring base plus p, and
+  the base of the next element store follows the last pair of this one,
+  so the cursor translates while the older store's write side still reads
+  its entries. A lookup waits while its entry could reach one that the
+  older store has not read. The test is registered, so it is made for a
+  pair up to eight above the cursor's.
 * The write side (``bv_store_scatter``, in the data phase) reads the data groups into a ring
   of eight 256-bit slots, group g of every field in turn (field f sits
   f x EMUL registers above the first, a fractional EMUL counting as one).

@@ -328,7 +328,8 @@ module bv_store #(
   wire [5:0] data_rd_preg;
   wire [1:0] data_rd_group;
   wire data_rd_zero;
-  wire data_elem_busy;
+  wire [10:0] pairs_left;
+  wire [9:0] ring_base;
   wire back_idle;
 
   assign m_rf_rd_valid = mask_read | idx_read | data_read;
@@ -356,6 +357,9 @@ module bv_store #(
       .s_enter_idx_eew_log(uop_width_log),
       .s_enter_indexed    (uop_indexed),
       .s_prep             (state_reg == ST_PREP),
+      .s_leave            (leave & elem_reg),
+      .s_pairs_left       (pairs_left),
+      .m_ring_base        (ring_base),
       .m_prep_last        (el_prep_last),
       .s_active           ((state_reg == ST_XLATE) & elem_reg & ~killed_reg),
       .s_base             (uop_base),
@@ -427,6 +431,7 @@ module bv_store #(
       .s_field_log    (uop_field_log),
       .s_pair_start   (el_pair_start),
       .s_pair_end     (el_pair_end),
+      .s_ring_base    (ring_base),
       .s_first_req    (first_req),
       .s_last_req     (last_req),
       .s_hull_low     (hull_low),
@@ -471,7 +476,7 @@ module bv_store #(
       .m_stchk_rob    (m_stchk_rob),
       .s_stchk_block  (s_stchk_block),
       .m_head_rob     (head_rob),
-      .m_elem_busy    (data_elem_busy),
+      .m_pairs_left   (pairs_left),
       .m_idle         (back_idle)
   );
 
@@ -515,10 +520,7 @@ module bv_store #(
         end
 
         ST_ENTER: begin
-          // An element store fills the request RAM, so it waits while an older one reads it.
-          if (uop_elem & data_elem_busy) begin
-            state_reg <= ST_ENTER;
-          end else if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
+          if (uop_elem & ~uop_indexed & (uop_start != 12'd0)) begin
             state_reg <= ST_PREP;
           end else begin
             state_reg <= (uop_masked & ~mask_zero_reg) ? ST_MASK : ST_XLATE;

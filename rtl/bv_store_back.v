@@ -29,6 +29,7 @@ module bv_store_back #(
     input wire [1:0] s_field_log,
     input wire [10:0] s_pair_start,
     input wire [10:0] s_pair_end,
+    input wire [9:0] s_ring_base,
     input wire [4:0] s_first_req,  // first and last line of a unit-stride body
     input wire [4:0] s_last_req,
     input wire [PA_W-7:0] s_hull_low,  // lowest and highest line of an element store
@@ -73,7 +74,7 @@ module bv_store_back #(
     output wire [4:0] m_stchk_rob,
     input wire s_stchk_block,
     output wire [4:0] m_head_rob,
-    output wire m_elem_busy,
+    output wire [10:0] m_pairs_left,  // request entries the element writes still need
     output wire m_idle
 );
 
@@ -103,6 +104,7 @@ module bv_store_back #(
   reg [1:0] data_field_log_reg;
   reg [10:0] data_pair_start_reg;
   reg [10:0] data_pair_end_reg;
+  reg [9:0] data_ring_base_reg;
   reg data_ordered_reg;
   reg data_elem_start_reg;
   reg resp_tail_reg;  // the last store to start its reads has a tail beat
@@ -220,6 +222,7 @@ module bv_store_back #(
   wire [255:0] sc_beat_data;
   wire [31:0] sc_beat_strb;
   wire sc_busy;
+  wire [10:0] sc_pairs_left;
   wire sc_done;
   wire sc_reads_done;
 
@@ -237,6 +240,7 @@ module bv_store_back #(
       .s_fields       (data_fields_reg),
       .s_field_log    (data_field_log_reg),
       .s_eew_log      (data_eew_log_reg),
+      .s_ring_base    (data_ring_base_reg),
       .s_req_valid    (s_req_valid),
       .s_req_el       (s_req_el),
       .s_req_addr     (s_req_addr),
@@ -255,6 +259,7 @@ module bv_store_back #(
       .m_beat_strb    (sc_beat_strb),
       .s_beat_count   (fifo_count),
       .s_beat_ready   (fifo_ready),
+      .m_pairs_left   (sc_pairs_left),
       .m_busy         (sc_busy),
       .m_done         (sc_done),
       .m_reads_done   (sc_reads_done)
@@ -438,10 +443,13 @@ module bv_store_back #(
       data_field_log_reg <= s_field_log;
       data_pair_start_reg <= s_pair_start;
       data_pair_end_reg <= s_pair_end;
+      data_ring_base_reg <= s_ring_base;
     end
   end
 
-  assign m_elem_busy = data_elem_busy;
+  // Until the write side starts, every pair of the store is still to be read.
+  assign m_pairs_left = ~data_elem_busy ? 11'd0 :
+      data_elem_start_reg ? (data_pair_end_reg - data_pair_start_reg) : sc_pairs_left;
   assign m_idle = data_idle & ~drain_busy & (inflight_reg == 4'd0);
 
   wire unused = ^{data_resp, sc_busy, write_el[10]};

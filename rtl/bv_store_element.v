@@ -15,6 +15,9 @@ module bv_store_element #(
     input wire [1:0] s_enter_idx_eew_log,
     input wire s_enter_indexed,
     input wire s_prep,
+    input wire s_leave,
+    input wire [10:0] s_pairs_left,  // entries an older store's writes still need
+    output wire [9:0] m_ring_base,  // request RAM entry of pair 0
     output wire m_prep_last,
     input wire s_active,
     input wire [63:0] s_base,
@@ -150,6 +153,35 @@ module bv_store_element #(
   // translation cycle and then a cycle ahead of each step.
   reg el_active_reg;
   reg el_active_valid_reg;
+
+  // REQUEST RAM RING
+  // A store's pairs follow the last pair of the element store before it, so the cursor may
+  // translate while that store's write side still reads its entries. A lookup waits while its
+  // entry could reach one of those. The test is registered, so it is made for a pair up to
+  // eight above the cursor's, the most that one step advances, and the older store's count
+  // only falls while this store is in the front.
+  reg [9:0] ring_base_reg;
+  reg [9:0] ring_next_reg;  // entry after the last element store to leave
+  reg room_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ring_next_reg <= 10'd0;
+      room_reg <= 1'b0;
+    end else begin
+      if (s_leave) begin
+        ring_next_reg <= ring_base_reg + pair_end_reg[9:0];
+      end
+      // The pair is formed in the cycle after entry, so no lookup is let through before then.
+      room_reg <= ~s_enter & ~entered_reg & ((s_pairs_left == 11'd0) |
+          (({1'b0, el_pair_reg} + {1'b0, s_pairs_left} + 12'd8) < 12'd1024));
+    end
+    if (s_enter) begin
+      ring_base_reg <= ring_next_reg;
+    end
+  end
+
+  assign m_ring_base = ring_base_reg;
   // PROBE AHEAD
   // After a miss the cursor goes on looking up later elements, so that the TLB starts walks
   // for their pages, until PROBE_MISSES pages have missed. Answers in this probe are dropped.
@@ -182,7 +214,7 @@ module bv_store_element #(
   wire el_probe_step = el_ready & el_active_reg & el_aligned & el_canonical & probe_reg &
       el_page_missed;
   wire el_lookup = el_ready & el_active_reg & el_aligned & el_canonical & ~probe_full &
-      ~el_probe_step;
+      ~el_probe_step & room_reg;
   wire el_fault = el_ready & el_active_reg & ~(el_aligned & el_canonical) & ~s_answer_pending &
       ~probe_reg;
   wire el_skip = el_ready & ~el_active_reg;
@@ -393,7 +425,7 @@ module bv_store_element #(
 
   // TRANSLATED ELEMENTS
   assign m_req_valid = s_answer_hit & answer_live;
-  assign m_req_el = answer_pair_reg[9:0];
+  assign m_req_el = ring_base_reg + answer_pair_reg[9:0];
   assign m_req_addr = {s_answer_ppn, answer_va_reg[11:0]};
 
   wire unused = ^{el_idx_byte[13:10], next_idx_byte[13:10], next_idx_byte[4:0]};

@@ -15,6 +15,7 @@ module bv_store_scatter #(
     input wire [2:0] s_fields,  // fields per segment, less one
     input wire [1:0] s_field_log,  // registers per field, log 2
     input wire [1:0] s_eew_log,
+    input wire [9:0] s_ring_base,  // request RAM entry of pair 0
     input wire s_req_valid,
     input wire [9:0] s_req_el,
     input wire [PA_W-1:0] s_req_addr,
@@ -33,6 +34,7 @@ module bv_store_scatter #(
     output wire [31:0] m_beat_strb,
     input wire [4:0] s_beat_count,
     input wire s_beat_ready,
+    output wire [10:0] m_pairs_left,  // pairs whose request entry is still to be read
     output wire m_busy,
     output wire m_done,
     output wire m_reads_done
@@ -53,6 +55,7 @@ module bv_store_scatter #(
   reg [10:0] pair_reg;
   reg [10:0] end_reg;
   reg [10:0] end_pair_reg;
+  reg [9:0] ring_base_reg;
   reg [2:0] fields_reg;
   reg [1:0] field_log_reg;
   reg [1:0] eew_log_reg;
@@ -79,7 +82,7 @@ module bv_store_scatter #(
       .s_wr_data({{(RAM_W - PA_W) {1'b0}}, s_req_addr}),
       .s_wr_mask({RAM_W{1'b1}}),
       .s_rd_en  (ram_read_en),
-      .s_rd_addr(pair_reg[9:0]),
+      .s_rd_addr(ring_base_reg + pair_reg[9:0]),
       .m_rd_data(ram_read)
   );
 
@@ -198,6 +201,7 @@ module bv_store_scatter #(
         el_reg <= s_start_el;
         field_reg <= 3'd0;
         pair_reg <= s_start_pair;
+        ring_base_reg <= s_ring_base;
         end_reg <= s_end_el;
         end_pair_reg <= s_end_pair;
         fields_reg <= s_fields;
@@ -267,6 +271,8 @@ module bv_store_scatter #(
   assign m_busy = running_reg;
   assign m_done = done_reg;
   assign m_reads_done = reads_done_reg;
+
+  assign m_pairs_left = running_reg ? (end_pair_reg - pair_reg) : 11'd0;
 
   wire unused = ^{ram_read, start_byte, last_byte, rd_reg[3]};
 

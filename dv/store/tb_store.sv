@@ -375,6 +375,8 @@ module tb_store;
   int stat_traps = 0;
   int stat_killed = 0;
   int stat_late_status = 0;  // status of a store killed a cycle before
+  int stat_element_overlap = 0;  // cycles an element store translates beside an element data phase
+  int stat_room_waits = 0;  // cycles a lookup waits for request RAM entries
   int stat_writes = 0;
   int stat_blocks = 0;
   int stat_walk_race = 0;
@@ -397,6 +399,7 @@ module tb_store;
   int stat_field_traps = 0;  // traps at a field above the first
   bit streaming = 1'b0;  // send every cycle and retire at once
   bit aligned_bases = 1'b0;  // most unit-stride bases on a 32-byte boundary
+  bit long_stores = 1'b0;  // element stores of the most pairs their EMUL allows, at EEW 8
   int idx_preg_base[4] = '{32, 40, 48, 24};
   int machine_odds = 0;  // M-mode stores per 20
   int stat_machine = 0;
@@ -741,16 +744,17 @@ module tb_store;
     int span;
     int emul_log;
     bit fits;
-    s.eew_log = $urandom_range(3);
+    s.eew_log = long_stores ? 0 : $urandom_range(3);
     bytes = 1 << s.eew_log;
     if (s.nf == 1) begin
-      s.nreg = 1 << $urandom_range(3);
-      s.idx_eew_log = $urandom_range(3);
+      s.nreg = long_stores ? 8 : 1 << $urandom_range(3);
+      s.idx_eew_log = long_stores ? 0 : $urandom_range(3);
       if (s.kind >= 4) while ((s.nreg << s.idx_eew_log >> s.eew_log) > 8) s.nreg = s.nreg / 2;
       n = s.nreg * 128 >> s.eew_log;
     end else begin
       // EMUL from 1/8 up to the largest that keeps every field within eight registers
       emul_log = $urandom_range(s.nf <= 2 ? 5 : s.nf <= 4 ? 4 : 3) - 3;
+      if (long_stores) emul_log = s.nf <= 2 ? 2 : s.nf <= 4 ? 1 : 0;
       s.nreg = emul_log > 0 ? 1 << emul_log : 1;
       n = emul_log >= 0 ? (128 << emul_log) >> s.eew_log : (128 >> -emul_log) >> s.eew_log;
       s.idx_eew_log = $urandom_range(3);
@@ -760,7 +764,7 @@ module tb_store;
     end
     span = s.nf * bytes;
     s.vl = 1 + $urandom_range(n - 1);
-    if ($urandom_range(3) == 0) s.vl = n;
+    if ($urandom_range(3) == 0 || long_stores) s.vl = n;
     s.vstart = $urandom_range(5) == 0 ? $urandom_range(s.vl) : 0;
     s.masked = $urandom_range(2) == 0;
     for (int r = 0; r < 8; r++) begin
@@ -1223,6 +1227,9 @@ module tb_store;
       if (wr_valid && wr_ready && wr_two) stat_line_writes++;
       if (dut.leave && (dut.u_back.tag_valid || !dut.u_back.data_idle)) stat_reads_overlap++;
       if (dut.front_busy && !dut.u_back.data_idle) stat_front_overlap++;
+      if (dut.state_reg == 4'd2 && dut.elem_reg && dut.u_back.data_state_reg == 2'd3) stat_element_overlap++;
+      if (dut.u_element.el_ready && dut.u_element.el_active_reg && !dut.u_element.room_reg && dut.pairs_left != 0)
+        stat_room_waits++;
 
       // A store that got MISS must not wait while no walk is in flight.
       if (oldest_waiting() >= 0 && walks_busy == 0 && !walk_done && !tlb_valid &&
@@ -1291,6 +1298,7 @@ module tb_store;
     void'($value$plusargs("segment_odds=%d", segment_odds));
     streaming = $test$plusargs("stream");
     aligned_bases = $test$plusargs("aligned");
+    long_stores = $test$plusargs("long");
     measuring = $test$plusargs("measure");
     void'($value$plusargs("kill_odds=%d", kill_odds));
     void'($value$plusargs("rf_latency=%d", rf_latency));
@@ -1407,6 +1415,8 @@ module tb_store;
     $display("line writes %0d, stores reading behind an older one %0d, cycles translating beside a data phase %0d",
              stat_line_writes, stat_reads_overlap, stat_front_overlap);
     $display("status reports of a store killed a cycle before %0d", stat_late_status);
+    $display("cycles translating an element store beside an element data phase %0d, waiting for request RAM entries %0d",
+             stat_element_overlap, stat_room_waits);
     $display("walks in flight at most %0d", walks_peak);
     $display("M-mode stores %0d, access faults at or above 2^PA_W %0d", stat_machine, stat_far);
     if (walks_peak < walks_expect) fail($sformatf("at most %0d walks in flight, %0d expected", walks_peak, walks_expect));
