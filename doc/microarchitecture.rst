@@ -43,8 +43,8 @@ Units
        old-destination merges, load-store checks
    * - Store unit
      - ``bv_store``, ``bv_store_decode``, ``bv_store_scan``,
-       ``bv_store_element``, ``bv_store_back``, ``bv_store_data``,
-       ``bv_store_scatter``, ``bv_store_drain``
+       ``bv_store_lines``, ``bv_store_element``, ``bv_store_back``,
+       ``bv_store_data``, ``bv_store_scatter``, ``bv_store_drain``
      - address generation, translation and status, release after
        retirement, write data, write queue and line pairing, B accounting,
        element-mode request RAM
@@ -2080,8 +2080,8 @@ is taken and decodes it in the next cycle (``bv_store_decode``), because the mic
 from the scheduler's select. After a fault or for a misaligned store, the fault scan
 (``bv_store_scan``) looks for the first active element of the faulting line, 64 mask bits a cycle,
 and its result is registered before it is acted on. Unit-stride, whole-register and mask stores are
-translated by line, and the physical page of each of their up to 17 lines is
-kept in registers. Strided, indexed and segment stores run in element mode,
+translated by line (``bv_store_lines``), and the physical page of each of
+their up to 17 lines is kept in registers. Strided, indexed and segment stores run in element mode,
 in the cursor of ``bv_store_element``:
 
 * The cursor holds the virtual address of one element in a register and
@@ -2121,8 +2121,12 @@ in the cursor of ``bv_store_element``:
   request RAM (``bv_ram_1r1w``), so the write side never translates again
   and a fence after retirement cannot change where the store writes. A
   segment store has at most 1,024 pairs because fields x EMUL is at most 8.
-  Entries are numbered by pair, so an element store waits before
-  translating while an older one's write side still reads the RAM.
+  The RAM is a ring. Pair p of a store sits at its ring base plus p, and
+  the base of the next element store follows the last pair of this one,
+  so the cursor translates while the older store's write side still reads
+  its entries. A lookup waits while its entry could reach one that the
+  older store has not read. The test is registered, so it is made for a
+  pair up to eight above the cursor's.
 * The write side (``bv_store_scatter``, in the data phase) reads the data groups into a ring
   of eight 256-bit slots, group g of every field in turn (field f sits
   f x EMUL registers above the first, a fractional EMUL counting as one).

@@ -551,8 +551,9 @@ module bv_tlm
     longint unsigned vaddr;
     if (insn.frozen || insn.pa[element] >= 0) return insn.pa[element];
     vaddr = insn.vaddr(element);
-    // M-privilege accesses use the address itself, up to the physical width.
-    if (insn.priv == `BV_PRIV_M) return longint'(vaddr[PA_W-1:0]);
+    // An M-privilege address at or above 2^PA_W faults, so it must not fold
+    // onto a physical byte that a load may read.
+    if (insn.priv == `BV_PRIV_M) return vaddr >> PA_W != 0 ? -1 : longint'(vaddr[PA_W-1:0]);
     if (!translated(vaddr, page) || !permitted(insn, page)) return -1;
     if (page.mega) return longint'({page.ppn[PA_W-13:9], vaddr[20:0]});
     return longint'({page.ppn, vaddr[11:0]});
@@ -774,10 +775,29 @@ module bv_tlm
   endtask
 
   // STORE BYTES
+  // The unit may release younger loads as soon as it finds a fault that
+  // needs no lookup, before the status arrives. An unreported store is
+  // therefore held to the elements below its first active element that is
+  // misaligned or, in M mode, at or above 2^PA_W.
+  function automatic int write_limit(insn_record store);
+    if (store.reported) return store.limit;
+    for (int e = store.vstart; e < store.limit; e++) begin
+      longint unsigned vaddr = store.vaddr(e);
+      if (!store.sure(e)) continue;
+      if (store.mode inside {MODE_INDEXED_UNORDERED, MODE_INDEXED_ORDERED} &&
+          e / store.fields >= store.indices.size())
+        continue;
+      if (vaddr % store.eew_bytes != 0) return e;
+      if (store.priv == `BV_PRIV_M && vaddr >> PA_W != 0) return e;
+    end
+    return store.limit;
+  endfunction
+
   function automatic bit store_covers(insn_record store, longint signed addr, int bytes,
                                       bit pending_only);
+    int stop = write_limit(store);
     if (addr < 0) return 1'b0;
-    for (int e = store.vstart; e < store.limit; e++) begin
+    for (int e = store.vstart; e < stop; e++) begin
       longint signed base = store.frozen ? store.pa[e] : physical(store, e);
       if (base < 0 || !store.maybe(e)) continue;
       if (base + store.eew_bytes <= addr || addr + bytes <= base) continue;
@@ -921,9 +941,9 @@ module bv_tlm
 
   // Elements of one store that share a beat may leave as one write, later
   // elements overwriting earlier ones, so a write carries the claims of a run
-  // of elements on its bytes. An unordered scatter's write carries every claim
-  // still owed on its bytes, and one whose bytes it has written already
-  // carries none.
+  // of elements on its bytes. An unordered scatter's write carries the same
+  // runs, each from the lowest element still owing one of its bytes, so a
+  // repeated index further on keeps its claim for a later write.
   task automatic accept_write(write_record write, bit [31:0] strobes);
     insn_record      store = null;
     longint unsigned strobed               [$];
@@ -977,20 +997,32 @@ module bv_tlm
         flag(store, $sformatf("bytes at %h written before it retired", write.addr));
 
       if (order_free(store)) begin
-        // every claim still owed on the bytes
+        // From the lowest element still owing each byte, the run of
+        // consecutive elements inside the write. A repeated index further
+        // on is written again later and keeps its claim until then.
+        int starts[$];
         foreach (strobed[k]) begin
-          for (int e = store.vstart; e < store.limit; e++) begin
-            int offset;
-            if (!covers(store, e, strobed[k])) continue;
-            offset = byte_offset(store, e, strobed[k]);
-            if (store.written[offset] != 0) continue;
-            store.written[offset]++;
-            write.claims.push_back(offset);
-            stat_bytes_written++;
-          end
-          if (element_at(store, strobed[k]) < 0)
+          int e = element_at(store, strobed[k]);
+          if (e < 0)
             flag(store, $sformatf("byte %h written, not in any active element", strobed[k]));
+          else if (store.written[byte_offset(store, e, strobed[k])] == 0) starts.push_back(e);
           write.bytes.push_back(strobed[k]);
+        end
+        foreach (starts[k]) begin
+          if (element_inside(store, starts[k], strobes, write.addr)) begin
+            for (int x = starts[k]; x < store.limit && element_inside(store, x, strobes, write.addr);
+                 x++)
+              claim_element(store, x, write);
+          end else begin
+            // part of an element: only its strobed bytes
+            foreach (strobed[j]) begin
+              int offset = byte_offset(store, starts[k], strobed[j]);
+              if (!covers(store, starts[k], strobed[j]) || store.written[offset] != 0) continue;
+              store.written[offset]++;
+              write.claims.push_back(offset);
+              stat_bytes_written++;
+            end
+          end
         end
       end else begin
         void'(carry_run(store, write, strobes, 1'b1));
