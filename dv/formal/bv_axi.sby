@@ -8,7 +8,6 @@ cover_small: cover
 cover_tiny: cover
 
 [options]
-timeout 1200
 cover: mode cover
 cover: depth 16
 bmc_full: mode bmc

@@ -7,7 +7,6 @@ induct_tiny: plain
 cover_small: plain
 
 [options]
-timeout 1200
 cover_small: mode cover
 cover_small: depth 16
 bmc_full: mode bmc
