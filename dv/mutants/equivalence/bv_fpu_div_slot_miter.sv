@@ -77,6 +77,11 @@ module bv_fpu_div_slot_miter (
       .m_fflags (mutated_fflags)
   );
 
+`ifdef CARRY_ASSUMED
+  // Claim of the carry tasks, for the 64-bit slot
+  always @(*) if (finished && !s_sqrt && !u_original.special_reg) assume (!u_original.rounded[55]);
+
+`endif
   // The result is compared under every rounding mode in the cycle after the run. No control
   // comes after it, so the state and the result hold from then on.
   always @(*)
