@@ -3,6 +3,7 @@
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -93,6 +94,65 @@ def mutant_jobs():
     return int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1))
 
 
+def apply_fault(source, number, old, new):
+    """The text of SOURCE with the fault applied, or None if its line is gone."""
+    lines = open(source).read().split("\n")
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        # the line may have moved since the draw; it is gone only if its text is not found once
+        places = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(places) != 1:
+            return None
+        index = places[0]
+    lines[index] = lines[index].replace(old, new)
+    return "\n".join(lines)
+
+
+# A waiver that names a proof of equivalence/ counts only if that proof passes on the row's copy.
+PROOF = re.compile(r"equivalence/(\w+)\.sby")
+
+
+def task_status(folder):
+    """The first word of a proof task's status file, PASS when it was decided and held."""
+    try:
+        return open(os.path.join(folder, "status")).read().split()[0]
+    except (OSError, IndexError):
+        return "missing"
+
+
+def prove_one(row, proof):
+    """Run the equivalence proof of one row against its mutated module; return the verdict."""
+    ident, unit, kind, path, number, old, new, test = row
+    work = os.path.join(ROOT, "build", "mutants", ident)
+    folder = os.path.join(work, "equivalence")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(folder)
+    for source in (os.path.join(ROOT, "rtl"), os.path.join(ROOT, "dv", "mutants", "equivalence")):
+        for name in os.listdir(source):
+            shutil.copy(os.path.join(source, name), folder)
+    mutated = apply_fault(os.path.join(ROOT, path), number, old, new)
+    if mutated is None:
+        return "line gone"
+    module = os.path.splitext(os.path.basename(path))[0]
+    mutated = re.sub(rf"^module {module}\b", f"module {module}_mutated", mutated, count=1, flags=re.M)
+    open(os.path.join(folder, f"{module}_mutated.v"), "w").write(mutated)
+
+    # The limit is on processor time, so that a loaded machine slows the proof but does not fail it.
+    limit = int(os.environ.get("MUTANT_PROOF_CPU_LIMIT", "3600"))
+    tasks = subprocess.run(["sby", "--dumptasks", f"{proof}.sby"], cwd=folder, capture_output=True,
+                           text=True).stdout.split()
+    threads = max(1, (os.cpu_count() or 1) // mutant_jobs())
+    with open(os.path.join(work, "proof.log"), "w") as handle:
+        code = subprocess.run(
+            ["sby", "-j", str(threads), "--prefix", "run", "-f", f"{proof}.sby"], cwd=folder,
+            stdout=handle, stderr=subprocess.STDOUT,
+            preexec_fn=lambda: resource.setrlimit(resource.RLIMIT_CPU, (limit, limit + 10))).returncode
+    passed = [task for task in tasks if task_status(os.path.join(folder, f"run_{task}")) == "PASS"]
+    if code == 0 and tasks and len(passed) == len(tasks):
+        return f"proved equivalent ({len(tasks)} tasks of {proof}.sby)"
+    return f"proof not passed ({len(passed)} of {len(tasks)} tasks, no kill)"
+
+
 def run_one(row):
     """Apply one fault to a copy of rtl/ and run its test; return the verdict."""
     ident, unit, kind, path, number, old, new, test = row
@@ -105,17 +165,10 @@ def run_one(row):
         source = os.path.join(ROOT, "build", name)
         if os.path.isdir(source):
             os.symlink(source, os.path.join(work, "build", name))
-    target = os.path.join(work, path)
-    lines = open(target).read().split("\n")
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        # the line may have moved since the draw; it is gone only if its text is not found once
-        places = [i for i, text in enumerate(lines) if text.strip() == old]
-        if len(places) != 1:
-            return "line gone"
-        index = places[0]
-    lines[index] = lines[index].replace(old, new)
-    open(target, "w").write("\n".join(lines))
+    mutated = apply_fault(os.path.join(ROOT, path), number, old, new)
+    if mutated is None:
+        return "line gone"
+    open(os.path.join(work, path), "w").write(mutated)
     threads = max(1, (os.cpu_count() or 1) // mutant_jobs())
     env = dict(os.environ, BV_ROOT=work, TESTS=test, TEST_JOBS="1", TEST_THREADS=str(threads),
                TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", "300"))
@@ -166,23 +219,27 @@ def run(selected):
     rows = [line.split("\t") for line in open(TABLE).read().splitlines()[1:] if line]
     units = set(selected)
     rows = [row for row in rows if not units or row[1] in units]
+    waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+    reasons = dict(line.split("\t", 1) for line in open(waiver_file).read().splitlines() if line) \
+        if os.path.exists(waiver_file) else {}
+    proofs = {ident: PROOF.search(reason).group(1) for ident, reason in reasons.items() if PROOF.search(reason)}
     jobs = mutant_jobs()
-    # longest tests first, so that the last rows to start are short ones
-    order = sorted(range(len(rows)), key=lambda index: -test_seconds(rows[index][7]))
+    # proofs and the longest tests first, so that the last rows to start are short ones
+    order = sorted(range(len(rows)),
+                   key=lambda index: (rows[index][0] not in proofs, -test_seconds(rows[index][7])))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {index: pool.submit(run_one, rows[index]) for index in order}
+        futures = {index: pool.submit(prove_one, rows[index], proofs[rows[index][0]])
+                   if rows[index][0] in proofs else pool.submit(run_one, rows[index]) for index in order}
         verdicts = [futures[index].result() for index in range(len(rows))]
     results = []
     for row, verdict in zip(rows, verdicts):
         results.append((row[0], row[1], verdict))
         print(f"{row[0]} {row[1]:12s} {verdict}", flush=True)
-    waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
-    waived = {line.split("\t")[0] for line in open(waiver_file).read().splitlines() if line} \
-        if os.path.exists(waiver_file) else set()
-    survived = [r for r in results if r[2] != "killed" and r[0] not in waived]
-    excused = [r for r in results if r[2] != "killed" and r[0] in waived]
-    print(f"mutants: {len(results) - len(survived) - len(excused)} killed, {len(excused)} waived, "
-          f"{len(survived)} not killed")
+    proved = [r for r in results if r[2].startswith("proved equivalent")]
+    excused = [r for r in results if r[2] != "killed" and r[0] in reasons and r[0] not in proofs]
+    survived = [r for r in results if r[2] != "killed" and r not in proved and r not in excused]
+    print(f"mutants: {len(results) - len(survived) - len(excused) - len(proved)} killed, "
+          f"{len(proved)} proved equivalent, {len(excused)} waived, {len(survived)} not killed")
     return 1 if survived or not results else 0
 
 
