@@ -2,6 +2,7 @@
 bmc_full
 prove_small: prove
 prove_tiny: prove
+prove_mixed: prove
 live_small: live
 live_tiny: live
 cover_small: cover
@@ -41,6 +42,7 @@ bv_axi_formal_chk.sv
 bmc_full: ../../rtl/bv_defs.vh
 prove_small: bv_defs.vh small/bv_defs.vh
 prove_tiny: bv_defs.vh tiny/bv_defs.vh
+prove_mixed: bv_defs.vh mixed/bv_defs.vh
 cover_small: bv_defs.vh small/bv_defs.vh
 cover_tiny: bv_defs.vh tiny/bv_defs.vh
 live_small: bv_defs.vh small/bv_defs.vh
