@@ -78,8 +78,9 @@ module bv_fpu_div_slot_miter (
   );
 
 `ifdef CARRY_ASSUMED
-  // Claim of the carry tasks, for the 64-bit slot
-  always @(*) if (finished && !s_sqrt && !u_original.special_reg) assume (!u_original.rounded[55]);
+  // Claim of the carry tasks
+  localparam F = (`WIDTH == 64) ? 55 : (`WIDTH == 32) ? 27 : 13;
+  always @(*) if (finished && !s_sqrt && !u_original.special_reg) assume (!u_original.rounded[F]);
 
 `endif
   // The result is compared under every rounding mode in the cycle after the run. No control
