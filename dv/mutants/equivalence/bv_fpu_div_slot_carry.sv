@@ -105,7 +105,8 @@ module bv_fpu_div_slot_carry (
     if (step >= 6'd1) begin
       holds = holds && u_slot.kept_mask == {F{1'b1}} << (F - KEPT);
       holds = holds && (!regular || (u_slot.a_sig_reg[P-1] && u_slot.b_sig_reg[P-1]));
-      holds = holds && (u_slot.a_sig_reg & unused_bits) == 0 && (u_slot.b_sig_reg & unused_bits) == 0;
+      holds = holds && (u_slot.a_sig_reg & unused_bits) == 0;
+      holds = holds && (u_slot.b_sig_reg & unused_bits) == 0;
     end
     if (step >= 6'd2) begin
       holds = holds && u_slot.divisor_reg == u_slot.divisor;
