@@ -2,13 +2,13 @@
 bmc_full
 prove_small: prove
 prove_tiny: prove
+prove_mixed: prove
 live_small: live
 live_tiny: live
 cover_small: cover
 cover_tiny: cover
 
 [options]
-timeout 1200
 cover: mode cover
 cover: depth 16
 bmc_full: mode bmc
@@ -42,6 +42,7 @@ bv_axi_formal_chk.sv
 bmc_full: ../../rtl/bv_defs.vh
 prove_small: bv_defs.vh small/bv_defs.vh
 prove_tiny: bv_defs.vh tiny/bv_defs.vh
+prove_mixed: bv_defs.vh mixed/bv_defs.vh
 cover_small: bv_defs.vh small/bv_defs.vh
 cover_tiny: bv_defs.vh tiny/bv_defs.vh
 live_small: bv_defs.vh small/bv_defs.vh
