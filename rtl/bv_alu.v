@@ -20,17 +20,18 @@ module bv_alu (
     output wire        m_vxsat
 );
 
-  localparam [3:0] RESULT_SUM = 4'd0;
-  localparam [3:0] RESULT_AND = 4'd1;
-  localparam [3:0] RESULT_OR = 4'd2;
-  localparam [3:0] RESULT_XOR = 4'd3;
-  localparam [3:0] RESULT_SLL = 4'd4;
-  localparam [3:0] RESULT_MINMAX = 4'd5;
-  localparam [3:0] RESULT_MERGE = 4'd6;
-  localparam [3:0] RESULT_EXT = 4'd7;
-  localparam [3:0] RESULT_ID = 4'd8;
-  localparam [3:0] RESULT_NARROW = 4'd9;
-  localparam [3:0] RESULT_VS2 = 4'd10;
+  // result select bits
+  localparam integer RESULT_SUM = 0;
+  localparam integer RESULT_AND = 1;
+  localparam integer RESULT_OR = 2;
+  localparam integer RESULT_XOR = 3;
+  localparam integer RESULT_SLL = 4;
+  localparam integer RESULT_MINMAX = 5;
+  localparam integer RESULT_MERGE = 6;
+  localparam integer RESULT_EXT = 7;
+  localparam integer RESULT_ID = 8;
+  localparam integer RESULT_NARROW = 9;
+  localparam integer RESULT_VS2 = 10;
 
   localparam [1:0] VXRM_RNU = 2'd0;
   localparam [1:0] VXRM_RNE = 2'd1;
@@ -87,15 +88,21 @@ module bv_alu (
     end
   endfunction
 
+  // The element width reaches the helpers below one-hot, so that each output
+  // bit is a single AND-OR level behind the decode.
+
   // element bit to its bytes
   function [7:0] from_element;
     input [7:0] bits;
-    input [1:0] size;
+    input [3:0] size_is;
     integer n;
+    integer s;
     begin
       from_element = 8'd0;
       for (n = 0; n < 8; n = n + 1) begin
-        from_element[n] = bits[n>>size];
+        for (s = 0; s < 4; s = s + 1) begin
+          from_element[n] = from_element[n] | (size_is[s] & bits[n>>s]);
+        end
       end
     end
   endfunction
@@ -103,12 +110,15 @@ module bv_alu (
   // top-byte flag to its bytes
   function [7:0] from_top;
     input [7:0] flags;
-    input [2:0] top_byte;
+    input [3:0] size_is;
     integer n;
+    integer s;
     begin
       from_top = 8'd0;
       for (n = 0; n < 8; n = n + 1) begin
-        from_top[n] = flags[n[2:0]|top_byte];
+        for (s = 0; s < 4; s = s + 1) begin
+          from_top[n] = from_top[n] | (size_is[s] & flags[n|((1<<s)-1)]);
+        end
       end
     end
   endfunction
@@ -116,15 +126,17 @@ module bv_alu (
   // top-byte flags by element
   function [7:0] to_element;
     input [7:0] flags;
-    input [1:0] size;
-    input [2:0] top_byte;
+    input [3:0] size_is;
     integer n;
-    reg [5:0] top;
+    integer s;
     begin
       to_element = 8'd0;
       for (n = 0; n < 8; n = n + 1) begin
-        top = ({3'b000, n[2:0]} << size) | {3'b000, top_byte};
-        to_element[n] = (top[5:3] == 3'b000) & flags[top[2:0]];
+        for (s = 0; s < 4; s = s + 1) begin
+          if ((n << s) < 8) begin
+            to_element[n] = to_element[n] | (size_is[s] & flags[(n<<s)+(1<<s)-1]);
+          end
+        end
       end
     end
   endfunction
@@ -169,49 +181,62 @@ module bv_alu (
   wire invert = op_sub | op_rsub | op_minmax | op_compare | op_borrow |
       (op_saturate & funct6[1]) | (op_average & funct6[1]) | (op_widen & funct6[1]);
 
-  reg [3:0] result_select;
-  always @* begin
-    result_select = RESULT_SUM;
-    if (op_and) result_select = RESULT_AND;
-    if (op_or) result_select = RESULT_OR;
-    if (op_xor) result_select = RESULT_XOR;
-    if (op_sll) result_select = RESULT_SLL;
-    if (op_minmax) result_select = RESULT_MINMAX;
-    if (op_merge) result_select = RESULT_MERGE;
-    if (op_ext) result_select = RESULT_EXT;
-    if (op_id) result_select = RESULT_ID;
-    if (op_narrow) result_select = RESULT_NARROW;
-    if (op_move_whole) result_select = RESULT_VS2;
-  end
+  // The operations are mutually exclusive, so the result is one AND-OR level.
+  wire [10:0] result_select = {
+    op_move_whole,
+    op_narrow,
+    op_id,
+    op_ext,
+    op_merge,
+    op_minmax,
+    op_sll,
+    op_xor,
+    op_or,
+    op_and,
+    !(op_and | op_or | op_xor | op_sll | op_minmax | op_merge | op_ext | op_id | op_narrow |
+      op_move_whole)
+  };
 
   // ELEMENT GEOMETRY
+  // Widening and narrowing are decoded straight from the instruction into a
+  // one-hot element width, rather than through sew + 1.
+  wire double_width = (opm & (funct6[5:3] == 3'b110)) | (opi & (funct6[5:2] == 4'b1011));
   wire [1:0] sew = s_sew[1:0];
-  wire [1:0] width = (op_widen | op_narrow) ? sew + 2'd1 : sew;
-  wire [2:0] span = ~(3'b111 << width);  // byte offset of the top byte
+  wire [3:0] sew_is = 4'b0001 << sew;
+  wire [3:0] width_is = double_width ? {sew_is[2:0], sew_is[3]} : sew_is;
 
-  reg  [7:0] byte_start;
+  reg [7:0] byte_start;
   always @* begin : p_byte_start
     integer k;
+    integer n;
+    byte_start = 8'd0;
     for (k = 0; k < 8; k = k + 1) begin
-      byte_start[k] = (k[2:0] & span) == 3'd0;
+      for (n = 0; n < 4; n = n + 1) begin
+        if (k % (1 << n) == 0) begin
+          byte_start[k] = byte_start[k] | width_is[n];
+        end
+      end
     end
   end
 
   wire [7:0] byte_top = {1'b1, byte_start[7:1]};
-  wire [7:0] mask_byte = from_element(s_mask, width);
+  wire [7:0] mask_byte = from_element(s_mask, width_is);
 
   // OPERANDS
+  // Only widening and narrowing unpack, always from SEW to twice SEW.
   wire [63:0] operand = use_scalar ? replicate(s_scalar, sew) : s_vs1;
-  wire [63:0] vs2_unpacked = unpack(s_vs2, sew, width, signed_op);
-  wire [63:0] operand_unpacked = unpack(operand, sew, width, signed_op);
+  wire [63:0] vs2_unpacked = unpack(s_vs2, sew, sew + 2'd1, signed_op);
+  wire [63:0] operand_unpacked = unpack(operand, sew, sew + 2'd1, signed_op);
 
   wire [63:0] x = (op_widen & !op_widen_w) ? vs2_unpacked : op_rsub ? operand : s_vs2;
-  wire [63:0] y = (op_widen | op_narrow) ? operand_unpacked : op_rsub ? s_vs2 : operand;
+  wire [63:0] y = double_width ? operand_unpacked : op_rsub ? s_vs2 : operand;
   wire [63:0] y_inverted = y ^ {64{invert}};
 
   // SHIFTERS
   // Each element width has its own shifter, and the rounding increment of a
   // right shift is added by the main adder through the element carry-in.
+  // The shift amount is taken from the operand itself, at the narrow element
+  // stride for a narrowing shift, to keep the unpacking out of the shifter.
   wire arith = signed_op;
   wire [255:0] right_flat;
   wire [255:0] left_flat;
@@ -235,7 +260,7 @@ module bv_alu (
 
       for (j = 0; j < COUNT; j = j + 1) begin : g_element
         wire [BITS-1:0] value = s_vs2[j*BITS+:BITS];
-        wire [AMOUNT_W-1:0] amount = y[j*BITS+:AMOUNT_W];
+        wire [AMOUNT_W-1:0] amount;
         wire [BITS-1:0] fill = ~({BITS{1'b1}} >> amount) & {BITS{arith & value[BITS-1]}};
         wire [BITS-1:0] shifted = (value >> amount) | fill;
         wire [BITS-1:0] below = ~({BITS{1'b1}} << amount);  // bits shifted out
@@ -252,6 +277,12 @@ module bv_alu (
             VXRM_RDN: increment = 1'b0;
             default:  increment = !odd & (round_bit | sticky);
           endcase
+        end
+
+        if (w == 0) begin : g_amount
+          assign amount = operand[j*BITS+:AMOUNT_W];
+        end else begin : g_amount_narrow
+          assign amount = op_narrow ? operand[j*HALF+:AMOUNT_W] : operand[j*BITS+:AMOUNT_W];
         end
 
         assign right_flat[w*64+j*BITS+:BITS] = shifted;
@@ -292,10 +323,22 @@ module bv_alu (
     end
   endgenerate
 
-  wire [63:0] shift_right = right_flat[width*64+:64];
-  wire [63:0] shift_left = left_flat[width*64+:64];
-  wire [ 7:0] shift_rounding = rounding_flat[width*8+:8];
-  wire [ 7:0] clip_element = clip_flat[width*8+:8];
+  reg [63:0] shift_right;
+  reg [ 7:0] shift_rounding;
+  reg [ 7:0] clip_element;
+  always @* begin : p_shift_select
+    integer n;
+    shift_right = 64'd0;
+    shift_rounding = 8'd0;
+    clip_element = 8'd0;
+    for (n = 0; n < 4; n = n + 1) begin
+      shift_right = shift_right | ({64{width_is[n]}} & right_flat[n*64+:64]);
+      shift_rounding = shift_rounding | ({8{width_is[n]}} & rounding_flat[n*8+:8]);
+      clip_element = clip_element | ({8{width_is[n]}} & clip_flat[n*8+:8]);
+    end
+  end
+
+  wire [63:0] shift_left = left_flat[sew*64+:64];
 
   // AVERAGING OPERANDS
   // (x + y + c) >> 1 is formed as (x & y) + ((x ^ y) >> 1) plus a carry-in,
@@ -388,15 +431,26 @@ module bv_alu (
   reg [7:0] saturate;
   always @* begin : p_flags
     integer k;
+    integer n;
+    integer m;
+    reg run;
     for (k = 0; k < 8; k = k + 1) begin
       overflow[k] = (add_a[k*8+7] == add_b[k*8+7]) & (sum[k*8+7] != add_a[k*8+7]);
       less[k] = signed_op ? (sum[k*8+7] ^ overflow[k]) : !carry_out[k];
       byte_equal[k] = s_vs2[k*8+:8] == operand[k*8+:8];
       saturate[k] = op_saturate & (signed_op ? overflow[k] : (carry_out[k] ^ invert));
     end
-    equal[0] = byte_equal[0];
-    for (k = 1; k < 8; k = k + 1) begin
-      equal[k] = byte_equal[k] & (byte_start[k] | equal[k-1]);
+
+    // each byte ANDs its element's lower bytes in parallel, one term per width
+    equal = 8'd0;
+    for (k = 0; k < 8; k = k + 1) begin
+      for (n = 0; n < 4; n = n + 1) begin
+        run = 1'b1;
+        for (m = k - (k % (1 << n)); m <= k; m = m + 1) begin
+          run = run & byte_equal[m];
+        end
+        equal[k] = equal[k] | (width_is[n] & run);
+      end
     end
   end
 
@@ -417,9 +471,12 @@ module bv_alu (
   end
 
   // SATURATED SUM
-  wire [7:0] saturate_byte = from_top(saturate, span);
+  wire [7:0] saturate_byte = from_top(saturate, width_is);
   wire [7:0] negative_byte = from_top(
-      {add_a[63], add_a[55], add_a[47], add_a[39], add_a[31], add_a[23], add_a[15], add_a[7]}, span
+      {
+        add_a[63], add_a[55], add_a[47], add_a[39], add_a[31], add_a[23], add_a[15], add_a[7]
+      },
+      width_is
   );
   reg [63:0] sum_saturated;
   always @* begin : p_saturated
@@ -438,7 +495,7 @@ module bv_alu (
   end
 
   // MIN, MAX AND MERGE
-  wire [ 7:0] pick_vs2 = from_top(less, span) ^ {8{op_max}};
+  wire [ 7:0] pick_vs2 = from_top(less, width_is) ^ {8{op_max}};
   wire [ 7:0] pick_operand = vm ? 8'hff : mask_byte;
   reg  [63:0] minmax;
   reg  [63:0] merge;
@@ -491,24 +548,19 @@ module bv_alu (
   wire [63:0] narrow = {32'd0, narrow_flat[sew*32+:32]};
 
   // RESULT
-  reg  [63:0] result;
-  always @* begin
-    case (result_select)
-      RESULT_AND: result = s_vs2 & operand;
-      RESULT_OR: result = s_vs2 | operand;
-      RESULT_XOR: result = s_vs2 ^ operand;
-      RESULT_SLL: result = shift_left;
-      RESULT_MINMAX: result = minmax;
-      RESULT_MERGE: result = merge;
-      RESULT_EXT: result = extended;
-      RESULT_ID: result = element_id;
-      RESULT_NARROW: result = narrow;
-      RESULT_VS2: result = s_vs2;
-      default: result = sum_saturated;
-    endcase
-  end
+  wire [63:0] result = ({64{result_select[RESULT_SUM]}} & sum_saturated) |
+      ({64{result_select[RESULT_AND]}} & (s_vs2 & operand)) |
+      ({64{result_select[RESULT_OR]}} & (s_vs2 | operand)) |
+      ({64{result_select[RESULT_XOR]}} & (s_vs2 ^ operand)) |
+      ({64{result_select[RESULT_SLL]}} & shift_left) |
+      ({64{result_select[RESULT_MINMAX]}} & minmax) |
+      ({64{result_select[RESULT_MERGE]}} & merge) |
+      ({64{result_select[RESULT_EXT]}} & extended) |
+      ({64{result_select[RESULT_ID]}} & element_id) |
+      ({64{result_select[RESULT_NARROW]}} & narrow) |
+      ({64{result_select[RESULT_VS2]}} & s_vs2);
 
-  wire [7:0] saturated_elements = op_clip ? clip_element : to_element(saturate, width, span);
+  wire [7:0] saturated_elements = op_clip ? clip_element : to_element(saturate, width_is);
   wire vxsat_next = s_valid & |(saturated_elements & s_active);
 
   // OUTPUT REGISTERS
@@ -530,7 +582,7 @@ module bv_alu (
   always @(posedge clk) begin
     if (s_valid) begin
       data_reg <= result;
-      bits_reg <= to_element(bit_flags, width, span);
+      bits_reg <= to_element(bit_flags, width_is);
     end
   end
 
