@@ -32,6 +32,7 @@ module bv_alu (
   localparam integer RESULT_ID = 8;
   localparam integer RESULT_NARROW = 9;
   localparam integer RESULT_VS2 = 10;
+  localparam integer RESULT_SRL = 11;
 
   localparam [1:0] VXRM_RNU = 2'd0;
   localparam [1:0] VXRM_RNE = 2'd1;
@@ -182,7 +183,9 @@ module bv_alu (
       (op_saturate & funct6[1]) | (op_average & funct6[1]) | (op_widen & funct6[1]);
 
   // The operations are mutually exclusive, so the result is one AND-OR level.
-  wire [10:0] result_select = {
+  wire op_shift_sew = op_shift_right & !op_narrow;
+  wire [11:0] result_select = {
+    op_shift_sew,
     op_move_whole,
     op_narrow,
     op_id,
@@ -194,7 +197,7 @@ module bv_alu (
     op_or,
     op_and,
     !(op_and | op_or | op_xor | op_sll | op_minmax | op_merge | op_ext | op_id | op_narrow |
-      op_move_whole)
+      op_move_whole | op_shift_sew)
   };
 
   // ELEMENT GEOMETRY
@@ -233,14 +236,13 @@ module bv_alu (
   wire [63:0] y_inverted = y ^ {64{invert}};
 
   // SHIFTERS
-  // Each element width has its own shifter, and the rounding increment of a
-  // right shift is added by the main adder through the element carry-in.
+  // Each element width has its own shifter and rounding incrementer, so a
+  // right shift never passes through the main adder.
   // The shift amount is taken from the operand itself, at the narrow element
   // stride for a narrowing shift, to keep the unpacking out of the shifter.
   wire arith = signed_op;
   wire [255:0] right_flat;
   wire [255:0] left_flat;
-  wire [31:0] rounding_flat;
   wire [31:0] clip_flat;
   wire [31:0] clip_negative_flat;
 
@@ -285,7 +287,7 @@ module bv_alu (
           assign amount = op_narrow ? operand[j*HALF+:AMOUNT_W] : operand[j*BITS+:AMOUNT_W];
         end
 
-        assign right_flat[w*64+j*BITS+:BITS] = shifted;
+        assign right_flat[w*64+j*BITS+:BITS] = shifted + {{(BITS - 1) {1'b0}}, rounding[j]};
         assign left_flat[w*64+j*BITS+:BITS] = value << amount;
         assign rounding[j] = op_round_shift & increment;
 
@@ -294,7 +296,8 @@ module bv_alu (
           assign clip_negative[j] = 1'b0;
         end else begin : g_clip
           // Saturation is found from the shifted value and the increment in
-          // parallel with the adder, which never carries out of the wide element.
+          // parallel with the incrementer, which never carries out of the wide
+          // element.
           wire [HALF:0] high = shifted[BITS-1:HALF-1];
           wire low_ones = &shifted[HALF-2:0];
           wire carry = low_ones & increment;
@@ -307,11 +310,6 @@ module bv_alu (
       end
 
       for (b = 0; b < 8; b = b + 1) begin : g_byte
-        if ((b & ((1 << w) - 1)) == 0) begin : g_start
-          assign rounding_flat[w*8+b] = rounding[b>>w];
-        end else begin : g_inner
-          assign rounding_flat[w*8+b] = 1'b0;
-        end
         if (b < COUNT) begin : g_clip_bit
           assign clip_flat[w*8+b] = clip[b];
           assign clip_negative_flat[w*8+b] = clip_negative[b];
@@ -324,16 +322,13 @@ module bv_alu (
   endgenerate
 
   reg [63:0] shift_right;
-  reg [ 7:0] shift_rounding;
   reg [ 7:0] clip_element;
   always @* begin : p_shift_select
     integer n;
-    shift_right = 64'd0;
-    shift_rounding = 8'd0;
+    shift_right  = 64'd0;
     clip_element = 8'd0;
     for (n = 0; n < 4; n = n + 1) begin
-      shift_right = shift_right | ({64{width_is[n]}} & right_flat[n*64+:64]);
-      shift_rounding = shift_rounding | ({8{width_is[n]}} & rounding_flat[n*8+:8]);
+      shift_right  = shift_right | ({64{width_is[n]}} & right_flat[n*64+:64]);
       clip_element = clip_element | ({8{width_is[n]}} & clip_flat[n*8+:8]);
     end
   end
@@ -385,10 +380,6 @@ module bv_alu (
       add_a = generate_bits;
       add_b = half_sum;
       carry_in = average_carry;
-    end else if (op_shift_right) begin
-      add_a = shift_right;
-      add_b = 64'd0;
-      carry_in = shift_rounding;
     end else begin
       add_a = x;
       add_b = y_inverted;
@@ -534,14 +525,14 @@ module bv_alu (
     integer k;
     narrow_flat = 128'd0;
     for (k = 0; k < 4; k = k + 1) begin
-      narrow_flat[k*8+:8] = !clip_flat[8+k] ? sum[k*16+:8] :
+      narrow_flat[k*8+:8] = !clip_flat[8+k] ? right_flat[64+k*16+:8] :
           !arith ? 8'hff : {clip_negative_flat[8+k], {7{!clip_negative_flat[8+k]}}};
     end
     for (k = 0; k < 2; k = k + 1) begin
-      narrow_flat[32+k*16+:16] = !clip_flat[16+k] ? sum[k*32+:16] :
+      narrow_flat[32+k*16+:16] = !clip_flat[16+k] ? right_flat[128+k*32+:16] :
           !arith ? 16'hffff : {clip_negative_flat[16+k], {15{!clip_negative_flat[16+k]}}};
     end
-    narrow_flat[64+:32] = !clip_flat[24] ? sum[31:0] :
+    narrow_flat[64+:32] = !clip_flat[24] ? right_flat[192+:32] :
         !arith ? 32'hffff_ffff : {clip_negative_flat[24], {31{!clip_negative_flat[24]}}};
   end
 
@@ -558,7 +549,8 @@ module bv_alu (
       ({64{result_select[RESULT_EXT]}} & extended) |
       ({64{result_select[RESULT_ID]}} & element_id) |
       ({64{result_select[RESULT_NARROW]}} & narrow) |
-      ({64{result_select[RESULT_VS2]}} & s_vs2);
+      ({64{result_select[RESULT_VS2]}} & s_vs2) |
+      ({64{result_select[RESULT_SRL]}} & shift_right);
 
   wire [7:0] saturated_elements = op_clip ? clip_element : to_element(saturate, width_is);
   wire vxsat_next = s_valid & |(saturated_elements & s_active);
