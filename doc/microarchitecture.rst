@@ -850,6 +850,41 @@ The register-write counter of the top-level testbench checks this. Registers
 released in normal operation are picked at once, because their writer
 reports done only after its last write in every lane.
 
+Integer ALU
+-----------
+
+Each lane holds one ``bv_alu``, which takes one lane word a cycle from the
+integer start field and registers its result at the end of the same cycle.
+It carries the integer, fixed-point add and shift, compare, carry, merge,
+extension and vid instructions. Every operand enters in the start cycle, so
+the decode of the instruction and the vs1 operand select of the collector
+are as early as any of its inputs.
+
+The datapath has three independent parts, and the result is an AND-OR of
+their outputs under one-hot selects decoded from funct3 and funct6:
+
+* One 73-bit adder covers every element width. A spacer bit below each byte
+  passes the carry inside an element and injects the element carry-in at its
+  first byte. Add, subtract, reverse subtract, the carry forms, compares,
+  min and max, the saturating forms, widening add and subtract, and the
+  averages use it. Flags are formed at the top byte of each element.
+* Each element width has its own right shifter and rounding incrementer
+  (the vxrm increment is added to the shifted element there), and its own
+  left shifter. The narrowing clips are found beside the incrementer from
+  the shifted value and the increment.
+* The logic operations, the merge, vmv<nr>r, the extensions and vid are
+  formed from the operands directly.
+
+The element width (SEW, or twice SEW for widening and narrowing) is decoded
+straight from the instruction and ``s_sew`` into one-hot form, and the byte
+starts, the mask bytes and the per-element flags are each one AND-OR level
+behind it. Unpacking only ever goes from SEW to twice SEW, so it depends on
+``s_sew`` alone. Shift amounts are taken from the operand directly, at the
+narrow element stride for a narrowing shift.
+
+The mask bits of a right shift are taken from the unused adder result. No
+instruction that writes a mask reads them.
+
 Multiply-divide unit
 --------------------
 
