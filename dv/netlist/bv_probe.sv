@@ -64,4 +64,21 @@ module bv_probe;
     return 32'd0;
   endfunction
 
+  // TRANSFERS BETWEEN UNITS
+  // The list keeps the length of the RTL probe's, so that the kill sweep
+  // builds, but no transfer is visible and a +kill_need run finds none.
+  localparam int KILL_TRANSFERS = 35;
+
+  function automatic string kill_transfer_name(int index);
+    return "";
+  endfunction
+
+  function automatic bit [3:0] kill_transfer_window(int index);
+    return 4'd0;
+  endfunction
+
+  function automatic bit [KILL_TRANSFERS-1:0] kill_transfers();
+    return '0;
+  endfunction
+
 endmodule
