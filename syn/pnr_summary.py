@@ -53,9 +53,11 @@ elif unrouted:
 # Router
 route_text = read(f"{logs}/5_2_route.json")
 drc = None
+routed = None
 if route_text:
     metrics = json.loads(route_text)
     drc = metrics.get("detailedroute__route__drc_errors")
+    routed = metrics.get("detailedroute__route__net")
     if drc is None:
         failures.append("no DRC count in 5_2_route.json")
     elif drc:
@@ -78,7 +80,7 @@ def text(value, form):
 
 print(f"{unit}: {text(cells, 'd')} cells, {text(area, '.0f')} um2 placed"
       f" ({text(utilization, '.2f') if finish_text else 'none'} of the core), "
-      f"{text(unrouted, 'd')} unrouted nets, {text(drc, 'd')} router and"
+      f"{text(routed, 'd')} nets routed, {text(unrouted, 'd')} unrouted, {text(drc, 'd')} router and"
       f" {text(final_drc, 'd')} final DRC violations")
 for corner in ("WC", "BC"):
     print(f"  {corner}: setup slack {text(slack.get((corner, 'setup')), '.1f')} ps,"
