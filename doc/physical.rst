@@ -31,11 +31,17 @@ router met the clock with far more slack than either figure.
 ``syn/synth_summary.py`` condenses the reports into cells, area and worst
 endpoint slack per unit.
 
-The last ``make synth`` (four threads) gave 1,223,136 cells, 202,624 of them
-registers, and 177,102 um2. The layout estimate misses the clock by 204 ps,
-on a path inside the store unit's element engine
-(``u_element.step_last_reg``), and the endpoint report by 545 ps, on a path
-from the ROB's kill mask into the sequencer's pattern stage. By unit:
+The last ``make synth`` ran on the RTL of this release before the sequencer,
+scheduler, store and permute changes, on three threads (``SYNTH_THREADS=3``).
+It gave 1,240,994 cells, 205,596 of them registers, and 179,320 um2. The
+layout estimate misses the clock by 232 ps, on a path from a ready bit of the
+scheduler's permute queue (``u_perm_queue...ready_reg``) across three unit
+borders into the store unit's drain queue (``u_back.u_drain.drain_low_reg``).
+The endpoint report misses by 506 ps, on 192 endpoints from the sequencer's
+chain stage (``u_chain.common_reg``) into the ALU result register of lane 3
+(``u_alu.data_reg``), and 9,456 endpoints are negative in all. No failing
+path starts at the ROB's kill mask. By unit, with the unit that holds the
+endpoint:
 
 .. list-table::
    :header-rows: 1
@@ -44,52 +50,52 @@ from the ROB's kill mask into the sequencer's pattern stage. By unit:
      - Cells
      - Area (um2)
      - Worst endpoint slack (ps)
-     - Start of that path
+     - Start and end of that path
    * - bv_lane (x4, all copies)
-     - 354,680
-     - 50,340
-     - -326
-     - sequencer command register
+     - 354,639
+     - 50,335
+     - -506
+     - sequencer chain stage to ALU result
    * - bv_perm
-     - 332,351
-     - 44,150
-     - -424
-     - ROB kill mask
+     - 337,584
+     - 44,749
+     - -282
+     - inside the reduction adder (``u_fred``)
    * - bv_lane_seq
-     - 171,318
-     - 24,695
-     - -545
-     - ROB kill mask
+     - 167,913
+     - 24,381
+     - -408
+     - read to write reservations (``u_resv``)
    * - bv_sched
-     - 127,732
-     - 17,833
-     - 31
-     - ROB kill mask
+     - 128,416
+     - 17,874
+     - 772
+     - sequencer write reservations to store queue ready
    * - bv_load
-     - 81,471
-     - 14,486
-     - -232
-     - ROB kill mask
+     - 82,180
+     - 14,472
+     - -61
+     - line ring number, inside the load unit
    * - bv_dispatch
-     - 68,283
-     - 9,559
-     - -393
-     - ROB kill mask
+     - 68,174
+     - 9,540
+     - -149
+     - sequencer done counters to the ROB's read clear
    * - bv_store
-     - 55,658
-     - 10,301
-     - -420
-     - ROB kill mask
+     - 66,783
+     - 11,795
+     - -339
+     - permute queue ready to drain queue
    * - bv_axi
-     - 18,000
-     - 3,817
-     - -462
-     - load unit's line ring
+     - 18,152
+     - 3,816
+     - -286
+     - store drain queue head to the ID counters
    * - bv_tlb
-     - 13,640
-     - 1,920
-     - -403
-     - its own answer register
+     - 17,151
+     - 2,357
+     - 4
+     - store base address to the lookup
 
 Synthesized alone, the lane is 92,238 cells and misses by 431 ps in the
 endpoint report (``make synth_unit UNIT=bv_lane``), on the paths from the
@@ -108,7 +114,9 @@ Layout
 that guide the equivalence check, and hands the netlist to the stock
 OpenROAD-flow-scripts flow for the ``asap7`` platform with one configuration
 (``syn/pnr/config.mk``) and one constraint file (``syn/pnr/bv_unit.sdc``).
-Results are in ``build/pnr/<unit>``.
+Results are in ``build/pnr/<unit>``. The machine was shared when the figures
+below were taken, so we ran synthesis on three threads (``SYNTH_THREADS=3``)
+and the layout on three cores (``PNR_CORES=3``), one or two units at a time.
 
 The configuration adds the two register-file macros, times the slow (WC) and
 fast (BC) corners together, places the macros with a halo of 10 um, keeps
@@ -232,7 +240,7 @@ which the flow took whole.
 Netlist checks
 --------------
 
-``make netlist_reset`` simulates the netlist of ``make synth`` (1,223,136
+``make netlist_reset`` simulates the netlist of ``make synth`` (1,240,994
 cells) with the kit's cell models and simulation models of the two macros
 (``dv/netlist``), from unknown state. It holds reset for eight cycles with
 idle inputs and then checks, in each of 64 cycles, that every valid and ready
@@ -240,9 +248,9 @@ output and ``idle`` are known, that the payload of the status and done ports
 is known whenever its valid is asserted, and that no valid output rises. The
 run takes about 30 s, building included.
 
-The check passes on the netlist of ``make synth`` from the RTL before the
-kill was registered in each unit. The payloads themselves are not reset, and
-they stay unknown while their valid is low: the status port reads the ROB
+The check passes on the netlist of the last ``make synth`` above. The
+payloads themselves are not reset, and they stay unknown while their valid is
+low: the status port reads the ROB
 entry at the report pointer, whose fields have no reset, and the done tag
 register copies the head entry's tag in every cycle (``rtl/bv_rob.v``). The
 interface leaves a payload undefined while its valid is low.
@@ -251,7 +259,9 @@ interface leaves a payload undefined while its valid is low.
 default, seed 10, with the L2 model stalling) on the same netlist. The
 netlist keeps no register names that the testbench's probe could read, so
 ``dv/netlist/bv_probe.sv`` stands in for it and the testbench leaves the
-register checks out and says so. The ports, the scalar results, status, done
-and flags, and the final memory image are still checked against Spike. The
-test passed (340 instructions, memory image equal to Spike's) in 11 min 37 s
-on two threads of a loaded machine.
+register checks out and says so. The probe also lists the transfers between
+units that the kill sweep watches, and reports none of them. The ports, the
+scalar results, status, done and flags, and the final memory image are still
+checked against Spike. On the netlist of the last ``make synth`` the test
+passed (340 instructions, memory image equal to Spike's) in 7 min on three
+threads of a loaded machine.
