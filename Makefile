@@ -56,7 +56,7 @@ synth_unit:
 
 # Layout of one unit, its sign-off figures and the equivalence of its routed
 # netlist with the RTL: make pnr UNIT=bv_tlb. make pnr_units lays out PNR_UNITS.
-PNR_UNITS ?= bv_tlb bv_axi bv_store bv_dispatch bv_load bv_lane bv_sched
+PNR_UNITS ?= bv_lane bv_lane_seq bv_dispatch bv_sched bv_perm bv_load bv_store bv_tlb bv_axi
 pnr:
 	@test -n "$(UNIT)" || (echo "pnr: set UNIT to a module name, or run make pnr_units"; exit 1)
 	rm -rf build/pnr/$(UNIT)
