@@ -103,8 +103,9 @@ command's operand selects through the operand collector into the ALU's
 result register (64 endpoints) and the FMA multiplier's first stage
 (27 endpoints). Its layout estimate meets the clock with 69 ps to spare. The
 ALU alone (``make synth_unit UNIT=bv_alu``) misses by 8 ps with all its
-inputs at 500 ps. Laid out, the lane meets the clock with 255.8 ps to spare
-at the slow corner (table below), so we left the lane's datapath as it is.
+inputs at 500 ps. Laid out from the RTL before the kill registration, the
+lane met the clock with 255.8 ps to spare at the slow corner (table below),
+so we left the lane's datapath as it is.
 
 Layout
 ------
@@ -164,8 +165,103 @@ Units
 -----
 
 Every unit below ran at full size. The slack is that of the final report,
-with parasitics extracted from the routed wires. ``make pnr UNIT=<unit>``
-measured each row.
+with parasitics extracted from the routed wires, and the nets are those of
+the router's count. ``make pnr UNIT=<unit>`` measured each row. The TLB,
+memory port, dispatch and load unit ran on this release's final RTL of those
+units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Cell area / die (um2)
+     - Routed nets
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - DRC
+     - Equivalence
+   * - bv_tlb
+     - 19,651
+     - 2,526 / 6,496
+     - 18,793
+     - 1,117.2 / 47.4
+     - 1,485.1 / 27.8
+     - 0
+     - proved
+   * - bv_axi (5 macros)
+     - 24,111
+     - 4,277 / 10,387
+     - 23,374
+     - 398.5 / 33.0
+     - 1,116.9 / 21.8
+     - 0
+     - proved
+   * - bv_dispatch
+     - 75,636
+     - 9,875 / 24,071
+     - 74,177
+     - 431.3 / 28.2
+     - 1,126.4 / 15.4
+     - 0
+     - proved
+   * - bv_load (12 macros)
+     - 99,532
+     - 15,558 / 37,420
+     - 96,112
+     - 111.4 / 32.9
+     - 928.6 / 17.9
+     - 0
+     - proved
+
+The sequencer (``bv_lane_seq``) and the permute unit had not been laid out
+before. Both ran at full size, on the RTL of this release before the
+sequencer and permute changes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Cell area / die (um2)
+     - Routed nets
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - DRC
+     - Equivalence
+   * - bv_lane_seq
+     - 278,263
+     - 33,072 / 64,515
+     - 274,931
+     - 391.9 / 33.6
+     - 1,025.5 / 8.8
+     - 0
+     - undecided
+   * - bv_perm
+     - 399,484
+     - 49,085 / 114,049
+     - 393,102
+     - 152.6 / 20.2
+     - 906.0 / 9.5
+     - 0
+     - not run to the end
+
+Synthesized for the layout, the sequencer is 175,771 cells and the permute
+unit 336,061. The layout repairs both heavily. It adds 88,922 buffers and
+6,959 inverters to the sequencer, whose core ends 53% full, and 30,859
+buffers and 22,429 inverters to the permute unit.
+
+Neither routed netlist is proved equal to its RTL. The check of the
+sequencer did not decide: its wall budget of 3,000 s ran out with 1,358
+compare points open and no difference found, at a peak of 7.5 GB, so
+``make pnr UNIT=bv_lane_seq`` fails. We did not run it again with a larger
+budget. The check of the permute unit was started after its layout and had
+not ended when these figures were written down.
+
+The store unit, the lane and the scheduler were laid out from the RTL before
+the kill was registered in each unit and before the file splits, and were not
+run again, so their figures no longer hold. On that RTL each routed with no
+DRC violation and was proved equal to it:
 
 .. list-table::
    :header-rows: 1
@@ -175,67 +271,24 @@ measured each row.
      - Cell area / die (um2)
      - WC setup / hold (ps)
      - BC setup / hold (ps)
-     - DRC
-     - Equivalence
-   * - bv_tlb
-     - 15,376
-     - 2,035 / 5,308
-     - 1,076.8 / 41.0
-     - 1,477.1 / 31.2
-     - 0
-     - proved
-   * - bv_axi (5 macros)
-     - 25,462
-     - 3,003 / 10,415
-     - 386.7 / 34.8
-     - 1,103.5 / 24.9
-     - 0
-     - proved
    * - bv_store (8 macros)
      - 69,088
      - 8,883 / 27,074
      - 321.0 / 29.8
      - 1,234.1 / 17.6
-     - 0
-     - proved
    * - bv_lane (4 macros)
      - 102,675
      - 12,778 / 33,877
      - 255.8 / 33.1
      - 1,014.4 / 8.9
-     - 0
-     - proved
-   * - bv_load (12 macros)
-     - 99,422
-     - 12,672 / 37,363
-     - 110.1 / 18.6
-     - 930.8 / 16.4
-     - 0
-     - proved
-   * - bv_dispatch
-     - 77,148
-     - 9,959 / 24,007
-     - 503.6 / 35.9
-     - 1,151.8 / 20.4
-     - 0
-     - proved
    * - bv_sched
      - 162,556
      - 20,250 / 46,414
      - 341.0 / 26.7
      - 1,022.6 / 23.1
-     - 0
-     - proved
 
 The lane was laid out once, as lane 0. The four copies differ only in
 their ``LANE`` parameter, which offsets the element index of each word.
-
-The sequencer (``bv_lane_seq``) and the permute unit were not laid out. In
-the last ``make synth`` their worst paths start at the ROB's kill mask, which
-every unit decodes in the cycle after the kill, and they missed 2.5 ns by
-142 and 106 ps in their last runs of ``make synth_unit``, which were not
-repeated here. Each holds over 40,000 cells, as do five of the units above,
-which the flow took whole.
 
 Netlist checks
 --------------
