@@ -255,8 +255,9 @@ Neither routed netlist is proved equal to its RTL. The check of the
 sequencer did not decide: its wall budget of 3,000 s ran out with 1,358
 compare points open and no difference found, at a peak of 7.5 GB, so
 ``make pnr UNIT=bv_lane_seq`` fails. We did not run it again with a larger
-budget. The check of the permute unit was started after its layout and had
-not ended when these figures were written down.
+budget. The check of the permute unit was started after its layout and
+stopped after three minutes, undecided, because the time left was far below
+the sequencer's 3,000 s.
 
 The store unit, the lane and the scheduler were laid out from the RTL before
 the kill was registered in each unit and before the file splits, and were not
