@@ -244,7 +244,7 @@ sequencer and permute changes:
      - 152.6 / 20.2
      - 906.0 / 9.5
      - 0
-     - not run to the end
+     - stopped, undecided
 
 Synthesized for the layout, the sequencer is 175,771 cells and the permute
 unit 336,061. The layout repairs both heavily. It adds 88,922 buffers and
