@@ -1,17 +1,20 @@
 module bv_chain_banks;
 
   // Chained groups of +measure_chain sorted by the bank offsets of the
-  // accumulator and the destination from the loaded register. The records
-  // come from bv_measure, so +measure_writes must be on as well.
+  // accumulator (or, with +chain_banks_other, of the other source) and the
+  // destination from the loaded register. The records come from bv_measure,
+  // so +measure_writes must be on as well.
   localparam int SETTLE = 4;
 
   bit    enabled;
   bit    verbose;
+  bit    by_other;  // file by the other source, for consumers without an accumulator
   string prefix;
 
   initial begin
-    enabled = $value$plusargs("measure_chain_banks=%s", prefix);
-    verbose = $test$plusargs("chain_banks_verbose");
+    enabled  = $value$plusargs("measure_chain_banks=%s", prefix);
+    verbose  = $test$plusargs("chain_banks_verbose");
+    by_other = $test$plusargs("chain_banks_other");
   end
 
   function automatic int offset(int from, int to);
@@ -25,6 +28,8 @@ module bv_chain_banks;
     int overall = -1;
     int limit = 2;
     int failures = 0;
+    string key = by_other ? "other" : "acc";
+    string operand = by_other ? "other source" : "accumulator";
     if (!enabled) return 0;
     void'($value$plusargs("chain_limit=%d", limit));
     foreach (count[a, d]) begin
@@ -56,7 +61,7 @@ module bv_chain_banks;
             !tb_top.measure.retired[producer].wrote[source+k])
           break;
         loaded      = tb_top.measure.retired[producer].preg[source+k];
-        accumulated = tb_top.measure.retired[producer].preg[vd+k];
+        accumulated = tb_top.measure.retired[producer].preg[by_other ? other + k : vd + k];
         result      = tb_top.measure.retired[consumer].preg[vd+k];
 
         // worst start over the four groups of this register
@@ -86,18 +91,18 @@ module bv_chain_banks;
     // one line per offset pair, the worst over all of them last
     foreach (count[a, d]) begin
       if (count[a][d] == 0) begin
-        $error("chain banks: no chained register with the accumulator %0d and the result %0d banks past the loaded one",
-               a, d);
+        $error("chain banks: no chained register with the %s %0d and the result %0d banks past the loaded one",
+               operand, a, d);
         failures++;
         continue;
       end
       covered++;
       if (worst[a][d] > overall) overall = worst[a][d];
-      $display("MEASURE %s_chain_start_acc%0d_dest%0d %0d %0d (%0d registers)", prefix, a, d,
-               worst[a][d], limit, count[a][d]);
+      $display("MEASURE %s_chain_start_%s%0d_dest%0d %0d %0d (%0d registers)", prefix, key, a,
+               d, worst[a][d], limit, count[a][d]);
       if (worst[a][d] > limit) begin
-        $error("chain banks: a group with the accumulator %0d and the result %0d banks past the loaded register started %0d cycles after its source, limit %0d",
-               a, d, worst[a][d], limit);
+        $error("chain banks: a group with the %s %0d and the result %0d banks past the loaded register started %0d cycles after its source, limit %0d",
+               operand, a, d, worst[a][d], limit);
         failures++;
       end
     end
