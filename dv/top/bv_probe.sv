@@ -87,6 +87,11 @@ module bv_probe;
     return physical_register(committed_preg(areg));
   endfunction
 
+  // store data read granted on the store unit's central read port this cycle
+  function automatic bit store_data_read();
+    return tb_top.dut.st_rf_rd_valid && tb_top.dut.st_rf_rd_ready;
+  endfunction
+
   // ISSUE EVENTS
   function automatic bit permute_issued();
     return tb_top.dut.pmq_valid && tb_top.dut.pmq_ready;

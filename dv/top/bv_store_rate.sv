@@ -32,11 +32,16 @@ module bv_store_rate (
   longint   beat_cycles[$];
   int       lane_writes[longint];
   bit       w_refused[longint];  // W offered and not taken
+  bit       count_reads;
+  real      read_limit = 0.0;
+  longint   read_cycles[$];  // store data reads granted
 
   initial begin
     enabled = $value$plusargs("measure_store_rate=%s", prefix);
     void'($value$plusargs("store_rate_limit=%f", limit));
     void'($value$plusargs("store_stream_limit=%f", stream_limit));
+    count_reads = $test$plusargs("measure_store_reads");
+    void'($value$plusargs("store_read_limit=%f", read_limit));
   end
 
   always @(negedge clk) begin
@@ -46,6 +51,7 @@ module bv_store_rate (
       beat_cycles.delete();
       lane_writes.delete();
       w_refused.delete();
+      read_cycles.delete();
     end else begin
       int writes;
       writes = 0;
@@ -54,6 +60,7 @@ module bv_store_rate (
                              beats: int'(tb_top.m_axi_awlen) + 1});
       if (tb_top.m_axi_wvalid && tb_top.m_axi_wready) beat_cycles.push_back(cycle);
       if (tb_top.m_axi_wvalid && !tb_top.m_axi_wready) w_refused[cycle] = 1'b1;
+      if (tb_top.probe.store_data_read()) read_cycles.push_back(cycle);
       for (int bank = 0; bank < 4; bank++) if (tb_top.probe.lane0_write(bank) >> 6) writes++;
       if (writes > 0) lane_writes[cycle] = writes;
     end
@@ -73,6 +80,69 @@ module bv_store_rate (
       end
     end
     return found;
+  endfunction
+
+  // STORE DATA READS
+  // Reads are charged to the unit-stride stores in program order, each store
+  // taking one read for every group that holds its elements (vl from the
+  // vsetvl before it, the EEW from its width field).
+  function automatic int report_reads();
+    int  vl = 0;
+    int  taken = 0;
+    int  stores = 0;
+    int  groups_total = 0;
+    int  cycles_total = 0;
+    real worst = 0.0;
+    foreach (tb_top.core.insns[index]) begin
+      bit [31:0] bits = tb_top.core.insns[index].bits;
+      int        bytes;
+      int        groups;
+      longint    first;
+      longint    last;
+      real       rate;
+      if (bits[6:0] == 7'h57 && bits[14:12] == 3'd7) vl = tb_top.core.insns[index].result_vl;
+      if (bits[6:0] != 7'h27 || bits[27:26] != 2'b00) continue;
+      case (bits[14:12])
+        3'd0: bytes = 1;
+        3'd5: bytes = 2;
+        3'd6: bytes = 4;
+        default: bytes = 8;
+      endcase
+      groups = (vl * bytes + 31) / 32;
+      if (taken + groups > read_cycles.size()) begin
+        $error("store rate: %0d store data reads in all, fewer than the stores need",
+               read_cycles.size());
+        return 1;
+      end
+      first = read_cycles[taken];
+      last  = read_cycles[taken+groups-1];
+      taken += groups;
+      rate  = real'(groups) / real'(last - first + 1);
+      $display("store rate: store %0d, %s: %0d data reads from cycle %0d to %0d (%0.2f a cycle)",
+               stores + 1, tb_top.core.describe(index), groups, first, last, rate);
+      if (stores == 0 || rate < worst) worst = rate;
+      stores++;
+      groups_total += groups;
+      cycles_total += int'(last - first + 1);
+    end
+    if (stores == 0) begin
+      $error("store rate: no store data was read, the read measure did not run");
+      return 1;
+    end
+    if (taken != read_cycles.size()) begin
+      $error("store rate: %0d store data reads, the stores hold %0d groups", read_cycles.size(),
+             taken);
+      return 1;
+    end
+    $display("MEASURE %s_store_data_reads_per_cycle_worst %0.2f 1.00 (%0d stores)", prefix, worst,
+             stores);
+    $display("MEASURE %s_store_data_reads_per_cycle_mean %0.2f", prefix,
+             real'(groups_total) / cycles_total);
+    if (worst < read_limit) begin
+      $error("store rate: a store read %0.2f data groups a cycle, limit %0.2f", worst, read_limit);
+      return 1;
+    end
+    return 0;
   endfunction
 
   // REPORT
@@ -136,6 +206,7 @@ module bv_store_rate (
              real'(beside) / window, stream_limit);
       failures++;
     end
+    if (count_reads) failures += report_reads();
     return failures;
   endfunction
 
