@@ -156,6 +156,26 @@ Features
      - ``sched_*``, ``top_perf_chain``, ``top_perf_chain_int``,
        ``top_mask_compare_chain``, ``top_mask_v0_chain``
      - ``cg_class``
+   * - Reads ahead by a whole micro-op: micro-ops of one class that
+       interleave in their queue, a ready instruction passing a chained one,
+       a source written by an ALU, multiply, FMA, load, permute or divide
+       instruction 0 to 6 instructions before its reader, kills while reads
+       ahead are held, and a reset in a chained stream
+     - ``top_ahead_interleave``, ``top_ahead_interleave_random``,
+       ``top_ahead_interleave_kill``, ``top_ahead_ready_edge``,
+       ``top_ahead_ready_edge_random``, ``top_ahead_kill_sweep``,
+       ``top_ahead_kill_random``, ``top_chain_reset_mid_stream``,
+       ``top_chain_reset_interleave``
+     - ``cg_class``, ``cg_kill``, ``cg_reset``
+   * - Chaining with masks and tails: v0 written just before a masked
+       consumer, vl off a group boundary, fractional LMUL, SEW 8 to 64, the
+       accumulator chained instead of vs1
+     - ``top_chain_masked_tail``, ``top_chain_masked_tail_random``
+     - ``cg_class``
+   * - Central phase: store data reads beside an FMA stream at three lane
+       reads a cycle
+     - ``top_chain_store_fma``, ``top_store_fma_stream``
+     - none
    * - Lane sequencer, staggered issue, lane crossing
      - ``lane_seq_*``, ``top_perf_slots_int``
      - ``cg_class``
@@ -214,7 +234,8 @@ Features
      - ``top_random_*``
      - every group
    * - Targets: chaining, independence, gather rate, scalar results
-     - ``top_perf_chain``, ``top_perf_independence_m*``,
+     - ``top_perf_chain``, ``top_perf_chain_banks``, ``top_chain_banks_int``,
+       ``top_chain_banks_mul``, ``top_perf_independence_m*``,
        ``top_load_gather_rate``, ``top_perf_scalar*``
      - none
 
