@@ -160,10 +160,12 @@ Features
        interleave in their queue, a ready instruction passing a chained one,
        a source written by an ALU, multiply, FMA, load, permute or divide
        instruction 0 to 6 instructions before its reader, kills while reads
-       ahead are held, and a reset in a chained stream
+       ahead are held, a reset in a chained stream, and widening,
+       narrowing and scalar-operand consumers
      - ``top_ahead_interleave``, ``top_ahead_interleave_random``,
        ``top_ahead_interleave_kill``, ``top_ahead_ready_edge``,
-       ``top_ahead_ready_edge_random``, ``top_ahead_kill_sweep``,
+       ``top_ahead_ready_edge_random``, ``top_ahead_widen``,
+       ``top_ahead_widen_random``, ``top_ahead_kill_sweep``,
        ``top_ahead_kill_random``, ``top_chain_reset_mid_stream``,
        ``top_chain_reset_interleave``
      - ``cg_class``, ``cg_kill``, ``cg_reset``
