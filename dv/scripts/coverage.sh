@@ -8,6 +8,7 @@ out=$root/build/coverage
 jobs=${COVERAGE_JOBS:-$(nproc)}
 build_jobs=${COVERAGE_BUILD_JOBS:-$jobs}
 mkdir -p "$out/run"
+rm -f "$out/times.txt"
 ln -sfn ../programs "$out/programs"
 
 # BUILD
@@ -19,7 +20,8 @@ if [ "$(cat "$out/obj/optimize" 2>/dev/null)" != "$optimize" ]; then
   rm -rf "$out/obj"
 fi
 if [ ! -x "$out/obj/sim" ] || [ -n "$(find "$root/rtl" "$root/dv" \( -name "*.v" -o -name "*.sv" -o -name "*.vh" -o -name "*.f" \) -newer "$out/obj/sim" -print -quit)" ]; then
-  (cd "$out" && verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+  (cd "$out" && /usr/bin/time -f "coverage: build %e s wall, %U s user, %S s system" -a -o times.txt \
+    verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
     --coverage-line --coverage-user -MAKEFLAGS "$optimize" \
     --top-module tb_top -f "$root/dv/top/tb_top.f" --Mdir obj -o sim -j "$build_jobs" --build-jobs "$build_jobs" \
     >build.log 2>&1 && echo "$optimize" >obj/optimize) || {
@@ -69,7 +71,9 @@ run_one() {
 }
 export -f run_one
 export out
-printf '%s\n' "${selected[@]}" | sort -rn | cut -d' ' -f2- | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one | tee "$out/runs.log"
+printf '%s\n' "${selected[@]}" | sort -rn | cut -d' ' -f2- |
+  /usr/bin/time -f "coverage: runs %e s wall, %U s user, %S s system" -a -o "$out/times.txt" \
+    xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one | tee "$out/runs.log"
 
 # MERGE AND SUMMARY
 data=$(ls "$out"/run/*/coverage.dat 2>/dev/null)
@@ -81,6 +85,7 @@ verilator_coverage -write "$out/merged.dat" -write-info "$out/merged.info" $data
 python3 "$root/dv/scripts/coverage_report.py" "$out/merged.info" "$out/merged.dat" "$root" \
   "$root/dv/top/coverage_exclusions.txt" "$left_out random-start or Verilator-only and $skipped skipped" | tee "$out/summary.txt"
 status=${PIPESTATUS[0]}
+cat "$out/times.txt" 2>/dev/null | tee -a "$out/summary.txt"
 if grep -q 'FAIL$' "$out/runs.log"; then
   echo "coverage: some runs failed, and their data is left out"
   exit 1
