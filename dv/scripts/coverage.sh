@@ -16,15 +16,21 @@ ln -sfn ../programs "$out/programs"
 # 2.7 times as fast for about a thousand more CPU seconds of build. The coverage tables and the
 # initial settling run once, so they stay unoptimized.
 optimize="OPT_FAST=${COVERAGE_OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-if [ "$(cat "$out/obj/optimize" 2>/dev/null)" != "$optimize" ]; then
+
+# Line and branch points are counted in rtl/ alone. The testbench's own points were
+# dropped from the report anyway, and those of the checkers bound into every unit
+# cost build and run time. Cover groups are kept by Verilator under coverage_off.
+printf '%s\n' '`verilator_config' 'coverage_off -file "*/dv/*"' >"$out/testbench.vlt"
+settings="$optimize $(tail -1 "$out/testbench.vlt")"
+if [ "$(cat "$out/obj/optimize" 2>/dev/null)" != "$settings" ]; then
   rm -rf "$out/obj"
 fi
 if [ ! -x "$out/obj/sim" ] || [ -n "$(find "$root/rtl" "$root/dv" \( -name "*.v" -o -name "*.sv" -o -name "*.vh" -o -name "*.f" \) -newer "$out/obj/sim" -print -quit)" ]; then
   (cd "$out" && /usr/bin/time -f "coverage: build %e s wall, %U s user, %S s system" -a -o times.txt \
     verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
     --coverage-line --coverage-user -MAKEFLAGS "$optimize" \
-    --top-module tb_top -f "$root/dv/top/tb_top.f" --Mdir obj -o sim -j "$build_jobs" --build-jobs "$build_jobs" \
-    >build.log 2>&1 && echo "$optimize" >obj/optimize) || {
+    --top-module tb_top "$out/testbench.vlt" -f "$root/dv/top/tb_top.f" --Mdir obj -o sim -j "$build_jobs" --build-jobs "$build_jobs" \
+    >build.log 2>&1 && echo "$settings" >obj/optimize) || {
     tail -40 "$out/build.log"
     echo "coverage: build failed"
     exit 2
@@ -33,7 +39,8 @@ fi
 
 # RUNS
 # Random start state is a simulator option, so those tests are left out and counted, as are
-# the tests named in COVERAGE_SKIP. The longest tests start first.
+# the tests named in COVERAGE_SKIP. A name in COVERAGE_TESTS that this build cannot run as
+# a gate test stops the call. The longest tests start first.
 declare -A seconds
 while read -r name time; do
   seconds[$name]=$time
@@ -43,6 +50,7 @@ left_out=0
 skipped=0
 wanted=" $(echo ${COVERAGE_TESTS:-}) "
 unwanted=" $(echo ${COVERAGE_SKIP:-}) "
+declare -A found
 while read -r name flist top seed status rest; do
   case "$name" in '' | '#'*) continue ;; esac
   [ "$status" = gate ] || continue
@@ -51,9 +59,21 @@ while read -r name flist top seed status rest; do
     skipped=$((skipped + 1))
     continue
   fi
-  case " $rest " in *" random_start="* | *" build=verilator "*) left_out=$((left_out + 1)); continue ;; esac
+  case " $rest " in
+    *" random_start="* | *" build=verilator "*)
+      left_out=$((left_out + 1))
+      continue
+      ;;
+  esac
+  found[$name]=1
   selected+=("${seconds[$name]:-0} $name $seed $rest")
 done <"$root/dv/top/tests.txt"
+for name in $wanted; do
+  if [ -z "${found[$name]:-}" ] && ! [[ "$unwanted" == *" $name "* ]]; then
+    echo "coverage: $name of COVERAGE_TESTS is no gate test that this build can run"
+    exit 2
+  fi
+done
 echo "coverage: ${#selected[@]} tests, $skipped skipped by COVERAGE_SKIP, $left_out random-start or Verilator-only"
 
 run_one() {
