@@ -1,14 +1,28 @@
 """Reads merged Verilator coverage, applies the exclusions and prints line, branch and cover point figures."""
 import collections
 import fnmatch
+import glob
 import os
 import re
+import subprocess
 import sys
 
 LIMIT = 90.0
+POINT = re.compile(r"\x01t\x02covergroup.*\x01h\x02([^\x01']+)'\s+(\d+)")
 
 
-def read_exclusions(path):
+def function_span(root, name, function):
+    header = re.compile(rf"^\s*function\b.*\b{re.escape(function)}\s*[;(]")
+    first = None
+    for number, text in enumerate(open(os.path.join(root, name)), 1):
+        if first is None and header.search(text):
+            first = number
+        elif first is not None and re.match(r"\s*endfunction\b", text):
+            return first, number
+    return None
+
+
+def read_exclusions(path, root):
     lines, points = [], []
     for number, text in enumerate(open(path), 1):
         text = text.strip()
@@ -18,10 +32,12 @@ def read_exclusions(path):
         if len(fields) < 3:
             sys.exit(f"coverage: {path} line {number} has no reason")
         kind, target, reason = fields
-        if kind == "line":
-            name, _, span = target.rpartition(":")
-            first, _, last = span.partition("-")
-            lines.append((name, int(first), int(last or first), reason))
+        if kind == "function":
+            name, _, function = target.partition(":")
+            span = function_span(root, name, function) if os.path.isfile(os.path.join(root, name)) else None
+            if not span:
+                sys.exit(f"coverage: {path} line {number}: no function {function} in {name}")
+            lines.append((name, span[0], span[1], reason))
         elif kind == "point":
             points.append((target, reason))
         else:
@@ -29,16 +45,13 @@ def read_exclusions(path):
     return lines, points
 
 
-def main():
-    info, data, root, exclusions_path, left_out = sys.argv[1:6]
-    line_exclusions, point_exclusions = read_exclusions(exclusions_path)
-
-    # LINES AND BRANCHES
-    lines, lines_hit = collections.Counter(), collections.Counter()
-    branches, branches_hit = collections.Counter(), collections.Counter()
-    copies = copies_hit = 0
-    excluded_lines = 0
+def read_coverage(info, data, root, line_exclusions, point_exclusions):
+    """Every counted point of rtl/ and of the cover groups, with its count."""
+    counts = collections.Counter()
+    copies = collections.Counter()
+    excluded = 0
     current = None
+    ordinal = collections.Counter()
     for text in open(info):
         text = text.strip()
         if text.startswith("SF:"):
@@ -46,23 +59,52 @@ def main():
             continue
         if not current or not current.startswith("rtl/"):
             continue
-        if text.startswith("DA:") or text.startswith("BRDA:"):
-            fields = text.split(":", 1)[1].split(",")
-            number = int(fields[0])
-            if any(name == current and first <= number <= last for name, first, last, _ in line_exclusions):
-                excluded_lines += 1
-                continue
-            if text.startswith("DA:"):
-                lines[current] += 1
-                lines_hit[current] += int(fields[1]) > 0
-            elif fields[2] == "block":
-                # The export lists a line of several module variants once a variant, as a
-                # "block" branch. These are copies of a line, not outcomes of a decision.
-                copies += 1
-                copies_hit += fields[3] not in ("-", "0")
-            else:
-                branches[current] += 1
-                branches_hit[current] += fields[3] not in ("-", "0")
+        if not (text.startswith("DA:") or text.startswith("BRDA:")):
+            continue
+        fields = text.split(":", 1)[1].split(",")
+        number = int(fields[0])
+        if any(name == current and first <= number <= last for name, first, last, _ in line_exclusions):
+            excluded += 1
+            continue
+        if text.startswith("DA:"):
+            counts[("line", current, number)] += int(fields[1])
+            continue
+        # A branch outcome is listed once a module variant, in the same order in every
+        # export, so its place in the line tells the variants apart.
+        ordinal[(current, number, fields[2])] += 1
+        key = (current, number, fields[2], ordinal[(current, number, fields[2])])
+        hit = 0 if fields[3] == "-" else int(fields[3])
+        if fields[2] == "block":
+            # The export lists a line of several module variants once a variant, as a
+            # "block" branch. These are copies of a line, not outcomes of a decision.
+            copies[("copy",) + key] += hit
+        else:
+            counts[("branch",) + key] += hit
+    points = collections.Counter()
+    for text in open(data, encoding="latin-1"):
+        match = POINT.search(text)
+        if match:
+            points[match.group(1)] += int(match.group(2))
+    for name, count in points.items():
+        if not any(fnmatch.fnmatchcase(name, target) for target, _ in point_exclusions):
+            counts[("point", name)] += count
+    return counts, copies, points, excluded
+
+
+def summary(info, data, root, exclusions_path, left_out):
+    line_exclusions, point_exclusions = read_exclusions(exclusions_path, root)
+    counts, copies, points, excluded_lines = read_coverage(info, data, root, line_exclusions, point_exclusions)
+
+    # LINES AND BRANCHES
+    lines, lines_hit = collections.Counter(), collections.Counter()
+    branches, branches_hit = collections.Counter(), collections.Counter()
+    for key, count in counts.items():
+        if key[0] == "line":
+            lines[key[1]] += 1
+            lines_hit[key[1]] += count > 0
+        elif key[0] == "branch":
+            branches[key[1]] += 1
+            branches_hit[key[1]] += count > 0
     files = sorted(lines)
     if not files:
         sys.exit("coverage: no rtl/ file in the data")
@@ -73,45 +115,85 @@ def main():
     total_branches, total_branches_hit = sum(branches.values()), sum(branches_hit.values())
     line_share = 100 * total_lines_hit / total_lines
     branch_share = 100 * total_branches_hit / max(total_branches, 1)
+    copies_hit = sum(count > 0 for count in copies.values())
 
     # COVER POINTS
-    counts = collections.Counter()
-    pattern = re.compile(r"\x01t\x02covergroup.*\x01h\x02([^\x01']+)'\s+(\d+)")
-    for text in open(data, encoding="latin-1"):
-        match = pattern.search(text)
-        if match:
-            counts[match.group(1)] += int(match.group(2))
-    if not counts:
+    if not points:
         sys.exit("coverage: no cover point in the data")
     used = set()
     missed = []
     excluded_points = 0
-    for name in sorted(counts):
+    for name in sorted(points):
         rule = next((target for target, _ in point_exclusions if fnmatch.fnmatchcase(name, target)), None)
         if rule:
             used.add(rule)
             excluded_points += 1
-            if counts[name]:
-                print(f"coverage: excluded point {name} was hit {counts[name]} times (rule {rule})")
-        elif counts[name] == 0:
+            if points[name]:
+                print(f"coverage: excluded point {name} was hit {points[name]} times (rule {rule})")
+        elif points[name] == 0:
             missed.append(name)
-    for target, _ in point_exclusions:
-        if target not in used:
-            print(f"coverage: exclusion {target} matches no cover point")
+    stale = [target for target, _ in point_exclusions if target not in used]
+    for target in stale:
+        print(f"coverage: exclusion {target} matches no cover point")
     for name in missed:
         print(f"coverage: cover point not hit: {name}")
-    points = len(counts) - excluded_points
+    counted = len(points) - excluded_points
 
     print(f"coverage: lines {line_share:.1f}% ({total_lines_hit}/{total_lines}), "
           f"branches {branch_share:.1f}% ({total_branches_hit}/{total_branches}), "
           f"{excluded_lines} excluded line and branch points, limit {LIMIT:.0f}%")
-    print(f"coverage: line copies of module variants {copies_hit}/{copies} hit, not counted as branches")
-    print(f"coverage: cover points {points - len(missed)}/{points} hit, {excluded_points} excluded, "
+    print(f"coverage: line copies of module variants {copies_hit}/{len(copies)} hit, not counted as branches")
+    print(f"coverage: cover points {counted - len(missed)}/{counted} hit, {excluded_points} excluded, "
           f"tests left out: {left_out}")
-    failed = line_share < LIMIT or branch_share < LIMIT or missed
+    failed = line_share < LIMIT or branch_share < LIMIT or missed or stale
     print("coverage: FAIL" if failed else "coverage: pass")
     return 1 if failed else 0
 
 
+def rank(runs, root, exclusions_path):
+    """Orders the runs of one coverage call by new points per processor second, most first."""
+    line_exclusions, point_exclusions = read_exclusions(exclusions_path, root)
+    hits, cost = {}, {}
+    every = set()
+    for data in sorted(glob.glob(os.path.join(runs, "*", "coverage.dat"))):
+        folder = os.path.dirname(data)
+        name = os.path.basename(folder)
+        info = os.path.join(folder, "coverage.info")
+        subprocess.run(["verilator_coverage", "-write-info", info, data], check=True, stdout=subprocess.DEVNULL)
+        counts, _, _, _ = read_coverage(info, data, root, line_exclusions, point_exclusions)
+        every |= set(counts)
+        hits[name] = {key for key, count in counts.items() if count}
+        # Processor seconds, because the wall time of a loaded machine says little.
+        match = re.search(r"cpu ([0-9.]+) s on", open(os.path.join(folder, "sim.log")).read())
+        if not match:
+            sys.exit(f"coverage: no processor time in {folder}/sim.log")
+        cost[name] = max(float(match.group(1)), 1.0)
+    if not hits:
+        sys.exit(f"coverage: no run in {runs}")
+    totals = collections.Counter(key[0] for key in every)
+    # A cover point weighs as much as a whole unit's worth of lines, so that each is reached early.
+    weight = {"line": 1, "branch": 1, "point": 100}
+    covered = set()
+    spent = 0.0
+    left = set(hits)
+    print(f"{'test':36s} {'cpu s':>8s} {'sum':>8s} {'lines':>7s} {'branches':>9s} {'points':>9s}")
+    while left:
+        def gain(name):
+            return sum(weight[key[0]] for key in hits[name] - covered)
+        best = max(sorted(left), key=lambda name: gain(name) / cost[name])
+        if not gain(best):
+            break
+        left.remove(best)
+        covered |= hits[best]
+        spent += cost[best]
+        have = collections.Counter(key[0] for key in covered)
+        print(f"{best:36s} {cost[best]:8.1f} {spent:8.1f} {100 * have['line'] / totals['line']:6.1f}% "
+              f"{100 * have['branch'] / totals['branch']:8.1f}% {have['point']:4d}/{totals['point']}")
+    print("adding nothing:", " ".join(sorted(left)) or "none")
+    return 0
+
+
 if __name__ == "__main__":
-    sys.exit(main())
+    if sys.argv[1:2] == ["rank"]:
+        sys.exit(rank(*sys.argv[2:5]))
+    sys.exit(summary(*sys.argv[1:6]))
