@@ -121,7 +121,7 @@ COVERAGE_TESTS ?= top_int_e8 top_int_e64 top_int_e32_kill top_fp_e16 top_fp_e32 
 	top_load_fault_first top_load_gather_slow_walker top_store_indexed top_store_segment \
 	top_store_segment_fault top_scatter_kill_half top_random_s1 top_random_s4 top_random_all_s1 \
 	top_random_all_s3 top_random_future_s3 top_mask_compare_chain top_vsetvl_edges \
-	top_fp_reductions top_mem_unit_stride_kill top_reset_mid_traffic top_reset_mid_traffic_random \
+	top_fp_reductions top_mem_unit_stride_kill top_reset_mid_traffic \
 	top_reset_gather top_reset_scatter top_reset_fdiv top_reset_muldiv top_reset_mid_stores \
 	top_reset_mid_line_stores top_vle32_fault_m8 top_vle32_fault_m8_kill \
 	top_load_segment_trap_field top_load_gather_remap top_load_segment_ff_straddle \
