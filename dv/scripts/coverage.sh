@@ -40,7 +40,7 @@ fi
 # RUNS
 # Random start state is a simulator option, so those tests are left out and counted, as are
 # the tests named in COVERAGE_SKIP. A name in COVERAGE_TESTS that this build cannot run as
-# a gate test stops the call. The longest tests start first.
+# a gate test stops the call. The longest tests start first, and those not yet timed ahead of all.
 declare -A seconds
 while read -r name time; do
   seconds[$name]=$time
@@ -66,7 +66,7 @@ while read -r name flist top seed status rest; do
       ;;
   esac
   found[$name]=1
-  selected+=("${seconds[$name]:-0} $name $seed $rest")
+  selected+=("${seconds[$name]:-99999} $name $seed $rest")
 done <"$root/dv/top/tests.txt"
 for name in $wanted; do
   if [ -z "${found[$name]:-}" ] && ! [[ "$unwanted" == *" $name "* ]]; then
