@@ -112,25 +112,17 @@ $(FORMAL_JOBS:%=formal-%): formal-%:
 mutants:
 	SIM="$(SIM)" python3 dv/mutants/mutants.py run $(UNITS)
 
-# Line, branch and cover point coverage from a Verilator build of the top-level testbench, over
-# a set of the gate top-level tests chosen to reach every unit and every cover group.
-# COVERAGE_TESTS= (empty) runs every gate test.
-COVERAGE_TESTS ?= top_int_e8 top_int_e64 top_int_e32_kill top_fp_e16 top_fp_e32 top_fp_e64 \
-	top_fp_cvt_e8 top_muldiv_ops top_muldiv_ops_kill top_perm_slide top_perm_gather \
-	top_perm_compress top_perm_groups top_perm_ops top_load_strided top_load_segment \
-	top_load_fault_first top_load_gather_slow_walker top_store_indexed top_store_segment \
-	top_store_segment_fault top_scatter_kill_half top_random_s1 top_random_s4 top_random_all_s1 \
-	top_random_all_s3 top_random_future_s3 top_mask_compare_chain top_vsetvl_edges \
-	top_fp_reductions top_mem_unit_stride_kill top_reset_mid_traffic \
-	top_reset_gather top_reset_scatter top_reset_fdiv top_reset_muldiv top_reset_mid_stores \
-	top_reset_mid_line_stores top_vle32_fault_m8 top_vle32_fault_m8_kill \
-	top_load_segment_trap_field top_load_gather_remap top_load_segment_ff_straddle \
-	top_scatter_kill_quarter top_scatter_kill_3quarters top_load_fault_first_kill \
-	top_store_fault_mid_group top_page_cross top_priv_user top_priv_sum_mxr_remap \
-	top_kill_walk_page top_kill_late_beat top_store_fault_slow_walker top_load_segment_kill \
-	top_store_segment_resume top_cover_classes top_trap_causes top_trap_load_far top_trap_access_s \
-	top_trap_page_s top_reset_permute top_reset_walk top_kill_transfer_lanes top_kill_transfer_perm \
-	top_kill_transfer_memory
+# Line, branch and cover point coverage from a Verilator build of the top-level testbench.
+# COVERAGE_TESTS is the head of coverage_report.py's rank over a call with more tests, which
+# hits every bin, and the directed kill-transfer and corner-case tests, so that those bins do
+# not rest on the random programs alone. COVERAGE_TESTS= (empty) runs every gate test.
+COVERAGE_TESTS ?= top_trap_causes top_cover_classes top_trap_access_s top_random_s4 \
+	top_reset_mid_line_stores top_random_future_s3 top_priv_user top_trap_page_s \
+	top_load_segment_kill top_vle32_fault_m8_kill top_reset_walk top_random_s1 top_reset_permute \
+	top_random_all_s1 top_fp_cvt_e8 top_fp_e16 top_perm_slide top_trap_load_far top_random_all_s3 \
+	top_load_segment_ff_straddle top_scatter_kill_quarter top_perm_gather top_fp_e32 \
+	top_kill_transfer_lanes top_kill_transfer_perm top_kill_transfer_memory top_load_fault_first \
+	top_load_segment_trap_field top_load_gather_remap top_scatter_kill_half top_vle32_fault_m8
 
 coverage:
 	COVERAGE_TESTS="$(COVERAGE_TESTS)" bash dv/scripts/coverage.sh
