@@ -98,26 +98,41 @@ signals of the gather pass, which the bind names.
 
 ``make coverage`` builds the top-level testbench with Verilator's line,
 branch and user coverage, runs the gate top-level tests named by
-``COVERAGE_TESTS`` in the Makefile (62 of the 177 that a Verilator build can
-run), merges the results and fails below 90% of the lines or of the branches
-of ``rtl/``. It also fails when a bin is not hit and has no exclusion, and
-when a run fails, whose data is then left out. A bin or line that cannot be
-reached is excluded in ``dv/top/coverage_exclusions.txt`` with its reason. No
-test forces one. Tests that start from a random state are left out, because
-the random start is an option of the simulator.
+``COVERAGE_TESTS`` in the Makefile, merges the results and fails below 90%
+of the lines or of the branches of ``rtl/``. It also fails when a bin is not
+hit and has no exclusion, when an exclusion matches nothing, when a run fails
+(its data is then left out), and when ``COVERAGE_TESTS`` names a test that is
+not a gate test that the coverage build can run. Tests that start from a random
+state cannot be in the set, because the random start is an option of the
+simulator. A bin that cannot be reached is excluded in
+``dv/top/coverage_exclusions.txt`` with its reason. No test forces one.
+
+Line and branch points are counted in ``rtl/`` only. The testbench and the
+checkers are built with coverage off, and their cover groups are kept.
 
 A branch is an outcome of an if, else, case item or conditional operator, in
 each module variant (each set of parameter values). Verilator's lcov export
 also lists a line that has points in several module variants once a variant,
 as a branch of type ``block``. We count these as copies of the line, not as
-branches, and the summary prints them apart. The body of a constant function
-that is called only in localparams or generate conditions never runs, so its
-lines are excluded.
+branches, because a line that runs in one variant is already a covered line.
+The summary prints them apart. The body of a constant function that is
+called only in localparams or generate conditions never runs, so it is
+excluded by the function's name.
 
 The build optimizes the evaluation code and the testbench classes at -O1 and
 leaves the coverage tables and the initial settling, which run once, at -O0.
 At -O0 throughout the tests spent most of their time in arithmetic helpers
 that were not inlined.
+
+The set is chosen from the runs of a call with every candidate test.
+``python3 dv/scripts/coverage_report.py rank build/coverage/run . dv/top/coverage_exclusions.txt``
+orders them by new lines, branches and bins per processor second, a bin
+counting as much as 100 lines. Over the former set of 65 tests the first 14
+of that order hit every bin (273 processor seconds, 98.6% of the lines and
+92.7% of the branches). ``COVERAGE_TESTS`` takes the first 23, to keep a
+margin for new RTL, and the eight directed kill-transfer and corner-case
+tests that the order left out, so that those bins do not rest on the random
+programs alone.
 
 Features
 --------
@@ -254,39 +269,40 @@ Corner cases
 Results
 -------
 
-We ran the tests of ``COVERAGE_TESTS`` under ``make coverage`` once, three at
-a time on a shared 8-core machine with a load average of 30 to 58. The run
-was not one clean call of the target, and its figures come with these
-conditions:
-
-* The build was made before the access-fault change of the reference model,
-  so ``top_trap_load_far`` was left out (its cover points are hit by
-  ``top_trap_access_s``).
-* ``top_fp_e16`` and ``top_fp_e32`` ran on the -O0 build, and the rest on the
-  same sources built with -O1 evaluation code, which gives the same
-  coverage points.
-* ``top_muldiv_ops`` and ``top_muldiv_ops_kill`` were stopped at -O0 after
-  about 1,200 CPU seconds each and run again at -O1. The class, trap and
-  reset tests added with this plan ran beside the set, and the merge and
-  summary were then run again over all 61 passing runs.
+We measured ``make coverage`` on a shared 8-core machine with a load average
+of 30 to 50, with three build jobs and three runs at a time
+(``COVERAGE_BUILD_JOBS=3 COVERAGE_JOBS=3``). Wall times on that machine say
+little, so the costs are given in processor seconds. One call ran the former
+set of 65 tests from a clean build. A second call ran the present set of 31
+tests on a build of the same sources and settings with coverage in ``rtl/``
+only, which it found up to date and kept.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Result
+     - 65 tests
+     - 31 tests (``COVERAGE_TESTS``)
    * - Lines of ``rtl/``
-     - 99.5% (7,603 of 7,641)
+     - 99.5% (7,735 of 7,770)
+     - 99.5% (7,732 of 7,770)
    * - Branches of ``rtl/`` (if, else, case and conditional outcomes)
-     - 96.5% (5,597 of 5,802)
+     - 96.4% (5,403 of 5,606)
+     - 95.8% (5,371 of 5,606)
    * - Line copies of module variants (``block``)
-     - 3,410 of 3,992, so 92.0% if they are counted as branches
+     - 3,294 of 3,876, so 91.7% if they are counted as branches
+     - 3,294 of 3,876, so 91.4% if they are counted as branches
    * - Cover points
-     - 418 of 418 hit, 93 excluded
+     - 475 of 475 hit, 93 excluded
+     - 475 of 475 hit, 93 excluded
    * - Excluded line and branch points
      - 211, in seven constant functions
+     - 211
+   * - Runs, processor seconds
+     - 4,265
+     - 934
 
-The build's costs, from the same machine:
+The costs of the two calls:
 
 .. list-table::
    :header-rows: 1
@@ -294,15 +310,14 @@ The build's costs, from the same machine:
    * - Step
      - Measured
    * - Verilator front end
-     - 328 CPU seconds on one thread, 5 min 48 s, 420 MB of C++ (311 MB and
-       235 s without coverage, 418 MB with the testbench's own coverage off)
-   * - C++ at -O0, 3 jobs
-     - 987 CPU seconds, 13 min 6 s
-   * - Evaluation code at -O1, 3 jobs
-     - 1,306 CPU seconds
-   * - Runs at -O1
-     - 3,277 CPU seconds over 57 runs, 1.0 to 3.3 times the simulator's
-       seconds of each test
+     - 348 CPU seconds on three threads
+   * - C++, evaluation code at -O1 and the rest at -O0
+     - 2,057 CPU seconds, 434 MB of C++ (1,953 CPU seconds and 432 MB with
+       coverage in ``rtl/`` only)
+   * - The whole call with 65 tests, including the test programs
+     - 6,735 CPU seconds, 2 h 16 min on the loaded machine
+   * - The call with 31 tests on the kept build
+     - 938 CPU seconds, 8 min 22 s
 
 The write counter found that a write of a killed group-op can still reach a
 bank four or five cycles after the kill, into a register that dispatch has
