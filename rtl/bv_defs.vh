@@ -400,9 +400,13 @@
 `define BV_SEQ_HORIZON 22
 
 // bank read field, one per bank
-`define BV_LRD_W 7
+`define BV_LRD_W 13
 `define BV_LRD_EN 0
 `define BV_LRD_ADDR 6:1
+`define BV_LRD_FILL 7  // the word goes into a collector buffer
+`define BV_LRD_CLS 9:8
+`define BV_LRD_BUF 10
+`define BV_LRD_SLOT 12:11
 
 // bank write field, one per bank
 `define BV_LWR_W 16
@@ -444,6 +448,8 @@
 `define BV_OPD_HOLD2 3'd3
 `define BV_OPD_CROSS 3'd4
 `define BV_OPD_HOLD3 3'd5
+`define BV_OPD_BUF0 3'd6  // collector buffer, entry above
+`define BV_OPD_BUF1 3'd7
 
 // lane-specific operands of one class at its start
 `define BV_LXOP_W 72
@@ -472,7 +478,7 @@
 `define BV_LCMD_PMW_LSB (`BV_LCMD_LDW_LSB + `BV_LCW_W)
 `define BV_LCMD_XWR_LSB (`BV_LCMD_PMW_LSB + `BV_LCW_W)
 `define BV_LCMD_SPEC_W (`BV_LANE_CLASSES * `BV_LXOP_W + 2 * `BV_LCW_W + `BV_LANE_CLASSES * `BV_LXW_W)
-`define BV_LCMD_W 1331
+`define BV_LCMD_W 1355
 
 // lane return, per class: narrow result, mask bits, active elements, vxsat
 `define BV_LRET_CLS_W 49

@@ -16,6 +16,10 @@ module bv_lane #(
   // COMMAND FIELDS
   wire [                3:0] rd_en;
   wire [               23:0] rd_addr;
+  wire [                3:0] rd_fill;
+  wire [                7:0] rd_fill_cls;
+  wire [                3:0] rd_fill_buf;
+  wire [                7:0] rd_fill_slot;
   wire [                3:0] wr_en;
   wire [               23:0] wr_addr;
   wire [               15:0] wr_src;
@@ -41,6 +45,10 @@ module bv_lane #(
       wire [`BV_LWR_W-1:0] wr_field = s_cmd[`BV_LCMD_WR_LSB+b*`BV_LWR_W+:`BV_LWR_W];
       assign rd_en[b]            = rd_field[`BV_LRD_EN];
       assign rd_addr[b*6+:6]     = rd_field[`BV_LRD_ADDR];
+      assign rd_fill[b]          = rd_field[`BV_LRD_EN] & rd_field[`BV_LRD_FILL];
+      assign rd_fill_cls[b*2+:2] = rd_field[`BV_LRD_CLS];
+      assign rd_fill_buf[b]      = rd_field[`BV_LRD_BUF];
+      assign rd_fill_slot[b*2+:2] = rd_field[`BV_LRD_SLOT];
       assign wr_en[b]            = wr_field[`BV_LWR_EN];
       assign wr_addr[b*6+:6]     = wr_field[`BV_LWR_ADDR];
       assign wr_src[b*4+:4]      = wr_field[`BV_LWR_SRC];
@@ -77,6 +85,7 @@ module bv_lane #(
     input [255:0] hold1;
     input [255:0] hold2;
     input [255:0] hold3;
+    input [511:0] buffered;
     input [31:0] routed;
     begin
       case (sel[2:0])
@@ -84,6 +93,8 @@ module bv_lane #(
         `BV_OPD_HOLD1: pick_operand = hold1[sel[4:3]*64+:64];
         `BV_OPD_HOLD2: pick_operand = hold2[sel[4:3]*64+:64];
         `BV_OPD_HOLD3: pick_operand = hold3[sel[4:3]*64+:64];
+        `BV_OPD_BUF0: pick_operand = buffered[sel[4:3]*64+:64];
+        `BV_OPD_BUF1: pick_operand = buffered[256+sel[4:3]*64+:64];
         `BV_OPD_CROSS: pick_operand = {32'd0, routed};
         default: pick_operand = 64'd0;
       endcase
@@ -123,6 +134,36 @@ module bv_lane #(
     hold1_reg <= bank_data;
     hold2_reg <= hold1_reg;
     hold3_reg <= hold2_reg;
+  end
+
+  // COLLECTOR BUFFERS
+  // Each class has two buffers of four groups, filled by reads ahead of a whole micro-op. A
+  // read fills its entry from the cycle after the bank returns the word.
+  reg [3:0] fill_reg;
+  reg [7:0] fill_cls_reg;
+  reg [3:0] fill_buf_reg;
+  reg [7:0] fill_slot_reg;
+  reg [NCLS*512-1:0] buffer_reg;
+  integer fb;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_reg <= 4'd0;
+    end else begin
+      fill_reg <= rd_fill;
+    end
+    fill_cls_reg <= rd_fill_cls;
+    fill_buf_reg <= rd_fill_buf;
+    fill_slot_reg <= rd_fill_slot;
+  end
+
+  always @(posedge clk) begin
+    for (fb = 0; fb < 4; fb = fb + 1) begin
+      if (fill_reg[fb]) begin
+        buffer_reg[fill_cls_reg[fb*2+:2]*512+fill_buf_reg[fb]*256+fill_slot_reg[fb*2+:2]*64+:64]
+            <= bank_data[fb*64+:64];
+      end
+    end
   end
 
   // FUNCTIONAL-UNIT START
@@ -166,13 +207,16 @@ module bv_lane #(
       assign fu_base[c*11+:11] = cmd[`BV_LFU_BASE] + lane_offset;
       assign fu_ewl[c*2+:2] = ewl;
       assign fu_vs1[c*64+:64] = pick_operand(
-          cmd[`BV_LFU_V1], bank_data, hold1_reg, hold2_reg, hold3_reg, xop[`BV_LXOP_X1]
+          cmd[`BV_LFU_V1], bank_data, hold1_reg, hold2_reg, hold3_reg,
+          buffer_reg[c*512+:512], xop[`BV_LXOP_X1]
       );
       assign fu_vs2[c*64+:64] = pick_operand(
-          cmd[`BV_LFU_V2], bank_data, hold1_reg, hold2_reg, hold3_reg, xop[`BV_LXOP_X2]
+          cmd[`BV_LFU_V2], bank_data, hold1_reg, hold2_reg, hold3_reg,
+          buffer_reg[c*512+:512], xop[`BV_LXOP_X2]
       );
       assign fu_old[c*64+:64] = pick_operand(
-          cmd[`BV_LFU_OLD], bank_data, hold1_reg, hold2_reg, hold3_reg, 32'd0
+          cmd[`BV_LFU_OLD], bank_data, hold1_reg, hold2_reg, hold3_reg,
+          buffer_reg[c*512+:512], 32'd0
       );
     end
   endgenerate

@@ -7,10 +7,8 @@ module bv_lane_seq (
     input  wire [          `BV_LANE_CLASSES-1:0] s_gop_valid,
     output wire [          `BV_LANE_CLASSES-1:0] s_gop_ready,
     input  wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] s_gop,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [          `BV_LANE_CLASSES-1:0] s_ahead_valid,
     input  wire [`BV_LANE_CLASSES*`BV_AHD_W-1:0] s_ahead,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                  s_kill,
     input  wire [                          31:0] s_kill_mask,
     output wire [                           3:0] m_wake_valid,
@@ -175,6 +173,10 @@ module bv_lane_seq (
   wire [NCLS-1:0] stage_killed_next;
   wire [NCLS*2-1:0] stage_age;
   wire [NCLS*`BV_GOP_W-1:0] stage_next_gop;
+  wire [NCLS*`BV_GOP_W-1:0] stage_next_raw;
+  wire [NCLS-1:0] stage_next_valid;
+  wire [NCLS*3-1:0] buffered;
+  wire [3:0] stage_ahead_banks;
   wire [NCLS*8-1:0] stage_next_ahead;
   wire [NCLS-1:0] stage_ahead_chained;
   wire [NCLS-1:0] stage_ahead_take;
@@ -198,12 +200,15 @@ module bv_lane_seq (
       .s_written_en   (wr_next_en),
       .s_written_addr (wr_next_addr),
       .s_ahead_blocked(ahead_blocked),
+      .s_buffered     (buffered),
       .m_gop          (stage_gop),
       .m_valid        (stage_valid),
       .m_killed       (stage_killed),
       .m_killed_next  (stage_killed_next),
       .m_age          (stage_age),
       .m_next_gop     (stage_next_gop),
+      .m_next_raw     (stage_next_raw),
+      .m_next_valid   (stage_next_valid),
       .m_next_ahead   (stage_next_ahead),
       .m_ahead_chained(stage_ahead_chained),
       .m_ahead_take   (stage_ahead_take),
@@ -212,7 +217,8 @@ module bv_lane_seq (
       .m_wr_banks     (stage_wr_banks),
       .m_ahead_grant  (ahead_grant),
       .m_ahead_bank   (ahead_bank),
-      .m_ahead_addr   (ahead_addr)
+      .m_ahead_addr   (ahead_addr),
+      .m_ahead_banks  (stage_ahead_banks)
   );
 
   genvar c;
@@ -331,6 +337,41 @@ module bv_lane_seq (
       .m_pattern_rd_next    (pattern_rd_next)
   );
 
+  // COLLECTOR BUFFERS
+  wire [NCLS*9*15-1:0] start_operands;
+  wire [3:0] collect_rd_en;
+  wire [23:0] collect_rd_addr;
+  wire [3:0] fill_now;
+  wire [7:0] fill_cls_now;
+  wire [3:0] fill_buf_now;
+  wire [7:0] fill_slot_now;
+
+  bv_seq_collect u_collect (
+      .clk           (clk),
+      .rst           (rst),
+      .s_ahead_valid (s_ahead_valid),
+      .s_ahead       (s_ahead),
+      .s_kill_vec    (kill_vec),
+      .s_next_valid  (stage_next_valid),
+      .s_next_gop    (stage_next_raw),
+      .s_load        (stage_load),
+      .s_accept      (accept),
+      .s_stage_gop   (stage_gop),
+      .s_start       (pattern_start),
+      .s_delay_pick  (delay_pick),
+      .s_rd_free     (~(rd_blocked[4+:4] | central_rd_request | stage_ahead_banks)),
+      .s_rd_placed   (take_rd_en[4+:4] | take_rd_en[H*4+4+:4] | take_rd_en[2*H*4+4+:4]),
+      .s_operands    (pattern_operands),
+      .m_buffered    (buffered),
+      .m_operands    (start_operands),
+      .m_rd_en       (collect_rd_en),
+      .m_rd_addr     (collect_rd_addr),
+      .m_fill_now    (fill_now),
+      .m_fill_cls_now(fill_cls_now),
+      .m_fill_buf_now(fill_buf_now),
+      .m_fill_slot_now(fill_slot_now)
+  );
+
   // START SLOTS
   wire [NCLS*3*H*3-1:0] take_route_slot;
   // mask channels use 32 of their 128 bits
@@ -366,7 +407,7 @@ module bv_lane_seq (
       .s_start          (pattern_start),
       .s_delay_pick     (delay_pick),
       .s_form           (form_taken),
-      .s_operands       (pattern_operands),
+      .s_operands       (start_operands),
       .s_fu_field       (pattern_fu_field),
       .s_route_param    (pattern_route_param),
       .s_post_info      (pattern_post_info),
@@ -464,8 +505,8 @@ module bv_lane_seq (
       .rst                  (rst),
       .s_kill_vec           (kill_vec),
       .s_class_killed       (stage_killed_next),
-      .s_central_rd_en      (central_rd_en),
-      .s_central_rd_addr    (central_rd_addr),
+      .s_central_rd_en      (central_rd_en | {4'd0, collect_rd_en}),
+      .s_central_rd_addr    (central_rd_addr | {24'd0, collect_rd_addr}),
       .s_central_wr_en      (central_wr_en),
       .s_central_wr_addr    (central_wr_addr),
       .s_central_wr_wake    (central_wr_wake),
@@ -564,6 +605,10 @@ module bv_lane_seq (
       .s_kill_vec   (kill_vec),
       .s_rd_busy    (rd_busy[3:0]),
       .s_rd_addr    (rd_addr_now),
+      .s_rd_fill    (fill_now),
+      .s_rd_fill_cls(fill_cls_now),
+      .s_rd_fill_buf(fill_buf_now),
+      .s_rd_fill_slot(fill_slot_now),
       .s_wr_busy    (wr_busy[3:0]),
       .s_wr_addr    (wr_addr[23:0]),
       .s_wr_src     (wr_src_now),

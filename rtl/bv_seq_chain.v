@@ -7,6 +7,10 @@ module bv_seq_chain (
     input  wire [                             31:0] s_kill_vec,
     input  wire [                              3:0] s_rd_busy,      // lane 0, this cycle
     input  wire [                             23:0] s_rd_addr,
+    input  wire [                              3:0] s_rd_fill,
+    input  wire [                              7:0] s_rd_fill_cls,
+    input  wire [                              3:0] s_rd_fill_buf,
+    input  wire [                              7:0] s_rd_fill_slot,
     input  wire [                              3:0] s_wr_busy,
     input  wire [                             23:0] s_wr_addr,
     input  wire [                             15:0] s_wr_src,
@@ -79,7 +83,12 @@ module bv_seq_chain (
   generate
     for (bk = 0; bk < 4; bk = bk + 1) begin : g_common
       assign common[0][`BV_LCMD_RD_LSB+bk*`BV_LRD_W+:`BV_LRD_W] = {
-        s_rd_addr[bk*6+:6], s_rd_busy[bk]
+        s_rd_fill_slot[bk*2+:2],
+        s_rd_fill_buf[bk],
+        s_rd_fill_cls[bk*2+:2],
+        s_rd_fill[bk],
+        s_rd_addr[bk*6+:6],
+        s_rd_busy[bk]
       };
       assign common[0][`BV_LCMD_WR_LSB+bk*`BV_LWR_W+:`BV_LWR_W] = {
         s_wr_age[bk*2+:2],

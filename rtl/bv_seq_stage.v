@@ -13,12 +13,15 @@ module bv_seq_stage (
     input  wire [                           3:0] s_written_en,     // bank writes of the next cycle
     input  wire [                          23:0] s_written_addr,
     input  wire [                           3:0] s_ahead_blocked,
+    input  wire [        `BV_LANE_CLASSES*3-1:0] s_buffered,       // operands of the next group-op
     output wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] m_gop,
     output wire [          `BV_LANE_CLASSES-1:0] m_valid,
     output wire [          `BV_LANE_CLASSES-1:0] m_killed,
     output wire [          `BV_LANE_CLASSES-1:0] m_killed_next,
     output wire [        `BV_LANE_CLASSES*2-1:0] m_age,
     output wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] m_next_gop,
+    output wire [`BV_LANE_CLASSES*`BV_GOP_W-1:0] m_next_raw,
+    output wire [          `BV_LANE_CLASSES-1:0] m_next_valid,
     output wire [        `BV_LANE_CLASSES*8-1:0] m_next_ahead,
     output wire [          `BV_LANE_CLASSES-1:0] m_ahead_chained,
     output wire [          `BV_LANE_CLASSES-1:0] m_ahead_take,
@@ -27,7 +30,8 @@ module bv_seq_stage (
     output wire [                           3:0] m_wr_banks,
     output wire [        `BV_LANE_CLASSES*3-1:0] m_ahead_grant,
     output wire [      `BV_LANE_CLASSES*3*2-1:0] m_ahead_bank,
-    output wire [      `BV_LANE_CLASSES*3*6-1:0] m_ahead_addr
+    output wire [      `BV_LANE_CLASSES*3*6-1:0] m_ahead_addr,
+    output reg  [                           3:0] m_ahead_banks
 );
 
   // Banks are summed in integer width and cut to their fields.
@@ -73,6 +77,18 @@ module bv_seq_stage (
     begin
       pd = gop[`BV_GOP_PD];
       write_bank = 4'd1 << (pd[1:0] + gop[`BV_GOP_GD]);
+    end
+  endfunction
+
+  // An operand found in a collector buffer is not read again.
+  function [`BV_GOP_W-1:0] drop_reads;
+    input [`BV_GOP_W-1:0] gop;
+    input [2:0] buffered;
+    begin
+      drop_reads = gop;
+      drop_reads[`BV_GOP_RD1] = gop[`BV_GOP_RD1] & ~buffered[0];
+      drop_reads[`BV_GOP_RD2] = gop[`BV_GOP_RD2] & ~buffered[1];
+      drop_reads[`BV_GOP_RDOLD] = gop[`BV_GOP_RDOLD] & ~buffered[2];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -179,7 +195,9 @@ module bv_seq_stage (
       reg [`BV_GOP_W-1:0] skid_gop_reg;
       reg skid_valid_reg;
       reg skid_killed_reg;
-      wire [`BV_GOP_W-1:0] in_gop = s_gop[c*`BV_GOP_W+:`BV_GOP_W];
+      wire [`BV_GOP_W-1:0] in_raw = s_gop[c*`BV_GOP_W+:`BV_GOP_W];
+      wire [`BV_GOP_W-1:0] in_gop = drop_reads(in_raw, s_buffered[c*3+:3] & {3{~skid_valid_reg}});
+      wire [`BV_GOP_W-1:0] skid_gop = drop_reads(skid_gop_reg, s_buffered[c*3+:3]);
       wire take = s_gop_valid[c] & ~skid_valid_reg & ~rst;
       wire main_killed = main_killed_reg | s_kill_vec[main_gop_reg[`BV_GOP_ROB]];
       wire main_free = ~main_valid_reg | s_accept[c] | main_killed_reg;
@@ -201,17 +219,17 @@ module bv_seq_stage (
       // A group-op killed while it waits here is dropped without a placement.
       always @(posedge clk) begin
         if (main_free) begin
-          main_gop_reg    <= skid_valid_reg ? skid_gop_reg : in_gop;
+          main_gop_reg    <= skid_valid_reg ? skid_gop : in_gop;
           main_killed_reg <= skid_valid_reg ? skid_killed : in_killed;
           main_age_reg    <= 2'd0;
-          main_rd_banks_reg <= read_banks(skid_valid_reg ? skid_gop_reg : in_gop);
-          main_wr_bank_reg <= write_bank(skid_valid_reg ? skid_gop_reg : in_gop);
+          main_rd_banks_reg <= read_banks(skid_valid_reg ? skid_gop : in_gop);
+          main_wr_bank_reg <= write_bank(skid_valid_reg ? skid_gop : in_gop);
         end else begin
           main_killed_reg <= main_killed;
           if (main_age_reg != 2'd3) main_age_reg <= main_age_reg + 2'd1;
         end
         if (!main_free && take) begin
-          skid_gop_reg    <= in_gop;
+          skid_gop_reg    <= in_raw;
           skid_killed_reg <= in_killed;
         end else begin
           skid_killed_reg <= skid_killed;
@@ -224,7 +242,9 @@ module bv_seq_stage (
       assign m_killed_next[c] = main_killed;
       assign m_age[c*2+:2] = main_age_reg;
       // The pattern of the next group-op is worked out here and held with it.
-      assign m_next_gop[c*`BV_GOP_W+:`BV_GOP_W] = skid_valid_reg ? skid_gop_reg : in_gop;
+      assign m_next_gop[c*`BV_GOP_W+:`BV_GOP_W] = skid_valid_reg ? skid_gop : in_gop;
+      assign m_next_raw[c*`BV_GOP_W+:`BV_GOP_W] = skid_valid_reg ? skid_gop_reg : in_raw;
+      assign m_next_valid[c] = skid_valid_reg | s_gop_valid[c];
       assign m_load[c] = main_free;
       assign m_rd_banks[c*4+:4] = main_valid_reg ? main_rd_banks_reg : 4'd0;
       if (c == `BV_LCLS_INT) begin : g_int_write
@@ -299,6 +319,7 @@ module bv_seq_stage (
   integer ak;
 
   always @(*) begin
+    m_ahead_banks = 4'd0;
     ahead_pick = {NCLS * 3{1'b0}};
     ahead_need = {NCLS * 4{1'b0}};
     ahead_ok   = {NCLS{1'b0}};
@@ -316,6 +337,7 @@ module bv_seq_stage (
                         ~(ahead_ok[ac1] & |(ahead_need[ac0*4+:4] & ahead_need[ac1*4+:4]));
       end
       ahead_pick[ac0*3+:3] = ahead_want[ac0*3+:3] & {3{ahead_ok[ac0]}};
+      if (ahead_ok[ac0]) m_ahead_banks = m_ahead_banks | ahead_need[ac0*4+:4];
     end
   end
 

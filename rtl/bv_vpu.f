@@ -26,6 +26,7 @@ ${BV_ROOT}/rtl/bv_seq_central.v
 ${BV_ROOT}/rtl/bv_seq_resv.v
 ${BV_ROOT}/rtl/bv_seq_start.v
 ${BV_ROOT}/rtl/bv_seq_events.v
+${BV_ROOT}/rtl/bv_seq_collect.v
 ${BV_ROOT}/rtl/bv_seq_chain.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/rtl/bv_alu.v

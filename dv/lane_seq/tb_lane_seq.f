@@ -31,6 +31,7 @@ ${BV_ROOT}/rtl/bv_seq_central.v
 ${BV_ROOT}/rtl/bv_seq_resv.v
 ${BV_ROOT}/rtl/bv_seq_start.v
 ${BV_ROOT}/rtl/bv_seq_events.v
+${BV_ROOT}/rtl/bv_seq_collect.v
 ${BV_ROOT}/rtl/bv_seq_chain.v
 ${BV_ROOT}/rtl/bv_lane_seq.v
 ${BV_ROOT}/dv/lane_seq/bv_lane_seq_chk.sv

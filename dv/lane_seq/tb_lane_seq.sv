@@ -26,6 +26,8 @@ module tb_lane_seq;
   logic [NCLS*`BV_GOP_W-1:0] gop;
   logic kill;
   logic [31:0] kill_mask;
+  logic [NCLS-1:0] ahead_valid;
+  logic [NCLS*`BV_AHD_W-1:0] ahead;
   wire [3:0] wake_valid;
   wire [23:0] wake_preg;
   wire [7:0] wake_group;
@@ -61,8 +63,8 @@ module tb_lane_seq;
       .s_gop_valid  (gop_valid),
       .s_gop_ready  (gop_ready),
       .s_gop        (gop),
-      .s_ahead_valid({`BV_LANE_CLASSES{1'b0}}),
-      .s_ahead      ({`BV_LANE_CLASSES * `BV_AHD_W{1'b0}}),
+      .s_ahead_valid(ahead_valid),
+      .s_ahead      (ahead),
       .s_kill       (kill),
       .s_kill_mask  (kill_mask),
       .m_wake_valid (wake_valid),
@@ -1167,6 +1169,41 @@ module tb_lane_seq;
     return 1;
   endfunction
 
+  // READ-AHEAD DESCRIPTORS
+  // Each class shows its oldest element-wise micro-op with no group-op sent. An operand is
+  // named ready a cycle after the wake of its last group, as the queue's register does.
+  function automatic bit whole_ready(int p, bit z);
+    if (z) return 0;
+    for (int g = 0; g < 4; g++) if (rdy_at[p][g] > cycle - 1) return 0;
+    return 1;
+  endfunction
+
+  task automatic drive_ahead();
+    ahead_valid = '0;
+    ahead = '0;
+    for (int c = 0; c < NCLS; c++) begin
+      foreach (active[i]) begin
+        Uop u = active[i];
+        logic [`BV_AHD_W-1:0] d = '0;
+        if (u.cls != c || u.killed || u.next_step != 0 || u.shape != `BV_SHAPE_ELEM) continue;
+        d[`BV_AHD_ROB] = u.rob;
+        d[`BV_AHD_IDX] = u.k;
+        d[`BV_AHD_P1] = u.p1[0];
+        d[`BV_AHD_Z1] = u.z1;
+        d[`BV_AHD_R1] = u.rd1 && whole_ready(u.p1[0], u.z1);
+        d[`BV_AHD_P2] = u.p2[0];
+        d[`BV_AHD_Z2] = u.z2;
+        d[`BV_AHD_R2] = u.rd2 && whole_ready(u.p2[0], u.z2);
+        d[`BV_AHD_POLD] = u.pold;
+        d[`BV_AHD_ZOLD] = u.zold;
+        d[`BV_AHD_ROLD] = u.rdold && whole_ready(u.pold, u.zold);
+        ahead_valid[c] = 1'b1;
+        ahead[c*`BV_AHD_W+:`BV_AHD_W] = d;
+        break;
+      end
+    end
+  endtask
+
   task automatic drive();
     gop_valid = '0;
     for (int c = 0; c < NCLS; c++) begin
@@ -1546,6 +1583,8 @@ module tb_lane_seq;
     return u;
   endfunction
 
+  localparam CHAIN_LEAD = 8;
+
   task automatic chain_phases();
     int late_cases = 0;
     int worst = 0;
@@ -1571,6 +1610,9 @@ module tb_lane_seq;
       set_fresh(pd1);
       u0 = chain_uop(x, a, b, pd0, -1);
       u1 = chain_uop(y, c2, d, pd1, -1);
+      // The loaded data comes CHAIN_LEAD cycles after the micro-ops, as memory answers later.
+      for (int i = 0; i < CHAIN_LEAD; i++) step_cycle(1);
+      t = CHAIN_LEAD;
       for (int g = 0; g < 4; g++) begin
         dir_wr_preg.push_back(x);
         dir_wr_group.push_back(g);
@@ -1641,10 +1683,12 @@ module tb_lane_seq;
     @(negedge clk);
     if (do_drive && !rst) begin
       drive();
+      drive_ahead();
       drive_central();
       pick_kill();
     end else begin
       gop_valid = '0;
+      ahead_valid = '0;
       rd_valid = '0;
       wr_valid = '0;
       kill = 1'b0;
@@ -1703,6 +1747,8 @@ module tb_lane_seq;
     void'($value$plusargs("cycles=%d", total_cycles));
     gop_valid = '0;
     gop = '0;
+    ahead_valid = '0;
+    ahead = '0;
     kill = 1'b0;
     kill_mask = '0;
     rd_valid = '0;
