@@ -153,10 +153,6 @@ module bv_lane_seq (
 
   // DIVIDER WRITE REQUESTS
   wire [1:0] divider_busy;
-  // only the integer divider's request is read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] divider_request;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] divider_waiting;
   wire [3:0] divider_request_bank;
   wire [1:0] divider_grant;
@@ -645,47 +641,25 @@ module bv_lane_seq (
   endgenerate
 
   // DIVIDERS
-  // The integer divider starts through the multiply slot and the FP divider through the FP slot.
-  // Each asks for a write slot at the central write offset once its result is held.
-  wire [3:0] divider_slot_busy = wr_busy[CW_LAT*4+:4] | central_wr_request;
-
-  generate
-    for (c = 0; c < 2; c = c + 1) begin : g_divider
-      localparam CLS = (c == 0) ? `BV_LCLS_MUL : `BV_LCLS_FP;
-      wire [1:0] sew = stage_gop[CLS*`BV_GOP_W+40+:2];
-      wire [4:0] div_rob = stage_gop[CLS*`BV_GOP_W+32+:5];
-      wire [5:0] pd = stage_gop[CLS*`BV_GOP_W+147+:6];
-      wire [1:0] gd = stage_gop[CLS*`BV_GOP_W+153+:2];
-      wire last = stage_gop[CLS*`BV_GOP_W+77];
-      wire [3:0] ahead_request = (c == 1 && divider_request[0]) ?
-          (4'd1 << divider_request_bank[1:0]) : 4'd0;
-
-      bv_seq_div #(
-          .FP(c)
-      ) u_div (
-          .clk           (clk),
-          .rst           (rst),
-          .s_kill_vec    (kill_vec),
-          .s_start_valid (accept[CLS] & pattern_divide[CLS] & ~stage_killed_next[CLS]),
-          .s_start_offset(pattern_start[CLS*5+:5]),
-          .s_start_delay (delay_pick[CLS*3+:3]),
-          .s_sew         (sew),
-          .s_rob         (div_rob),
-          .s_pd          (pd),
-          .s_gd          (gd),
-          .s_last        (last),
-          .s_bank_busy   (divider_slot_busy | ahead_request),
-          .m_busy        (divider_busy[c]),
-          .m_request     (divider_request[c]),
-          .m_waiting     (divider_waiting[c]),
-          .m_request_bank(divider_request_bank[c*2+:2]),
-          .m_grant       (divider_grant[c]),
-          .m_pd          (divider_pd[c*6+:6]),
-          .m_rob         (divider_rob[c*5+:5]),
-          .m_last        (divider_last[c])
-      );
-    end
-  endgenerate
+  bv_seq_dividers u_dividers (
+      .clk           (clk),
+      .rst           (rst),
+      .s_kill_vec    (kill_vec),
+      .s_accept      (accept),
+      .s_killed      (stage_killed_next),
+      .s_divide      (pattern_divide),
+      .s_start       (pattern_start),
+      .s_delay_pick  (delay_pick),
+      .s_stage_gop   (stage_gop),
+      .s_bank_busy   (wr_busy[CW_LAT*4+:4] | central_wr_request),
+      .m_busy        (divider_busy),
+      .m_waiting     (divider_waiting),
+      .m_request_bank(divider_request_bank),
+      .m_grant       (divider_grant),
+      .m_pd          (divider_pd),
+      .m_rob         (divider_rob),
+      .m_last        (divider_last)
+  );
 
   // COMPLETION EVENTS
   wire [NCLS-1:0] placed_first;

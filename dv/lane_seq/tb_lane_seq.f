@@ -25,6 +25,7 @@ ${BV_ROOT}/rtl/bv_seq_pattern.v
 ${BV_ROOT}/rtl/bv_seq_place.v
 ${BV_ROOT}/rtl/bv_seq_track.v
 ${BV_ROOT}/rtl/bv_seq_div.v
+${BV_ROOT}/rtl/bv_seq_dividers.v
 ${BV_ROOT}/rtl/bv_seq_xlane.v
 ${BV_ROOT}/rtl/bv_seq_stage.v
 ${BV_ROOT}/rtl/bv_seq_central.v
