@@ -10,6 +10,9 @@ module bv_lane_seq_chk #(
     input logic [H*4-1:0] add_wr_en,
     input logic [   23:0] rd_addr_now,
     input logic [   23:0] wr_addr_now,
+    input logic [   71:0] wr_addr_near,
+    input logic [    3:0] collect_next,
+    input logic [    3:0] fill_now,
     input logic [    2:0] accept,
     input logic [   14:0] start,
     input logic [    2:0] divide,
@@ -65,7 +68,7 @@ module bv_lane_seq_chk #(
   a_next_reads_apart :
   assert property (@(posedge clk) disable iff (rst)
       (ahead_next & central_next) == '0 && (ahead_next & placed_next) == '0 &&
-      (central_next & placed_next) == '0);
+      (central_next & placed_next) == '0 && (collect_next & (ahead_next | central_next | placed_next)) == '0);
   // An old-word read of a permute write, two cycles ahead, never meets a group-op placed in the
   // same cycle.
   a_second_reads_apart :
@@ -80,6 +83,17 @@ module bv_lane_seq_chk #(
     a_no_stale_read :
     assert property (@(posedge clk) disable iff (rst)
         !(rd_busy[b] && wr_busy[b] && rd_addr_now[b*6+:6] == wr_addr_now[b*6+:6]));
+  end
+
+  // A read ahead into a collector buffer comes after every reserved write of its word, which is
+  // what the descriptor's ready bits promise.
+  for (genvar b = 0; b < 4; b++) begin : g_fill
+    for (genvar o = 0; o < 3; o++) begin : g_offset
+      a_fill_after_write :
+      assert property (@(posedge clk) disable iff (rst)
+          !(rd_busy[b] && fill_now[b] && wr_busy[o*4+b] &&
+            rd_addr_now[b*6+:6] == wr_addr_near[(o*4+b)*6+:6]));
+    end
   end
 
   // The start slots hold eight group-ops, so no start may lie more than nine cycles ahead.
@@ -125,6 +139,9 @@ bind bv_lane_seq bv_lane_seq_chk u_chk (
     .add_wr_en    (add_wr_en),
     .rd_addr_now  (rd_addr_now),
     .wr_addr_now  (wr_addr[23:0]),
+    .wr_addr_near (wr_addr),
+    .collect_next (collect_rd_en),
+    .fill_now     (fill_now),
     .accept       (accept),
     .start        (start),
     .divide       (pattern_divide),
