@@ -504,6 +504,9 @@ Wakeups are announced two cycles ahead of every write.
    * - ``bv_seq_stage``
      - the two-entry input stage of each class and the choice of its reads
        ahead
+   * - ``bv_seq_collect``
+     - the collector buffers, their reads ahead from the descriptors and the
+       match of staged group-ops against them
    * - ``bv_seq_pattern``
      - the fixed pattern of one group-op, worked out at the handshake, per
        class
@@ -527,8 +530,8 @@ Wakeups are announced two cycles ahead of every write.
        gathered per ROB index
    * - ``bv_seq_track``
      - reads-done and done of each micro-op, per class
-   * - ``bv_seq_div``
-     - write-back of one held divider result
+   * - ``bv_seq_dividers``, ``bv_seq_div``
+     - write-back of the held divider results
    * - ``bv_seq_xlane``
      - the lane-cross stage and the mask-result packer
    * - ``bv_seq_chain``
@@ -568,11 +571,9 @@ two earlier. If the group-op then waits until the collector can no longer
 hold its operands, it reads every operand after placement again, and the stage
 switches to the plain pattern a cycle ahead.
 
-A group-op is seen one cycle before placement, so an operand can be read at
-most one cycle ahead of the others. Where no choice gives distinct phases
-(three operands in one bank, for instance), or the reads ahead of a micro-op's
-first group-op would meet the last reads of the micro-op before it, the chained
-group-op starts later than W+2. ``lane_seq_chain_phases`` counts these cases.
+A group-op is seen one cycle before placement, so these reads can be at most
+one cycle ahead of the others. The collector buffers below take the operands
+that are not chained much earlier.
 
 Each class tests its pattern in 27 forms: started now or up to two cycles
 later, with the lane-local reads as patterned or up to two cycles earlier,
@@ -677,6 +678,47 @@ when the bits are set, and the result pipelines drop its starts in the same
 cycle, so nothing of it reaches the index's next owner. Lanes 1 to 3 still
 start a group-op that lane 0 started, because lanes have no kill input.
 
+Collector buffers
+~~~~~~~~~~~~~~~~~
+
+Each lane holds two buffers of four 64-bit entries per lane class, so a class
+can keep two operands of a micro-op whole. The sequencer keeps the state of
+every entry: free, filled, used by the staged group-op, or held until two
+cycles before that group-op's start. A filled entry is tagged with the ROB
+index, micro-op index, operand (vs1, vs2 or old destination), register and
+group.
+
+* The descriptor of each class is registered once more in the sequencer. Its
+  first ready operand among vs2 and vs1 goes to buffer 0 and the old
+  destination, or else vs1, to buffer 1. An operand with its never-written tag
+  set is not read.
+* A buffer takes a descriptor's register whole and reads its four groups one
+  at a time into whichever entry is free, in any group order. It keeps the
+  groups still to read after the descriptor has moved on, so the next micro-op
+  reads its operands while the current one starts its groups. The groups are
+  dropped when the micro-op's last group-op is placed, when its group-op for
+  that group is taken, or when it is killed.
+* A buffer reads at most one group a cycle, at offset 1, in a bank that no
+  reservation, central request or read ahead of the input stage holds. The FP
+  class goes first. Placement in the same cycle wins the bank, and the read
+  then tries again in a later cycle.
+* A read placed in cycle t fills its entry from t+3. A staged group-op takes
+  an operand from a filled entry whose read was placed before its handshake
+  cycle, and its earliest start is three cycles after the handshake. The
+  operand then reads no bank, and its select names the buffer and entry.
+* An entry taken by a group-op is freed two cycles before the start, because a
+  read placed then fills the entry only after the start.
+* A killed micro-op's entries and groups still to read are dropped from the
+  killed bits. A descriptor with a ROB index killed in the last eight cycles
+  claims nothing, so a stale descriptor never fills an entry that the index's
+  next owner could match.
+
+The chained operand is read at W+1 as before. With the other operands
+buffered, its group-op reads one bank and starts at W+2 whatever the bank
+phases of its registers, as long as its buffer reads found free banks in time
+(``lane_seq_chain_phases``, in which the loaded data arrives eight cycles after
+the micro-ops, as a memory answer does).
+
 Chaining budget
 ~~~~~~~~~~~~~~~
 
@@ -758,15 +800,48 @@ The two-cycle bound holds for every bank offset of the three registers:
 * The FMA takes one group a cycle, and the load writes one group a cycle at
   most, so the previous group has started before W+2.
 
-The sequencer does not yet keep the central phase or read ahead by a whole
-micro-op. It reads ahead at most one cycle before placement, so the bound is
-not met for every offset (``lane_seq_chain_phases``, ``top_perf_chain``).
-The central phase takes one bank a cycle from the lane classes, so it must
-come together with the reads ahead in any group order, which let the lane
-classes use all three remaining banks. Reading a micro-op's other operands
-while it waits for its producer also needs its registers in the sequencer
-before its first group is ready, and the stepping queues send a group-op only
-once its sources are ready.
+The sequencer reads ahead by a whole micro-op (see Collector buffers) but does
+not keep the central phase. Central ports and lane classes share every bank,
+and the chained group-op starts at W+2 in ``top_perf_chain``. Where the
+result's bank is one to three banks past the loaded register, some groups
+still start at W+3 or W+4 (``top_perf_chain_banks``). The cause of those
+starts is not traced.
+
+We tried the central phase on top of the collector buffers, with the central
+writes kept off the bank that is central in the next cycle and without the
+load port's clear phase. It made every figure worse, and it is not built:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Collector buffers
+     - With the central phase
+   * - ``top_perf_chain``, worst start after the write
+     - 2
+     - 9
+   * - ``top_perf_chain_banks``, worst start after the write
+     - 4
+     - 8
+   * - ``top_perf_chain_int_limit``, worst start after the write
+     - 2
+     - 3
+   * - ``top_store_fma_stream``, worst beats a cycle
+     - 0.70
+     - 0.47
+   * - ``top_perf_independence_m4``, issue slots
+     - 90 %
+     - 77 %
+   * - ``lane_seq_chain_phases``, late of 1,024
+     - 0
+     - 118
+   * - ``lane_seq_rate``, reads a cycle (FP and integer mix)
+     - 3.13
+     - 2.45
+
+With three banks a cycle left, the lane classes place a three-operand stream
+beside the central ports only when every phase lines up, and the placement
+forms do not find those slots often enough.
 
 Dividers
 ~~~~~~~~
