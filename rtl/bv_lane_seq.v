@@ -172,7 +172,6 @@ module bv_lane_seq (
   wire [NCLS*`BV_GOP_W-1:0] stage_next_raw;
   wire [NCLS-1:0] stage_next_valid;
   wire [NCLS*3-1:0] buffered;
-  wire [3:0] stage_ahead_banks;
   wire [NCLS*8-1:0] stage_next_ahead;
   wire [NCLS-1:0] stage_ahead_chained;
   wire [NCLS-1:0] stage_ahead_take;
@@ -182,6 +181,10 @@ module bv_lane_seq (
   wire [NCLS*3*2-1:0] ahead_bank;
   wire [NCLS*3*6-1:0] ahead_addr;
   reg [3:0] stage_rd_next;
+  // only the bound checker reads the offers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] collect_offer;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] ahead_blocked = rd_busy[4+:4] | central_rd_request | stage_rd_next;
 
   bv_seq_stage u_stage (
@@ -213,8 +216,7 @@ module bv_lane_seq (
       .m_wr_banks     (stage_wr_banks),
       .m_ahead_grant  (ahead_grant),
       .m_ahead_bank   (ahead_bank),
-      .m_ahead_addr   (ahead_addr),
-      .m_ahead_banks  (stage_ahead_banks)
+      .m_ahead_addr   (ahead_addr)
   );
 
   genvar c;
@@ -355,12 +357,14 @@ module bv_lane_seq (
       .s_stage_gop   (stage_gop),
       .s_start       (pattern_start),
       .s_delay_pick  (delay_pick),
-      .s_rd_free     (~(rd_blocked[4+:4] | central_rd_request | stage_ahead_banks)),
-      .s_rd_placed   (take_rd_en[4+:4] | take_rd_en[H*4+4+:4] | take_rd_en[2*H*4+4+:4]),
+      .s_rd_free     (~rd_blocked[4+:4]),
+      .s_rd_placed   (take_rd_en[4+:4] | take_rd_en[H*4+4+:4] | take_rd_en[2*H*4+4+:4] |
+                      central_rd_en[3:0]),
       .s_operands    (pattern_operands),
       .m_buffered    (buffered),
       .m_operands    (start_operands),
       .m_rd_en       (collect_rd_en),
+      .m_rd_offer    (collect_offer),
       .m_rd_addr     (collect_rd_addr),
       .m_fill_now    (fill_now),
       .m_fill_cls_now(fill_cls_now),

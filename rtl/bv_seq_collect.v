@@ -20,6 +20,7 @@ module bv_seq_collect (
     output reg  [        `BV_LANE_CLASSES*3-1:0] m_buffered,
     output wire [   `BV_LANE_CLASSES*9*15-1:0] m_operands,
     output wire [                           3:0] m_rd_en,          // one cycle ahead
+    output wire [                           3:0] m_rd_offer,       // before placement
     output wire [                          23:0] m_rd_addr,
     output wire [                           3:0] m_fill_now,
     output wire [                           7:0] m_fill_cls_now,
@@ -128,9 +129,7 @@ module bv_seq_collect (
     for (cc = 0; cc < NCLS; cc = cc + 1) begin
       desc = desc_reg[cc*`BV_AHD_W+:`BV_AHD_W];
       desc_tag = {1'b1, desc[`BV_AHD_IDX], desc[`BV_AHD_ROB]};
-      seen = s_next_valid[cc] && desc_tag == {
-        1'b1, s_next_gop[cc*`BV_GOP_W+IDX_LSB+:3], s_next_gop[cc*`BV_GOP_W+32+:5]
-      };
+      seen = 1'b0;
       for (ch = 0; ch < 4; ch = ch + 1) seen = seen | (history_reg[cc*36+ch*9+:9] == desc_tag);
       if (desc_valid_reg[cc] && !seen && !kill_recent_reg[desc[`BV_AHD_ROB]] &&
           !s_kill_vec[desc[`BV_AHD_ROB]]) begin
@@ -283,8 +282,7 @@ module bv_seq_collect (
       end
       for (rg = 3; rg >= 0; rg = rg - 1) begin
         bank = source_tag[rp][1:0] + rg[1:0];
-        if (have_slot && source_mask[rp][rg] && s_rd_free[bank] && !offer_en[bank] &&
-            !pend_drop[rp]) begin
+        if (have_slot && source_mask[rp][rg] && s_rd_free[bank] && !offer_en[bank]) begin
           offer[rp] = 1'b1;
           offer_bank[rp] = bank;
           offer_slot[rp] = free_slot;
@@ -303,6 +301,7 @@ module bv_seq_collect (
 
   // Payloads of reservations are ORed, so an address whose read lost its bank is dropped.
   assign m_rd_en = offer_en & ~s_rd_placed;
+  assign m_rd_offer = offer_en;
   assign m_rd_addr = offer_addr & {{6{m_rd_en[3]}}, {6{m_rd_en[2]}}, {6{m_rd_en[1]}}, {6{m_rd_en[0]}}};
 
   always @(*) begin
@@ -427,7 +426,7 @@ module bv_seq_collect (
       wire [4:0] stage_rob = s_stage_gop[CLS*`BV_GOP_W+32+:5];
       wire [2:0] stage_idx = s_stage_gop[CLS*`BV_GOP_W+IDX_LSB+:3];
       wire own_last = last_placed[CLS] && rob_reg[e] == stage_rob && idx_reg[e] == stage_idx;
-      wire fill = grant[CLS*2+BUF] && offer_slot[CLS*2+BUF] == SLOT;
+      wire fill = grant[CLS*2+BUF] && offer_slot[CLS*2+BUF] == SLOT && !pend_drop[CLS*2+BUF];
 
       always @(posedge clk) begin
         if (rst) begin

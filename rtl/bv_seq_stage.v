@@ -30,8 +30,7 @@ module bv_seq_stage (
     output wire [                           3:0] m_wr_banks,
     output wire [        `BV_LANE_CLASSES*3-1:0] m_ahead_grant,
     output wire [      `BV_LANE_CLASSES*3*2-1:0] m_ahead_bank,
-    output wire [      `BV_LANE_CLASSES*3*6-1:0] m_ahead_addr,
-    output reg  [                           3:0] m_ahead_banks
+    output wire [      `BV_LANE_CLASSES*3*6-1:0] m_ahead_addr
 );
 
   // Banks are summed in integer width and cut to their fields.
@@ -319,7 +318,6 @@ module bv_seq_stage (
   integer ak;
 
   always @(*) begin
-    m_ahead_banks = 4'd0;
     ahead_pick = {NCLS * 3{1'b0}};
     ahead_need = {NCLS * 4{1'b0}};
     ahead_ok   = {NCLS{1'b0}};
@@ -337,7 +335,6 @@ module bv_seq_stage (
                         ~(ahead_ok[ac1] & |(ahead_need[ac0*4+:4] & ahead_need[ac1*4+:4]));
       end
       ahead_pick[ac0*3+:3] = ahead_want[ac0*3+:3] & {3{ahead_ok[ac0]}};
-      if (ahead_ok[ac0]) m_ahead_banks = m_ahead_banks | ahead_need[ac0*4+:4];
     end
   end
 
