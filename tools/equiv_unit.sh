@@ -1,6 +1,7 @@
 #!/bin/bash
 # Proves the routed netlist of one unit equal to its RTL with eqcheck.
-# Arguments: the unit and its layout folder (build/pnr/UNIT).
+# Arguments: the unit and its layout folder (build/pnr/UNIT). EQUIV_WALL_S
+# (3000 by default) is the check's wall budget and EQUIV_THREADS, where set, its threads.
 set -euo pipefail
 unit=$1
 folder=$(realpath "$2")
@@ -61,7 +62,8 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 ignored_cells: ['TAPCELL*']
-budget_wall_s: 3000
+budget_wall_s: ${EQUIV_WALL_S:-3000}
+${EQUIV_THREADS:+threads: $EQUIV_THREADS}
 report_json: 'report.json'
 log_file: 'equiv.log'
 JOB
