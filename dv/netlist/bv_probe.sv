@@ -52,6 +52,10 @@ module bv_probe;
     return '0;
   endfunction
 
+  function automatic bit store_data_read();
+    return 1'b0;
+  endfunction
+
   function automatic bit permute_issued();
     return 1'b0;
   endfunction
