@@ -253,9 +253,9 @@ says so, and its rule is already in the specification.
      - Operands that are not chained are read ahead into the collector in
        bank cycles nobody has reserved, and only the chained operand reads
        at W+1.
-     - ``lane_seq_chain_phases`` (every phase pair of two chained micro-ops;
-       known: 462 of 1,024 pairs start late, see the README);
-       ``top_perf_chain`` (known)
+     - ``lane_seq_chain_phases`` (every phase pair of two chained micro-ops,
+       none of 1,024 late); ``top_perf_chain``, ``top_perf_chain_int_limit``;
+       ``top_ahead_*`` (reads ahead beside kills, ready edges and widening)
    * - 25
      - e64, m4: ``vle64 v8``; ``vfmacc.vv v16,v8,v24``; ``vse64 v16`` with
        the new v16 three banks past v8. With a central phase the FMA placed
@@ -266,10 +266,12 @@ says so, and its rule is already in the specification.
      - A unit result that would land in the central bank waits one or two
        cycles in the lane's write register, and a central write outside the
        central phase keeps off the bank that is central one cycle later. Not
-       built in this release: the sequencer has no central phase yet, because
-       it needs the reads ahead by a whole micro-op beside it.
-     - ``lane_seq_chain_phases`` (known); ``top_perf_chain`` (known);
-       ``top_perf_chain_banks`` (every bank offset of the three registers,
+       built in this release: the reads ahead are built, but both attempts
+       at the central phase beside them were withdrawn (README, known
+       issues), so up to 4 cycles remain at 8 of the 16 bank offsets.
+     - ``lane_seq_chain_phases``; ``top_perf_chain``;
+       ``top_perf_chain_banks``, ``top_chain_banks_int``,
+       ``top_chain_banks_mul`` (every bank offset of the three registers,
        known); the chaining budget in the microarchitecture notes
    * - 26
      - e32, m1, vl = 32: ``vredsum.vs v1,v2,v3`` behind an FMA stream at
