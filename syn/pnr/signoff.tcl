@@ -2,11 +2,19 @@
 set summary [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 foreach corner $::env(CORNERS) {
   foreach {kind delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
-    if {[llength $paths] == 0} {
+    # One path comes back per path group, in group order, so the ports'
+    # virtual clock can hold the worst path behind the first.
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
+      set slack [$path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
       puts $summary "slack $corner $kind none"
     } else {
-      puts $summary [format "slack %s %s %.1f" $corner $kind [sta::time_sta_ui [[lindex $paths 0] slack]]]
+      puts $summary [format "slack %s %s %.1f" $corner $kind [sta::time_sta_ui $worst]]
     }
   }
 }
