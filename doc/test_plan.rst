@@ -36,9 +36,9 @@ by bound checkers, and the first two also by proofs:
        proofs (``bv_axi_formal_chk``), and ``bv_write_count_chk``, which counts
        the bank writes of every byte of every physical register from its
        allocation to its release and fails a register that is released with a
-       byte written zero times, or that has a byte written twice (a late write
-       of a killed group-op and a second write by the permute port are counted
-       apart, see below)
+       byte written zero times, or that has a byte written twice (the
+       permute port's own rewrites before its final write are counted apart,
+       see below)
    * - On a fault at element i, elements below i are complete, none above are
        visible, and vstart equals i.
      - the Spike comparison of every trapping test (table below) and
@@ -342,14 +342,18 @@ The costs of the two calls:
    * - The call with 31 tests on the kept build
      - 938 CPU seconds, 8 min 22 s
 
-The write counter found that a write of a killed group-op can still reach a
-bank four or five cycles after the kill, into a register that dispatch has
-already allocated again (a permute write in lane 2 in ``top_perf_kill``). The
-new owner writes the register later, so the Spike comparison passes. Until
-this is fixed, the counter counts such a write apart with a warning (a byte
-first written within 16 cycles of the kill that preceded the register's
-allocation). The permute port may write a group more than once before the
-write marked final, and the random permute programs do (418 bytes in
-``top_random_perm_s1``), so a byte written again by that port is counted and
-reported, not failed. Every other second write fails the test, and so does a
-byte never written.
+The write counter found that a write of a killed group-op could reach a bank
+four or five cycles after the kill, into a register that dispatch had already
+allocated again (a permute write in lane 2 in ``top_perf_kill``). Registers
+freed by kill recovery now cool for seven cycles before reuse, so such a
+write fails the test like any other second write, and its message gives the
+cycles since the kill.
+
+The permute port may write a group more than once before the write marked
+final, and the random permute programs do (418 bytes in
+``top_random_perm_s1``). A byte written again by that port is counted and
+reported, not failed, as long as every earlier write of the byte came from
+the permute port. The counter also watches the port itself and fails a write
+to a group after the group's final write. Every other second write fails the
+test, and so does a byte never written. Each run prints its cycles in the
+counter's closing line.

@@ -26,7 +26,12 @@ module bv_write_count_chk (
     input wire [            3:0] lane3_go,
     input wire [           23:0] lane3_addr,
     input wire [          255:0] lane3_mask,
-    input wire [           15:0] lane3_source
+    input wire [           15:0] lane3_source,
+    input wire                   permute_valid,
+    input wire                   permute_ready,
+    input wire [ `BV_PREG_W-1:0] permute_preg,
+    input wire [            1:0] permute_group,
+    input wire                   permute_final
 );
 
   localparam PREGS = `BV_PREGS;
@@ -36,6 +41,8 @@ module bv_write_count_chk (
   // unretired. Retirement only marks it committed, because its writes may still be coming. Each
   // byte counts the bank writes that cover it, up to 2.
   bit [1:0] count[PREGS][BYTES];
+  bit permute_only[PREGS][BYTES];  // every write so far came from the permute port
+  bit group_final[PREGS][4];  // the permute port has sent the write marked final
   bit tracked[PREGS];
   bit retired[PREGS];
   bit written_twice[PREGS];
@@ -43,20 +50,22 @@ module bv_write_count_chk (
   int missing = 0;
   int doubled = 0;
   int late = 0;
+  int after_final = 0;
   int permute_rewrites = 0;
   int released = 0;
 
   // KILLED WRITES
-  // A write of a killed group-op can still reach the banks after the kill and land in a
-  // register that dispatch has allocated again (a known issue). A byte whose first write came
-  // within LATE_WINDOW cycles of the kill that preceded the register's allocation is therefore
-  // counted apart, with a warning, when it is written again. The window covers the FMA latency,
-  // the two holding cycles of a lane result and the lane stagger.
+  // Recovery holds a freed register back long enough that no write of its killed owner lands
+  // after its next allocation. A second write whose first write came within LATE_WINDOW cycles
+  // of the kill before the allocation still fails, and its message gives the distance so that
+  // such a write is told from other double writes. The window covers the FMA latency, the two
+  // holding cycles of a lane result and the lane stagger.
   localparam LATE_WINDOW = 16;
   int cycle = 0;
   int kill_cycle = -LATE_WINDOW - 1;
   int alloc_cycle[PREGS];
   int first_write[PREGS][BYTES];
+  bit [3:0] first_source[PREGS][BYTES];
 
   wire [15:0] go = {lane3_go, lane2_go, lane1_go, lane0_go};
   wire [95:0] addr = {lane3_addr, lane2_addr, lane1_addr, lane0_addr};
@@ -77,33 +86,48 @@ module bv_write_count_chk (
       for (int port = 0; port < 16; port++) begin
         if (go[port]) begin
           automatic int preg = addr[port*6+:6];
+          automatic bit [3:0] writer = source[port*4+:4];
           for (int k = 0; k < 8; k++) begin
             if (mask[port*64+k*8]) begin
               automatic int slot = port * 8 + k;
               if (tracked[preg] && count[preg][slot] != 2'd0 && !written_twice[preg]) begin
-                written_twice[preg] = 1'b1;
-                // The permute port may write a group more than once before the write marked
-                // final, so its second writes are counted apart.
-                if (source[port*4+:4] == `BV_WSRC_PM) begin
+                // The permute port may write a group again until its write marked final, which
+                // the port check below holds to. A byte that another source wrote is not its own.
+                if (writer == `BV_WSRC_PM && permute_only[preg][slot]) begin
                   permute_rewrites++;
-                  written_twice[preg] = 1'b0;
-                end else if (alloc_cycle[preg] >= kill_cycle &&
-                    first_write[preg][slot] - kill_cycle <= LATE_WINDOW) begin
-                  late++;
-                  $warning(
-                      "physical register %0d written at %s %0d cycles after a kill, before its new owner wrote it",
-                      preg, where(slot), first_write[preg][slot] - kill_cycle);
                 end else begin
+                  written_twice[preg] = 1'b1;
                   doubled++;
-                  $error("physical register %0d written twice at %s before its release", preg,
-                         where(slot));
+                  if (alloc_cycle[preg] >= kill_cycle &&
+                      first_write[preg][slot] - kill_cycle <= LATE_WINDOW)
+                    late++;
+                  $error(
+                      "physical register %0d written twice at %s before its release: source %0d in cycle %0d, then source %0d in cycle %0d (allocated in cycle %0d, last kill in cycle %0d)",
+                      preg, where(slot), first_source[preg][slot], first_write[preg][slot], writer,
+                      cycle, alloc_cycle[preg], kill_cycle);
                 end
               end
-              if (count[preg][slot] == 2'd0) first_write[preg][slot] = cycle;
+              if (count[preg][slot] == 2'd0) begin
+                first_write[preg][slot]  = cycle;
+                first_source[preg][slot] = writer;
+                permute_only[preg][slot] = writer == `BV_WSRC_PM;
+              end else if (writer != `BV_WSRC_PM) begin
+                permute_only[preg][slot] = 1'b0;
+              end
               if (count[preg][slot] != 2'd2) count[preg][slot]++;
             end
           end
         end
+      end
+
+      // PERMUTE PORT
+      if (permute_valid && permute_ready && tracked[permute_preg]) begin
+        if (group_final[permute_preg][permute_group]) begin
+          after_final++;
+          $error("physical register %0d group %0d written by the permute port after its final write",
+                 permute_preg, permute_group);
+        end
+        if (permute_final) group_final[permute_preg][permute_group] = 1'b1;
       end
 
       // RELEASE
@@ -138,6 +162,7 @@ module bv_write_count_chk (
         retired[alloc_preg] = 1'b0;
         written_twice[alloc_preg] = 1'b0;
         for (int slot = 0; slot < BYTES; slot++) count[alloc_preg][slot] = 2'd0;
+        for (int group = 0; group < 4; group++) group_final[alloc_preg][group] = 1'b0;
       end
       if (kill) begin
         foreach (tracked[p]) if (!retired[p]) tracked[p] = 1'b0;
@@ -149,8 +174,8 @@ module bv_write_count_chk (
 
   final begin
     $display(
-        "write count: %0d registers released and checked, %0d with an unwritten byte, %0d written twice, %0d written late after a kill, %0d bytes written again by the permute port",
-        released, missing, doubled, late, permute_rewrites);
+        "write count: %0d cycles, %0d registers released and checked, %0d with an unwritten byte, %0d written twice (%0d within %0d cycles of a kill), %0d group writes after the final one, %0d bytes written again by the permute port",
+        cycle, released, missing, doubled, late, LATE_WINDOW, after_final, permute_rewrites);
   end
 
 endmodule
@@ -180,5 +205,10 @@ bind bv_vpu bv_write_count_chk u_bv_write_count_chk (
     .lane3_go    (g_lane[3].u_lane.wr_go),
     .lane3_addr  (g_lane[3].u_lane.wr_addr),
     .lane3_mask  (g_lane[3].u_lane.wr_mask),
-    .lane3_source(g_lane[3].u_lane.wr_src)
+    .lane3_source(g_lane[3].u_lane.wr_src),
+    .permute_valid(pm_rf_wr_valid),
+    .permute_ready(pm_rf_wr_ready),
+    .permute_preg (pm_rf_wr_preg),
+    .permute_group(pm_rf_wr_group),
+    .permute_final(pm_rf_wr_final)
 );
