@@ -1,7 +1,8 @@
 #!/bin/bash
 # Proves the routed netlist of one unit equal to its RTL with eqcheck.
-# Arguments: the unit and its layout folder (build/pnr/UNIT). EQUIV_WALL_S
-# (3000 by default) is the check's wall budget and EQUIV_THREADS, where set, its threads.
+# Arguments: the unit and its layout folder (build/pnr/UNIT). From the environment,
+# where set: EQUIV_WALL_S (3000 by default) the wall budget, EQUIV_THREADS the threads,
+# EQUIV_RSS_GB the memory budget and EQUIV_SEARCH the search mode (all, moved).
 set -euo pipefail
 unit=$1
 folder=$(realpath "$2")
@@ -64,10 +65,26 @@ hints: ['in/stages']
 ignored_cells: ['TAPCELL*']
 budget_wall_s: ${EQUIV_WALL_S:-3000}
 ${EQUIV_THREADS:+threads: $EQUIV_THREADS}
+${EQUIV_RSS_GB:+budget_rss_gb: $EQUIV_RSS_GB}
+${EQUIV_SEARCH:+search: $EQUIV_SEARCH}
 report_json: 'report.json'
 log_file: 'equiv.log'
 JOB
 cd "$work"
 eqcheck --config job.yaml > run.log 2>&1 && status=0 || status=$?
 tail -5 run.log
+
+# Outcome, time, memory and what stayed open, from the report
+python3 - report.json <<'SUMMARY' || { echo "equiv: no readable report"; test "$status" != 0 || status=1; }
+import json
+import sys
+
+report = json.load(open(sys.argv[1]))
+resources = report["resources"]
+points = report["designs"][1]["compare_points"]
+print(f"equiv: {report['verdict']} (exit {report['exit_code']}) after {resources['wall_s']:.0f} s,"
+      f" {resources['cpu_s']:.0f} s processor, peak {resources['peak_rss_mb'] / 1024:.1f} GB,"
+      f" {resources['hardware_threads']} threads, {points['open']} of {points['common']} compare points open")
+print(f"equiv: hints {report['hints']}")
+SUMMARY
 exit $status
