@@ -2,7 +2,8 @@
 # Proves the routed netlist of one unit equal to its RTL with eqcheck.
 # Arguments: the unit and its layout folder (build/pnr/UNIT). From the environment,
 # where set: EQUIV_WALL_S (3000 by default) the wall budget, EQUIV_THREADS the threads,
-# EQUIV_RSS_GB the memory budget and EQUIV_SEARCH the search mode (all, moved).
+# EQUIV_RSS_GB the memory budget, EQUIV_CERT_GB the certificate's disk budget and
+# EQUIV_SEARCH the search mode (all, moved).
 set -euo pipefail
 unit=$1
 folder=$(realpath "$2")
@@ -42,6 +43,8 @@ if grep -Eq '^(z|undriven|stop) ' "$work/in/ref.found"; then
   grep -E '^(z|undriven|stop) ' "$work/in/ref.found" | head
   exit 1
 fi
+python3 "$BV_ROOT/tools/equiv_merge_hints.py" "$work/in/ref.v" "$work/in/stages/ladder.txt" "$work/in/merge.lec"
+
 golden_x=free
 if grep -Eq '^(x|full_case|parallel_case) ' "$work/in/ref.found"; then
   golden_x=dont_care
@@ -61,11 +64,12 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
-hints: ['in/stages']
+hints: ['in/stages', 'in/merge.lec']
 ignored_cells: ['TAPCELL*']
 budget_wall_s: ${EQUIV_WALL_S:-3000}
 ${EQUIV_THREADS:+threads: $EQUIV_THREADS}
 ${EQUIV_RSS_GB:+budget_rss_gb: $EQUIV_RSS_GB}
+${EQUIV_CERT_GB:+budget_cert_gb: $EQUIV_CERT_GB}
 ${EQUIV_SEARCH:+search: $EQUIV_SEARCH}
 report_json: 'report.json'
 log_file: 'equiv.log'
