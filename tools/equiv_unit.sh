@@ -52,6 +52,9 @@ if grep -Eq '^(x|full_case|parallel_case) ' "$work/in/ref.found"; then
   grep -E '^(x|full_case|parallel_case) ' "$work/in/ref.found"
 fi
 
+# Leave EQUIV_RSS_GB unset unless memory is short. The checker gives the synthesis
+# stages only a share of that budget and restarts without them once they pass it,
+# which it did on the sequencer at 8 GB. Without a budget that check passed at a peak of 8 GB.
 lib_list=$(printf "'%s', " "${libs[@]}" "${macro_libs[@]}")
 cat > "$work/job.yaml" <<JOB
 input_paths:
