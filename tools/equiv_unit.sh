@@ -1,7 +1,9 @@
 #!/bin/bash
 # Proves the routed netlist of one unit equal to its RTL with eqcheck.
-# Arguments: the unit and its layout folder (build/pnr/UNIT). EQUIV_WALL_S
-# (3000 by default) is the check's wall budget and EQUIV_THREADS, where set, its threads.
+# Arguments: the unit and its layout folder (build/pnr/UNIT). From the environment,
+# where set: EQUIV_WALL_S (3000 by default) the wall budget, EQUIV_THREADS the threads,
+# EQUIV_RSS_GB the memory budget, EQUIV_CERT_GB the certificate's disk budget and
+# EQUIV_SEARCH the search mode (all, moved).
 set -euo pipefail
 unit=$1
 folder=$(realpath "$2")
@@ -41,6 +43,8 @@ if grep -Eq '^(z|undriven|stop) ' "$work/in/ref.found"; then
   grep -E '^(z|undriven|stop) ' "$work/in/ref.found" | head
   exit 1
 fi
+python3 "$BV_ROOT/tools/equiv_merge_hints.py" "$work/in/ref.v" "$work/in/stages/ladder.txt" "$work/in/merge.lec"
+
 golden_x=free
 if grep -Eq '^(x|full_case|parallel_case) ' "$work/in/ref.found"; then
   golden_x=dont_care
@@ -48,6 +52,9 @@ if grep -Eq '^(x|full_case|parallel_case) ' "$work/in/ref.found"; then
   grep -E '^(x|full_case|parallel_case) ' "$work/in/ref.found"
 fi
 
+# Leave EQUIV_RSS_GB unset unless memory is short. The checker gives the synthesis
+# stages only a share of that budget and restarts without them once they pass it,
+# which it did on the sequencer at 8 GB. Without a budget that check passed at a peak of 8 GB.
 lib_list=$(printf "'%s', " "${libs[@]}" "${macro_libs[@]}")
 cat > "$work/job.yaml" <<JOB
 input_paths:
@@ -60,14 +67,31 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
-hints: ['in/stages']
+hints: ['in/stages', 'in/merge.lec']
 ignored_cells: ['TAPCELL*']
 budget_wall_s: ${EQUIV_WALL_S:-3000}
 ${EQUIV_THREADS:+threads: $EQUIV_THREADS}
+${EQUIV_RSS_GB:+budget_rss_gb: $EQUIV_RSS_GB}
+${EQUIV_CERT_GB:+budget_cert_gb: $EQUIV_CERT_GB}
+${EQUIV_SEARCH:+search: $EQUIV_SEARCH}
 report_json: 'report.json'
 log_file: 'equiv.log'
 JOB
 cd "$work"
 eqcheck --config job.yaml > run.log 2>&1 && status=0 || status=$?
 tail -5 run.log
+
+# Outcome, time, memory and what stayed open, from the report
+python3 - report.json <<'SUMMARY' || { echo "equiv: no readable report"; test "$status" != 0 || status=1; }
+import json
+import sys
+
+report = json.load(open(sys.argv[1]))
+resources = report["resources"]
+points = report["designs"][1]["compare_points"]
+print(f"equiv: {report['verdict']} (exit {report['exit_code']}) after {resources['wall_s']:.0f} s,"
+      f" {resources['cpu_s']:.0f} s processor, peak {resources['peak_rss_mb'] / 1024:.1f} GB,"
+      f" {resources['hardware_threads']} threads, {points['open']} of {points['common']} compare points open")
+print(f"equiv: hints {report['hints']}")
+SUMMARY
 exit $status
