@@ -31,17 +31,17 @@ router met the clock with far more slack than either figure.
 ``syn/synth_summary.py`` condenses the reports into cells, area and worst
 endpoint slack per unit.
 
-The last ``make synth`` ran on the RTL of this release before the sequencer,
-scheduler, store and permute changes, on three threads (``SYNTH_THREADS=3``).
-It gave 1,240,994 cells, 205,596 of them registers, and 179,320 um2. The
-layout estimate misses the clock by 232 ps, on a path from a ready bit of the
-scheduler's permute queue (``u_perm_queue...ready_reg``) across three unit
-borders into the store unit's drain queue (``u_back.u_drain.drain_low_reg``).
-The endpoint report misses by 506 ps, on 192 endpoints from the sequencer's
-chain stage (``u_chain.common_reg``) into the ALU result register of lane 3
-(``u_alu.data_reg``), and 9,456 endpoints are negative in all. No failing
-path starts at the ROB's kill mask. By unit, with the unit that holds the
-endpoint:
+The last ``make synth`` ran on this release's RTL, on two threads
+(``SYNTH_THREADS=2``), in 5 min 31 s at a peak of 1.7 GB. It gave 1,309,715
+cells, 214,391 of them registers, and 188,491 um2. The endpoint report misses
+the clock by 433.5 ps, inside the FP converter of lane 2, from the register
+of the destination width (``u_cvt.ctrl_pack_reg``, which fans out to the
+rounding masks, a carry chain and the output width select) into the result
+register (``u_cvt.data_reg``). The same path misses by 230, 175 and 163 ps in
+the other lanes. 8,630 of 219,077 endpoints are negative. The layout
+estimate misses by 255 ps, on the 58-bit decrement of the element store's
+step counter (``u_element.step_last_reg``), register to register inside the
+store unit. By unit, with the unit that holds the endpoint:
 
 .. list-table::
    :header-rows: 1
@@ -52,60 +52,65 @@ endpoint:
      - Worst endpoint slack (ps)
      - Start and end of that path
    * - bv_lane (x4, all copies)
-     - 354,639
-     - 50,335
-     - -506
-     - sequencer chain stage to ALU result
+     - 403,350
+     - 56,966
+     - -433
+     - inside the FP converter of lane 2
    * - bv_perm
-     - 337,584
-     - 44,749
-     - -282
-     - inside the reduction adder (``u_fred``)
+     - 337,499
+     - 44,706
+     - -163
+     - scheduler permute queue ready to the shuffle engine's read index
    * - bv_lane_seq
-     - 167,913
-     - 24,381
-     - -408
-     - read to write reservations (``u_resv``)
+     - 186,759
+     - 26,712
+     - -367
+     - its registered kill to the collector's group registers
    * - bv_sched
-     - 128,416
-     - 17,874
-     - 772
-     - sequencer write reservations to store queue ready
+     - 129,991
+     - 18,106
+     - 569
+     - sequencer write reservations to a load queue ready bit
    * - bv_load
-     - 82,180
-     - 14,472
-     - -61
+     - 82,223
+     - 14,475
+     - -110
      - line ring number, inside the load unit
    * - bv_dispatch
-     - 68,174
-     - 9,540
-     - -149
-     - sequencer done counters to the ROB's read clear
+     - 68,344
+     - 9,550
+     - -184
+     - store unit's vstart to the ROB's trap value
    * - bv_store
-     - 66,783
-     - 11,795
-     - -339
-     - permute queue ready to drain queue
+     - 66,278
+     - 11,800
+     - -390
+     - element store step counter, inside the store unit
    * - bv_axi
-     - 18,152
-     - 3,816
+     - 18,138
+     - 3,820
      - -286
-     - store drain queue head to the ID counters
+     - store drain queue head to the write placement
    * - bv_tlb
-     - 17,151
-     - 2,357
-     - 4
+     - 17,131
+     - 2,356
+     - -91
      - store base address to the lookup
 
-Synthesized alone, the lane is 92,238 cells and misses by 431 ps in the
-endpoint report (``make synth_unit UNIT=bv_lane``), on the paths from the
-command's operand selects through the operand collector into the ALU's
-result register (64 endpoints) and the FMA multiplier's first stage
-(27 endpoints). Its layout estimate meets the clock with 69 ps to spare. The
-ALU alone (``make synth_unit UNIT=bv_alu``) misses by 8 ps with all its
-inputs at 500 ps. Laid out from the RTL before the kill registration, the
-lane met the clock with 255.8 ps to spare at the slow corner (table below),
-so we left the lane's datapath as it is.
+Other groups of failing endpoints: the sequencer's write reservations into
+its collector and start slots (1,896 endpoints, -327 ps), the scheduler's lane
+queues into the sequencer's pattern stage (-348 ps, -406 on the earlier RTL),
+the sequencer's chain and start stages into the lanes' ALU result (-244 ps,
+-506 on the earlier RTL) and the permute queue's ready bits across the
+scheduler, permute and store units into the store's data tags and drain
+queue (3,945 endpoints, -193 ps). No failing path starts at the ROB's kill
+mask.
+
+Synthesized alone (``make synth_unit UNIT=bv_lane``), the lane is 90,715
+cells and misses by 216 ps in the endpoint report, from the integer
+instruction bits through the ALU's decode into its main adder. Its endpoints
+move by about 150 ps between runs. Laid out, the lane meets the clock with
+278.1 ps to spare at the slow corner (table below).
 
 Layout
 ------
@@ -164,11 +169,13 @@ macros compared at their pins and tap cells left out.
 Units
 -----
 
-Every unit below ran at full size. The slack is that of the final report,
-with parasitics extracted from the routed wires, and the nets are those of
-the router's count. ``make pnr UNIT=<unit>`` measured each row. The TLB,
-memory port, dispatch and load unit ran on this release's final RTL of those
-units.
+Every unit below ran at full size on this release's RTL. The slack is that
+of the final report, with parasitics extracted from the routed wires, over
+every path group (the unit's clock and the ports' virtual clock), and the
+nets are those of the router's count. ``make pnr UNIT=<unit>`` measured each
+row, with synthesis on two threads and the layout on two cores
+(``SYNTH_THREADS=2 PNR_CORES=2``) on a shared machine. Every row has no
+unrouted net and no DRC violation, from the router or from the final check.
 
 .. list-table::
    :header-rows: 1
@@ -179,117 +186,111 @@ units.
      - Routed nets
      - WC setup / hold (ps)
      - BC setup / hold (ps)
-     - DRC
      - Equivalence
-   * - bv_tlb
-     - 19,651
-     - 2,526 / 6,496
-     - 18,793
-     - 1,117.2 / 47.4
-     - 1,485.1 / 27.8
-     - 0
-     - proved
-   * - bv_axi (5 macros)
-     - 24,111
-     - 4,277 / 10,387
-     - 23,374
-     - 398.5 / 33.0
-     - 1,116.9 / 21.8
-     - 0
-     - proved
+   * - bv_lane (4 macros)
+     - 113,028
+     - 15,122 / 36,995
+     - 116,578
+     - 278.1 / 32.2
+     - 1,016.7 / 9.4
+     - proved, 150 s
+   * - bv_lane_seq
+     - SEQ_CELLS
+     - SEQ_AREA
+     - SEQ_NETS
+     - SEQ_WC
+     - SEQ_BC
+     - SEQ_EQ
    * - bv_dispatch
      - 75,636
      - 9,875 / 24,071
      - 74,177
      - 431.3 / 28.2
      - 1,126.4 / 15.4
-     - 0
      - proved
+   * - bv_sched
+     - 162,335
+     - 20,317 / 46,576
+     - 158,224
+     - 526.8 / 21.6
+     - 1,096.8 / 23.0
+     - proved, 95 s
+   * - bv_perm
+     - 400,838
+     - 49,192 / 114,915
+     - 394,400
+     - 77.9 / 25.6
+     - 695.9 / 9.2
+     - proved, 544 s (see below)
    * - bv_load (12 macros)
      - 99,532
      - 15,558 / 37,420
      - 96,112
-     - 111.4 / 32.9
-     - 928.6 / 17.9
-     - 0
+     - 84.5 / 32.9
+     - 689.2 / 17.9
+     - proved
+   * - bv_store (8 macros)
+     - 79,724
+     - 12,651 / 30,696
+     - 76,420
+     - 90.7 / 35.2
+     - 712.5 / 17.5
+     - proved, 76 s
+   * - bv_tlb
+     - 19,651
+     - 2,526 / 6,496
+     - 18,793
+     - 1,084.4 / 47.4
+     - 1,251.7 / 21.0
+     - proved
+   * - bv_axi (5 macros)
+     - 24,111
+     - 4,277 / 10,387
+     - 23,374
+     - 248.9 / 33.0
+     - 823.2 / 15.8
      - proved
 
-The sequencer (``bv_lane_seq``) and the permute unit had not been laid out
-before. Both ran at full size, on the RTL of this release before the
-sequencer and permute changes:
+The lane was laid out once, as lane 0. The four copies differ only in their
+``LANE`` parameter, which offsets the element index of each word.
 
-.. list-table::
-   :header-rows: 1
+The worst setup paths at the slow corner:
 
-   * - Unit
-     - Cells after layout
-     - Cell area / die (um2)
-     - Routed nets
-     - WC setup / hold (ps)
-     - BC setup / hold (ps)
-     - DRC
-     - Equivalence
-   * - bv_lane_seq
-     - 278,263
-     - 33,072 / 64,515
-     - 274,931
-     - 391.9 / 33.6
-     - 1,025.5 / 8.8
-     - 0
-     - undecided
-   * - bv_perm
-     - 399,484
-     - 49,085 / 114,049
-     - 393,102
-     - 152.6 / 20.2
-     - 906.0 / 9.5
-     - 0
-     - stopped, undecided
+* the permute unit, from the micro-op input (``s_uop``) straight to the
+  read-port output (``m_rd_preg``), with no register between,
+* the load and store units, from the other unit's line input
+  (``s_stchk_line``, ``s_ldchk_line``) through the address overlap check to
+  its block output (``m_stchk_block``, ``m_ldchk_block``), about 1.2 ns of
+  logic inside the unit,
+* the memory port, from the write address input (``s_wr_addr``) to its
+  write ready output (``s_wr_ready``),
+* the lane, inside the FMA from the multiplier's product register to the
+  magnitude register of the 32-bit path,
+* the scheduler, from a lane queue's micro-op register to its group-op output
+  (``m_gop``).
 
-Synthesized for the layout, the sequencer is 175,771 cells and the permute
-unit 336,061. The layout repairs both heavily. It adds 88,922 buffers and
-6,959 inverters to the sequencer, whose core ends 53% full, and 30,859
-buffers and 22,429 inverters to the permute unit.
+The port-to-port paths carry the 500 ps budget of the neighbouring unit on
+each side, so they are the ones that set the whole design's clock.
 
-Neither routed netlist is proved equal to its RTL. The check of the
-sequencer did not decide: its wall budget of 3,000 s ran out with 1,358
-compare points open and no difference found, at a peak of 7.5 GB, so
-``make pnr UNIT=bv_lane_seq`` fails. We did not run it again with a larger
-budget. The check of the permute unit was started after its layout and
-stopped after three minutes, undecided, because the time left was far below
-the sequencer's 3,000 s.
+An earlier version of the sign-off hook took only the worst path of the
+first path group, the unit's own clock, and left out the paths timed against
+the ports' virtual clock. Its setup figures were too high on the memory
+port, the load, store and scheduler units, the TLB and the permute unit (for the
+permute unit 141.7 ps where the fixed hook gives 77.9). Every row above comes
+from the fixed hook. The TLB, memory port, dispatch and load unit were run
+again for it, and their cells, area and nets repeated the earlier run
+exactly, which shows that the earlier figures held for the unit's own clock
+and only the port paths were missing. Their RTL is unchanged since their earlier layout, because no file
+of their module trees changed, and of the shared constants only the lane and
+sequencer fields moved.
 
-The store unit, the lane and the scheduler were laid out from the RTL before
-the kill was registered in each unit and before the file splits, and were not
-run again, so their figures no longer hold. On that RTL each routed with no
-DRC violation and was proved equal to it:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells after layout
-     - Cell area / die (um2)
-     - WC setup / hold (ps)
-     - BC setup / hold (ps)
-   * - bv_store (8 macros)
-     - 69,088
-     - 8,883 / 27,074
-     - 321.0 / 29.8
-     - 1,234.1 / 17.6
-   * - bv_lane (4 macros)
-     - 102,675
-     - 12,778 / 33,877
-     - 255.8 / 33.1
-     - 1,014.4 / 8.9
-   * - bv_sched
-     - 162,556
-     - 20,250 / 46,414
-     - 341.0 / 26.7
-     - 1,022.6 / 23.1
-
-The lane was laid out once, as lane 0. The four copies differ only in
-their ``LANE`` parameter, which offsets the element index of each word.
+The equivalence check of the permute unit, started by ``make pnr`` on its
+default of eight threads on a loaded machine, dropped the hints of the
+synthesis stages when it passed its share of time or memory, and ended
+undecided after 3,108 s with 2,713 registers unpaired. Run again on three
+threads (``EQUIV_THREADS=3 bash tools/equiv_unit.sh bv_perm
+build/pnr/bv_perm``) it kept the hints and proved the routed netlist equal to
+the RTL in 544 s, at a peak of 9.4 GB. SEQ_EQ_TEXT
 
 Netlist checks
 --------------

@@ -1,7 +1,7 @@
 #!/bin/bash
 # Proves the routed netlist of one unit equal to its RTL with eqcheck.
 # Arguments: the unit and its layout folder (build/pnr/UNIT). From the environment,
-# where set: EQUIV_WALL_S (3000 by default) the wall budget, EQUIV_THREADS the threads,
+# EQUIV_WALL_S (7200 by default) the wall budget, EQUIV_THREADS (3) the threads and, where set,
 # EQUIV_RSS_GB the memory budget, EQUIV_CERT_GB the certificate's disk budget and
 # EQUIV_SEARCH the search mode (all, moved).
 set -euo pipefail
@@ -69,8 +69,8 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages', 'in/merge.lec']
 ignored_cells: ['TAPCELL*']
-budget_wall_s: ${EQUIV_WALL_S:-3000}
-${EQUIV_THREADS:+threads: $EQUIV_THREADS}
+budget_wall_s: ${EQUIV_WALL_S:-7200}
+threads: ${EQUIV_THREADS:-3}
 ${EQUIV_RSS_GB:+budget_rss_gb: $EQUIV_RSS_GB}
 ${EQUIV_CERT_GB:+budget_cert_gb: $EQUIV_CERT_GB}
 ${EQUIV_SEARCH:+search: $EQUIV_SEARCH}
