@@ -195,12 +195,12 @@ unrouted net and no DRC violation, from the router or from the final check.
      - 1,016.7 / 9.4
      - proved, 150 s
    * - bv_lane_seq
-     - SEQ_CELLS
-     - SEQ_AREA
-     - SEQ_NETS
-     - SEQ_WC
-     - SEQ_BC
-     - SEQ_EQ
+     - 303,355
+     - 36,246 / 71,150
+     - 299,700
+     - 205.3 / 27.0
+     - 792.4 / 3.8
+     - proved, 4,316 s (see below)
    * - bv_dispatch
      - 75,636
      - 9,875 / 24,071
@@ -269,9 +269,6 @@ The worst setup paths at the slow corner:
 * the scheduler, from a lane queue's micro-op register to its group-op output
   (``m_gop``).
 
-The port-to-port paths carry the 500 ps budget of the neighbouring unit on
-each side, so they are the ones that set the whole design's clock.
-
 An earlier version of the sign-off hook took only the worst path of the
 first path group, the unit's own clock, and left out the paths timed against
 the ports' virtual clock. Its setup figures were too high on the memory
@@ -290,18 +287,36 @@ synthesis stages when it passed its share of time or memory, and ended
 undecided after 3,108 s with 2,713 registers unpaired. Run again on three
 threads (``EQUIV_THREADS=3 bash tools/equiv_unit.sh bv_perm
 build/pnr/bv_perm``) it kept the hints and proved the routed netlist equal to
-the RTL in 544 s, at a peak of 9.4 GB. SEQ_EQ_TEXT
+the RTL in 544 s, at a peak of 9.4 GB.
+
+The sequencer's check inside ``make pnr`` was stopped because it took every
+core. A listing of what stays open (two threads, 1,500 s) proved 201,996 of
+238,570 goals and left about 300 register cells of the stage registers
+unpaired, cells that synthesis had merged from several RTL registers. With
+map hints for those cells (``tools/equiv_merge_hints.py``, 2,778 maps, each
+proved by the checker), three threads, a wall budget of 5,700 s and no
+memory budget, the check run by itself proved the routed netlist equal to the RTL in 4,316 s
+of wall time and 7,268 processor seconds, at a peak of 8.0 GB, with 0 of
+82,108 compare points open. A run with a memory budget of 8 GB gave up the
+stage hints after about 540 s and was stopped. The other units were proved
+before the map hints were added to the script, with the stage hints alone.
+
+The sequencer's layout is the densest. Synthesized for it, the unit is 195,942
+cells, and the layout adds 93,246 buffers and 8,567 inverters, so its core
+ends 53% full. Its least hold slack is 3.8 ps at the fast corner, on a
+path from the chain stage's speculative command register to the lane
+command output (``m_lane_cmd``).
 
 Netlist checks
 --------------
 
-``make netlist_reset`` simulates the netlist of ``make synth`` (1,240,994
+``make netlist_reset`` simulates the netlist of ``make synth`` (1,309,715
 cells) with the kit's cell models and simulation models of the two macros
 (``dv/netlist``), from unknown state. It holds reset for eight cycles with
 idle inputs and then checks, in each of 64 cycles, that every valid and ready
 output and ``idle`` are known, that the payload of the status and done ports
 is known whenever its valid is asserted, and that no valid output rises. The
-run takes about 30 s, building included.
+run took 13 s on two threads (``NETLIST_THREADS=2``), building included.
 
 The check passes on the netlist of the last ``make synth`` above. The
 payloads themselves are not reset, and they stay unknown while their valid is
@@ -315,8 +330,10 @@ default, seed 10, with the L2 model stalling) on the same netlist. The
 netlist keeps no register names that the testbench's probe could read, so
 ``dv/netlist/bv_probe.sv`` stands in for it and the testbench leaves the
 register checks out and says so. The probe also lists the transfers between
-units that the kill sweep watches, and reports none of them. The ports, the
+units that the kill sweep watches, and reports none of them, and it answers
+the store-rate measure's count of store data reads with zero, so a netlist
+run of that measure fails. The ports, the
 scalar results, status, done and flags, and the final memory image are still
 checked against Spike. On the netlist of the last ``make synth`` the test
-passed (340 instructions, memory image equal to Spike's) in 7 min on three
-threads of a loaded machine.
+passed (340 instructions, 8 scalar loads, memory image equal to Spike's) in
+2 min 37 s on two threads of a loaded machine.
