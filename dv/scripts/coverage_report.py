@@ -22,8 +22,31 @@ def function_span(root, name, function):
     return None
 
 
+def line_target(root, path, number, kind, target):
+    """Reads FILE:LINES[:OUTCOME]:TEXT[@VARIANTS], LINES being one line or FIRST-LAST, and
+    checks that the first line holds TEXT."""
+    fields = 4 if kind == "branch" else 3
+    variants = None
+    if kind == "branch" and "@" in target:
+        target, listed = target.rsplit("@", 1)
+        if not all(item.isdigit() for item in listed.split(",")):
+            sys.exit(f"coverage: {path} line {number}: {listed} is no list of variant numbers")
+        variants = {int(item) for item in listed.split(",")}
+    parts = target.split(":", fields - 1)
+    span = parts[1].split("-") if len(parts) == fields else []
+    if not 1 <= len(span) <= 2 or not all(item.isdigit() for item in span):
+        form = "FILE:LINES:OUTCOME:TEXT[@VARIANTS]" if kind == "branch" else "FILE:LINES:TEXT"
+        sys.exit(f"coverage: {path} line {number}: {kind} takes {form}")
+    name, line, last = parts[0], int(span[0]), int(span[-1])
+    source = os.path.join(root, name)
+    text = open(source).read().splitlines() if os.path.isfile(source) else []
+    if not 1 <= line <= len(text) or parts[-1] not in text[line - 1]:
+        sys.exit(f"coverage: {path} line {number}: line {line} of {name} does not hold {parts[-1]}")
+    return name, line, last, parts[2] if kind == "branch" else None, variants
+
+
 def read_exclusions(path, root):
-    lines, points = [], []
+    lines, points, marks = [], [], []
     for number, text in enumerate(open(path), 1):
         text = text.strip()
         if not text or text.startswith("#"):
@@ -38,16 +61,36 @@ def read_exclusions(path, root):
             if not span:
                 sys.exit(f"coverage: {path} line {number}: no function {function} in {name}")
             lines.append((name, span[0], span[1], reason))
+        elif kind in ("line", "branch", "parameter"):
+            marks.append((kind, target) + line_target(root, path, number, kind, target))
         elif kind == "point":
             points.append((target, reason))
         else:
             sys.exit(f"coverage: {path} line {number}: unknown kind {kind}")
-    return lines, points
+    return lines, points, marks
 
 
-def read_coverage(info, data, root, line_exclusions, point_exclusions):
-    """Every counted point of rtl/ and of the cover groups, with its count."""
+def marked(marks, current, number, outcome, variant, hit):
+    """The line, branch or parameter exclusion that takes this point, if any."""
+    for kind, target, name, first, last, wanted, variants in marks:
+        if name != current or not first <= number <= last:
+            continue
+        if kind == "line":
+            return target
+        if outcome is None or outcome == "block":
+            continue
+        if kind == "parameter" and not hit:
+            return target
+        if kind == "branch" and outcome == wanted and (variants is None or variant in variants):
+            return target
+    return None
+
+
+def read_coverage(info, data, root, line_exclusions, point_exclusions, marks=()):
+    """Every counted point of rtl/ and of the cover groups, with its count, and the hits of
+    each line, branch or parameter exclusion."""
     counts = collections.Counter()
+    marked_hits = collections.defaultdict(list)
     copies = collections.Counter()
     excluded = 0
     current = None
@@ -67,13 +110,24 @@ def read_coverage(info, data, root, line_exclusions, point_exclusions):
             excluded += 1
             continue
         if text.startswith("DA:"):
-            counts[("line", current, number)] += int(fields[1])
+            target = marked(marks, current, number, None, None, int(fields[1]))
+            if target:
+                excluded += 1
+                marked_hits[target].append(int(fields[1]))
+            else:
+                counts[("line", current, number)] += int(fields[1])
             continue
         # A branch outcome is listed once a module variant, in the same order in every
         # export, so its place in the line tells the variants apart.
         ordinal[(current, number, fields[2])] += 1
         key = (current, number, fields[2], ordinal[(current, number, fields[2])])
         hit = 0 if fields[3] == "-" else int(fields[3])
+        target = marked(marks, current, number, fields[2], key[3], hit)
+        if target:
+            if fields[2] != "block":
+                excluded += 1
+                marked_hits[target].append(hit)
+            continue
         if fields[2] == "block":
             # The export lists a line of several module variants once a variant, as a
             # "block" branch. These are copies of a line, not outcomes of a decision.
@@ -88,12 +142,13 @@ def read_coverage(info, data, root, line_exclusions, point_exclusions):
     for name, count in points.items():
         if not any(fnmatch.fnmatchcase(name, target) for target, _ in point_exclusions):
             counts[("point", name)] += count
-    return counts, copies, points, excluded
+    return counts, copies, points, excluded, marked_hits
 
 
 def summary(info, data, root, exclusions_path, left_out):
-    line_exclusions, point_exclusions = read_exclusions(exclusions_path, root)
-    counts, copies, points, excluded_lines = read_coverage(info, data, root, line_exclusions, point_exclusions)
+    line_exclusions, point_exclusions, marks = read_exclusions(exclusions_path, root)
+    counts, copies, points, excluded_lines, marked_hits = read_coverage(
+        info, data, root, line_exclusions, point_exclusions, marks)
 
     # LINES AND BRANCHES
     lines, lines_hit = collections.Counter(), collections.Counter()
@@ -116,6 +171,26 @@ def summary(info, data, root, exclusions_path, left_out):
     line_share = 100 * total_lines_hit / total_lines
     branch_share = 100 * total_branches_hit / max(total_branches, 1)
     copies_hit = sum(count > 0 for count in copies.values())
+
+    # UNCOVERED LINES AND BRANCHES
+    # Listed beside the merged data, in file and line order, for the review of each one.
+    # A line or branch exclusion that matches no point, or whose point was hit, fails the
+    # call, because its line has moved or its reason no longer holds.
+    missed_code = sorted(key[1:] for key, count in counts.items() if key[0] in ("line", "branch") and not count)
+    with open(os.path.join(os.path.dirname(info), "uncovered.txt"), "w") as listing:
+        for key in missed_code:
+            if len(key) == 2:
+                listing.write(f"line   {key[0]}:{key[1]}\n")
+            else:
+                listing.write(f"branch {key[0]}:{key[1]} {key[2]} variant {key[3]}\n")
+    bad_marks = []
+    for kind, target, *_ in marks:
+        if not marked_hits.get(target):
+            bad_marks.append(f"coverage: exclusion {kind} {target} matches no point")
+        elif any(marked_hits[target]):
+            bad_marks.append(f"coverage: excluded {kind} {target} was hit {sum(marked_hits[target])} times")
+    for message in bad_marks:
+        print(message)
 
     # COVER POINTS
     if not points:
@@ -145,14 +220,15 @@ def summary(info, data, root, exclusions_path, left_out):
     print(f"coverage: line copies of module variants {copies_hit}/{len(copies)} hit, not counted as branches")
     print(f"coverage: cover points {counted - len(missed)}/{counted} hit, {excluded_points} excluded, "
           f"tests left out: {left_out}")
-    failed = line_share < LIMIT or branch_share < LIMIT or missed or stale
+    print(f"coverage: {len(missed_code)} line and branch points not hit, listed in uncovered.txt")
+    failed = line_share < LIMIT or branch_share < LIMIT or missed or stale or bad_marks
     print("coverage: FAIL" if failed else "coverage: pass")
     return 1 if failed else 0
 
 
 def rank(runs, root, exclusions_path):
     """Orders the runs of one coverage call by new points per processor second, most first."""
-    line_exclusions, point_exclusions = read_exclusions(exclusions_path, root)
+    line_exclusions, point_exclusions, marks = read_exclusions(exclusions_path, root)
     hits, cost = {}, {}
     every = set()
     for data in sorted(glob.glob(os.path.join(runs, "*", "coverage.dat"))):
@@ -160,7 +236,7 @@ def rank(runs, root, exclusions_path):
         name = os.path.basename(folder)
         info = os.path.join(folder, "coverage.info")
         subprocess.run(["verilator_coverage", "-write-info", info, data], check=True, stdout=subprocess.DEVNULL)
-        counts, _, _, _ = read_coverage(info, data, root, line_exclusions, point_exclusions)
+        counts = read_coverage(info, data, root, line_exclusions, point_exclusions, marks)[0]
         every |= set(counts)
         hits[name] = {key for key, count in counts.items() if count}
         # Processor seconds, because the wall time of a loaded machine says little.
