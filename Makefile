@@ -114,15 +114,19 @@ mutants:
 
 # Line, branch and cover point coverage from a Verilator build of the top-level testbench.
 # COVERAGE_TESTS is the head of coverage_report.py's rank over a call with more tests, which
-# hits every bin, and the directed kill-transfer and corner-case tests, so that those bins do
-# not rest on the random programs alone. COVERAGE_TESTS= (empty) runs every gate test.
+# hits every bin, the directed kill-transfer and corner-case tests, so that those bins do not
+# rest on the random programs alone, and the short tests that reach lines and branches the
+# others leave (doc/test_plan.rst). COVERAGE_TESTS= (empty) runs every gate test.
 COVERAGE_TESTS ?= top_trap_causes top_cover_classes top_trap_access_s top_random_s4 \
 	top_reset_mid_line_stores top_random_future_s3 top_priv_user top_trap_page_s \
 	top_load_segment_kill top_vle32_fault_m8_kill top_reset_walk top_random_s1 top_reset_permute \
 	top_random_all_s1 top_fp_cvt_e8 top_fp_e16 top_perm_slide top_trap_load_far top_random_all_s3 \
 	top_load_segment_ff_straddle top_scatter_kill_quarter top_perm_gather top_fp_e32 \
 	top_kill_transfer_lanes top_kill_transfer_perm top_kill_transfer_memory top_load_fault_first \
-	top_load_segment_trap_field top_load_gather_remap top_scatter_kill_half top_vle32_fault_m8
+	top_load_segment_trap_field top_load_gather_remap top_scatter_kill_half top_vle32_fault_m8 \
+	top_decode_convert_edges top_error_store_indexed top_random_all_s2 top_kill_retired_long \
+	top_load_strided_slow top_div_length top_fp_reduction_none_active top_short_vl_after_reset \
+	top_gather_page_store top_trap_store_far top_perf_perm_rate_mask
 
 coverage:
 	COVERAGE_TESTS="$(COVERAGE_TESTS)" bash dv/scripts/coverage.sh

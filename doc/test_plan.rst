@@ -134,6 +134,106 @@ margin for new RTL, and the eight directed kill-transfer and corner-case
 tests that the order left out, so that those bins do not rest on the random
 programs alone.
 
+Eleven further tests follow them, because they reach lines and branches that
+the others leave. ``top_decode_convert_edges`` was written for this. Its
+program runs reserved funct6 encodings of the integer, mask-integer and FP
+formats, the extensions by eight at SEW 64, unsigned integers converted to
+FP16 past its largest value, and FP reductions at every SEW rounded down and
+up, with an infinity. Spike gives every expected value.
+
+An unreachable line or branch is excluded by place. A ``line`` exclusion
+drops every point of a line or span, a ``branch`` exclusion one outcome, in
+every module variant or in those listed after ``@``, and a ``parameter``
+exclusion drops the outcomes no run took on lines whose decisions test only
+module parameters. Each names a word of its first line, so an edit that moves
+the line stops the call. The call also fails when an excluded line or branch
+is hit. ``make coverage`` lists the points that stay uncovered, with file,
+line, outcome and variant, in ``build/coverage/uncovered.txt``. The variant
+numbers are the order of the module's variants in Verilator's export.
+
+Uncovered lines and branches
+----------------------------
+
+We reviewed every line and branch of ``rtl/`` that ``make coverage`` left
+uncovered with the former set of 31 tests (41 lines and 235 branches). To
+find which other tests reach them, the coverage script also ran the other
+169 gate tests that the coverage build can run, in two calls of
+``dv/scripts/coverage.sh``. The points fall into four groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Decision
+   * - ``bv_axi.v`` 665 to 671 (error count), ``bv_div.v`` 389 and 390,
+       ``bv_load_line.v`` 187, ``bv_load_pass.v`` 555, ``bv_perm_fred.v`` 528
+       and 567, ``bv_perm_mask.v`` 73, ``bv_seq_xlane.v`` 139, ``bv_store.v``
+       596, ``bv_store_element.v`` 258 and two outcomes of 259,
+       ``bv_store_lines.v`` 94,
+       ``bv_tlb.v`` 322 and 328, ``bv_vcfg.v`` 63
+     - Covered by the gate tests added to ``COVERAGE_TESTS``
+       (``top_error_store_indexed``, ``top_div_length``,
+       ``top_random_all_s2``, ``top_load_strided_slow``,
+       ``top_fp_reduction_none_active``, ``top_perf_perm_rate_mask``,
+       ``top_short_vl_after_reset``, ``top_trap_store_far``,
+       ``top_gather_page_store``, ``top_kill_retired_long``)
+   * - ``bv_decode_class.v`` 244, 373 and 474 (reserved funct6),
+       ``bv_seq_pattern.v`` 185 (vzext.vf8 and vsext.vf8),
+       ``bv_fpu_cvt_slot.v`` 466 to 468 (FP16 overflow),
+       ``bv_fpu_fma_path.v`` 394, 395, 444, 445 and 455 to 457 in the
+       reduction adders (rounding down and up, infinite sums)
+     - Covered by the new ``top_decode_convert_edges``
+   * - ``bv_sched_queue.v``, ``bv_seq_div.v``, ``bv_seq_pattern.v``,
+       ``bv_fpu_cvt_slot.v``, ``bv_fpu_fma_path.v``, ``bv_ram_1r1w.v``,
+       ``bv_store.v`` 613, ``bv_fpu_est_table.v`` 269, ``bv_perm_reduce.v``
+       45 and 48
+     - Excluded as unreachable, each with its reason in
+       ``dv/top/coverage_exclusions.txt``: outcomes fixed by a parameter,
+       inputs that an instance ties, shapes that decode never gives the
+       multiply class, a divide start whose one-hot delay keeps its first
+       request above zero, and three defaults that no value reaches
+   * - ``bv_div.v`` 388 (``top_reset_muldiv``), ``bv_fpu_div_slot.v`` 199
+       and 200 (``top_fp_e64``), ``bv_mul.v`` 245 (``top_random_future_s5``)
+       and 246 (``top_random_kill_reset_s10``), ``bv_perm_core.v`` 480
+       (``top_random_s3``), ``bv_perm_fred.v`` 104
+       (``top_random_kill_reset_s9``), ``bv_perm_shuffle.v`` 576 to 579
+       (``top_random_perm_s2``), ``bv_perm_shuffle.v`` 626 and
+       ``bv_store.v`` 532 (``top_random_future_s2``), ``bv_perm_slide.v``
+       502 (``top_random_perm_s506``), ``bv_store_scan.v`` 100 to 104
+       (``top_random_all_s7``)
+     - Reached by the gate test named, which is not added because it
+       runs 25 to 87 seconds for one to four points. These 17 points stay
+       uncovered in the figures.
+
+The remaining 52 points are reached by none of the 201 gate tests and were
+not decided. They stay uncovered and unreviewed:
+
+* ``bv_dispatch_uop.v`` 124: a load or group permute whose micro-op list is
+  built with no register left to allocate
+* ``bv_fifo.v`` 47 and 50 in the permute unit's old-value FIFO, whose
+  pointers wrap after eight pushes, where no test pushes more than five
+* ``bv_fpu_div_slot.v`` 400 (variant 5), and ``bv_fpu_fma_path.v`` 245
+  (a right shift past the window) in the FP16 lane paths and the
+  reduction adders
+* load faults: ``bv_load_line.v`` 393, ``bv_load_pass.v`` 540, 541, 564 and
+  578, ``bv_load_ring.v`` 236 and 237, among them the misaligned cause
+* ``bv_load_steer.v`` 97, 98, 191, 192, 232 and 233 (a gather element
+  assembled from two beats)
+* ``bv_mul.v`` 481 (saturation in the second stage)
+* permute unit: ``bv_perm_core.v`` 189, 191, 215, 282 and 283,
+  ``bv_perm_fred.v`` 483 (a reduction at vl = 0), ``bv_perm_shuffle.v`` 345
+  and 346, ``bv_perm_shuffle_path.v`` 414, and ``bv_perm_slide_plan.v`` 68,
+  which needs a vstart above the slide offset, so only a program that writes
+  vstart can reach it
+* ``bv_rob.v`` 300 to 302: an illegal or micro-op-less instruction that
+  finishes after the cycle of its ROB allocation
+* ``bv_seq_pattern_hold.v`` 113 (a routed operand field)
+* store unit: ``bv_store_decode.v`` 95 to 100 (a vstart past vl, again only
+  by a vstart write), ``bv_store_element.v`` 259 (variant 1),
+  ``bv_store_lines.v`` 57, 58 and 69 (non-canonical line addresses)
+* ``bv_tlb.v`` 274 and 275 (a permission fault on a TLB hit)
+* ``bv_vcfg.v`` 84 and 85 (a recovery in the cycle of a vsetvl commit)
+
 Features
 --------
 
@@ -341,6 +441,43 @@ The costs of the two calls:
      - 6,735 CPU seconds, 2 h 16 min on the loaded machine
    * - The call with 31 tests on the kept build
      - 938 CPU seconds, 8 min 22 s
+
+After the review we measured ``make coverage`` again on the present
+sources, with the same jobs, on the coverage build that the first call made
+from a clean folder (1,183 s wall on the loaded machine). Before the review
+the 31 tests left 41 lines and 235 branches uncovered. The figures of the
+review's set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 31 tests, former exclusions
+     - 42 tests (``COVERAGE_TESTS``)
+   * - Lines of ``rtl/``
+     - 99.5% (7,981 of 8,022)
+     - 99.7% (7,995 of 8,017)
+   * - Branches of ``rtl/``
+     - 95.9% (5,489 of 5,724)
+     - 99.2% (5,533 of 5,580)
+   * - Excluded line and branch points
+     - 211
+     - 360
+   * - Line and branch points not hit
+     - 276
+     - 69
+   * - Cover points
+     - 475 of 475 hit, 93 excluded
+     - 475 of 475 hit, 93 excluded
+
+The eleven added tests cost 74 of the 455 processor seconds of the runs.
+Two calls one after the other on a lighter load (a load average of 5 to 10)
+took 141 s of wall time for the runs of the 31 tests and 187 s for the 42,
+so the additions lengthen the coverage step in CI by about 45 s. Most of
+that is ``top_error_store_indexed`` and ``top_random_all_s2`` (19 and 18
+processor seconds). The build, which CI makes from a clean folder, is
+unchanged. The tests that are not added (the last row of the review's table)
+would cost another 25 to 87 seconds each.
 
 The write counter found that a write of a killed group-op can still reach a
 bank four or five cycles after the kill, into a register that dispatch has
