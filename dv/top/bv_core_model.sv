@@ -1026,6 +1026,7 @@ module bv_core_model #(
     $display("core: %0d sent records, %0d retired, %0d traps, %0d kills, %0d results, %0d done",
              next_record, retire_count, trap_count, kill_count, result_count, done_count);
     $display("core: %0d scalar loads checked", scalar_loads);
+    $display("core: %0d cycles", cycle);
     if (wrong_path_max > 0)
       $display("core: %0d instructions sent on the wrong path", wrong_path_count);
   endtask
