@@ -247,7 +247,7 @@ Features
        instructions
      - ``top_int_e32_kill``, ``top_perf_kill``, ``top_kill_retired_long``,
        ``top_*_wrong_path``, ``top_done_after_writes``,
-       ``top_scalar_vector_order``
+       ``top_scalar_vector_order``, ``top_kill_perm_reuse``
      - ``cg_kill``
    * - vsetvl family, vtype and vl tracking, vill
      - ``top_vsetvl_edges``, ``top_vsetvl_edges_kill``,

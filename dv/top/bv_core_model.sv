@@ -165,6 +165,7 @@ module bv_core_model #(
   bit verbose = 1'b0;
   bit serial = 1'b0;
   int wrong_path_max = 0;
+  bit fall_through = 1'b0;  // the wrong path leaves out the resumed copy of a trap
   int retire_batch = 0;
   bit early_stores = 1'b0;
   bit idle_after_store = 1'b0;
@@ -360,6 +361,7 @@ module bv_core_model #(
     verbose = $test$plusargs("core_verbose");
     serial  = $test$plusargs("serial");
     void'($value$plusargs("wrong_path=%d", wrong_path_max));
+    fall_through = $test$plusargs("wrong_path_fall_through");
     void'($value$plusargs("retire_batch=%d", retire_batch));
     early_stores = $test$plusargs("early_scalar_stores");
     idle_after_store = $test$plusargs("idle_after_store");
@@ -661,6 +663,15 @@ module bv_core_model #(
     if (insns[entry.insn].trap) begin
       wrong_record = next_record;
       wrong_sent   = 0;
+
+      // A core that has not yet seen the trap runs on to the next instruction, so the copy
+      // that the handler resumes goes only down the real path after the kill.
+      if (fall_through) begin
+        int record = next_record;
+        while (record < records.size() && records[record].kind != REC_INSN) record++;
+        if (record < records.size() && insns[records[record].index].pc == insns[entry.insn].pc)
+          wrong_record = record + 1;
+      end
     end
     return 1'b1;
   endfunction

@@ -4,6 +4,8 @@ module bv_done_chk (
     input logic        rst,
     input logic [31:0] done,         // every micro-op of the entry is done, this cycle's reports included
     input logic [31:0] alloc,
+    input logic        kill,
+    input logic [31:0] kill_mask,
     input logic        dest_valid,
     input logic [ 4:0] dest_rob,
     input logic [ 5:0] dest_new,
@@ -22,17 +24,23 @@ module bv_done_chk (
 
   // OWNERS
   // A physical register belongs to the entry that took it as a new destination, and is final
-  // from that entry's last done until it is taken again.
+  // from that entry's last done until it is taken again. A killed entry sends no done and its
+  // index is soon taken again, while its load or permute writes still land until K+8, so a
+  // kill drops the ownership of its registers.
   logic [31:0] entry_done_reg;
   logic [ 4:0] owner_reg      [64];
   logic [63:0] owned_reg;
   logic [63:0] final_reg;
   logic [31:0] entry_done;
   logic [63:0] final_now;
+  logic [63:0] killed;
 
   always_comb begin
     entry_done = entry_done_reg | done;
-    for (int p = 0; p < 64; p++) final_now[p] = final_reg[p] | (owned_reg[p] & done[owner_reg[p]]);
+    for (int p = 0; p < 64; p++) begin
+      final_now[p] = final_reg[p] | (owned_reg[p] & done[owner_reg[p]]);
+      killed[p] = owned_reg[p] & kill & kill_mask[owner_reg[p]];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -43,9 +51,10 @@ module bv_done_chk (
     end else begin
       entry_done_reg <= (entry_done_reg | done) & ~alloc;
       final_reg <= final_now;
+      owned_reg <= owned_reg & ~killed;
       if (dest_valid) begin
         owner_reg[dest_new] <= dest_rob;
-        owned_reg[dest_new] <= 1'b1;
+        owned_reg[dest_new] <= !(kill && kill_mask[dest_rob]);
         final_reg[dest_new] <= 1'b0;
       end
     end
@@ -86,6 +95,8 @@ bind bv_vpu bv_done_chk u_bv_done_chk (
     .rst        (rst),
     .done       (u_dispatch.u_rob.done_vec),
     .alloc      (u_dispatch.u_rob.alloc_hit),
+    .kill       (u_dispatch.m_kill),
+    .kill_mask  (u_dispatch.m_kill_mask),
     .dest_valid (u_dispatch.u_rob.s_dest_valid),
     .dest_rob   (u_dispatch.u_rob.s_dest_rob),
     .dest_new   (u_dispatch.u_rob.s_dest_new),
