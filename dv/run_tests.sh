@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # Runs every test listed in dv/*/tests.txt, several at a time, and prints one closing count line.
 # A line reads: NAME FILELIST TOP SEED STATUS [PLUSARGS...] [random_start=MODULE] [build=verilator]
-# STATUS is "gate" for a test that must pass, or "known" for a listed known issue.
+# [known=MEASURE,...]
+# STATUS is "gate" for a test that must pass, or "known" for a listed known issue. A known
+# test counts as known only when it misses the measures that known= names and fails on
+# nothing else; otherwise it fails like a gate test.
 # build=verilator runs the test in a Verilator build instead of the simulator.
 set -u
 root=${BV_ROOT:-$(cd "$(dirname "$0")/.." && pwd)}
@@ -18,6 +21,28 @@ threads=${TEST_THREADS:-$(($(nproc) / jobs))}
 build=$root/build/test
 mkdir -p "$build"
 
+# KNOWN FAILURE
+# True when the run ended normally, its final line counts no failure but missed
+# measures, and every missed measure is one that the row names.
+known_only() {
+  local log=$1 named=",$2," line item count missed=0 name
+  line=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
+  [[ $line == FAIL* ]] || return 1
+  IFS=',' read -ra items <<<"${line#*: }"
+  for item in "${items[@]}"; do
+    read -r count item <<<"$item"
+    if [ "$item" = "missed measures" ]; then
+      missed=$count
+    elif [ "$count" != 0 ]; then
+      return 1
+    fi
+  done
+  [ "$missed" -gt 0 ] || return 1
+  while read -r _ name _; do
+    [[ $named == *",$name,"* ]] || return 1
+  done < <(grep '^MISSED ' "$log")
+}
+
 # ONE TEST
 # Writes the verdict into the test's folder; the summary below reads it back in list order.
 run_one() {
@@ -25,7 +50,7 @@ run_one() {
   shift 5
   local dir=$build/$name
   local log=$dir/sim.log
-  local command extra word module rc
+  local command extra word module rc known=""
   mkdir -p "$dir"
   command=$SIM_RUN
   [ -z "${SIM_THREADS:-}" ] || command="$command ${SIM_THREADS//@THREADS@/$threads}"
@@ -44,6 +69,10 @@ run_one() {
         word=${word//@MODULE@/$module}
         ;;
       build=verilator) continue ;;
+      known=*)
+        known=${word#known=}
+        continue
+        ;;
     esac
     extra="$extra $word"
   done
@@ -55,13 +84,13 @@ run_one() {
   date +%s >"$dir/ended"
   if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
     echo pass >"$dir/verdict"
-  elif [ "$status" = known ]; then
+  elif [ "$status" = known ] && [ $rc -eq 0 ] && known_only "$log" "$known"; then
     echo known >"$dir/verdict"
   else
     echo "fail $rc" >"$dir/verdict"
   fi
 }
-export -f run_one
+export -f run_one known_only
 export build root threads
 
 # SELECTION
@@ -123,7 +152,7 @@ for line in "${selected[@]}"; do
       ;;
   esac
   printf '%-40s %-20s %5ss\n' "$name" "$result" "$(cat "$build/$name/seconds" 2>/dev/null || echo '?')"
-  grep -E '^(PASS|FAIL|MEASURE)' "$build/$name/sim.log" 2>/dev/null | sed 's/^/    /'
+  grep -E '^(PASS|FAIL|MEASURE|MISSED)' "$build/$name/sim.log" 2>/dev/null | sed 's/^/    /'
 done
 
 echo "tests: $passed passed, $failed failed, $known_failed known failing"

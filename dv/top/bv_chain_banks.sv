@@ -100,14 +100,12 @@ module bv_chain_banks;
       if (worst[a][d] > overall) overall = worst[a][d];
       $display("MEASURE %s_chain_start_%s%0d_dest%0d %0d %0d (%0d registers)", prefix, key, a,
                d, worst[a][d], limit, count[a][d]);
-      if (worst[a][d] > limit) begin
-        $error("chain banks: a group with the %s %0d and the result %0d banks past the loaded register started %0d cycles after its source, limit %0d",
-               operand, a, d, worst[a][d], limit);
-        failures++;
-      end
     end
     $display("MEASURE %s_chain_start_worst %0d %0d (%0d of 16 bank offsets)", prefix, overall,
              limit, covered);
+    if (overall > limit)
+      tb_top.missed({prefix, "_chain_start_worst"}, $sformatf("%0d", overall),
+                    $sformatf("%0d", limit));
     return failures;
   endfunction
 

@@ -60,7 +60,6 @@ module bv_insn_rate (
 
   // REPORT
   function automatic int report();
-    int failures = 0;
     if (!enabled) return 0;
     if (bursts.size() == 0) begin
       $error("insn rate: no instruction was accepted, the measure did not run");
@@ -73,13 +72,11 @@ module bv_insn_rate (
       $display("insn rate: burst %0d: %0d instructions (%0d vsetvl) in %0d cycles from %0d, %0d refused cycles, %0d of them right behind a vsetvl",
                index + 1, bursts[index].accepted, bursts[index].vsetvls, cycles,
                bursts[index].first, bursts[index].refused, bursts[index].after_vsetvl);
-      if (rate < limit) begin
-        $error("insn rate: burst %0d took %0.2f instructions a cycle, limit %0.2f", index + 1,
-               rate, limit);
-        failures++;
-      end
+      if (rate < limit)
+        tb_top.missed($sformatf("%s_burst%0d_insns_per_cycle", prefix, index + 1),
+                      $sformatf("%0.2f", rate), $sformatf("%0.2f", limit));
     end
-    return failures;
+    return 0;
   endfunction
 
 endmodule

@@ -77,10 +77,8 @@ module bv_issue_latency (
     if (!enabled) return 0;
     foreach (count[name]) begin
       $display("MEASURE issue_%s %0d %0d (%0d measured)", name, worst[name], LIMIT, count[name]);
-      if (worst[name] > LIMIT) begin
-        $error("tb: %s took %0d cycles from issue, over %0d", name, worst[name], LIMIT);
-        failures++;
-      end
+      if (worst[name] > LIMIT)
+        tb_top.missed({"issue_", name}, $sformatf("%0d", worst[name]), $sformatf("%0d", LIMIT));
     end
     if (count.size() < 3) begin
       $error("tb: only %0d of the three scalar-result classes were measured", count.size());

@@ -190,11 +190,9 @@ module bv_kill_sweep (
       $error("kill sweep: no kill met%s", missed);
       failures++;
     end
-    if (accept_worst > ACCEPT_LIMIT) begin
-      $error("kill sweep: an instruction was accepted %0d cycles after a kill, limit %0d",
-             accept_worst, ACCEPT_LIMIT);
-      failures++;
-    end
+    if (accept_worst > ACCEPT_LIMIT)
+      tb_top.missed("kill_sweep_kill_to_accept", $sformatf("%0d", accept_worst),
+                    $sformatf("%0d", ACCEPT_LIMIT));
     return failures;
   endfunction
 

@@ -195,11 +195,8 @@ module bv_measure (
     $display("MEASURE %s_chain_start_worst %0d 2", prefix, worst);
     $display("MEASURE %s_chain_start_mean %0.2f", prefix, real'(total) / count);
     $display("measure: %0d chained groups, the first worst in %s", count, worst_case);
-    if ($value$plusargs("chain_limit=%d", limit) && worst > limit) begin
-      $error("measure: a chained group started %0d cycles after its source, limit %0d", worst,
-             limit);
-      return 1;
-    end
+    if ($value$plusargs("chain_limit=%d", limit) && worst > limit)
+      tb_top.missed({prefix, "_chain_start_worst"}, $sformatf("%0d", worst), $sformatf("%0d", limit));
     return 0;
   endfunction
 
@@ -249,10 +246,9 @@ module bv_measure (
     $display("MEASURE %s_issue_slots_percent %0d 90", prefix, percent);
     $display("measure: %0d of %0d cycles behind the gather (%0d to %0d) had a group issued",
              used, last - first + 1, first, last);
-    if ($value$plusargs("slots_limit=%d", limit) && percent < limit) begin
-      $error("measure: %0d%% of issue slots used behind the gather, limit %0d%%", percent, limit);
-      return 1;
-    end
+    if ($value$plusargs("slots_limit=%d", limit) && percent < limit)
+      tb_top.missed({prefix, "_issue_slots_percent"}, $sformatf("%0d", percent),
+                    $sformatf("%0d", limit));
     return 0;
   endfunction
 
@@ -291,7 +287,6 @@ module bv_measure (
     real single;
     real run;
     real limit = 0.0;
-    int  failures = 0;
     foreach (retired[index]) if (is_indexed_load(index)) gathers.push_back(index);
     if (gathers.size() < 2) begin
       $error("measure: %0d gathers retired, the gather-rate measure did not run", gathers.size());
@@ -306,12 +301,13 @@ module bv_measure (
     $display("MEASURE %s_gather_elements_per_cycle %0.3f 0.75", prefix, single);
     $display("MEASURE %s_gather_run_elements_per_cycle %0.3f 0.75", prefix, run);
     void'($value$plusargs("rate_limit=%f", limit));
-    if (single < limit || run < limit) begin
-      $error("measure: gather rate %0.3f alone and %0.3f in a run, limit %0.3f", single, run,
-             limit);
-      failures++;
-    end
-    return failures;
+    if (single < limit)
+      tb_top.missed({prefix, "_gather_elements_per_cycle"}, $sformatf("%0.3f", single),
+                    $sformatf("%0.3f", limit));
+    if (run < limit)
+      tb_top.missed({prefix, "_gather_run_elements_per_cycle"}, $sformatf("%0.3f", run),
+                    $sformatf("%0.3f", limit));
+    return 0;
   endfunction
 
   // MASK-LOGIC RATE

@@ -253,7 +253,7 @@ module bv_perm_rate (
       fail($sformatf("%s: %0d of %0d destination groups written", name, stream.groups,
                      stream.expected));
     if (stream.rated && rate < limit)
-      fail($sformatf("%s: %.3f groups a cycle, limit %.3f", name, rate, limit));
+      tb_top.missed({name, "_groups_per_cycle"}, $sformatf("%.3f", rate), $sformatf("%.3f", limit));
   endfunction
 
   function automatic int report();

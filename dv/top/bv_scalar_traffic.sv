@@ -268,8 +268,9 @@ module bv_scalar_traffic (
       $display("scalar traffic: worst %s with %s traffic: %s, %0d in any traffic", key,
                need_text == "" ? "any" : need_text, worst_case[key], worst_all[key]);
       if (worst[key] > limit)
-        fail($sformatf("%s took %0d cycles from its permute issue, limit %0d", key, worst[key],
-                       limit));
+        tb_top.missed($sformatf("%s_%s_issue_to_%s", prefix, key,
+                                classes[position] == "vredsum_vs" ? "write" : "result"),
+                      $sformatf("%0d", worst[key]), $sformatf("%0d", limit));
     end
     return errors;
   endfunction

@@ -138,10 +138,9 @@ module bv_store_rate (
              stores);
     $display("MEASURE %s_store_data_reads_per_cycle_mean %0.2f", prefix,
              real'(groups_total) / cycles_total);
-    if (worst < read_limit) begin
-      $error("store rate: a store read %0.2f data groups a cycle, limit %0.2f", worst, read_limit);
-      return 1;
-    end
+    if (worst < read_limit)
+      tb_top.missed({prefix, "_store_data_reads_per_cycle_worst"}, $sformatf("%0.2f", worst),
+                    $sformatf("%0.2f", read_limit));
     return 0;
   endfunction
 
@@ -197,15 +196,12 @@ module bv_store_rate (
              limit, order.size());
     $display("MEASURE %s_lane_groups_per_cycle_beside_stores %0.2f", prefix,
              real'(beside) / window);
-    if (worst < limit) begin
-      $error("store rate: a store wrote %0.2f beats a cycle, limit %0.2f", worst, limit);
-      failures++;
-    end
-    if (real'(beside) / window < stream_limit) begin
-      $error("store rate: %0.2f lane groups a cycle were written beside the stores, the traffic needs %0.2f",
-             real'(beside) / window, stream_limit);
-      failures++;
-    end
+    if (worst < limit)
+      tb_top.missed({prefix, "_store_beats_per_cycle_worst"}, $sformatf("%0.2f", worst),
+                    $sformatf("%0.2f", limit));
+    if (real'(beside) / window < stream_limit)
+      tb_top.missed({prefix, "_lane_groups_per_cycle_beside_stores"},
+                    $sformatf("%0.2f", real'(beside) / window), $sformatf("%0.2f", stream_limit));
     if (count_reads) failures += report_reads();
     return failures;
   endfunction

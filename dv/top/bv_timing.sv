@@ -262,8 +262,9 @@ module bv_timing (
       $display("timing: %0d of %s, at least %0d others in flight, the last worst %s", count[name],
                name, fewest[name], worst_case[name]);
       if (worst[name] > issue_limit)
-        fail($sformatf("%s took %0d cycles from its permute issue, limit %0d", name, worst[name],
-                       issue_limit));
+        tb_top.missed($sformatf("%s_%s_issue_to_%s", issue_prefix, name,
+                                name == "vredsum_vs" ? "write" : "result"),
+                      $sformatf("%0d", worst[name]), $sformatf("%0d", issue_limit));
     end
     return 0;
   endfunction

@@ -657,11 +657,21 @@ module tb_top;
     return mismatches;
   endfunction
 
+  // MISSED MEASURES
+  // A measure over its limit is reported here and not raised as an error, so
+  // that the runner can tell a known shortfall from any other failure.
+  int measures_missed = 0;
+
+  function automatic void missed(string name, string seen, string limit);
+    $display("MISSED %s %s %s", name, seen, limit);
+    measures_missed++;
+  endfunction
+
   task automatic finish_test();
     int register_mismatches;
     int memory_mismatches;
     int events_missing;
-    int measures_missing;
+    int measure_errors;
     int timing_errors;
     int walk_errors;
     int error_port_errors;
@@ -683,25 +693,35 @@ module tb_top;
     walker.report();
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
-    measures_missing = measure.report() + issue_latency.report() + perm_rate.report() +
-                       slide_rate.report() + chain_banks.report() + store_rate.report() +
-                       scalar_traffic.report() + insn_rate.report() + kill_sweep.report();
+    measure_errors = measure.report() + issue_latency.report() + perm_rate.report() +
+                     slide_rate.report() + chain_banks.report() + store_rate.report() +
+                     scalar_traffic.report() + insn_rate.report() + kill_sweep.report();
     timing_errors = timing.report();
     walk_errors = check_walks();
     error_port_errors = check_error_port();
+
+    // FINAL LINE
     if (core.errors == 0 && tlm.violations == 0 && register_mismatches == 0 &&
         memory_mismatches == 0 && events_missing == 0 && write_errors == 0 &&
-        measures_missing == 0 && timing_errors == 0 && walk_errors == 0 &&
-        error_port_errors == 0 &&
-        write_checks.size() == 0)
+        measure_errors == 0 && timing_errors == 0 && walk_errors == 0 &&
+        error_port_errors == 0 && write_checks.size() == 0 && measures_missed == 0)
       $display("PASS %s", program_path);
     else
       $display(
-          "FAIL %s: %0d core errors, %0d reference model violations, %0d register write errors",
+          "FAIL %s: %0d core errors, %0d reference model violations, %0d register mismatches, %0d memory mismatches, %0d register write errors, %0d unchecked writes, %0d missing events, %0d measure errors, %0d timing errors, %0d walk errors, %0d error port errors, %0d missed measures",
           program_path,
           core.errors,
           tlm.violations,
-          write_errors
+          register_mismatches,
+          memory_mismatches,
+          write_errors,
+          write_checks.size(),
+          events_missing,
+          measure_errors,
+          timing_errors,
+          walk_errors,
+          error_port_errors,
+          measures_missed
       );
     $finish;
   endtask
