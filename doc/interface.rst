@@ -243,7 +243,8 @@ Result port
 The vsetvl family, vmv.x.s, vfmv.f.s, vcpop.m and vfirst.m send exactly one
 result each, tagged, as soon as it is computed. Results are out of order with
 respect to each other and to status reports, so a result may arrive before the
-status of its own instruction. For the vsetvl family ``m_result_data`` equals
+status of its own instruction. A result is sent before the done report of its
+instruction. For the vsetvl family ``m_result_data`` equals
 the new vl, also when rd is x0. An illegal instruction sends no result.
 
 Retire and kill
@@ -319,7 +320,7 @@ all its register writes, memory reads and memory writes are finished. For a
 store this is after the B response of its last write. The core ORs the flags
 into fflags and vxsat. ``idle`` is high when every accepted instruction has
 been killed or has sent its done report and no AXI or walker transaction is
-outstanding.
+outstanding. ``idle`` can already be high in the cycle of the last done report.
 
 Ordering against scalar accesses
 --------------------------------
@@ -387,7 +388,8 @@ Walker port
    * - ``s_ptw_ppn``
      - in
      - ``PA_W``-12
-     - physical page number (of the 2 MiB page when ``s_ptw_mega``)
+     - physical page number in 4 KiB units; for a 2 MiB page, that of its
+       first 4 KiB page (bits 8 to 0 are ignored)
    * - ``s_ptw_mega``
      - in
      - 1
@@ -488,8 +490,9 @@ Rules:
   follows its first on W, and may be offered before the AW has been taken
   or a few cycles after the first beat. No other write is offered in
   between.
-* Two writes overlap when their strobes share a byte. A line write is placed
-  as if its second beat changed every byte of that beat.
+* Two writes overlap when their strobes share a byte. Until its second beat
+  is offered on W, a line write is placed as if that beat changed every byte
+  of it, and after that by its strobes.
 * A write that overlaps earlier writes still awaiting their B responses is
   issued on the write ID of those writes, behind them, so overlapping writes
   reach memory in issue order without waiting for a B response. When the
@@ -500,7 +503,9 @@ Rules:
   element order. A write of the store that overlaps pending writes of other
   IDs waits until it overlaps none.
 * A write that overlaps no pending write takes a write ID that has no write
-  pending. At most 16 writes await their B responses.
+  pending. At most 16 writes await their B responses. A write's ID is chosen
+  in the cycle before its AW is offered, so a B response taken in that cycle
+  or later does not change it.
 * A unit-stride, whole-register or mask store sends the two beats of a line
   as one two-beat write when it writes bytes in both, and a single beat
   otherwise. Strided and indexed stores write single beats.
@@ -516,7 +521,8 @@ Rules:
   indexed or segment store is every physical line from the lowest to the
   highest line that its active elements touch.
 * A strided, indexed or segment store writes one beat per run of consecutive
-  elements (fields of a segment) in one 32-byte beat, with byte strobes and
+  active elements (inactive elements between them do not end a run), or
+  fields of a segment, in one 32-byte beat, with byte strobes and
   the later element's bytes where two overlap, so a zero stride, or an index
   repeated by consecutive elements, writes the beat once.
 * A store write waits while an older, translated load of the same line has a
@@ -636,7 +642,8 @@ counts:
 * bytes, for vlm.v and vsm.v.
 
 Every element must be aligned to its EEW, otherwise the access raises an
-address-misaligned trap at that element. In S and U mode an element whose
+address-misaligned trap at that element. An element that is misaligned raises
+the address-misaligned trap, whatever else faults. In S and U mode an element whose
 virtual address bits 63 to 38 are not all equal raises a page fault. In M mode
 an element with an address bit set at or above bit ``PA_W`` raises an access
 fault. A fault-only-first load that faults
@@ -666,7 +673,8 @@ Instructions
 The unit decodes every RVV 1.0 encoding and raises an illegal-instruction trap
 for reserved encodings, vill, SEW or EEW out of range, EMUL out of range,
 misaligned register groups and forbidden overlaps of source and destination
-groups. A nonzero vstart raises an illegal-instruction trap for every vector
+groups. vsetvli and vsetivli with rd = rs1 = x0 that would change VLMAX take
+the new vtype and keep vl, limited to the new VLMAX. A nonzero vstart raises an illegal-instruction trap for every vector
 instruction other than loads, stores and the vsetvl family, as Spike does and
 as the RVV specification permits for arithmetic. Tail and masked-off elements
 are always left undisturbed, whatever vta and vma say.

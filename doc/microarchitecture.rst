@@ -62,6 +62,15 @@ the load unit, the store unit, the TLB and the memory port with the nets
 between them, and passes the ROB broadcasts, the central register ports, the
 completion events, the walker and flush ports and the AXI4 master through.
 
+Shared blocks
+-------------
+
+* ``bv_arb_oldest`` grants the one requester whose ROB index is oldest, as
+  (index - head) mod 32, the lowest position among equals, and gives its
+  position.
+* ``bv_skid`` is a two-entry valid/ready slice that passes one item a cycle,
+  holds its output steady while stalled, and is empty after reset.
+
 Data layout
 -----------
 
