@@ -1513,9 +1513,12 @@ no strobes) once their source reads are out, so that the copies do not take
 the banks of those reads. Group 0 goes last, with the strobes of element 0
 over the old group. A reduction asks for that slot with ``late`` in the cycle
 before its result is ready (the fourth stage's last fold). An old destination
-that reads as zero is written with zeros and full strobes instead. The old
-register is released only after the micro-op's done report, so the lanes'
-reads of it may follow the reads-done report.
+that reads as zero is written with zeros and full strobes instead. The lanes
+read the old register two to five cycles after each grant, and the register
+can be released and allocated again as soon as the reads-done report has gone
+out and the instruction has retired. Reads-done therefore waits until six
+cycles after the grant of the last write over the old register, and done
+follows it (``perm_old_rdone``).
 
 The slide engine streams. A slide by a fixed offset of d bytes (the offset
 in elements times the element size) builds destination group j from at most
@@ -1800,9 +1803,9 @@ is 36,717 cells with 690 ps of slack at 2.5 ns (``make synth_unit
 UNIT=bv_perm_mask``), and the FP reduction engine has 116 ps (``make
 synth_unit UNIT=bv_perm_fred``).
 
-Every engine sees its last write grant one cycle before its done event, and
-the unit holds the event for six more cycles, so that the report follows the
-write in every lane (``top_perm_done_after_writes``).
+Every engine sees its last write grant at least one cycle before its done
+event, and the unit holds the event for six more cycles, so that the report
+follows the write in every lane (``top_perm_done_after_writes``).
 
 The unit registers the ROB's ``kill`` and ``kill_mask`` at its boundary and
 uses its copy only to set killed bits: of the micro-op in the core and FP

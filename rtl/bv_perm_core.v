@@ -546,10 +546,13 @@ module bv_perm_core (
                        has_dest;
   wire writes_done = ~writes_needed | (writes_reg == 3'd4);
   wire result_done = ~need_result | result_sent_reg;
-  // The lanes read the old destination of an element write up to five cycles after its grant.
-  // Reads-done may come before that, because the old register is released only with this
-  // micro-op, after its done.
-  wire rdone_now = busy_reg & ~killed_reg & reads_done & ~rdone_sent_reg;
+  // The lanes read the old destination of an element write two to five cycles after its grant,
+  // and reads-done lets that register be released once the instruction has retired. Reads-done
+  // therefore waits for the last element write over the old register and OLD_READ_CYCLES more.
+  localparam [2:0] OLD_READ_CYCLES = 3'd5;
+  reg [2:0] old_wait_reg;
+  wire old_read = ~core_wr_old | (writes_done & (old_wait_reg == 3'd0));
+  wire rdone_now = busy_reg & ~killed_reg & reads_done & old_read & ~rdone_sent_reg;
   wire done_now = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_now) & writes_done &
                   result_done;
   wire drained = ~tag_valid & ~s_rd_valid & ~old_valid & ~new_valid & ~write_valid;
@@ -574,6 +577,7 @@ module bv_perm_core (
       result_valid_reg <= 1'b0;
       result_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
+      old_wait_reg <= 3'd0;
     end else begin
       // read side
       // A micro-op killed on its way in is taken all the same, because its first read may
@@ -612,6 +616,13 @@ module bv_perm_core (
         end
         if (combine | (element_op & wr_fire)) write_group_reg <= write_group_reg + 2'd1;
         if (wr_fire) writes_reg <= writes_reg + 3'd1;
+      end
+      if (accept) begin
+        old_wait_reg <= 3'd0;
+      end else if (wr_fire & core_wr_old) begin
+        old_wait_reg <= OLD_READ_CYCLES;
+      end else if (old_wait_reg != 3'd0) begin
+        old_wait_reg <= old_wait_reg - 3'd1;
       end
 
       // scalar result

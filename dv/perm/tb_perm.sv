@@ -214,6 +214,7 @@ module tb_perm;
   int result_cycle;
   int group0_cycle;
   int last_write_cycle;
+  int old_grant_cycle;  // last grant of a write that merges the old register
   bit killed;
   int kill_cycle;
   int done_at_kill;
@@ -221,6 +222,11 @@ module tb_perm;
   // The unit registers the kill and applies it to its killed bits one cycle later, so a killed
   // micro-op may still send, read, write or report in the kill cycle and the one after.
   localparam int KILL_APPLY = `BV_KILL_APPLY_CYCLES;
+
+  // The lanes read the old register of a write with old set one cycle before they write, lane 0
+  // two cycles after the grant and lane 3 five. Reads-done releases that register, so it must
+  // come after the lane 3 read, one cycle later as for the lane classes.
+  localparam int OLD_READ_LAG = 6;
 
   function automatic logic [1023:0] read_reg(int p, bit zero);
     return zero ? 1024'd0 : regs[p];
@@ -1032,6 +1038,12 @@ module tb_perm;
             if (m_wr_old && (zold_group[r] || m_wr_old_preg != pold_group[r]))
               fail($sformatf("write over old preg %0d, old destination %0d", m_wr_old_preg,
                              pold_group[r]));
+            if (m_wr_old) begin
+              if (rdone_seen != 0)
+                fail($sformatf("%s: write over old preg %0d after reads-done", op.name(),
+                               m_wr_old_preg));
+              old_grant_cycle = cycle;
+            end
             if (m_wr_late) begin
               late_pending = 1;
               late_index = 4 * r + m_wr_group;
@@ -1098,6 +1110,9 @@ module tb_perm;
       end
       if (!gather_streaming && m_rdone_valid) begin
         if (!active || killed || m_rdone_rob != rob) fail("stray rdone");
+        if (old_grant_cycle >= 0 && cycle < old_grant_cycle + OLD_READ_LAG)
+          fail($sformatf("%s: reads-done %0d cycles after a write over the old register",
+                         op.name(), cycle - old_grant_cycle));
         rdone_seen++;
       end
       if (!gather_streaming && m_done_valid) begin
@@ -1134,6 +1149,7 @@ module tb_perm;
     group_writes = 0;
     source_reads = 0;
     last_write_cycle = -1;
+    old_grant_cycle = -1;
     results_seen = 0;
     rdone_seen = 0;
     done_seen = 0;
@@ -1902,6 +1918,21 @@ module tb_perm;
     if (latency_worst[0] > 12 || latency_worst[1] > 12 || latency_worst[2] > 12 ||
         latency_worst[3] > 12)
       fail("scalar-result latency above 12 cycles");
+
+    // writes over the old register, with the write port held back
+    if ($test$plusargs("old_sweep")) begin
+      op_t old_ops[4];
+      old_ops = '{MV_S_X, FMV_S_F, RED, WRED};
+      for (int i = 0; i < 8; i++) begin
+        foreach (old_ops[o]) begin
+          for (int w = 0; w < 4; w++) begin
+            ready_bias = (i % 2 == 0) ? 100 : 10 + $urandom % 40;
+            make_uop(old_ops[o], w, -1);
+            run_uop(0, -1);
+          end
+        end
+      end
+    end
 
     // every gather form at every SEW and LMUL, with backpressure and kills
     for (int i = 0; i < ((uops >= 1000) ? 4 : 1); i++) begin
