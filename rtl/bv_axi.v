@@ -355,7 +355,10 @@ module bv_axi #(
   reg w_second_reg;  // the next write is the second beat of a line
 
   // ordered indexed store that owns an ID
-  reg chain_valid_reg;
+  // A chain ends at the next write of another store and lapses once its ID has no write
+  // pending. Tags are ROB indices that come back when the ROB wraps, and a chain left standing
+  // would pull a later store with the same tag onto an ID busy with unrelated writes.
+  reg chain_valid_reg;  // the last write accepted was ordered
   reg [4:0] chain_tag_reg;
   reg [WID_W-1:0] chain_id_reg;
 
@@ -563,8 +566,8 @@ module bv_axi #(
           id_count_reg[i] <= id_count_reg[i] - 1'b1;
         end
       end
-      if (wr_accept & s_wr_ordered) begin
-        chain_valid_reg <= 1'b1;
+      if (wr_accept) begin
+        chain_valid_reg <= s_wr_ordered;
       end
     end
   end

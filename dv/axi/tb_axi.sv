@@ -276,13 +276,17 @@ module tb_axi;
     bit [4:0]        tag;
     bit [15:0]       allowed;  // IDs the rule allowed at accept
     bit [63:0]       bytes;  // bytes of the line it changes
+    bit              current;  // written by the store now being accepted
   } pending_t;
 
   pending_t pending[$];  // in AW order
   pending_t aw_due[$];  // accepted, AW not yet taken
-  bit       chain_valid = 1'b0;  // last ordered write seen on AW
-  bit [4:0] chain_tag;
-  bit [3:0] chain_id;
+
+  // The port tells stores apart only by their writes, so a store is a run of accepted writes
+  // with one tag and one ordering. A later store may reuse the tag once the ROB has wrapped.
+  bit       last_valid = 1'b0;
+  bit [4:0] last_tag;
+  bit       last_ordered;
 
   // Writes overlap when they change a common byte. Until its second beat arrives, a line
   // write counts as changing every byte of its second half.
@@ -308,8 +312,11 @@ module tb_axi;
     return ids;
   endfunction
 
-  function automatic bit chain_live(bit ordered, bit [4:0] tag);
-    return ordered && chain_valid && chain_tag == tag && busy_ids()[chain_id];
+  // IDs of the pending writes of the store now being accepted
+  function automatic bit [15:0] current_ids();
+    bit [15:0] ids = 0;
+    foreach (pending[i]) if (pending[i].current) ids[pending[i].id] = 1'b1;
+    return ids;
   endfunction
 
   // expected bus errors, by read ID and in AW order
@@ -355,7 +362,7 @@ module tb_axi;
       writes_pending = 0;
       pending.delete();
       aw_due.delete();
-      chain_valid = 1'b0;
+      last_valid = 1'b0;
       kill_d1 = 1'b0;
       error_due_read = 1'b0;
       error_due_write = 1'b0;
@@ -489,11 +496,6 @@ module tb_axi;
                            p.allowed));
           p.id = m_axi_awid;
           pending.push_back(p);
-          if (p.ordered) begin
-            chain_valid = 1'b1;
-            chain_tag   = p.tag;
-            chain_id    = p.id;
-          end
         end
       end
 
@@ -517,6 +519,15 @@ module tb_axi;
         end else begin
           pending_t p;
           bit [15:0] ids;
+          bit [15:0] chain;
+          if (!(last_valid && last_tag == wr_tag && last_ordered == wr_ordered)) begin
+            foreach (pending[i]) pending[i].current = 1'b0;
+            foreach (aw_due[i]) aw_due[i].current = 1'b0;
+          end
+          last_valid = 1'b1;
+          last_tag = wr_tag;
+          last_ordered = wr_ordered;
+          p.current = 1'b1;
           p.beat = wr_addr >> 5;
           p.two = wr_two;
           p.ordered = wr_ordered;
@@ -525,8 +536,11 @@ module tb_axi;
           if (wr_two) p.beat = p.beat & ~64'd1;
           p.bytes = line_bytes(p.beat, p.two, wr_strb);
           ids = overlap_ids(p.beat, p.bytes);
-          if (chain_live(p.ordered, p.tag)) begin
-            p.allowed = 16'd1 << chain_id;
+          chain = p.ordered ? current_ids() : 16'd0;
+          if (chain != 0) begin
+            p.allowed = chain;
+            if ($countones(chain) != 1)
+              fail($sformatf("ordered store has writes pending on IDs %b", chain));
             if (ids & ~p.allowed)
               fail($sformatf("ordered write %h accepted over pending writes on IDs %b", addr, ids));
             stat_chain++;
@@ -598,6 +612,7 @@ module tb_axi;
 
   bit [4:0] store_tag = 0;
   bit       store_ordered = 1'b0;
+  bit       directed = 1'b0;
 
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
@@ -627,51 +642,54 @@ module tb_axi;
             $urandom_range(31);
       end
 
-      // The second beat of a line write follows its first, now and then a few cycles late.
-      if (wr_valid && wr_ready && !second_due && wr_two) begin
-        second_due <= 1'b1;
-        line_first <= wr_addr;
-        wr_valid <= !chance(20);
-        wr_two <= 1'b0;
-        wr_addr <= {wr_addr[PA_W-1:6], 6'd32} + $urandom_range(31);
-        wr_data <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                    $urandom(), $urandom()};
-        wr_strb <= random_strobes();
-      end else if (second_due && !wr_valid) begin
-        wr_valid <= chance(50);
-        if (!wr_valid) stat_line_gaps++;
-      end else if (!wr_valid || wr_ready) begin
-        // a store keeps its tag for several writes, and some stores are ordered scatters
-        automatic bit [4:0] tag = store_tag;
-        automatic bit ordered = store_ordered;
-        automatic bit two;
-        automatic longint unsigned addr = (chance(phase == 2 ? 20 : 10) ? BAD_BASE : write_base(phase)) +
-            32 * $urandom_range(2 * WRITE_LINES - 1) + $urandom_range(31);
-        if (chance(15)) begin
-          tag = 5'($urandom_range(31));
-          ordered = chance(40);
+      // The directed cases drive the write port themselves.
+      if (!directed) begin
+        // The second beat of a line write follows its first, now and then a few cycles late.
+        if (wr_valid && wr_ready && !second_due && wr_two) begin
+          second_due <= 1'b1;
+          line_first <= wr_addr;
+          wr_valid <= !chance(20);
+          wr_two <= 1'b0;
+          wr_addr <= {wr_addr[PA_W-1:6], 6'd32} + $urandom_range(31);
+          wr_data <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                      $urandom(), $urandom()};
+          wr_strb <= random_strobes();
+        end else if (second_due && !wr_valid) begin
+          wr_valid <= chance(50);
+          if (!wr_valid) stat_line_gaps++;
+        end else if (!wr_valid || wr_ready) begin
+          // a store keeps its tag for several writes, and some stores are ordered scatters
+          automatic bit [4:0] tag = store_tag;
+          automatic bit ordered = store_ordered;
+          automatic bit two;
+          automatic longint unsigned addr = (chance(phase == 2 ? 20 : 10) ? BAD_BASE : write_base(phase)) +
+              32 * $urandom_range(2 * WRITE_LINES - 1) + $urandom_range(31);
+          if (chance(15)) begin
+            tag = 5'($urandom_range(31));
+            ordered = chance(40);
+          end
+          two = !ordered && chance(40);
+          if (two) addr[5] = 1'b0;
+          second_due <= 1'b0;
+          wr_valid <= traffic && chance(40);
+          wr_two <= two;
+          wr_addr <= addr[PA_W-1:0];
+          wr_data <= {
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom(),
+            $urandom()
+          };
+          wr_strb <= random_strobes();
+          store_tag <= tag;
+          store_ordered <= ordered;
+          wr_tag <= tag;
+          wr_ordered <= ordered;
         end
-        two = !ordered && chance(40);
-        if (two) addr[5] = 1'b0;
-        second_due <= 1'b0;
-        wr_valid <= traffic && chance(40);
-        wr_two <= two;
-        wr_addr <= addr[PA_W-1:0];
-        wr_data <= {
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom()
-        };
-        wr_strb <= random_strobes();
-        store_tag <= tag;
-        store_ordered <= ordered;
-        wr_tag <= tag;
-        wr_ordered <= ordered;
       end
     end
   end
@@ -706,6 +724,76 @@ module tb_axi;
       ref_image.delete(a);
   endtask
 
+  // DIRECTED WRITES
+  task automatic put_write(longint unsigned addr, bit [31:0] strobes, bit [4:0] tag, bit ordered);
+    wr_valid   <= 1'b1;
+    wr_addr    <= addr[PA_W-1:0];
+    wr_data    <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                   $urandom(), $urandom()};
+    wr_strb    <= strobes;
+    wr_tag     <= tag;
+    wr_two     <= 1'b0;
+    wr_ordered <= ordered;
+    @(posedge clk);
+    while (!wr_ready) @(posedge clk);
+    wr_valid <= 1'b0;
+  endtask
+
+  // ID of the next AW, once the L2 holds the whole write
+  task automatic next_aw(output bit [3:0] id);
+    longint unsigned taken = l2.stat_writes;
+    @(posedge clk);
+    while (!(m_axi_awvalid && m_axi_awready)) @(posedge clk);
+    id = m_axi_awid;
+    while (l2.stat_writes == taken) @(posedge clk);
+  endtask
+
+  task automatic wait_answered(bit [4:0] tag);
+    int waited = 0;
+    while (tag_pending[tag] != 0 && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (tag_pending[tag] != 0) fail($sformatf("writes of tag %0d never answered", tag));
+  endtask
+
+  // An ordered store's ID ends with its last B response. A later store with the same tag
+  // must not follow it onto that ID while a write of another store keeps the ID busy, whether
+  // that write came after the store's B responses or joined the store's ID behind them.
+  task automatic tag_reuse(int which, bit joined);
+    bit [4:0] tag = 5'd5;
+    bit [4:0] other = 5'd9;
+    longint unsigned base = write_base(which);
+    longint unsigned busy_addr = joined ? base + 'h40 : base + 'h80;
+    bit [3:0] chain_id;
+    bit [3:0] id;
+    bit [3:0] busy_id;
+
+    put_write(base, '1, tag, 1'b1);
+    next_aw(chain_id);
+    put_write(base + 'h40, '1, tag, 1'b1);
+    next_aw(id);
+    if (id != chain_id) fail($sformatf("ordered store moved from ID %0d to %0d", chain_id, id));
+    if (!joined) wait_answered(tag);
+
+    // the other store's write is held at the L2 for hundreds of cycles
+    l2.hold_write(busy_addr);
+    put_write(busy_addr, 32'h0000_00ff, other, 1'b0);
+    next_aw(busy_id);
+    wait_answered(tag);
+    if (busy_id != chain_id || tag_pending[other] == 0)
+      fail($sformatf("case not reached: write of tag %0d on ID %0d, store was on ID %0d", other,
+                     busy_id, chain_id));
+
+    put_write(base + 'he0, 32'h0000_ffff, tag, 1'b1);
+    next_aw(id);
+    if (id == busy_id)
+      fail($sformatf("new ordered store with tag %0d took ID %0d, busy with the write to %h", tag,
+                     id, busy_addr));
+    drain();
+    check_image(which);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     verbose = $test$plusargs("verbose");
@@ -716,6 +804,20 @@ module tb_axi;
 
     repeat (4) @(posedge clk);
     rst <= 1'b0;
+
+    if ($test$plusargs("tag_reuse")) begin
+      directed = 1'b1;
+      l2.set_fixed(20);
+      @(posedge clk);
+      tag_reuse(0, 1'b0);
+      tag_reuse(1, 1'b1);
+      if (errors == 0) $display("PASS tb_axi tag_reuse");
+      else begin
+        $display("FAIL tb_axi tag_reuse: %0d errors", errors);
+        $fatal(1);
+      end
+      $finish;
+    end
 
     // plain traffic
     traffic = 1'b1;

@@ -182,21 +182,27 @@ module bv_axi_formal_chk #(
   reg w_last_reg;
   reg accepted_reg;
   reg second_reg;
-  reg chain_valid_reg;  // the last ordered write accepted
-  reg [4:0] chain_tag_reg;
-  reg [WID_W-1:0] chain_wid_reg;
+
+  // The unit tells stores apart only by their writes, so a store is a run of accepted writes
+  // with one tag and one ordering, and a later run may reuse the tag.
+  reg [WIDS-1:0] current_reg;  // written by the store now being accepted
+  reg last_valid_reg;
+  reg [4:0] last_tag_reg;
+  reg last_ordered_reg;
 
   wire [63:0] new_bytes = s_wr_two ? {32'hffff_ffff, s_wr_strb} :
       s_wr_addr[`BV_BEAT_BITS] ? {s_wr_strb, 32'd0} : {32'd0, s_wr_strb};
   reg [WIDS-1:0] same_beat;
   reg [WIDS-1:0] overlap_ids;
   reg [WIDS-1:0] open_ids;
+  reg [WIDS-1:0] chain_ids;  // IDs of the open writes of the store now being accepted
   reg [WIDS-1:0] w_phase;
   reg [WIDS-1:0] b_oldest;
   reg [WID_W:0] target_older;
   always @(*) begin
     overlap_ids = {WIDS{1'b0}};
     open_ids = {WIDS{1'b0}};
+    chain_ids = {WIDS{1'b0}};
     target_older = {(WID_W + 1) {1'b0}};
     for (int i = 0; i < WIDS; i = i + 1) begin
       same_beat[i] = wopen_reg[i] &&
@@ -216,6 +222,9 @@ module bv_axi_formal_chk #(
       if (wopen_reg[i]) begin
         open_ids = open_ids | ({{(WIDS - 1) {1'b0}}, 1'b1} << wid_reg[i]);
       end
+      if (wopen_reg[i] && current_reg[i]) begin
+        chain_ids = chain_ids | ({{(WIDS - 1) {1'b0}}, 1'b1} << wid_reg[i]);
+      end
       if (wopen_reg[i] && wid_reg[i] == wr_target && !(b_fire && b_oldest[i])) begin
         target_older = target_older + 1'b1;
       end
@@ -223,11 +232,11 @@ module bv_axi_formal_chk #(
   end
 
   wire [WIDS-1:0] target_hot = {{(WIDS - 1) {1'b0}}, 1'b1} << wr_target;
-  wire chain_live = s_wr_ordered && chain_valid_reg && chain_tag_reg == s_wr_tag &&
-      open_ids[chain_wid_reg];
+  wire same_store = last_valid_reg && last_tag_reg == s_wr_tag && last_ordered_reg == s_wr_ordered;
+  wire chain_live = s_wr_ordered && same_store && chain_ids != {WIDS{1'b0}};
   // the ID rule: an ordered store's ID while it has writes open, else the one ID of the
   // overlapped writes, else an ID with no open write
-  wire id_legal = chain_live ? (wr_target == chain_wid_reg && (overlap_ids & ~target_hot) == 0) :
+  wire id_legal = chain_live ? (chain_ids == target_hot && (overlap_ids & ~target_hot) == 0) :
       overlap_ids != 0 ? overlap_ids == target_hot : !open_ids[wr_target];
   wire b_legal = m_axi_bid == b_id && |(b_oldest & aw_sent_reg & w_sent_reg);
 
@@ -254,7 +263,7 @@ module bv_axi_formal_chk #(
       w_last_reg <= 1'b0;
       accepted_reg <= 1'b0;
       second_reg <= 1'b0;
-      chain_valid_reg <= 1'b0;
+      last_valid_reg <= 1'b0;
     end else begin
       done_due_reg <= b_fire;
       done_tag_reg <= b_tag;
@@ -264,15 +273,14 @@ module bv_axi_formal_chk #(
       second_reg   <= wr_second;
       if (wr_accept) begin
         last_slot_reg <= wr_free_slot;
-      end
-      if (wr_accept && s_wr_ordered) begin
-        chain_valid_reg <= 1'b1;
-        chain_tag_reg <= s_wr_tag;
-        chain_wid_reg <= wr_target;
+        last_valid_reg <= 1'b1;
+        last_tag_reg <= s_wr_tag;
+        last_ordered_reg <= s_wr_ordered;
       end
       for (int i = 0; i < WIDS; i = i + 1) begin
         if (wr_accept && wr_free_slot == i[WID_W-1:0]) begin
           wopen_reg[i] <= 1'b1;
+          current_reg[i] <= 1'b1;
           aw_sent_reg[i] <= 1'b0;
           w_sent_reg[i] <= 1'b0;
           w_half_reg[i] <= 1'b0;
@@ -283,6 +291,9 @@ module bv_axi_formal_chk #(
           older_reg[i] <= target_older;
           bytes_reg[i] <= new_bytes;
         end else begin
+          if (wr_accept && !same_store) begin
+            current_reg[i] <= 1'b0;
+          end
           if (b_fire && b_oldest[i]) begin
             wopen_reg[i] <= 1'b0;
           end else if (b_fire && wopen_reg[i] && wid_reg[i] == b_id) begin
