@@ -2335,8 +2335,9 @@ among the pending writes of its ID, so a B response retires the slot at place
 0 of its ID and moves the others up. A line write takes one slot for its two
 beats. The ID of a new write is chosen as follows:
 
-* A write marked ``ordered`` whose tag matches the last ordered write takes
-  that write's ID while the ID has writes pending, and waits while it
+* A write marked ``ordered`` takes the ID of the last write accepted when
+  that write was ordered and had the same tag, while the ID has writes
+  pending, and waits while it
   overlaps a pending write of another ID.
 * Any other write that overlaps pending writes takes their ID when they are
   all on one, and waits while they are on two or more. Overlap is tested by
