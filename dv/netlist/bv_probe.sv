@@ -68,6 +68,22 @@ module bv_probe;
     return 32'd0;
   endfunction
 
+  function automatic bit load_taken();
+    return 1'b0;
+  endfunction
+
+  function automatic bit [`BV_UOP_W-1:0] load_uop();
+    return '0;
+  endfunction
+
+  function automatic bit store_taken();
+    return 1'b0;
+  endfunction
+
+  function automatic bit [`BV_UOP_W-1:0] store_uop();
+    return '0;
+  endfunction
+
   // TRANSFERS BETWEEN UNITS
   // The list keeps the length of the RTL probe's, so that the kill sweep
   // builds, but no transfer is visible and a +kill_need run finds none.

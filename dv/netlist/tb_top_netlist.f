@@ -18,5 +18,6 @@ ${BV_ROOT}/dv/top/bv_store_rate.sv
 ${BV_ROOT}/dv/top/bv_scalar_traffic.sv
 ${BV_ROOT}/dv/top/bv_insn_rate.sv
 ${BV_ROOT}/dv/top/bv_kill_sweep.sv
+${BV_ROOT}/dv/top/bv_mem_status.sv
 ${BV_ROOT}/dv/top/bv_core_model.sv
 ${BV_ROOT}/dv/top/tb_top.sv

@@ -92,6 +92,23 @@ module bv_probe;
     return tb_top.dut.st_rf_rd_valid && tb_top.dut.st_rf_rd_ready;
   endfunction
 
+  // LOAD AND STORE QUEUE TRANSFERS
+  function automatic bit load_taken();
+    return tb_top.dut.ldq_valid && tb_top.dut.ldq_ready;
+  endfunction
+
+  function automatic bit [`BV_UOP_W-1:0] load_uop();
+    return tb_top.dut.ldq_uop;
+  endfunction
+
+  function automatic bit store_taken();
+    return tb_top.dut.stq_valid && tb_top.dut.stq_ready;
+  endfunction
+
+  function automatic bit [`BV_UOP_W-1:0] store_uop();
+    return tb_top.dut.stq_uop;
+  endfunction
+
   // ISSUE EVENTS
   function automatic bit permute_issued();
     return tb_top.dut.pmq_valid && tb_top.dut.pmq_ready;

@@ -443,6 +443,12 @@ module tb_top;
       .cycle(cycle)
   );
 
+  bv_mem_status mem_status (
+      .clk  (clk),
+      .rst  (rst),
+      .cycle(cycle)
+  );
+
   always @(satp) walker.set_satp(satp);
 
   // The reference model takes v0 while the instruction is still on offer
@@ -685,7 +691,8 @@ module tb_top;
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
     measures_missing = measure.report() + issue_latency.report() + perm_rate.report() +
                        slide_rate.report() + chain_banks.report() + store_rate.report() +
-                       scalar_traffic.report() + insn_rate.report() + kill_sweep.report();
+                       scalar_traffic.report() + insn_rate.report() + kill_sweep.report() +
+                       mem_status.report();
     timing_errors = timing.report();
     walk_errors = check_walks();
     error_port_errors = check_error_port();
