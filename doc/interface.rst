@@ -196,6 +196,16 @@ translated without fault, whether or not its data has moved, or once its
 first faulting element is known. A trap-free report does not mean that the
 instruction has finished.
 
+In element mode (strided, indexed and segment accesses) a load or store is
+reported at most 20 cycles after it leaves its issue queue for its unit, plus
+one cycle per element or segment from vstart to vl - 1, one per further field
+of each active segment, 9 per 32 bytes of indices, up to 5 for each page that
+a load looks up, and the time of its walks (``top_mem_status_sweep_20`` and
+``_60`` in ``make test``). Two waits are not bounded per element. A store
+that, together with the element store ahead of it, has more than 1,024
+elements or fields also waits for that store's writes, and a load that looks
+up more than four pages can wait for its own reads.
+
 The unit withholds reports while 24 retired instructions are not yet
 released, or 24 physical registers are awaiting release, counting reported
 instructions that the core may still retire. A kill therefore always leaves
