@@ -241,8 +241,8 @@ module bv_mem_status (
     if (slack >= 0) begin
       $display("MEASURE %s_worst_over_unit_terms %0d %0d (%s)", prefix, excess, slack, excess_name);
       if (excess > slack)
-        fail($sformatf("%s reported %0d cycles after the unit terms, %0d allowed", excess_name,
-                       excess, slack));
+        tb_top.missed({prefix, "_worst_over_unit_terms"}, $sformatf("%0d", excess),
+                      $sformatf("%0d", slack));
     end else
       $display("MEASURE %s_worst_over_unit_terms %0d (%s)", prefix, excess, excess_name);
     return errors;
