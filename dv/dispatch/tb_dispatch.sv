@@ -12,7 +12,9 @@ module tb_dispatch;
   integer seed;
   integer errors = 0;
   integer cycle = 0;
-  integer mode;  // 0 random, 1 directed, 2 kills placed on releases, 3 acceptance rate, 4 the same with vsetvli
+  // 0 random, 1 directed, 2 kills placed on releases, 3 acceptance rate, 4 the same with vsetvli,
+  // 5 Spike verdicts
+  integer mode;
 
   // DUT PORTS
   reg s_insn_valid;
@@ -524,6 +526,7 @@ module tb_dispatch;
         // vill traps a whole-register move too, as Spike does
         o.src1 = SRC_NONE;
         o.scalar_kind = 2;
+        o.vm_req = 1;
       end
       21: begin
         o.name = "vmv.x.s";
@@ -936,6 +939,218 @@ module tb_dispatch;
         o.name = "cfg-reserved";
       end
     end
+    return o;
+  endfunction
+
+  // SPIKE VERDICTS
+  // Mode 5 sends every row of the verdict table behind a vsetvli to its vtype and lets the unit
+  // drain before the next row. The row's trap is Spike's, and the model must agree with it.
+  typedef struct {
+    string form;
+    int sew;
+    int lmul;
+    int avl;
+    bit [31:0] bits;
+    int trap;
+  } verdict_t;
+
+  verdict_t verdicts[$];
+  integer verdict_row[MAXI];  // table row of an instruction, -1 for its vsetvli
+  integer verdict_next = 0;
+  bit verdict_cfg_sent = 0;
+  integer verdict_checked = 0;
+  integer verdict_traps = 0;
+  bit verdict_reset = 0;
+
+  task automatic load_verdicts(string path);
+    int handle, line_number, fields;
+    string text;
+    verdict_t v;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $display("FAIL tb_dispatch cannot open verdict table %s", path);
+      $fatal(1, "no verdicts");
+    end
+    line_number = 0;
+    while (!$feof(handle)) begin
+      text = "";
+      void'($fgets(text, handle));
+      line_number++;
+      if (text.len() == 0 || text[0] == "#" || text[0] == "\n") continue;
+      fields = $sscanf(text, "%s %d %d %d %h %d", v.form, v.sew, v.lmul, v.avl, v.bits, v.trap);
+      if (fields != 6 || v.trap < 0 || v.trap > 1) begin
+        $display("FAIL tb_dispatch %s line %0d unreadable: %s", path, line_number, text);
+        $fatal(1, "bad verdict table");
+      end
+      verdicts.push_back(v);
+    end
+    $fclose(handle);
+    if (verdicts.size() == 0) begin
+      $display("FAIL tb_dispatch %s holds no rows", path);
+      $fatal(1, "empty verdict table");
+    end
+  endtask
+
+  // Describes a table row the way make_op and make_mem do, from its own fields.
+  function automatic op_t verdict_op(verdict_t v);
+    op_t o;
+    bit [5:0] f6;
+    bit [2:0] f3;
+    bit [4:0] vs1, vs2;
+    bit [2:0] nf;
+    bit vm;
+    o = '{name: "", default: 0};
+    o.bits = v.bits;
+    o.name = v.form;
+    f6 = v.bits[31:26];
+    vm = v.bits[25];
+    vs2 = v.bits[24:20];
+    vs1 = v.bits[19:15];
+    f3 = v.bits[14:12];
+    nf = v.bits[31:29];
+    o.cls = `BV_CLS_INT;
+    o.shape = `BV_SHAPE_ELEM;
+    o.dst = DST_VEC;
+    o.src1 = (f3 == 3'b000 || f3 == 3'b001 || f3 == 3'b010) ? SRC_VEC : SRC_NONE;
+    o.src2 = SRC_VEC;
+    o.vm_req = -1;
+    o.body = BODY_SPLIT;
+    o.mem_log = -9;
+    o.scalar_kind = (f3 == 3'b011) ? 2 : (f3 == 3'b101) ? 1 : 0;
+    if (f3 == 3'b101 || f3 == 3'b001) begin
+      o.cls = `BV_CLS_FP;
+      o.fp  = 1;
+    end
+    case (v.form)
+      "vmvnr": begin
+        o.nr = vs1 + 1;
+        if (vs1 != 0 && vs1 != 1 && vs1 != 3 && vs1 != 7) o.flags = F_RESERVED;
+        o.vm_req = 1;
+      end
+      "vadc": o.vm_req = 0;
+      "vmadc": begin
+        o.shape = `BV_SHAPE_MASKGEN;
+        o.dst = DST_MASK;
+        o.body = BODY_VL;
+      end
+      "vmerge", "vfmerge": begin
+        if (vm) begin
+          o.src2 = SRC_NONE;
+          if (vs2 != 0) o.flags = F_RESERVED;
+        end
+        if (v.form == "vfmerge" && f3 != 3'b101) o.flags = F_RESERVED;
+      end
+      "vcompress": begin
+        o.cls = `BV_CLS_PERM;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.src1 = SRC_ONE;
+        o.vm_req = 1;
+        o.vstart0 = 1;
+        o.forbid_vs1 = 1;
+        o.forbid_vs2 = 1;
+        o.body = BODY_ALWAYS;
+        o.flags = F_GROUP;
+      end
+      "vmand": begin
+        o.cls = `BV_CLS_PERM;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.dst = DST_ONE;
+        o.src1 = SRC_ONE;
+        o.src2 = SRC_ONE;
+        o.vm_req = 1;
+        o.body = BODY_VL;
+      end
+      "vwxunary0", "vfmv.f.s": begin
+        // vmv.x.s and vfmv.f.s, or vcpop.m and vfirst.m, which may be masked
+        o.cls = `BV_CLS_PERM;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.dst = DST_NONE;
+        o.src1 = SRC_NONE;
+        o.src2 = SRC_ONE;
+        o.body = BODY_ALWAYS;
+        o.scalar_result = 1;
+        o.fp_result = o.fp;
+        if (vs1 == 0) o.vm_req = 1;
+        else o.vstart0 = 1;
+      end
+      "vmv.s.x", "vfmv.s.f": begin
+        o.cls = `BV_CLS_PERM;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.dst = DST_ONE;
+        o.src2 = SRC_NONE;
+        o.vm_req = 1;
+        o.body = BODY_E0;
+        if (vs2 != 0) o.flags = F_RESERVED;
+      end
+      "vlr", "vsr", "vlm", "vsm": begin
+        o.store = v.bits[6:0] == OPCODE_STORE;
+        o.load = !o.store;
+        o.cls = o.store ? `BV_CLS_ST : `BV_CLS_LD;
+        o.shape = `BV_SHAPE_MEM;
+        o.dst = o.store ? DST_NONE : DST_MEM;
+        o.src1 = SRC_NONE;
+        o.src2 = SRC_NONE;
+        o.body = BODY_ALWAYS;
+        o.fp = 0;
+        o.scalar_kind = 0;
+        o.mem_eew = (f3 == 3'b101) ? 1 : (f3 == 3'b110) ? 2 : (f3 == 3'b111) ? 3 : 0;
+        o.vm_req = 1;
+        if (v.form == "vlr" || v.form == "vsr") begin
+          o.mem_log = (nf == 7) ? 3 : (nf == 3) ? 2 : (nf == 1) ? 1 : 0;
+          o.no_vtype = 1;
+          if (nf != 0 && nf != 1 && nf != 3 && nf != 7) o.flags = F_RESERVED;
+          if (o.store && o.mem_eew != 0) o.flags = F_RESERVED;
+        end else o.mem_log = 0;
+      end
+      "vfwred", "vwred": begin
+        o.cls = `BV_CLS_PERM;
+        o.shape = `BV_SHAPE_WHOLE;
+        o.dst = DST_RED;
+        o.ext_log = -1;
+        o.src1 = SRC_ONE;
+        o.vstart0 = 1;
+        o.body = BODY_VL;
+      end
+      "vfwiden", "vwiden": begin
+        o.shape = `BV_SHAPE_WIDEN;
+        o.dst   = DST_WIDE;
+        if (v.form == "vwiden" && f6[3]) o.cls = `BV_CLS_MUL;
+      end
+      "vfwiden.w", "vwiden.w": begin
+        o.shape = `BV_SHAPE_WIDEN_W;
+        o.dst   = DST_WIDE;
+        o.src2  = SRC_WIDE;
+      end
+      "vfwcvt": begin
+        // integers to FP, the only widening conversions with an integer source, run at SEW 8
+        o.shape = `BV_SHAPE_WIDEN;
+        o.dst = DST_WIDE;
+        o.src1 = SRC_NONE;
+        o.fp = vs1[2:1] != 2'b01;
+      end
+      "vfncvt": begin
+        // FP to integers read FP16 at SEW 8
+        o.shape = `BV_SHAPE_NARROW;
+        o.src1 = SRC_NONE;
+        o.src2 = SRC_WIDE;
+        o.fp = vs1[2:1] == 2'b01 || vs1[2:1] == 2'b10;
+      end
+      "vnarrow": begin
+        o.shape = `BV_SHAPE_NARROW;
+        o.src2  = SRC_WIDE;
+        if (f3 == 3'b011) o.scalar_kind = 3;
+      end
+      "vext": begin
+        o.ext_log = 4 - vs1[2:1];
+        o.shape = `BV_SHAPE_EXT;
+        o.src1 = SRC_NONE;
+        o.src2 = SRC_EXT;
+      end
+      default: begin
+        $display("FAIL tb_dispatch verdict form %s unknown", v.form);
+        $fatal(1, "bad verdict table");
+      end
+    endcase
     return o;
   endfunction
 
@@ -1530,6 +1745,25 @@ module tb_dispatch;
         o = make_op(0, 0);
         o.bits[25] = 1'b1;
       end
+    end else if (mode == 5) begin
+      if (!verdict_cfg_sent) begin
+        o = '{name: "vsetvli", default: 0};
+        o.cfg = 1;
+        o.mem_log = -9;
+        o.bits = {
+          1'b0,
+          3'b000,
+          2'b11,
+          3'(verdicts[verdict_next].sew),
+          3'(verdicts[verdict_next].lmul),
+          5'd1,
+          3'b111,
+          5'd0,
+          `BV_OP_V
+        };
+      end else begin
+        o = verdict_op(verdicts[verdict_next]);
+      end
     end else if (wide_phase) begin
       // vsetvli x1, x0, e8, m8 then vadd.vv v8, v16, v24 style traffic that drains the free list
       if (!spec_vill && spec_lmul == 3 && spec_sew == 0) begin
@@ -1555,6 +1789,16 @@ module tb_dispatch;
     end
     ins_op[id] = o;
     ins_rs1[id] = (rnd(6) == 0) ? {$urandom, $urandom} : rnd(1200);
+    verdict_row[id] = -1;
+    if (mode == 5) begin
+      if (verdict_cfg_sent) begin
+        verdict_row[id] = verdict_next;
+        verdict_next++;
+      end else begin
+        ins_rs1[id] = verdicts[verdict_next].avl;
+      end
+      verdict_cfg_sent = !verdict_cfg_sent;
+    end
     ins_rs2[id] = (rnd(25) == 0) ?
         {$urandom, $urandom} : {56'd0, 1'b0, 1'b0, rnd(25) == 0 ? 3'd4 + 3'(rnd(4)) : 3'(rnd(4)),
                                 (rnd(8) == 0) ? 3'd4 : 3'(rnd(4))};
@@ -1582,6 +1826,23 @@ module tb_dispatch;
   // Applies an accepted instruction to the speculative state.
   task automatic accept(int id);
     reference(id);
+    if (verdict_row[id] >= 0 && ins_illegal[id] != verdicts[verdict_row[id]].trap) begin
+      fail($sformatf(
+           "%s %h at sew %0d lmul %0d: the model %s it, Spike %s",
+           ins_op[id].name,
+           ins_op[id].bits,
+           spec_sew,
+           spec_lmul,
+           ins_illegal[id] ? "traps" : "accepts",
+           verdicts[verdict_row[id]].trap ? "traps" : "accepts"
+           ));
+      ins_illegal[id] = verdicts[verdict_row[id]].trap;
+      ins_why[id] = "Spike";
+      if (ins_illegal[id]) begin
+        ins_uops[id]  = 0;
+        ins_kmask[id] = 0;
+      end
+    end
     ins_rob[id] = next_rob;
     next_rob = (next_rob + 1) % 32;
     if (ins_op[id].cfg && !ins_illegal[id]) begin
@@ -1759,6 +2020,14 @@ module tb_dispatch;
         if (m_status_trap !== ins_trap[id][0])
           $display("  design vtype %h vl %0d", u_dut.vtype, u_dut.vl);
         check_caps(id);
+        if (verdict_row[id] >= 0) begin
+          verdict_checked++;
+          verdict_traps += ins_illegal[id];
+          // The unit is reset after a row it decoded against Spike, because the model has lost step
+          // with it, and the rows behind it are still checked.
+          if (m_status_trap !== ins_trap[id][0] && verdict_next < verdicts.size())
+            verdict_reset = 1;
+        end
         ins_state[id] = 1;
         next_report   = id + 1;
       end
@@ -2100,7 +2369,8 @@ module tb_dispatch;
       if (pending_id >= 0) ins_state[pending_id] = 4;
       pending_id = -1;
     end else if (!s_insn_valid || pending_id < 0) begin
-      if (!stop_send && n_ins < sent_limit && (mode >= 3 || rnd(5) != 0)) begin
+      if (!stop_send && n_ins < sent_limit && (mode >= 3 || rnd(5) != 0) &&
+          (mode != 5 || verdict_cfg_sent || oldest_live == n_ins)) begin
         new_instruction();
         s_insn_valid = 1;
         s_insn_bits = ins_op[pending_id].bits;
@@ -2202,6 +2472,15 @@ module tb_dispatch;
     drive_events();
     model_reset();
     sent_limit = (mode == 1) ? 1600 : 2500;
+    if (mode == 5) begin
+      string path;
+      if (!$value$plusargs("verdicts=%s", path)) begin
+        $display("FAIL tb_dispatch mode 5 needs +verdicts");
+        $fatal(1, "no verdicts");
+      end
+      load_verdicts(path);
+      sent_limit = 2 * verdicts.size();
+    end
 
     // an instruction is offered in the first cycle after reset
     repeat (3) @(posedge clk);
@@ -2236,7 +2515,8 @@ module tb_dispatch;
         long_phase = 0;
         kill_at = cycle + 200;
       end
-      if (cycle == 5000 || (mode == 0 && cycle % 7919 == 0)) begin
+      if ((cycle == 5000 && mode != 5) || (mode == 0 && cycle % 7919 == 0) || verdict_reset) begin
+        verdict_reset = 0;
         // reset in mid-traffic, then an instruction in the first cycle after it
         rst = 1;
         cov_reset++;
@@ -2310,7 +2590,12 @@ module tb_dispatch;
              cov_uop_after_kill);
     if (mode == 2 && (cov_release_kill == 0 || cov_release_recovery == 0 || cov_kill_retire == 0))
       fail("a kill never met a release in its kill or recovery cycle, or a retirement");
-    if (mode >= 3) begin
+    if (mode == 5) begin
+      $display("verdict rows %0d, reported %0d, %0d of them traps", verdicts.size(),
+               verdict_checked, verdict_traps);
+      if (verdict_checked != verdicts.size()) fail("a verdict row was never reported");
+    end
+    if (mode == 3 || mode == 4) begin
       $display("MEASURE dispatch_rate%s %0d instructions in %0d cycles", (mode == 4) ? "_vsetvl" : "",
                rate_accepts, rate_cycles);
       if (rate_cycles == 0 || rate_accepts * 100 < rate_cycles * 95)
