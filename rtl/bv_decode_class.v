@@ -195,6 +195,7 @@ module bv_decode_class (
           if (form_i) begin
             // vmv<nr>r.v copies whole registers and ignores vl, but traps with vill as Spike does
             known = (vs1 == 5'd0) | (vs1 == 5'd1) | (vs1 == 5'd3) | (vs1 == 5'd7);
+            vm_must_be_1 = 1'b1;
             dest_log = (vs1 == 5'd7) ? 5'sd3 : (vs1 == 5'd3) ? 5'sd2 : (vs1 == 5'd1) ? 5'sd1 : 5'sd0;
             s2_log = dest_log;
             vl_eff = {7'd0, vs1[2:0] + 4'd1} << (3'd7 - s_vsew);
@@ -431,6 +432,8 @@ module bv_decode_class (
             body_rule = 2'd1;
             dest_log = 5'sd0;
             s1_log = 5'sd0;
+            // vfwredusum and vfwredosum write 2*SEW
+            if (funct6[5]) dest_eew = sew_log + 5'sd1;
             feature = `BV_FEAT_FP_REDUCTION;
           end
           6'b001110, 6'b001111: begin
