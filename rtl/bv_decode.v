@@ -212,10 +212,16 @@ module bv_decode (
   wire sew_bad = fp_sew & (s_vsew == `BV_SEW_8);
   wire vtype_bad = uses_vtype & s_vill;
 
+  // A vsetvl is judged by its encoding alone. Keeping it apart keeps the checks below off the
+  // path from the instruction port to the speculative vtype, which synthesis does not always find.
   always @(*) begin
-    m_illegal = ~known | vtype_bad | (~m_cfg & (range_bad | align_bad | overlap_bad |
-                mask_overlap_bad | vm_bad | vstart_bad | sew_bad | field_nonzero | seg_bad |
-                idx_bad | idx_overlap_bad));
+    if (m_cfg) begin
+      m_illegal = ~known;
+    end else begin
+      m_illegal = ~known | vtype_bad | range_bad | align_bad | overlap_bad | mask_overlap_bad |
+                  vm_bad | vstart_bad | sew_bad | field_nonzero | seg_bad | idx_bad |
+                  idx_overlap_bad;
+    end
   end
 
   wire group_permute = has_dest & ~scalar_only &

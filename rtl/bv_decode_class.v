@@ -424,7 +424,8 @@ module bv_decode_class (
           end
           6'b000001, 6'b000011, 6'b000101, 6'b000111, 6'b110001, 6'b110011: begin
             // FP reductions
-            known = form_v;
+            // vfwredusum and vfwredosum are reserved at SEW 64, where 2*SEW exceeds ELEN.
+            known = form_v & ~(funct6[5] & (s_vsew == `BV_SEW_64));
             m_cls = `BV_CLS_PERM;
             m_shape = `BV_SHAPE_WHOLE;
             need_vstart0 = 1'b1;
@@ -432,8 +433,6 @@ module bv_decode_class (
             body_rule = 2'd1;
             dest_log = 5'sd0;
             s1_log = 5'sd0;
-            // vfwredusum and vfwredosum write 2*SEW
-            if (funct6[5]) dest_eew = sew_log + 5'sd1;
             feature = `BV_FEAT_FP_REDUCTION;
           end
           6'b001110, 6'b001111: begin
