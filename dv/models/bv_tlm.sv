@@ -462,6 +462,8 @@ module bv_tlm
         return indexed_legal(insn);
       end
       default: begin
+        // reserved lumop and sumop values decode as unit-stride
+        if (insn.mode inside {MODE_UNIT, MODE_SEGMENT} && insn.bits[24:20] != 5'b0) return 1'b0;
         if (vtype_ill(insn.vtype)) return 1'b0;
         if (insn.mode == MODE_STRIDED && !BUILT_STRIDED) return 1'b0;
         if (nf > 1 && !BUILT_SEGMENT) return 1'b0;
