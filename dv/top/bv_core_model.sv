@@ -168,6 +168,7 @@ module bv_core_model #(
   int retire_batch = 0;
   bit early_stores = 1'b0;
   bit idle_after_store = 1'b0;
+  int trap_hold = 0;
 
   // STATE
   int next_record;
@@ -363,6 +364,7 @@ module bv_core_model #(
     void'($value$plusargs("retire_batch=%d", retire_batch));
     early_stores = $test$plusargs("early_scalar_stores");
     idle_after_store = $test$plusargs("idle_after_store");
+    void'($value$plusargs("trap_hold=%d", trap_hold));
     rng_state = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
     if (rng_state == 0) rng_state = 1;
     if ($value$plusargs("program=%s", program_path)) load_trace({program_path, ".trace"});
@@ -415,6 +417,19 @@ module bv_core_model #(
   function automatic int oldest_unreported();
     foreach (unretired[i]) if (!unretired[i].reported) return i;
     return -1;
+  endfunction
+
+  // With +trap_hold the status of a trapping instruction waits until the
+  // first instruction behind it that does not trap has been accepted for
+  // trap_hold cycles. It is released when no such instruction can come.
+  function automatic bit hold_trap_status();
+    int slot = oldest_unreported();
+    if (trap_hold == 0 || slot < 0 || !insns[unretired[slot].insn].trap) return 1'b0;
+    for (int i = slot + 1; i < unretired.size(); i++)
+      if (!insns[unretired[i].insn].trap) return cycle - unretired[i].sent_cycle < trap_hold;
+    if (unretired.size() + retired.size() >= IN_FLIGHT_MAX) return 1'b0;
+    return next_wrong_record() >= 0 ||
+        (next_record < records.size() && records[next_record].kind == REC_INSN);
   endfunction
 
   function automatic bit memory_not_done();
@@ -761,7 +776,8 @@ module bv_core_model #(
       end
     end
 
-    if (retire_now && unretired[0].trapped && chance_percent(50)) kill_now = 1'b1;
+    if (retire_now && unretired[0].trapped && (trap_hold > 0 || chance_percent(50)))
+      kill_now = 1'b1;
 
     // directed kill
     if (kill_requested && unretired.size() > 0 && !trap_retired) begin
@@ -809,7 +825,7 @@ module bv_core_model #(
     m_retire_valid <= retire_now;
     m_kill         <= kill_now;
     m_flush_valid  <= flushing && flush_killed;
-    s_status_ready <= !chance_percent(status_stall);
+    s_status_ready <= !chance_percent(status_stall) && !hold_trap_status();
     m_insn_valid   <= offer;
     if (offer) begin
       insn = insns[records[offer_wrong?wrong_offer_record : next_record].index];
