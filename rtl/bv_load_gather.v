@@ -537,6 +537,12 @@ module bv_load_gather #(
   );
 
   // HANDOFF
+  // Loads killed on the front before they queue a record leave nothing to drain, and three of
+  // them in a row would bring the count round to the write side's generation, so that one is
+  // skipped. No other generation is held when a load is taken, because dead records drain first.
+  wire [1:0] gen_step = front_gen_reg + 2'd1;
+  wire gen_taken = back_active_reg & (gen_step == back_gen_reg);
+
   always @(posedge clk) begin
     if (rst) begin
       back_active_reg <= 1'b0;
@@ -547,7 +553,7 @@ module bv_load_gather #(
     end else begin
       if (uop_fire) begin
         front_in_back_reg <= 1'b0;
-        front_gen_reg <= front_gen_reg + 2'd1;
+        front_gen_reg <= gen_taken ? gen_step + 2'd1 : gen_step;
         front_slot_reg <= next_slot;
       end
       if (front_release) begin

@@ -1,4 +1,4 @@
-// Port protocol checks for the load unit.
+// Port protocol and generation checks for the engines of the load unit.
 module bv_load_chk (
     input wire         clk,
     input wire         rst,
@@ -17,7 +17,12 @@ module bv_load_chk (
     input wire         m_rf_wr_final,
     input wire         m_status_valid,
     input wire         m_rdone_valid,
-    input wire         m_done_valid
+    input wire         m_done_valid,
+    input wire         active,
+    input wire         front_in_back_reg,
+    input wire         back_active_reg,
+    input wire [  1:0] front_gen_reg,
+    input wire [  1:0] back_gen_reg
 );
 
   // ORDERING
@@ -37,6 +42,12 @@ module bv_load_chk (
   ) && $stable(
       m_rf_wr_data
   ));
+
+  // GENERATIONS
+  // Records and read tracks are matched to the write side by generation alone.
+  a_front_gen_own :
+  assert property (@(posedge clk) disable iff (rst)
+      active && !front_in_back_reg && back_active_reg |-> front_gen_reg != back_gen_reg);
 
   // RESET
   a_reset_quiet :

@@ -1539,6 +1539,62 @@ module tb_load;
     stat_pairs++;
   endtask
 
+  // A gather with one read waiting on 120 cycles of memory, its status sent, while a younger
+  // gather is taken and killed alone three times before it queues a record, then taken a
+  // fourth time. A 2-bit generation counted per load taken would bring the fourth copy round
+  // to the older load's. Each killed copy has another base, so records or beats taken by the
+  // wrong load show in the data of both.
+  int front_kills_clean = 0;  // copies killed with no record queued while the older waited
+  int front_kills_judged = 0;  // rounds whose last copy was taken before the older was done
+
+  task automatic run_gather_front_kills(load_t first, load_t second);
+    int guard = 0;
+    int clean = 0;
+    first.bank = 0;
+    second.bank = 1;
+    first.rob = $urandom_range(0, 14);
+    second.rob = first.rob + $urandom_range(1, 16);
+    memory_fixed(120);
+    prepare_registers();
+    pair_running = 1'b1;
+    oldest_rob = first.rob;
+    send(first);
+    for (int n = 0; n < 3; n++) begin
+      load_t killed = second;
+      killed.base = second.base + 64'(256 * (n + 1) + 2 * n);
+      send(killed);
+      repeat ($urandom_range(0, 5)) @(posedge clk);
+      kill <= 1'b1;
+      kill_mask <= 32'd1 << second.rob;
+      @(posedge clk);
+      kill <= 1'b0;
+      kill_mask <= 0;
+      stat_killed++;
+      guard = 0;
+      while (guard++ < 20 && u_dut.u_gather.active) @(posedge clk);
+      @(posedge clk);
+      if (u_dut.u_gather.back_active_reg && !u_dut.u_gather.dead_pending &&
+          rob_done[first.rob] == 0)
+        clean++;
+    end
+    send(second);
+    if (clean == 3 && rob_done[first.rob] == 0) front_kills_judged++;
+    front_kills_clean += clean;
+    guard = 0;
+    while (guard < 20000 && (rob_done[first.rob] == 0 || rob_done[second.rob] == 0)) begin
+      @(posedge clk);
+      guard++;
+      if (rob_done[first.rob] != 0) oldest_rob = second.rob;
+    end
+    repeat (RF_LATENCY + 40) @(posedge clk);
+    pair_running = 1'b0;
+    memory_random();
+    if (guard >= 20000) stuck("a gather behind three killed copies never finished");
+    check_load(first);
+    check_load(second);
+    stat_loads += 2;
+  endtask
+
   // BANDWIDTH
   task automatic measure(int eew_log);
     load_t ld;
@@ -1748,6 +1804,50 @@ module tb_load;
         second.masked = 0;
         second.base = PAGES_VA + 4096 * 4 + 64 * n + 200;
         run_line_resent(first, second);
+      end
+      if (errors == 0) $display("PASS tb_load seed %0d", seed);
+      else begin
+        $display("FAIL tb_load seed %0d: %0d errors", seed, errors);
+        $fatal(1);
+      end
+      $finish;
+    end
+
+    if ($test$plusargs("gather_front_kills")) begin
+      $display("gathers killed on the front alone behind one that waits for its beat");
+      for (int n = 0; n < 8; n++) begin
+        load_t first;
+        load_t second;
+        automatic bit machine = n % 2 == 0;
+        automatic longint unsigned area = MEGA_VA + 4096 * $urandom_range(0, 3);
+        if (machine) area = HIGH_PA + 4096 * $urandom_range(0, 12);
+        // six elements from one byte, one single-beat read
+        first = '{default: 0};
+        first.kind = KIND_STRIDED;
+        first.eew_log = 0;
+        first.emul_log = -2;
+        first.nreg = 1;
+        first.vl = 6;
+        first.machine = machine;
+        first.base = area + $urandom_range(0, 4095);
+        first.stride = 0;
+        // four elements 32 bytes apart, one single-beat read each
+        second = '{default: 0};
+        second.kind = KIND_STRIDED;
+        second.eew_log = 1;
+        second.emul_log = -1;
+        second.nreg = 1;
+        second.vl = 4;
+        second.machine = machine;
+        second.base = area + 4096 + 2 * $urandom_range(0, 1023);
+        second.stride = 32;
+        run_gather_front_kills(first, second);
+      end
+      $display("copies killed with no record queued: %0d, rounds judged: %0d", front_kills_clean,
+               front_kills_judged);
+      if (front_kills_judged < 6) begin
+        $error("too few rounds with three clean kills ahead of the older gather's beat");
+        errors++;
       end
       if (errors == 0) $display("PASS tb_load seed %0d", seed);
       else begin
