@@ -2178,7 +2178,10 @@ when they reach the head, and the memory port drops their beats. The front
 takes no new load until they have drained, because the write side would
 take them, queued ahead of the new load's records, for the end of its stream
 and write old values alone, and a few kills in a row would bring the 2-bit
-generation round to theirs. The load's
+generation round to theirs. A load killed on the front before it queued a
+record leaves nothing to drain, so the front steps its generation past the
+write side's while the write side is active, and three such kills in a row
+cannot give a new load the generation of the load still writing. The load's
 hull blocks younger stores that write into it until the write side has taken
 every beat of the load.
 
