@@ -2034,7 +2034,7 @@ vfmacc.vv at e64 m8 and a store in flight, it takes 18 cycles
 group-op reads already placed have left all four banks, and the write of group
 0 then waits up to 3 cycles for a free read of the old group two cycles ahead.
 Behind a gather, FMAs, a store stream and a slide, at e32, masked and
-unmasked, vcpop.m takes up to 14 cycles, vmv.x.s 10 and vredsum.vs 20
+unmasked, vcpop.m takes up to 13 cycles, vmv.x.s 8 and vredsum.vs 19
 (``top_scalar_issue_heavy``).
 
 Memory units

@@ -15,14 +15,17 @@
     vfmacc.vv  v28, v8, v8
 .endm
 
+// The gather goes behind the store, so that its reads wait for the store to
+// leave its queue and then run beside its writes. Sent ahead of the FMAs, the
+// gather ends its reads before the timed instruction leaves the permute queue.
 .macro traffic
     sd         zero, 0(a5)
-    vsetvli    t0, x0, e64, m4, ta, ma
-    vluxei64.v v4, (a2), v12
     fmas
     vsetvli    t0, x0, e64, m8, ta, ma
     vse64.v    v16, (a6)
     vslidedown.vi v24, v16, 3
+    vsetvli    t0, x0, e64, m4, ta, ma
+    vluxei64.v v4, (a2), v12
     fmas
     vsetvli    t0, x0, e32, m1, ta, ma
 .endm
