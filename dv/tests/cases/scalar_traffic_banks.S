@@ -79,8 +79,10 @@
     vcpop.m    a6, v\cpop
     run        reduce_masked, \vs1_1, \vs1_2, \vs1_3, \vs1_4, \spacing
     refresh
-    vcpop.m    a6, v\cpop, v0.t
+    // Behind four reductions the first gather has no read left, so the masked
+    // vcpop.m waits for the second.
     memory
+    vcpop.m    a6, v\cpop, v0.t
     reduce     \vs1_1, \vs1_1
     reduce     \vs1_1, \vs1_2
     run        reduce_masked, \vs1_3, \vs1_4, \vs1_1, \vs1_2, 3-\spacing
