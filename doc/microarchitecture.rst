@@ -1853,9 +1853,9 @@ Limits of this release:
   adder's rounding increment into the accumulator (-162 ps), which synthesis
   had built as a ripple chain and which is now a log-depth incrementer. Each
   run then fails elsewhere, because the endpoints move by about 100 ps
-  between runs. The last run is 336,356 cells and misses by 82 ps at 4
-  endpoints, all in the integer reduction tree (second stage to third, -82
-  ps, and first to second, -40 ps). A run with one more change, in the slide
+  between runs. The last run, on this release's RTL, is 337,283 cells and
+  misses by 36 ps, from the read port into the core engine's first-index
+  register. A run with one more change, in the slide
   engine's decode stage and since withdrawn, missed by 56 ps, from the read port through the first-set search into the core
   engine's first-index register, and from the FP reduction adder's third
   stage through the leading-zero count into its fourth-stage exponent (-49
@@ -2329,7 +2329,7 @@ a beat of a killed read can still be handed to the load unit until the kill
 is applied, and beats that arrive later are dropped. A killed read keeps its
 ID until its last beat has arrived and the delivery order has passed it.
 Synthesized alone (``make synth_unit UNIT=bv_axi``), the memory port is
-17,879 cells and meets 2.5 ns with 181 ps to spare.
+17,895 cells and meets 2.5 ns with 103 ps to spare.
 
 Writes are held in 16 slots, one per write awaiting its B response. A slot
 keeps the write ID, the beat address, the byte mask, the tag, ``two`` and the
