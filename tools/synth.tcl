@@ -51,5 +51,6 @@ report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_checks -group_count 1000000 -format end > $out/endpoints.rpt
 report_checks -path_count 5 > $out/worst_paths.rpt
+report_checks -from [get_ports rst] -path_count 5 > $out/reset_paths.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 write_netlist $out/$top.v
