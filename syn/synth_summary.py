@@ -45,5 +45,13 @@ for unit in sorted(cells, key=lambda name: -cells[name][0]):
     slack, start, end = worst.get(unit, (None, "", ""))
     slack_text = f"{slack:15.0f}" if slack is not None else f"{'not listed':>15s}"
     print(f"{unit:12s} {copies:6d} {count:9d} {area:10.0f} {slack_text}  {start} -> {end}")
+
+# Paths from the reset port
+reset = None
+for line in open(f"{folder}/reset_paths.rpt"):
+    match = re.match(r"Endpoint (\S+), slack (-?[\d.]+)", line)
+    if match and (reset is None or float(match.group(2)) < reset[0]):
+        reset = (float(match.group(2)), match.group(1))
+print("worst path from rst: " + (f"{reset[0]:.0f} ps to {reset[1]}" if reset else "none timed"))
 over = [unit for unit in cells if cells[unit][0] / max(cells[unit][2], 1) > 40000]
 print("units above 40,000 cells per copy: " + (", ".join(sorted(over)) if over else "none"))
