@@ -85,6 +85,9 @@ print(f"{unit}: {text(cells, 'd')} cells, {text(area, '.0f')} um2 placed"
 for corner in ("WC", "BC"):
     print(f"  {corner}: setup slack {text(slack.get((corner, 'setup')), '.1f')} ps,"
           f" hold slack {text(slack.get((corner, 'hold')), '.1f')} ps")
+    ports = [slack.get((corner, f"{kind}-{side}")) for kind in ("setup", "hold") for side in ("inputs", "outputs")]
+    print(f"      ports: setup from inputs {text(ports[0], '.1f')} ps, to outputs {text(ports[1], '.1f')} ps,"
+          f" hold from inputs {text(ports[2], '.1f')} ps, to outputs {text(ports[3], '.1f')} ps")
 for failure in failures:
     print(f"FAIL {unit}: {failure}")
 sys.exit(1 if failures else 0)

@@ -19,6 +19,27 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Port paths alone, because they stand for the unit boundaries
+set port_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    foreach {side option ports} [list inputs -from $port_inputs outputs -to [all_outputs]] {
+      set worst ""
+      foreach path [find_timing_paths -path_delay $delay -corner $corner $option $ports -group_path_count 1] {
+        set slack [$path slack]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+      if {$worst eq ""} {
+        puts $summary "slack $corner $kind-$side none"
+      } else {
+        puts $summary [format "slack %s %s-%s %.1f" $corner $kind $side [sta::time_sta_ui $worst]]
+      }
+    }
+  }
+}
+
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   if {[$net getSigType] eq "POWER" || [$net getSigType] eq "GROUND"} {
