@@ -195,6 +195,7 @@ module bv_decode_class (
           if (form_i) begin
             // vmv<nr>r.v copies whole registers and ignores vl, but traps with vill as Spike does
             known = (vs1 == 5'd0) | (vs1 == 5'd1) | (vs1 == 5'd3) | (vs1 == 5'd7);
+            vm_must_be_1 = 1'b1;
             dest_log = (vs1 == 5'd7) ? 5'sd3 : (vs1 == 5'd3) ? 5'sd2 : (vs1 == 5'd1) ? 5'sd1 : 5'sd0;
             s2_log = dest_log;
             vl_eff = {7'd0, vs1[2:0] + 4'd1} << (3'd7 - s_vsew);
@@ -423,7 +424,8 @@ module bv_decode_class (
           end
           6'b000001, 6'b000011, 6'b000101, 6'b000111, 6'b110001, 6'b110011: begin
             // FP reductions
-            known = form_v;
+            // vfwredusum and vfwredosum are reserved at SEW 64, where 2*SEW exceeds ELEN.
+            known = form_v & ~(funct6[5] & (s_vsew == `BV_SEW_64));
             m_cls = `BV_CLS_PERM;
             m_shape = `BV_SHAPE_WHOLE;
             need_vstart0 = 1'b1;
