@@ -31,4 +31,5 @@ export PLACE_DENSITY ?= 0.60
 
 # Slack at the fast corner after the router
 export HOLD_SLACK_MARGIN = 10
+export POST_CTS_TCL = $(BV_ROOT)/syn/pnr/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(BV_ROOT)/syn/pnr/signoff.tcl
