@@ -14,8 +14,18 @@ Synthesis
 ``make synth`` synthesizes ``bv_vpu`` with the nine units kept as modules and
 the macros as black boxes timed by their Liberty models. ``make synth_unit
 UNIT=...`` synthesizes one module alone with the same constraints
-(``syn/bv_vpu.sdc``): 500 ps of every port's budget belongs to the
-neighbouring unit on each side, and 50 ps of clock uncertainty.
+(``syn/bv_vpu.sdc``). The core and the L2 port take 500 ps of the cycle on
+their side of every port, the clock has 50 ps of uncertainty, and inputs
+have a minimum delay of 50 ps and outputs one of -50 ps, as in the layout's
+constraints below. Synthesis times setup alone.
+
+The reset is timed like every other input. It is synchronous and goes
+unregistered into the next-state logic of the control registers of every
+unit, and through logic to ``m_axi_rready``, ``m_axi_bready``,
+``m_error_valid``, ``m_error_count`` and ``s_insn_ready``, so these are
+single-cycle paths. The worst of them are written to
+``build/synth/reset_paths.rpt``, and ``syn/synth_summary.py`` prints the
+worst slack.
 
 Synthesis gives two figures, and we quote both:
 
@@ -31,17 +41,21 @@ router met the clock with far more slack than either figure.
 ``syn/synth_summary.py`` condenses the reports into cells, area and worst
 endpoint slack per unit.
 
-The last ``make synth`` ran on this release's RTL, on two threads
-(``SYNTH_THREADS=2``), in 5 min 31 s at a peak of 1.7 GB. It gave 1,309,715
-cells, 214,391 of them registers, and 188,491 um2. The endpoint report misses
-the clock by 433.5 ps, inside the FP converter of lane 2, from the register
-of the destination width (``u_cvt.ctrl_pack_reg``, which fans out to the
-rounding masks, a carry chain and the output width select) into the result
-register (``u_cvt.data_reg``). The same path misses by 230, 175 and 163 ps in
-the other lanes. 8,630 of 219,077 endpoints are negative. The layout
-estimate misses by 255 ps, on the 58-bit decrement of the element store's
-step counter (``u_element.step_last_reg``), register to register inside the
-store unit. By unit, with the unit that holds the endpoint:
+The last ``make synth`` ran on the RTL of this branch, on two threads
+(``SYNTH_THREADS=2``), in 6 min 51 s. It gave 1,310,310 cells, 214,418 of
+them registers, and 188,246 um2. The endpoint report misses the clock by
+407.6 ps, from the sequencer's chain stage (``u_chain.common_reg``) into the
+ALU result register of lane 2 (``u_alu.data_reg``). 6,915 of 219,108
+endpoints are negative. The layout estimate misses by 250 ps, from a lane
+queue's micro-op register in the scheduler through the sequencer's group-op
+input into its collector's state register (``u_collect.state_reg``).
+
+The worst path from ``rst`` misses by 276 ps in the endpoint report, into the
+same collector state register, after about 2.2 ns of the collector's logic.
+Other paths miss that register by 387.6 ps, so the reset's paths are the
+worst at none of the 11,061 endpoints where they are the longest.
+
+By unit, with the unit that holds the endpoint:
 
 .. list-table::
    :header-rows: 1
@@ -52,59 +66,50 @@ store unit. By unit, with the unit that holds the endpoint:
      - Worst endpoint slack (ps)
      - Start and end of that path
    * - bv_lane (x4, all copies)
-     - 403,350
-     - 56,966
-     - -433
-     - inside the FP converter of lane 2
+     - 402,779
+     - 56,935
+     - -408
+     - sequencer's chain stage to lane 2's ALU result
    * - bv_perm
-     - 337,499
-     - 44,706
-     - -163
-     - scheduler permute queue ready to the shuffle engine's read index
+     - 337,741
+     - 44,778
+     - -100
+     - inside the reduction engine
    * - bv_lane_seq
-     - 186,759
-     - 26,712
-     - -367
-     - its registered kill to the collector's group registers
+     - 190,128
+     - 26,891
+     - -388
+     - its read reservations to the collector's state registers
    * - bv_sched
-     - 129,991
-     - 18,106
-     - 569
+     - 130,031
+     - 18,088
+     - 471
      - sequencer write reservations to a load queue ready bit
    * - bv_load
-     - 82,223
-     - 14,475
-     - -110
-     - line ring number, inside the load unit
-   * - bv_dispatch
-     - 68,344
-     - 9,550
-     - -184
-     - store unit's vstart to the ROB's trap value
+     - 80,908
+     - 14,295
+     - -122
+     - inside the gather pass of the load unit
    * - bv_store
-     - 66,278
-     - 11,800
-     - -390
+     - 66,776
+     - 11,858
+     - -270
      - element store step counter, inside the store unit
+   * - bv_dispatch
+     - 66,733
+     - 9,237
+     - -199
+     - store unit's vstart to the ROB's trap value
    * - bv_axi
-     - 18,138
-     - 3,820
-     - -286
-     - store drain queue head to the write placement
+     - 18,053
+     - 3,817
+     - -380
+     - store drain queue head to the memory port's ID counts
    * - bv_tlb
-     - 17,131
-     - 2,356
-     - -91
+     - 17,159
+     - 2,347
+     - -10
      - store base address to the lookup
-
-Other groups of failing endpoints: the sequencer's write reservations into
-its collector and start slots (1,896 endpoints, -327 ps), the scheduler's lane
-queues into the sequencer's pattern stage (-348 ps, -406 on the earlier RTL),
-the sequencer's chain and start stages into the lanes' ALU result (-244 ps,
--506 on the earlier RTL) and the permute queue's ready bits across the
-scheduler, permute and store units into the store's data tags and drain
-queue (3,945 endpoints, -193 ps). No failing path starts at the ROB's kill
-mask.
 
 Synthesized alone (``make synth_unit UNIT=bv_lane``), the lane is 90,715
 cells and misses by 216 ps in the endpoint report, from the integer
@@ -120,9 +125,7 @@ Layout
 that guide the equivalence check, and hands the netlist to the stock
 OpenROAD-flow-scripts flow for the ``asap7`` platform with one configuration
 (``syn/pnr/config.mk``) and one constraint file (``syn/pnr/bv_unit.sdc``).
-Results are in ``build/pnr/<unit>``. The machine was shared when the figures
-below were taken, so we ran synthesis on three threads (``SYNTH_THREADS=3``)
-and the layout on three cores (``PNR_CORES=3``), one or two units at a time.
+Results are in ``build/pnr/<unit>``.
 
 The configuration adds the two register-file macros, times the slow (WC) and
 fast (BC) corners together, places the macros with a halo of 10 um, keeps
@@ -149,18 +152,42 @@ The route of that last placement, 579 violations without it, closed with
 none.
 
 The constraint file gives every port but the clock, the reset included, a
-maximum delay of 500 ps and a minimum delay of 50 ps. Port delays count from a
-virtual clock that the layout aligns with the unit's own clock tree, because
-the neighbouring units are on the same tree. Against the ideal clock the
-tree's latency of about 250 ps made every input a hold miss. Setup
-uncertainty is 50 ps and hold uncertainty 10 ps. A register that holds its own
-value through an enable has about 50 ps from clock to input at the fast
-corner, so a hold uncertainty of 50 ps asked for a hold buffer on nearly
-every such register.
+maximum delay of 500 ps. Inputs have a minimum delay of 50 ps and outputs one
+of -50 ps, so that every output holds for the 50 ps after the edge with which
+the receiving unit times its inputs. Port delays count from a virtual clock
+that the layout aligns with the unit's own clock tree, because the
+neighbouring units are on the same tree. Against the ideal clock the tree's
+latency of about 250 ps made every input a hold miss.
+
+The ASAP7 platform and its Liberty files give no OCV derate, no clock
+uncertainty and no hold margin. Setup and hold therefore both take the whole
+design's uncertainty of 50 ps, and the repair after clock tree synthesis and
+again after global routing inserts the hold buffers that this asks for
+(``HOLD_SLACK_MARGIN`` keeps 10 ps in hand). Most of them go on registers that
+hold their own value through an enable, whose path from clock to input is
+about 50 ps at the fast corner, and on the port paths. Each of the flow's two
+passes stops at a fifth of the unit's cells, which left the memory port and
+the sequencer failing hold. A hook after clock tree synthesis
+(``syn/pnr/hold_repair.tcl``) therefore runs the repair again with room for
+half the unit in buffers.
+
+Two limits of these constraints must be kept in mind when reading the table:
+
+* The port budgets of one boundary (500 ps on each side) add up to more than
+  the cycle, so a unit's setup slack does not sign off the paths between
+  units. The whole design's synthesis times those paths end to end.
+* The virtual clock has one early and one late latency for both corners,
+  taken from the fast corner's tree and the slow corner's tree. A hold check
+  into an output at the fast corner is therefore made against the slow
+  corner's tree latency, and one from an input at the slow corner against
+  the fast corner's. This is pessimistic by about the difference between the
+  two trees, and it makes the port paths ask for more hold buffers than the
+  assembled design would need. A timing mode for each corner would remove it.
 
 After the final report a hook (``syn/pnr/signoff.tcl``) writes the worst setup
-and hold slack at each corner, counts the signal nets that have no wire and
-runs a DRC check of the final layout. ``syn/pnr_summary.py`` reads that file
+and hold slack at each corner, over every path group and over the port paths
+alone, counts the signal nets that have no wire and runs a DRC check of the
+final layout. ``syn/pnr_summary.py`` reads that file
 and the router's metrics and fails on a negative slack, an unrouted net, a
 DRC violation of the router or of the final check, or a missing report. The routed netlist is then proved equal to the unit's RTL
 (``tools/equiv_unit.sh``), with registers free to be merged or copied, the
@@ -169,154 +196,166 @@ macros compared at their pins and tap cells left out.
 Units
 -----
 
-Every unit below ran at full size on this release's RTL. The slack is that
-of the final report, with parasitics extracted from the routed wires, over
-every path group (the unit's clock and the ports' virtual clock), and the
-nets are those of the router's count. ``make pnr UNIT=<unit>`` measured each
-row, with synthesis on two threads and the layout on two cores
-(``SYNTH_THREADS=2 PNR_CORES=2``) on a shared machine. Every row has no
-unrouted net and no DRC violation, from the router or from the final check.
+Every unit below ran at full size under the constraints above, on the RTL of
+this branch. The slack is that of the final report, with parasitics
+extracted from the routed wires, over every path group (the unit's clock and
+the ports' virtual clock). The port column gives the least hold slack at the
+fast corner from the inputs and into the outputs alone. The nets are those
+of the router's count. ``make pnr UNIT=<unit>`` measured each row, with
+synthesis on two threads, the layout on two cores and the equivalence check
+on two threads (``SYNTH_THREADS=2 PNR_CORES=2 EQUIV_THREADS=2``), two units at
+a time on a shared machine. Every row has no unrouted net and no DRC
+violation, from the router or from the final check.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells after layout
+     - Hold buffers
      - Cell area / die (um2)
      - Routed nets
      - WC setup / hold (ps)
      - BC setup / hold (ps)
+     - BC port hold, in / out (ps)
      - Equivalence
    * - bv_lane (4 macros)
-     - 113,028
-     - 15,122 / 36,995
-     - 116,578
-     - 278.1 / 32.2
-     - 1,016.7 / 9.4
-     - proved, 150 s
+     - 124,680
+     - 13,037
+     - 16,075 / 36,995
+     - 128,238
+     - 231.7 / 28.1
+     - 1,002.6 / 9.3
+     - 34.7 / 37.2
+     - proved, 318 s
    * - bv_lane_seq
-     - 303,355
-     - 36,246 / 71,150
-     - 299,700
-     - 205.3 / 27.0
-     - 792.4 / 3.8
-     - proved, 4,316 s (see below)
-   * - bv_dispatch
-     - 75,636
-     - 9,875 / 24,071
-     - 74,177
-     - 431.3 / 28.2
-     - 1,126.4 / 15.4
-     - proved
-   * - bv_sched
-     - 162,335
-     - 20,317 / 46,576
-     - 158,224
-     - 526.8 / 21.6
-     - 1,096.8 / 23.0
-     - proved, 95 s
+     - 432,873
+     - 206,607
+     - 48,271 / 71,150
+     - 429,215
+     - 1.1 / 8.1
+     - 664.0 / 1.6
+     - 43.8 / 32.9
+     - not proved (stopped)
    * - bv_perm
-     - 400,838
-     - 49,192 / 114,915
-     - 394,400
-     - 77.9 / 25.6
-     - 695.9 / 9.2
-     - proved, 544 s (see below)
-   * - bv_load (12 macros)
-     - 99,532
-     - 15,558 / 37,420
-     - 96,112
-     - 84.5 / 32.9
-     - 689.2 / 17.9
-     - proved
+     - 511,385
+     - 136,353
+     - 58,269 / 114,258
+     - 505,043
+     - 43.3 / 3.9
+     - 663.2 / 8.6
+     - 46.0 / 14.7
+     - proved, 436 s
+   * - bv_sched
+     - 213,254
+     - 65,675
+     - 24,942 / 46,576
+     - 209,143
+     - 54.9 / 26.2
+     - 991.7 / 5.0
+     - 35.4 / 23.9
+     - proved, 274 s
    * - bv_store (8 macros)
-     - 79,724
-     - 12,651 / 30,696
-     - 76,420
-     - 90.7 / 35.2
-     - 712.5 / 17.5
-     - proved, 76 s
-   * - bv_tlb
-     - 19,651
-     - 2,526 / 6,496
-     - 18,793
-     - 1,084.4 / 47.4
-     - 1,251.7 / 21.0
-     - proved
+     - 108,135
+     - 31,479
+     - 15,049 / 30,696
+     - 104,831
+     - 42.6 / 33.6
+     - 689.0 / 7.3
+     - 33.2 / 23.1
+     - proved, 217 s
+   * - bv_dispatch
+     - 102,046
+     - 29,378
+     - 12,219 / 24,014
+     - 100,585
+     - 359.2 / 25.8
+     - 958.4 / 7.9
+     - 55.1 / 18.3
+     - proved, 103 s
+   * - bv_load (12 macros)
+     - 135,986
+     - 42,285
+     - 18,504 / 37,483
+     - 133,035
+     - 13.0 / 13.7
+     - 641.1 / 5.7
+     - 21.8 / 17.3
+     - proved, 78 s
    * - bv_axi (5 macros)
-     - 24,111
-     - 4,277 / 10,387
-     - 23,374
-     - 248.9 / 33.0
-     - 823.2 / 15.8
-     - proved
+     - 35,401
+     - 13,445
+     - 5,267 / 10,382
+     - 34,915
+     - 97.9 / 22.8
+     - 739.3 / 9.0
+     - 12.9 / 14.8
+     - proved, 13 s
+   * - bv_tlb
+     - 22,602
+     - 3,065
+     - 2,774 / 6,496
+     - 21,744
+     - 631.8 / 34.2
+     - 1,033.5 / 9.6
+     - 40.3 / 30.0
+     - proved, 10 s
 
 The lane was laid out once, as lane 0. The four copies differ only in their
 ``LANE`` parameter, which offsets the element index of each word.
 
-The worst setup paths at the slow corner:
+The TLB, store unit, scheduler and lane were laid out before the hook after
+clock tree synthesis was added, and the flow's own two passes met hold in
+each. Without the hook the memory port ended with 1,303 endpoints failing
+hold (-113.3 ps at the slow corner, from ``s_wr_data`` into its write data
+registers), and the sequencer with 25,951 after 100,396 hold buffers
+(-86.0 ps at the fast corner, on register to register paths of the
+lane-cross stage and into ``m_pm_rd_upper``, and -22.7 ps at the slow one).
+With the hook the sequencer takes 206,607 hold buffers and its core ends 70%
+full. It meets hold at the fast corner by 1.6 ps, between two stages of the
+chain's speculative command registers, and its lane command output
+(``m_lane_cmd``) holds past the 50 ps that the lanes assume.
 
-* the permute unit, from the micro-op input (``s_uop``) straight to the
-  read-port output (``m_rd_preg``), with no register between,
-* the load and store units, from the other unit's line input
-  (``s_stchk_line``, ``s_ldchk_line``) through the address overlap check to
-  its block output (``m_stchk_block``, ``m_ldchk_block``), about 1.2 ns of
-  logic inside the unit,
-* the memory port, from the write address input (``s_wr_addr``) to its
-  write ready output (``s_wr_ready``),
-* the lane, inside the FMA from the multiplier's product register to the
-  magnitude register of the 32-bit path,
-* the scheduler, from a lane queue's micro-op register to its group-op output
-  (``m_gop``).
+The hold buffers cost setup slack where a port path is short at the fast
+corner and long at the slow one. The worst setup paths at the slow corner:
 
-An earlier version of the sign-off hook took only the worst path of the
-first path group, the unit's own clock, and left out the paths timed against
-the ports' virtual clock. Its setup figures were too high on the memory
-port, the load, store and scheduler units, the TLB and the permute unit (for the
-permute unit 141.7 ps where the fixed hook gives 77.9). Every row above comes
-from the fixed hook. The TLB, memory port, dispatch and load unit were run
-again for it, and their cells, area and nets repeated the earlier run
-exactly, which shows that the earlier figures held for the unit's own clock
-and only the port paths were missing. Their RTL is unchanged since their earlier layout, because no file
-of their module trees changed, and of the shared constants only the lane and
-sequencer fields moved.
+* the sequencer (1.1 ps), inside the unit from the pattern stage's hold
+  register to a start slot's field memory,
+* the load unit (13.0 ps), from the store unit's line input
+  (``s_stchk_line``) through the address overlap check to its block output
+  (``m_stchk_block``),
+* the store unit (42.6 ps), from the load unit's line input
+  (``s_ldchk_line``) through the address overlap check to its block output
+  (``m_ldchk_block``),
+* the permute unit (43.3 ps), from the slide engine's read register to the
+  read-port output (``m_rd_preg``),
+* the scheduler (54.9 ps), from a lane queue's micro-op register to its
+  group-op output (``m_gop``), through 11 hold buffers,
+* the memory port (97.9 ps), from the second-beat input (``s_wr_two``) to
+  its write ready output (``s_wr_ready``),
+* the lane (231.7 ps), inside the FMA from the multiplier's product register
+  to the magnitude register of the 64-bit path,
+* the dispatch unit (359.2 ps), from the instruction bits (``s_insn_bits``)
+  to the speculative vl register,
+* the TLB (631.8 ps), from the reset to the flush ready output
+  (``s_flush_ready``).
 
-The equivalence check of the permute unit, started by ``make pnr`` on its
-default of eight threads on a loaded machine, dropped the hints of the
-synthesis stages when it passed its share of time or memory, and ended
-undecided after 3,108 s with 2,713 registers unpaired. Run again on three
-threads (``EQUIV_THREADS=3 bash tools/equiv_unit.sh bv_perm
-build/pnr/bv_perm``) it kept the hints and proved the routed netlist equal to
-the RTL in 544 s, at a peak of 9.4 GB.
-
-The sequencer's check inside ``make pnr`` was stopped because it took every
-core. A listing of what stays open (two threads, 1,500 s) proved 201,996 of
-238,570 goals and left about 300 register cells of the stage registers
-unpaired, cells that synthesis had merged from several RTL registers. With
-map hints for those cells (``tools/equiv_merge_hints.py``, 2,778 maps, each
-proved by the checker), three threads, a wall budget of 5,700 s and no
-memory budget, the check run by itself proved the routed netlist equal to the RTL in 4,316 s
-of wall time and 7,268 processor seconds, at a peak of 8.0 GB, with 0 of
-82,108 compare points open. A run with a memory budget of 8 GB gave up the
-stage hints after about 540 s and was stopped. The other units were proved
-before the map hints were added to the script, with the stage hints alone.
-
-The sequencer's layout is the densest. Synthesized for it, the unit is 195,942
-cells, and the layout adds 93,246 buffers and 8,567 inverters, so its core
-ends 53% full. Its least hold slack is 3.8 ps at the fast corner, on a
-path from the chain stage's speculative command register to the lane
-command output (``m_lane_cmd``).
+Every equivalence check ran inside ``make pnr``. The permute unit's took the
+most memory, a peak of 10.1 GB. The sequencer's check was stopped before it
+ended, so its routed netlist is not proved equal to its RTL. On the layout
+under the earlier constraints that check took 4,316 s on three threads and
+a peak of 8.0 GB.
 
 Netlist checks
 --------------
 
-``make netlist_reset`` simulates the netlist of ``make synth`` (1,309,715
+``make netlist_reset`` simulates the netlist of ``make synth`` (1,310,310
 cells) with the kit's cell models and simulation models of the two macros
 (``dv/netlist``), from unknown state. It holds reset for eight cycles with
 idle inputs and then checks, in each of 64 cycles, that every valid and ready
 output and ``idle`` are known, that the payload of the status and done ports
 is known whenever its valid is asserted, and that no valid output rises. The
-run took 13 s on two threads (``NETLIST_THREADS=2``), building included.
+run took 10 s on two threads (``NETLIST_THREADS=2``), building included.
 
 The check passes on the netlist of the last ``make synth`` above. The
 payloads themselves are not reset, and they stay unknown while their valid is
@@ -336,4 +375,4 @@ run of that measure fails. The ports, the
 scalar results, status, done and flags, and the final memory image are still
 checked against Spike. On the netlist of the last ``make synth`` the test
 passed (340 instructions, 8 scalar loads, memory image equal to Spike's) in
-2 min 37 s on two threads of a loaded machine.
+1 min 56 s on two threads of a loaded machine.
