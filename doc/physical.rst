@@ -111,11 +111,11 @@ By unit, with the unit that holds the endpoint:
      - -10
      - store base address to the lookup
 
-Synthesized alone (``make synth_unit UNIT=bv_lane``), the lane is 90,715
-cells and misses by 216 ps in the endpoint report, from the integer
-instruction bits through the ALU's decode into its main adder. Its endpoints
-move by about 150 ps between runs. Laid out, the lane meets the clock with
-278.1 ps to spare at the slow corner (table below).
+Synthesized alone (``make synth_unit UNIT=bv_lane``), the lane is 99,530
+cells and misses by 152 ps in the endpoint report, from its command input
+(``s_cmd``) into the ALU's result register. Its endpoints move by about
+150 ps between runs. Laid out, the lane meets the clock at the slow corner
+(table below).
 
 Layout
 ------
@@ -256,14 +256,14 @@ violation, from the router or from the final check.
      - 35.4 / 23.9
      - proved, 274 s
    * - bv_store (8 macros)
-     - 108,135
-     - 31,479
-     - 15,049 / 30,696
-     - 104,831
-     - 42.6 / 33.6
-     - 689.0 / 7.3
-     - 33.2 / 23.1
-     - proved, 217 s
+     - 108,246
+     - 31,600
+     - 15,022 / 30,696
+     - 104,942
+     - 32.7 / 22.2
+     - 690.3 / 9.0
+     - 35.9 / 25.2
+     - proved, 89 s
    * - bv_dispatch
      - 102,046
      - 29,378
@@ -304,9 +304,8 @@ violation, from the router or from the final check.
 The lane was laid out once, as lane 0. The four copies differ only in their
 ``LANE`` parameter, which offsets the element index of each word.
 
-The TLB, store unit, scheduler and lane were laid out before the hook after
-clock tree synthesis was added, and the flow's own two passes met hold in
-each. Without the hook the memory port ended with 1,303 endpoints failing
+The scheduler and the lane were laid out before the hook after clock tree
+synthesis was added, and the flow's own two passes met hold in both. Without the hook the memory port ended with 1,303 endpoints failing
 hold (-113.3 ps at the slow corner, from ``s_wr_data`` into its write data
 registers), and the sequencer with 25,951 after 100,396 hold buffers
 (-86.0 ps at the fast corner, on register to register paths of the
@@ -324,7 +323,7 @@ corner and long at the slow one. The worst setup paths at the slow corner:
 * the load unit (13.0 ps), from the store unit's line input
   (``s_stchk_line``) through the address overlap check to its block output
   (``m_stchk_block``),
-* the store unit (42.6 ps), from the load unit's line input
+* the store unit (32.7 ps), from the load unit's line input
   (``s_ldchk_line``) through the address overlap check to its block output
   (``m_ldchk_block``),
 * the permute unit (43.3 ps), from the slide engine's read register to the
