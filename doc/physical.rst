@@ -51,9 +51,9 @@ queue's micro-op register in the scheduler through the sequencer's group-op
 input into its collector's state register (``u_collect.state_reg``).
 
 The worst path from ``rst`` misses by 276 ps in the endpoint report, into the
-same collector state register, after about 2.2 ns of the collector's logic.
-Other paths miss that register by 387.6 ps, so the reset's paths are the
-worst at none of the 11,061 endpoints where they are the longest.
+same collector state register, after about 2.1 ns of the sequencer's logic.
+Other paths miss that register by 387.6 ps. The reset starts the worst path
+of 11,061 endpoints, and none of those fail.
 
 By unit, with the unit that holds the endpoint:
 
