@@ -227,7 +227,7 @@ violation, from the router or from the final check.
      - 231.7 / 28.1
      - 1,002.6 / 9.3
      - 34.7 / 37.2
-     - proved, 318 s
+     - proved, 154 s
    * - bv_lane_seq
      - 432,873
      - 206,607
@@ -304,8 +304,8 @@ violation, from the router or from the final check.
 The lane was laid out once, as lane 0. The four copies differ only in their
 ``LANE`` parameter, which offsets the element index of each word.
 
-The scheduler and the lane were laid out before the hook after clock tree
-synthesis was added, and the flow's own two passes met hold in both. Without the hook the memory port ended with 1,303 endpoints failing
+The scheduler was laid out before the hook after clock tree synthesis was
+added, and the flow's own two passes met hold in it. Without the hook the memory port ended with 1,303 endpoints failing
 hold (-113.3 ps at the slow corner, from ``s_wr_data`` into its write data
 registers), and the sequencer with 25,951 after 100,396 hold buffers
 (-86.0 ps at the fast corner, on register to register paths of the
