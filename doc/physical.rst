@@ -305,15 +305,16 @@ The lane was laid out once, as lane 0. The four copies differ only in their
 ``LANE`` parameter, which offsets the element index of each word.
 
 The scheduler was laid out before the hook after clock tree synthesis was
-added, and the flow's own two passes met hold in it. Without the hook the memory port ended with 1,303 endpoints failing
-hold (-113.3 ps at the slow corner, from ``s_wr_data`` into its write data
-registers), and the sequencer with 25,951 after 100,396 hold buffers
-(-86.0 ps at the fast corner, on register to register paths of the
-lane-cross stage and into ``m_pm_rd_upper``, and -22.7 ps at the slow one).
-With the hook the sequencer takes 206,607 hold buffers and its core ends 70%
-full. It meets hold at the fast corner by 1.6 ps, between two stages of the
-chain's speculative command registers, and its lane command output
-(``m_lane_cmd``) holds past the 50 ps that the lanes assume.
+added, and the flow's own two passes met hold in it. Without the hook the
+memory port ended with 1,303 endpoints failing hold (-113.3 ps at the slow
+corner, from ``s_wr_data`` into its write data registers), and the sequencer
+with 25,951 after 100,396 hold buffers (-86.0 ps at the fast corner, on
+register to register paths of the lane-cross stage and into ``m_pm_rd_upper``,
+and -22.7 ps at the slow one). With the hook the sequencer takes 206,607 hold
+buffers and its core ends 70% full. It meets hold at the fast corner by 1.6
+ps, between two stages of the chain's speculative command registers, and its
+lane command output (``m_lane_cmd``) holds past the 50 ps that the lanes
+assume.
 
 The hold buffers cost setup slack where a port path is short at the fast
 corner and long at the slow one. The worst setup paths at the slow corner:
