@@ -253,6 +253,11 @@ Features
      - ``top_vsetvl_edges``, ``top_vsetvl_edges_kill``,
        ``top_perm_whole_move_vill``, ``top_short_vl_after_reset``
      - ``cg_class``
+   * - Reserved encodings: fixed vm bits and widening and narrowing EEW out of
+       range, against Spike's verdicts
+     - ``dispatch_decode_spike``, ``top_decode_reserved_holes``,
+       ``top_decode_convert_edges``
+     - ``cg_class``
    * - LMUL splitting, fractional and grouped LMUL, SEW 8 to 64, masking
      - ``top_int_e8`` to ``top_int_e64``, ``top_random_all_*``,
        ``top_cover_classes``, ``dispatch_*``
@@ -322,8 +327,12 @@ Features
    * - Stores: data buffer, ordered and unordered scatter, load-store
        ordering
      - ``store_*``, ``top_store_*``, ``top_overlap_store_load``,
-       ``top_mixed_mem_order``
+       ``top_mixed_mem_order``, ``top_scatter_ordered_wrap``, ``axi_tag_reuse``
      - ``cg_memory``
+   * - Time from a load or store reaching its unit to its status report
+     - ``top_mem_status_sweep_20``, ``_60``, ``top_mem_status_behind_20``,
+       ``_60``, ``_200``
+     - none
    * - Translation, faults per element, privilege, SUM, MXR
      - ``tlb_*``, ``top_page_cross``, ``top_vle32_fault_m8``,
        ``top_store_fault_mid_group``, ``top_priv_user``,
