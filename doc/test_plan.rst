@@ -342,7 +342,7 @@ Features
        the physical width or a page mapped outside memory, at the first, a
        middle and the last element
      - ``top_trap_causes``, ``top_trap_load_far``, ``top_trap_access_s``,
-       ``top_trap_store_far`` (known)
+       ``top_trap_store_far``
      - ``cg_trap``
    * - Page faults at the first, a middle and the last element, skipped
        without a remap
