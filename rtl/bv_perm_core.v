@@ -541,6 +541,7 @@ module bv_perm_core (
 
   // COMPLETION
   reg rdone_sent_reg;
+  reg done_sent_reg;
   wire reads_done = (phase_reg == PHASE_DONE) & ~tag_valid & ~s_rd_valid;
   wire writes_needed = (op_reg != OP_MOVE_OUT) & (op_reg != OP_COUNT) & (op_reg != OP_FIRST) &
                        has_dest;
@@ -549,12 +550,16 @@ module bv_perm_core (
   // The lanes read the old destination of an element write two to five cycles after its grant,
   // and reads-done lets that register be released once the instruction has retired. Reads-done
   // therefore waits for the last element write over the old register and OLD_READ_CYCLES more.
+  // Done does not wait for it, because the ROB takes the two events in either order, and the
+  // micro-op holds the engine until both have gone out.
   localparam [2:0] OLD_READ_CYCLES = 3'd5;
   reg [2:0] old_wait_reg;
   wire old_read = ~core_wr_old | (writes_done & (old_wait_reg == 3'd0));
   wire rdone_now = busy_reg & ~killed_reg & reads_done & old_read & ~rdone_sent_reg;
-  wire done_now = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_now) & writes_done &
-                  result_done;
+  wire done_now = busy_reg & ~killed_reg & reads_done & writes_done & result_done &
+                  ~done_sent_reg;
+  wire finish = busy_reg & ~killed_reg & (rdone_sent_reg | rdone_now) &
+                (done_sent_reg | done_now);
   wire drained = ~tag_valid & ~s_rd_valid & ~old_valid & ~new_valid & ~write_valid;
 
   // CONTROL REGISTERS
@@ -577,6 +582,7 @@ module bv_perm_core (
       result_valid_reg <= 1'b0;
       result_sent_reg <= 1'b0;
       rdone_sent_reg <= 1'b0;
+      done_sent_reg <= 1'b0;
       old_wait_reg <= 3'd0;
     end else begin
       // read side
@@ -605,6 +611,7 @@ module bv_perm_core (
         result_valid_reg <= 1'b0;
         result_sent_reg <= 1'b0;
         rdone_sent_reg <= 1'b0;
+        done_sent_reg <= 1'b0;
       end else begin
         if (resp_src2) begin
           resp_index_reg <= resp_index_reg + 5'd1;
@@ -636,12 +643,11 @@ module bv_perm_core (
       end
       late_reg <= wr_fire & core_wr_late;
       if (rdone_now) rdone_sent_reg <= 1'b1;
-      if (done_now) begin
-        busy_reg <= 1'b0;
-      end
+      if (done_now) done_sent_reg <= 1'b1;
+      if (finish) busy_reg <= 1'b0;
 
       // kill: the micro-op is dropped and the buffers drain
-      if (busy_reg & ~done_now & kill_hit) begin
+      if (busy_reg & ~finish & kill_hit) begin
         killed_reg <= 1'b1;
         result_valid_reg <= 1'b0;
       end
