@@ -228,6 +228,30 @@ module tb_perm;
   // come after the lane 3 read, one cycle later as for the lane classes.
   localparam int OLD_READ_LAG = 6;
 
+  // DONE DEADLINE
+  // An engine reports done one cycle after its last write grant, read response or scalar result,
+  // and the unit holds the report DONE_LAG cycles more. Responses carry no tag, and the micro-ops
+  // of a gather, mask-logic or slide stream share or overlap their sources, so in a stream the
+  // deadline runs from acceptance and the micro-op's own writes only. The slide and mask-logic
+  // engines time done from the last write grant alone, and a gather writes after its last response.
+  localparam int DONE_LAG = 6;
+  localparam int DONE_LIMIT = 1 + DONE_LAG;
+  int last_own_event[32];  // by ROB index, from acceptance on
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (s_uop_valid && s_uop_ready) last_own_event[s_uop[`BV_UOP_ROB]] = cycle;
+      if (m_result_valid && m_result_ready) last_own_event[m_result_rob] = cycle;
+    end
+  end
+
+  task automatic check_done_lag(string what);
+    int lag = cycle - last_own_event[m_done_rob];
+    if (lag > DONE_LIMIT)
+      fail($sformatf("%s ROB %0d: done %0d cycles after its last own event at cycle %0d, limit %0d",
+                     what, m_done_rob, lag, last_own_event[m_done_rob], DONE_LIMIT));
+  endtask
+
   function automatic logic [1023:0] read_reg(int p, bit zero);
     return zero ? 1024'd0 : regs[p];
   endfunction
@@ -933,6 +957,7 @@ module tb_perm;
                            m_wr_group));
           slide_stream_writes[k][r][m_wr_group]++;
           slide_stream_seen[k][1024*r+256*m_wr_group+:256] = m_wr_data;
+          last_own_event[slide_stream_rob[k]] = cycle;
           if (slide_stream_first_write < 0) slide_stream_first_write = cycle;
           slide_stream_last_write = cycle;
           slide_stream_group_writes++;
@@ -957,6 +982,7 @@ module tb_perm;
           for (int u = slide_stream_done_next; u < k; u++)
           if (!slide_stream_killed[u]) fail($sformatf("slide stream: done of micro-op %0d out of order", k));
           if (slide_stream_rdone[k] == 0) fail($sformatf("slide stream: done before rdone for micro-op %0d", k));
+          check_done_lag($sformatf("slide stream micro-op %0d (%s)", k, slide_stream_what[k]));
           slide_stream_done[k]++;
           slide_stream_done_next = k + 1;
         end
@@ -1020,6 +1046,7 @@ module tb_perm;
           for (int b = 0; b < 32; b++)
             if (m_wr_strb[b]) gather_stream_seen[k][256*m_wr_group+8*b+:8] = m_wr_data[8*b+:8];
           gather_stream_last_write = cycle;
+          last_own_event[(gather_stream_rob + k) % 32] = cycle;
         end
       end else if (m_wr_valid && m_wr_ready) begin
         if (!active || killed) begin
@@ -1058,6 +1085,7 @@ module tb_perm;
                 if (m_wr_strb[k]) seen_vd[1024*r+256*m_wr_group+8*k+:8] = m_wr_data[8*k+:8];
             end
             group_writes++;
+            last_own_event[rob] = cycle;
             if (m_wr_group == 0 && r == 0 && m_wr_final) group0_cycle = cycle - start_cycle;
             last_write_cycle = cycle - start_cycle;
           end
@@ -1104,10 +1132,12 @@ module tb_perm;
           if (m_done_rob != (gather_stream_rob + gather_stream_next_done) % 32)
             fail("stream done out of order");
           if (gather_stream_next_done >= gather_stream_next_rdone) fail("stream done before its rdone");
+          check_done_lag($sformatf("gather stream micro-op %0d", gather_stream_next_done));
           gather_stream_dones++;
           gather_stream_next_done++;
         end
       end
+      if (!gather_streaming && active && s_rd_valid) last_own_event[rob] = cycle;
       if (!gather_streaming && m_rdone_valid) begin
         if (!active || killed || m_rdone_rob != rob) fail("stray rdone");
         if (old_grant_cycle >= 0 && cycle < old_grant_cycle + OLD_READ_LAG)
@@ -1118,6 +1148,9 @@ module tb_perm;
       if (!gather_streaming && m_done_valid) begin
         if (!active || killed || m_done_rob != rob) fail("stray done");
         if (rdone_seen == 0) fail("done before rdone");
+        if (active && !killed && m_done_rob == rob)
+          check_done_lag($sformatf("%s sew %0d lmul %0d vl %0d vstart %0d", op.name(), sew, lmul, vl,
+                                   vstart));
         if (m_done_fflags !== expect_fflags || m_done_vxsat != 0)
           fail($sformatf("%s: fflags %b, expected %b", op.name(), m_done_fflags, expect_fflags));
         done_seen++;
@@ -1364,6 +1397,7 @@ module tb_perm;
             fail($sformatf("stream: micro-op %0d group %0d written twice", k, m_wr_group));
           stream_writes[k][m_wr_group]++;
           stream_seen[k][256*m_wr_group+:256] = m_wr_data;
+          last_own_event[stream_rob[k]] = cycle;
           if (!m_wr_final || m_wr_strb !== '1) fail("stream: partial or non-final group write");
           if (stream_first_write < 0) stream_first_write = cycle;
           stream_last_write = cycle;
@@ -1388,6 +1422,7 @@ module tb_perm;
           fail($sformatf("stream: done for ROB %0d out of order", m_done_rob));
         else begin
           if (stream_rdone[k] == 0) fail("stream: done before rdone");
+          check_done_lag($sformatf("mask stream micro-op %0d", k));
           for (int g = 0; g < 4; g++)
           if (stream_writes[k][g] != 1) fail($sformatf("stream: done of %0d before its writes", k));
           if (m_done_fflags !== 0 || m_done_vxsat !== 0) fail("stream: flags on a mask-logic done");
