@@ -531,6 +531,8 @@ module tb_perm;
   bit force_offset = 0;
   logic [63:0] forced_offset;
   bit keep_regs = 0;
+  int force_func = -1;
+  bit written_old = 0;  // the destination's old register never reads as zero
 
   function automatic bit is_slide(op_t o);
     return o >= SLIDEUP && o <= FSLIDE1DOWN;
@@ -612,6 +614,7 @@ module tb_perm;
       endcase
     end
     func = $urandom % 8;
+    if (force_func >= 0) func = force_func;
     nreg = 1;
     case (op)
       MV_X_S: begin
@@ -675,6 +678,7 @@ module tb_perm;
       end
       WRED: begin
         func = $urandom % 2;
+        if (force_func >= 0) func = force_func;
         f3   = `BV_OPIVV;
         f6   = func ? `BV_F6_VWREDSUM : `BV_F6_VWREDSUMU;
         vs1f = $urandom;
@@ -728,6 +732,7 @@ module tb_perm;
     foreach (p2[i]) p2[i] = pick_free(used);
     foreach (z1_group[i]) z1_group[i] = ($urandom % 8 == 0);
     foreach (zold_group[i]) zold_group[i] = ($urandom % 8 == 0);
+    if (written_old) zold_group[0] = 0;
     z1   = z1_group[0];
     z2   = ($urandom % 8 == 0);
     zold = zold_group[0];
@@ -1908,6 +1913,7 @@ module tb_perm;
   endtask
 
   // RUN
+  op_t old_ops[4] = '{MV_S_X, FMV_S_F, RED, WRED};  // core writes over the old register
   int uops;
   int streams;
   string fred_path;
@@ -1956,8 +1962,6 @@ module tb_perm;
 
     // writes over the old register, with the write port held back
     if ($test$plusargs("old_sweep")) begin
-      op_t old_ops[4];
-      old_ops = '{MV_S_X, FMV_S_F, RED, WRED};
       for (int i = 0; i < 8; i++) begin
         foreach (old_ops[o]) begin
           for (int w = 0; w < 4; w++) begin
@@ -1967,6 +1971,38 @@ module tb_perm;
           end
         end
       end
+    end
+
+    // every function at every SEW and LMUL over a written old register, with free ports
+    if ($test$plusargs("full_old_sweep")) begin
+      int runs;
+      runs = 0;
+      ready_bias = 100;
+      written_old = 1;
+      foreach (old_ops[o]) begin
+        for (int w = 0; w < 4; w++) begin
+          if ((old_ops[o] == FMV_S_F && w == 0) || (old_ops[o] == WRED && w == 3)) continue;
+          for (int f = 0; f < ((old_ops[o] == RED) ? 8 : (old_ops[o] == WRED) ? 2 : 1); f++) begin
+            for (int l = 0; l < 8; l++) begin
+              if (l == 4) continue;
+              for (int full = 0; full < 2; full++) begin
+                force_func = f;
+                force_vl = full ? 1024 : -1;
+                make_uop(old_ops[o], w, l);
+                run_uop(0, -1);
+                if (old_grant_cycle < 0)
+                  fail($sformatf("%s sew %0d lmul %0d: no write over the old register", op.name(),
+                                 sew, lmul));
+                runs++;
+              end
+            end
+          end
+        end
+      end
+      written_old = 0;
+      force_func = -1;
+      force_vl = -1;
+      $display("COVER FULL_OLD_SWEEP %0d", runs);
     end
 
     // every gather form at every SEW and LMUL, with backpressure and kills
