@@ -1526,8 +1526,10 @@ that reads as zero is written with zeros and full strobes instead. The lanes
 read the old register two to five cycles after each grant, and the register
 can be released and allocated again as soon as the reads-done report has gone
 out and the instruction has retired. Reads-done therefore waits until six
-cycles after the grant of the last write over the old register, and done
-follows it (``perm_old_rdone``).
+cycles after the grant of the last write over the old register
+(``perm_old_rdone``). Done does not wait for it, because the ROB takes the
+two events in either order, but the micro-op holds the engine until both
+have gone out.
 
 The slide engine streams. A slide by a fixed offset of d bytes (the offset
 in elements times the element size) builds destination group j from at most
