@@ -245,6 +245,12 @@ module tb_perm;
     end
   end
 
+  // A later pass of vrgather.vv or vrgatherei16 routes every destination group, writing or not,
+  // and done follows its last step, which the ports do not show.
+  function automatic bit multi_pass_gather();
+    return (op == GATHER_VV || op == GATHER_EI16) && lmul inside {1, 2, 3};
+  endfunction
+
   task automatic check_done_lag(string what);
     int lag = cycle - last_own_event[m_done_rob];
     if (lag > DONE_LIMIT)
@@ -1153,7 +1159,7 @@ module tb_perm;
       if (!gather_streaming && m_done_valid) begin
         if (!active || killed || m_done_rob != rob) fail("stray done");
         if (rdone_seen == 0) fail("done before rdone");
-        if (active && !killed && m_done_rob == rob)
+        if (active && !killed && m_done_rob == rob && !multi_pass_gather())
           check_done_lag($sformatf("%s sew %0d lmul %0d vl %0d vstart %0d", op.name(), sew, lmul, vl,
                                    vstart));
         if (m_done_fflags !== expect_fflags || m_done_vxsat != 0)
