@@ -228,6 +228,36 @@ module tb_perm;
   // come after the lane 3 read, one cycle later as for the lane classes.
   localparam int OLD_READ_LAG = 6;
 
+  // DONE DEADLINE
+  // An engine reports done one cycle after its last write grant, read response or scalar result,
+  // and the unit holds the report DONE_LAG cycles more. Responses carry no tag, and the micro-ops
+  // of a gather, mask-logic or slide stream share or overlap their sources, so in a stream the
+  // deadline runs from acceptance and the micro-op's own writes only. The slide and mask-logic
+  // engines time done from the last write grant alone, and a gather writes after its last response.
+  localparam int DONE_LAG = 6;
+  localparam int DONE_LIMIT = 1 + DONE_LAG;
+  int last_own_event[32];  // by ROB index, from acceptance on
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (s_uop_valid && s_uop_ready) last_own_event[s_uop[`BV_UOP_ROB]] = cycle;
+      if (m_result_valid && m_result_ready) last_own_event[m_result_rob] = cycle;
+    end
+  end
+
+  // A later pass of vrgather.vv or vrgatherei16 routes every destination group, writing or not,
+  // and done follows its last step, which the ports do not show.
+  function automatic bit multi_pass_gather();
+    return (op == GATHER_VV || op == GATHER_EI16) && lmul inside {1, 2, 3};
+  endfunction
+
+  task automatic check_done_lag(string what);
+    int lag = cycle - last_own_event[m_done_rob];
+    if (lag > DONE_LIMIT)
+      fail($sformatf("%s ROB %0d: done %0d cycles after its last own event at cycle %0d, limit %0d",
+                     what, m_done_rob, lag, last_own_event[m_done_rob], DONE_LIMIT));
+  endtask
+
   function automatic logic [1023:0] read_reg(int p, bit zero);
     return zero ? 1024'd0 : regs[p];
   endfunction
@@ -507,6 +537,8 @@ module tb_perm;
   bit force_offset = 0;
   logic [63:0] forced_offset;
   bit keep_regs = 0;
+  int force_func = -1;
+  bit written_old = 0;  // the destination's old register never reads as zero
 
   function automatic bit is_slide(op_t o);
     return o >= SLIDEUP && o <= FSLIDE1DOWN;
@@ -588,6 +620,7 @@ module tb_perm;
       endcase
     end
     func = $urandom % 8;
+    if (force_func >= 0) func = force_func;
     nreg = 1;
     case (op)
       MV_X_S: begin
@@ -651,6 +684,7 @@ module tb_perm;
       end
       WRED: begin
         func = $urandom % 2;
+        if (force_func >= 0) func = force_func;
         f3   = `BV_OPIVV;
         f6   = func ? `BV_F6_VWREDSUM : `BV_F6_VWREDSUMU;
         vs1f = $urandom;
@@ -704,6 +738,7 @@ module tb_perm;
     foreach (p2[i]) p2[i] = pick_free(used);
     foreach (z1_group[i]) z1_group[i] = ($urandom % 8 == 0);
     foreach (zold_group[i]) zold_group[i] = ($urandom % 8 == 0);
+    if (written_old) zold_group[0] = 0;
     z1   = z1_group[0];
     z2   = ($urandom % 8 == 0);
     zold = zold_group[0];
@@ -933,6 +968,7 @@ module tb_perm;
                            m_wr_group));
           slide_stream_writes[k][r][m_wr_group]++;
           slide_stream_seen[k][1024*r+256*m_wr_group+:256] = m_wr_data;
+          last_own_event[slide_stream_rob[k]] = cycle;
           if (slide_stream_first_write < 0) slide_stream_first_write = cycle;
           slide_stream_last_write = cycle;
           slide_stream_group_writes++;
@@ -957,6 +993,7 @@ module tb_perm;
           for (int u = slide_stream_done_next; u < k; u++)
           if (!slide_stream_killed[u]) fail($sformatf("slide stream: done of micro-op %0d out of order", k));
           if (slide_stream_rdone[k] == 0) fail($sformatf("slide stream: done before rdone for micro-op %0d", k));
+          check_done_lag($sformatf("slide stream micro-op %0d (%s)", k, slide_stream_what[k]));
           slide_stream_done[k]++;
           slide_stream_done_next = k + 1;
         end
@@ -1020,6 +1057,7 @@ module tb_perm;
           for (int b = 0; b < 32; b++)
             if (m_wr_strb[b]) gather_stream_seen[k][256*m_wr_group+8*b+:8] = m_wr_data[8*b+:8];
           gather_stream_last_write = cycle;
+          last_own_event[(gather_stream_rob + k) % 32] = cycle;
         end
       end else if (m_wr_valid && m_wr_ready) begin
         if (!active || killed) begin
@@ -1058,6 +1096,7 @@ module tb_perm;
                 if (m_wr_strb[k]) seen_vd[1024*r+256*m_wr_group+8*k+:8] = m_wr_data[8*k+:8];
             end
             group_writes++;
+            last_own_event[rob] = cycle;
             if (m_wr_group == 0 && r == 0 && m_wr_final) group0_cycle = cycle - start_cycle;
             last_write_cycle = cycle - start_cycle;
           end
@@ -1104,10 +1143,12 @@ module tb_perm;
           if (m_done_rob != (gather_stream_rob + gather_stream_next_done) % 32)
             fail("stream done out of order");
           if (gather_stream_next_done >= gather_stream_next_rdone) fail("stream done before its rdone");
+          check_done_lag($sformatf("gather stream micro-op %0d", gather_stream_next_done));
           gather_stream_dones++;
           gather_stream_next_done++;
         end
       end
+      if (!gather_streaming && active && s_rd_valid) last_own_event[rob] = cycle;
       if (!gather_streaming && m_rdone_valid) begin
         if (!active || killed || m_rdone_rob != rob) fail("stray rdone");
         if (old_grant_cycle >= 0 && cycle < old_grant_cycle + OLD_READ_LAG)
@@ -1118,6 +1159,9 @@ module tb_perm;
       if (!gather_streaming && m_done_valid) begin
         if (!active || killed || m_done_rob != rob) fail("stray done");
         if (rdone_seen == 0) fail("done before rdone");
+        if (active && !killed && m_done_rob == rob && !multi_pass_gather())
+          check_done_lag($sformatf("%s sew %0d lmul %0d vl %0d vstart %0d", op.name(), sew, lmul, vl,
+                                   vstart));
         if (m_done_fflags !== expect_fflags || m_done_vxsat != 0)
           fail($sformatf("%s: fflags %b, expected %b", op.name(), m_done_fflags, expect_fflags));
         done_seen++;
@@ -1364,6 +1408,7 @@ module tb_perm;
             fail($sformatf("stream: micro-op %0d group %0d written twice", k, m_wr_group));
           stream_writes[k][m_wr_group]++;
           stream_seen[k][256*m_wr_group+:256] = m_wr_data;
+          last_own_event[stream_rob[k]] = cycle;
           if (!m_wr_final || m_wr_strb !== '1) fail("stream: partial or non-final group write");
           if (stream_first_write < 0) stream_first_write = cycle;
           stream_last_write = cycle;
@@ -1388,6 +1433,7 @@ module tb_perm;
           fail($sformatf("stream: done for ROB %0d out of order", m_done_rob));
         else begin
           if (stream_rdone[k] == 0) fail("stream: done before rdone");
+          check_done_lag($sformatf("mask stream micro-op %0d", k));
           for (int g = 0; g < 4; g++)
           if (stream_writes[k][g] != 1) fail($sformatf("stream: done of %0d before its writes", k));
           if (m_done_fflags !== 0 || m_done_vxsat !== 0) fail("stream: flags on a mask-logic done");
@@ -1873,6 +1919,7 @@ module tb_perm;
   endtask
 
   // RUN
+  op_t old_ops[4] = '{MV_S_X, FMV_S_F, RED, WRED};  // core writes over the old register
   int uops;
   int streams;
   string fred_path;
@@ -1921,8 +1968,6 @@ module tb_perm;
 
     // writes over the old register, with the write port held back
     if ($test$plusargs("old_sweep")) begin
-      op_t old_ops[4];
-      old_ops = '{MV_S_X, FMV_S_F, RED, WRED};
       for (int i = 0; i < 8; i++) begin
         foreach (old_ops[o]) begin
           for (int w = 0; w < 4; w++) begin
@@ -1932,6 +1977,38 @@ module tb_perm;
           end
         end
       end
+    end
+
+    // every function at every SEW and LMUL over a written old register, with free ports
+    if ($test$plusargs("full_old_sweep")) begin
+      int runs;
+      runs = 0;
+      ready_bias = 100;
+      written_old = 1;
+      foreach (old_ops[o]) begin
+        for (int w = 0; w < 4; w++) begin
+          if ((old_ops[o] == FMV_S_F && w == 0) || (old_ops[o] == WRED && w == 3)) continue;
+          for (int f = 0; f < ((old_ops[o] == RED) ? 8 : (old_ops[o] == WRED) ? 2 : 1); f++) begin
+            for (int l = 0; l < 8; l++) begin
+              if (l == 4) continue;
+              for (int full = 0; full < 2; full++) begin
+                force_func = f;
+                force_vl = full ? 1024 : -1;
+                make_uop(old_ops[o], w, l);
+                run_uop(0, -1);
+                if (old_grant_cycle < 0)
+                  fail($sformatf("%s sew %0d lmul %0d: no write over the old register", op.name(),
+                                 sew, lmul));
+                runs++;
+              end
+            end
+          end
+        end
+      end
+      written_old = 0;
+      force_func = -1;
+      force_vl = -1;
+      $display("COVER FULL_OLD_SWEEP %0d", runs);
     end
 
     // every gather form at every SEW and LMUL, with backpressure and kills
