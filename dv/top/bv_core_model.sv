@@ -94,6 +94,9 @@ module bv_core_model #(
     bit [1023:0] mask;
     int          write_first;
     int          write_count;
+    bit [63:0]   vtype;       // in force when the instruction was sent
+    bit [10:0]   vl;
+    bit          vd_written;  // Spike wrote vd before this instruction
   } insn_t;
 
   // Vector register written by an instruction, as Spike logged it
@@ -135,6 +138,7 @@ module bv_core_model #(
     bit             trapped;
     bit             result_seen;
     bit             wrong_path;    // sent behind a trap, always killed
+    bit             alone;         // accepted by an idle unit with nothing in flight
   } flight_t;
 
   localparam int RESULT_F = 2;
@@ -208,6 +212,13 @@ module bv_core_model #(
   // Worst latency per measured class
   int measure_max[string];
 
+  // Done latency of each old-destination class, first instance and later ones
+  bit old_dest_check = 1'b0;
+  int old_dest_first[string];
+  int old_dest_first_insn[string];
+  int old_dest_later_max[string];
+  int old_dest_later_count[string];
+
   // RANDOM
   function automatic int unsigned random_below(int unsigned bound);
     rng_state = rng_state ^ (rng_state << 13);
@@ -248,6 +259,9 @@ module bv_core_model #(
     int    vreg;
     bit [1023:0] v0 = '0;
     bit [1023:0] shadow[32] = '{default: '0};
+    bit [63:0] vtype = 64'd1 << 63;
+    bit [10:0] vl = '0;
+    bit written[32] = '{default: 1'b0};
 
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -294,6 +308,14 @@ module bv_core_model #(
           );
           if (count != 29) fail($sformatf("malformed V record after seq %0d", insns.size()));
           insn.mask = v0;
+          insn.vtype = vtype;
+          insn.vl = vl;
+          insn.vd_written = written[insn.bits[11:7]];
+          if (insn.result == RESULT_VCFG && !insn.trap) begin
+            vtype = insn.result_vtype;
+            vl = insn.result_vl;
+          end
+          if (insn.vl_valid) vl = insn.new_vl;
           if ((insn.bits[6:0] == 7'h07 || insn.bits[6:0] == 7'h27) && insn.bits[26])
             for (int r = 0; r < 8; r++)
               if (insn.bits[24:20] + r < 32)
@@ -307,7 +329,10 @@ module bv_core_model #(
         "W": begin
           void'($fscanf(fd, "%h %h", vreg, value));
           if (vreg == 0) v0 = value;
-          if (vreg >= 0 && vreg < 32) shadow[vreg] = value;
+          if (vreg >= 0 && vreg < 32) begin
+            shadow[vreg]  = value;
+            written[vreg] = 1'b1;
+          end
           vreg_writes.push_back('{vreg: vreg, value: value});
         end
         "S": begin
@@ -367,6 +392,7 @@ module bv_core_model #(
     early_stores = $test$plusargs("early_scalar_stores");
     idle_after_store = $test$plusargs("idle_after_store");
     void'($value$plusargs("trap_hold=%d", trap_hold));
+    old_dest_check = $test$plusargs("measure_old_dest");
     rng_state = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
     if (rng_state == 0) rng_state = 1;
     if ($value$plusargs("program=%s", program_path)) load_trace({program_path, ".trace"});
@@ -389,6 +415,96 @@ module bv_core_model #(
     if (funct3 == 3'b010 && funct6 == 6'b010000 && vs1 == 5'b10001) return "vfirst_m";
     if (funct3 == 3'b010 && funct6 == 6'b000000) return "vredsum_vs";
     return "";
+  endfunction
+
+  // Permute operations that write part of the destination and keep the rest
+  function automatic string old_dest_class(bit [31:0] bits);
+    bit [5:0] funct6 = bits[31:26];
+    bit [4:0] vs2 = bits[24:20];
+    if (bits[6:0] != 7'b1010111) return "";
+    case (bits[14:12])
+      3'b010:
+      case (funct6)
+        6'b000000: return "vredsum_vs";
+        6'b000001: return "vredand_vs";
+        6'b000010: return "vredor_vs";
+        6'b000011: return "vredxor_vs";
+        6'b000100: return "vredminu_vs";
+        6'b000101: return "vredmin_vs";
+        6'b000110: return "vredmaxu_vs";
+        6'b000111: return "vredmax_vs";
+        6'b010100:
+        case (bits[19:15])
+          5'b00001: return "vmsbf_m";
+          5'b00010: return "vmsof_m";
+          5'b00011: return "vmsif_m";
+          default:  return "";
+        endcase
+        default:   return "";
+      endcase
+      3'b000:
+      case (funct6)
+        6'b110000: return "vwredsumu_vs";
+        6'b110001: return "vwredsum_vs";
+        default:   return "";
+      endcase
+      3'b001:
+      case (funct6)
+        6'b000001: return "vfredusum_vs";
+        6'b000011: return "vfredosum_vs";
+        6'b000101: return "vfredmin_vs";
+        6'b000111: return "vfredmax_vs";
+        6'b110001: return "vfwredusum_vs";
+        6'b110011: return "vfwredosum_vs";
+        default:   return "";
+      endcase
+      3'b110:  return funct6 == 6'b010000 && vs2 == 0 ? "vmv_s_x" : "";
+      3'b101:  return funct6 == 6'b010000 && vs2 == 0 ? "vfmv_s_f" : "";
+      default: return "";
+    endcase
+  endfunction
+
+  function automatic string vtype_name(bit [63:0] vtype);
+    string lmul[8] = '{"m1", "m2", "m4", "m8", "", "mf8", "mf4", "mf2"};
+    return $sformatf("e%0d_%s", 8 << vtype[5:3], lmul[vtype[2:0]]);
+  endfunction
+
+  // With +measure_old_dest the first instance of each class and vtype must
+  // have a destination that reads as zero and every later one a written
+  // destination. A later instance writes the same groups as the first and
+  // done waits only for the writes, so it may not report done any later.
+  function automatic void measure_old_dest(flight_t entry, longint latency);
+    insn_t insn = insns[entry.insn];
+    string name = old_dest_class(insn.bits);
+    if (!old_dest_check || name == "" || insn.trap) return;
+    name = {name, "_", vtype_name(insn.vtype)};
+    if (!entry.alone) begin
+      fail_insn(entry.insn, $sformatf("%s timed with other work in flight", name));
+      return;
+    end
+    if (!old_dest_first.exists(name)) begin
+      if (insn.vd_written)
+        fail_insn(entry.insn, $sformatf("first %s is over a written destination", name));
+      old_dest_first[name] = int'(latency);
+      old_dest_first_insn[name] = entry.insn;
+      old_dest_later_max[name] = 0;
+      old_dest_later_count[name] = 0;
+      return;
+    end
+    if (insn.bits != insns[old_dest_first_insn[name]].bits ||
+        insn.vl != insns[old_dest_first_insn[name]].vl)
+      fail_insn(entry.insn, $sformatf("%s differs from its first instance", name));
+    if (!insn.vd_written)
+      fail_insn(entry.insn, $sformatf("later %s is over a destination that reads as zero", name));
+    old_dest_later_count[name]++;
+    if (latency > old_dest_later_max[name]) old_dest_later_max[name] = int'(latency);
+    if (latency > old_dest_first[name])
+      fail_insn(entry.insn, $sformatf(
+                "%s over a written destination done %0d cycles after acceptance, %0d over one that read as zero",
+                name,
+                latency,
+                old_dest_first[name]
+                ));
   endfunction
 
   function automatic void request_kill();
@@ -605,6 +721,7 @@ module bv_core_model #(
       measure("vredsum_vs", cycle - entry.sent_cycle);
       measure("vredsum_vs_from_status", cycle - entry.status_cycle);
     end
+    measure_old_dest(entry, cycle - entry.sent_cycle);
   endtask
 
   // RETIRE AND KILL
@@ -653,6 +770,7 @@ module bv_core_model #(
     entry.reported     = 1'b0;
     entry.trapped      = 1'b0;
     entry.result_seen  = 1'b0;
+    entry.alone        = unretired.size() == 0 && retired.size() == 0 && idle;
     unretired.push_back(entry);
     next_tag++;
     if (verbose)
@@ -1047,6 +1165,20 @@ module bv_core_model #(
       else $display("MEASURE %s_%s %0d 12", prefix, name, measure_max[name]);
     if (kill_count > 0) $display("MEASURE %s_kill_to_ready %0d 6", prefix, kill_to_ready_max);
     if (batch_kills > 0) $display("MEASURE %s_batch_kill_retired %0d", prefix, batch_retired_max);
+  endtask
+
+  // The first instance of a class is the limit of its later ones.
+  task automatic report_old_dest();
+    if (!old_dest_check) return;
+    if (old_dest_first.size() == 0) fail("no instruction that writes over its old destination was timed");
+    foreach (old_dest_first[name]) begin
+      $display("MEASURE old_dest_%s_zero %0d", name, old_dest_first[name]);
+      if (old_dest_later_count[name] == 0)
+        fail($sformatf("%s never ran over a written destination", name));
+      else
+        $display("MEASURE old_dest_%s_written %0d %0d", name, old_dest_later_max[name],
+                 old_dest_first[name]);
+    end
   endtask
 
   task automatic report();

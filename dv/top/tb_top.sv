@@ -699,6 +699,7 @@ module tb_top;
     walker.report();
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
+    core.report_old_dest();
     measure_errors = measure.report() + issue_latency.report() + perm_rate.report() +
                      slide_rate.report() + chain_banks.report() + store_rate.report() +
                      scalar_traffic.report() + insn_rate.report() + kill_sweep.report() +
