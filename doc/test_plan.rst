@@ -364,6 +364,10 @@ Features
        ``top_chain_banks_mul``, ``top_perf_independence_m*``,
        ``top_load_gather_rate``, ``top_perf_scalar*``
      - none
+   * - Done of a reduction, scalar move or mask-set instruction over a
+       written destination no later than over one that reads as zero
+     - ``top_old_dest_done``
+     - none
 
 Corner cases
 ------------
