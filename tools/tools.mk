@@ -23,6 +23,7 @@ SYNTH_SCRIPT = $(SYNTH) tools/synth.tcl
 PNR_CORES ?= 4
 PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR)) \
              NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align_clocks.tcl \
+             POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_routed_hold.tcl \
              DETAILED_ROUTE_ARGS="$(PNR_ROUTE_ARGS)"
 # The router may slide wires off the tracks and move tracks to the pins, which
 # the register-file macros' one-edge pins need to route clean.
