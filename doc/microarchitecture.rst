@@ -1855,9 +1855,9 @@ Limits of this release:
   adder's rounding increment into the accumulator (-162 ps), which synthesis
   had built as a ripple chain and which is now a log-depth incrementer. Each
   run then fails elsewhere, because the endpoints move by about 100 ps
-  between runs. The last run, on this release's RTL, is 337,283 cells and
-  misses by 36 ps, from the read port into the core engine's first-index
-  register. A run with one more change, in the slide
+  between runs. The last run, on this release's RTL, is 336,540 cells and
+  misses by 67 ps, inside the reduction tree from its first fold register to
+  its second. A run with one more change, in the slide
   engine's decode stage and since withdrawn, missed by 56 ps, from the read port through the first-set search into the core
   engine's first-index register, and from the FP reduction adder's third
   stage through the leading-zero count into its fourth-stage exponent (-49

@@ -42,18 +42,18 @@ router met the clock with far more slack than either figure.
 endpoint slack per unit.
 
 The last ``make synth`` ran on this release's RTL, on two threads
-(``SYNTH_THREADS=2``), in 6 min 51 s. It gave 1,310,310 cells, 214,418 of
-them registers, and 188,246 um2. The endpoint report misses the clock by
-407.6 ps, from the sequencer's chain stage (``u_chain.common_reg``) into the
-ALU result register of lane 2 (``u_alu.data_reg``). 6,915 of 219,108
-endpoints are negative. The layout estimate misses by 250 ps, from a lane
-queue's micro-op register in the scheduler through the sequencer's group-op
-input into its collector's state register (``u_collect.state_reg``).
+(``SYNTH_THREADS=2``), in 2 min 23 s. It gave 1,309,018 cells, 214,419 of
+them registers, and 188,171 um2. The endpoint report misses the clock by
+457.8 ps, from a lane queue's micro-op register in the scheduler
+(``uop_reg``) into the sequencer's pattern stage hold register
+(``u_hold.other_view_reg``). 6,426 of 219,109 endpoints are negative. The
+layout estimate misses by 39 ps, from the sequencer's idle output to the
+``idle`` port.
 
-The worst path from ``rst`` misses by 276 ps in the endpoint report, into the
-same collector state register, after about 2.1 ns of the sequencer's logic.
-Other paths miss that register by 387.6 ps. The reset starts the worst path
-of 11,061 endpoints, and none of those fail.
+The worst path from ``rst`` misses by 202 ps in the endpoint report, into the
+sequencer's collector state register (``u_collect.state_reg``), after about
+2.0 ns of the sequencer's logic. Other paths miss that register by 332.5 ps.
+The reset starts the worst path of 11,239 endpoints, and none of those fail.
 
 By unit, with the unit that holds the endpoint:
 
@@ -71,19 +71,19 @@ By unit, with the unit that holds the endpoint:
      - -408
      - sequencer's chain stage to lane 2's ALU result
    * - bv_perm
-     - 337,741
-     - 44,778
-     - -100
-     - inside the reduction engine
+     - 336,490
+     - 44,695
+     - -127
+     - permute queue ready bit to the shuffle engine's pack register
    * - bv_lane_seq
-     - 190,128
-     - 26,891
-     - -388
-     - its read reservations to the collector's state registers
+     - 190,151
+     - 26,892
+     - -458
+     - scheduler's lane queue to the pattern stage hold register
    * - bv_sched
-     - 130,031
-     - 18,088
-     - 471
+     - 130,116
+     - 18,097
+     - 463
      - sequencer write reservations to a load queue ready bit
    * - bv_load
      - 80,908
@@ -96,8 +96,8 @@ By unit, with the unit that holds the endpoint:
      - -270
      - element store step counter, inside the store unit
    * - bv_dispatch
-     - 66,733
-     - 9,237
+     - 66,584
+     - 9,236
      - -199
      - store unit's vstart to the ROB's trap value
    * - bv_axi
@@ -171,6 +171,14 @@ the sequencer failing hold. A hook after clock tree synthesis
 (``syn/pnr/hold_repair.tcl``) therefore runs the repair again with room for
 half the unit in buffers.
 
+The last of these repairs works on global routes. On the permute unit the
+detailed routes then cost up to 45 ps of hold at the slow corner, on 15
+input paths into the shuffle engine's micro-op slots and the core engine's
+result flags, which missed by up to 35 ps. A hook after the router
+(``tools/pnr_routed_hold.tcl``) therefore extracts the routed wires and,
+only where hold fails, buffers the failing ends with 5 ps in hand and routes
+them again. A unit that meets hold after the router is left as it is.
+
 Two limits of these constraints must be kept in mind when reading the table:
 
 * The port budgets of one boundary (500 ps on each side) add up to more than
@@ -197,14 +205,17 @@ Units
 -----
 
 Every unit below ran at full size under the constraints above, on this
-release's RTL. The slack is that of the final report, with parasitics
+release's RTL. The permute unit ran with the hook after the router, and
+the other eight before it was added. The slack is that of the final report, with parasitics
 extracted from the routed wires, over every path group (the unit's clock and
 the ports' virtual clock). The port column gives the least hold slack at the
 fast corner from the inputs and into the outputs alone. The nets are those
 of the router's count. ``make pnr UNIT=<unit>`` measured each row, with
 synthesis on two threads, the layout on two cores and the equivalence check
 on two threads (``SYNTH_THREADS=2 PNR_CORES=2 EQUIV_THREADS=2``), two units at
-a time on a shared machine. Every row has no unrouted net and no DRC
+a time on a shared machine. The permute unit's row ran alone, with four
+threads, four cores and three threads (``SYNTH_THREADS=4 PNR_CORES=4
+EQUIV_THREADS=3``). Every row has no unrouted net and no DRC
 violation, from the router or from the final check.
 
 .. list-table::
@@ -238,14 +249,14 @@ violation, from the router or from the final check.
      - 43.8 / 32.9
      - not proved (stopped)
    * - bv_perm
-     - 511,385
-     - 136,353
-     - 58,269 / 114,258
-     - 505,043
-     - 43.3 / 3.9
-     - 663.2 / 8.6
-     - 46.0 / 14.7
-     - proved, 436 s
+     - 494,076
+     - 115,215
+     - 56,762 / 114,153
+     - 487,757
+     - 54.5 / 7.6
+     - 655.6 / 10.1
+     - 41.9 / 41.9
+     - proved, 164 s
    * - bv_sched
      - 213,254
      - 65,675
@@ -327,8 +338,8 @@ corner and long at the slow one. The worst setup paths at the slow corner:
 * the store unit (32.7 ps), from the load unit's line input
   (``s_ldchk_line``) through the address overlap check to its block output
   (``m_ldchk_block``),
-* the permute unit (43.3 ps), from the slide engine's read register to the
-  read-port output (``m_rd_preg``),
+* the permute unit (54.5 ps), from the mask-logic engine's read pointer to
+  the read-port output (``m_rd_preg``),
 * the scheduler (54.9 ps), from a lane queue's micro-op register to its
   group-op output (``m_gop``), through 11 hold buffers,
 * the memory port (97.9 ps), from the second-beat input (``s_wr_two``) to
@@ -341,7 +352,7 @@ corner and long at the slow one. The worst setup paths at the slow corner:
   (``s_flush_ready``).
 
 Every equivalence check ran inside ``make pnr``. The permute unit's took the
-most memory, a peak of 10.1 GB. The sequencer's check was stopped before it
+most memory, a peak of 10.4 GB. The sequencer's check was stopped before it
 ended, so its routed netlist is not proved equal to its RTL. On the layout
 under the earlier constraints that check took 4,316 s on three threads and
 a peak of 8.0 GB.
@@ -349,13 +360,13 @@ a peak of 8.0 GB.
 Netlist checks
 --------------
 
-``make netlist_reset`` simulates the netlist of ``make synth`` (1,310,310
+``make netlist_reset`` simulates the netlist of ``make synth`` (1,309,018
 cells) with the kit's cell models and simulation models of the two macros
 (``dv/netlist``), from unknown state. It holds reset for eight cycles with
 idle inputs and then checks, in each of 64 cycles, that every valid and ready
 output and ``idle`` are known, that the payload of the status and done ports
 is known whenever its valid is asserted, and that no valid output rises. The
-run took 10 s on two threads (``NETLIST_THREADS=2``), building included.
+run took 4 s on two threads (``NETLIST_THREADS=2``), building included.
 
 The check passes on the netlist of the last ``make synth`` above. The
 payloads themselves are not reset, and they stay unknown while their valid is
@@ -375,4 +386,4 @@ run of that measure fails. The ports, the
 scalar results, status, done and flags, and the final memory image are still
 checked against Spike. On the netlist of the last ``make synth`` the test
 passed (340 instructions, 8 scalar loads, memory image equal to Spike's) in
-1 min 56 s on two threads of a loaded machine.
+49 s on two threads, the program's build included.
