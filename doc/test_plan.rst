@@ -368,6 +368,11 @@ Features
        written destination no later than over one that reads as zero
      - ``top_old_dest_done``
      - none
+   * - Cycles from the acceptance of a vredsum.vs or vmv.s.x over a written
+       destination to the result of a vmv.x.s of that register sent right
+       behind it (no limit)
+     - ``top_perf_reduce_move``
+     - none
 
 Corner cases
 ------------

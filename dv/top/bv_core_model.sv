@@ -219,6 +219,14 @@ module bv_core_model #(
   int old_dest_later_max[string];
   int old_dest_later_count[string];
 
+  // vmv.x.s right behind the writer of its source, timed from the writer
+  bit read_back_check = 1'b0;
+  flight_t read_back_writer;  // last writer of part of its old destination
+  bit read_back_writer_valid;
+  longint read_back_start[int];  // by vmv.x.s instruction
+  string read_back_name[int];
+  int read_back_max[string];
+
   // RANDOM
   function automatic int unsigned random_below(int unsigned bound);
     rng_state = rng_state ^ (rng_state << 13);
@@ -393,6 +401,7 @@ module bv_core_model #(
     idle_after_store = $test$plusargs("idle_after_store");
     void'($value$plusargs("trap_hold=%d", trap_hold));
     old_dest_check = $test$plusargs("measure_old_dest");
+    read_back_check = $test$plusargs("measure_read_back");
     rng_state = 32'h1234_5678 ^ (seed * 32'h9e37_79b9);
     if (rng_state == 0) rng_state = 1;
     if ($value$plusargs("program=%s", program_path)) load_trace({program_path, ".trace"});
@@ -505,6 +514,44 @@ module bv_core_model #(
                 latency,
                 old_dest_first[name]
                 ));
+  endfunction
+
+  // The writer must start alone over a written destination, and the vmv.x.s
+  // must be the next record and read the writer's destination.
+  function automatic void note_read_back(flight_t entry);
+    insn_t insn = insns[entry.insn];
+    insn_t writer;
+    string name;
+    if (!read_back_check || insn.trap) return;
+    if (old_dest_class(insn.bits) != "") begin
+      read_back_writer = entry;
+      read_back_writer_valid = 1'b1;
+      return;
+    end
+    if (measure_class(insn.bits) != "vmv_x_s" || !read_back_writer_valid ||
+        entry.record != read_back_writer.record + 1)
+      return;
+    writer = insns[read_back_writer.insn];
+    if (insn.bits[24:20] != writer.bits[11:7]) return;
+    name = {old_dest_class(writer.bits), "_", vtype_name(writer.vtype)};
+    if (!read_back_writer.alone)
+      fail_insn(read_back_writer.insn, $sformatf("%s accepted with other work in flight", name));
+    if (!writer.vd_written)
+      fail_insn(read_back_writer.insn, $sformatf("%s over a destination that reads as zero", name));
+    read_back_start[entry.insn] = read_back_writer.sent_cycle;
+    read_back_name[entry.insn] = name;
+  endfunction
+
+  function automatic void time_read_back(flight_t entry);
+    string name;
+    int latency;
+    if (!read_back_start.exists(entry.insn)) return;
+    name = read_back_name[entry.insn];
+    latency = int'(cycle - read_back_start[entry.insn]);
+    read_back_start.delete(entry.insn);
+    $display("core: cycle %0d vmv.x.s behind %s, %0d cycles from the writer's acceptance", cycle,
+             name, latency);
+    if (!read_back_max.exists(name) || latency > read_back_max[name]) read_back_max[name] = latency;
   endfunction
 
   function automatic void request_kill();
@@ -660,6 +707,7 @@ module bv_core_model #(
       if (entry.reported && measure_class(expected.bits) != "")
         measure({measure_class(expected.bits), "_from_status"}, cycle - entry.status_cycle);
     end
+    time_read_back(entry);
   endfunction
 
   task automatic take_result(bit in_kill_cycle);
@@ -792,6 +840,7 @@ module bv_core_model #(
     if (insns[entry.insn].mem == 1 && next_record > 0 && records[next_record-1].kind == REC_STORE &&
         records[next_record-1].addr >> 6 == insns[entry.insn].rs1 >> 6)
       scalar_then_load++;
+    note_read_back(entry);
     next_record++;
     if (insns[entry.insn].trap) begin
       wrong_record = next_record;
@@ -1179,6 +1228,12 @@ module bv_core_model #(
         $display("MEASURE old_dest_%s_written %0d %0d", name, old_dest_later_max[name],
                  old_dest_first[name]);
     end
+  endtask
+
+  task automatic report_read_back();
+    if (!read_back_check) return;
+    if (read_back_max.size() == 0) fail("no vmv.x.s was timed behind the writer of its source");
+    foreach (read_back_max[name]) $display("MEASURE read_back_%s %0d", name, read_back_max[name]);
   endtask
 
   task automatic report();

@@ -700,6 +700,7 @@ module tb_top;
     tlm.report();
     if ($value$plusargs("measure=%s", measure_prefix)) core.report_measures(measure_prefix);
     core.report_old_dest();
+    core.report_read_back();
     measure_errors = measure.report() + issue_latency.report() + perm_rate.report() +
                      slide_rate.report() + chain_banks.report() + store_rate.report() +
                      scalar_traffic.report() + insn_rate.report() + kill_sweep.report() +
