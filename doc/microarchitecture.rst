@@ -2099,6 +2099,16 @@ no new load until the writing load is done and the queues are empty, because
 after four such kills the 2-bit generation would come round to that of the
 dead reads (``load_line_resent``).
 
+The old value of a group is read only when some of its bytes do not come
+from memory, and a full group is passed over once the load is translated,
+one group a cycle. Reads-done goes out once no group is left to read or
+pass over and no register read is in flight, or at the latest once every
+group is written, because each old value read by then has been taken by its
+write. Done follows the last group write and the reads-done. Without the
+second rule, done would wait for the next load's v0 reads, which share the
+answer tags, and for the pass over full groups after a late translation
+(``bv_load_line_done_chk``).
+
 The unit registers the ROB's kill pulse and mask at its boundary. In the next
 cycle, the apply cycle, the registered copy does only two things:
 

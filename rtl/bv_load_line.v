@@ -375,8 +375,11 @@ module bv_load_line #(
   );
 
   // COMPLETION
+  // Reads-done also goes out once every group is written, because each old value read by then
+  // has been taken by its group write. Done follows it, and would otherwise wait for the next
+  // load's v0 reads, which share the tags, and for the old pointer to step over full groups.
   wire rdone_now = back_active_reg & ~rdone_sent_reg & back_translated_reg &
-      old_done & (tag_count == 4'd0);
+      (written | (old_done & (tag_count == 4'd0)));
   wire status_now = translated & ~status_sent_reg;
   wire done_now = back_active_reg & written &
       (rdone_sent_reg | rdone_now) & (~back_same_reg | status_sent_reg | status_now);

@@ -61,3 +61,24 @@ endmodule
 
 bind bv_load_line bv_load_chk u_bv_load_chk (.*);
 bind bv_load_gather bv_load_chk u_bv_load_chk (.*);
+
+// Done of the line engine waits for nothing but its status once every group is written.
+module bv_load_line_done_chk (
+    input wire clk,
+    input wire rst,
+    input wire back_quiet,
+    input wire written,
+    input wire back_same_reg,
+    input wire status_sent_reg,
+    input wire status_now,
+    input wire done_now
+);
+
+  a_done_at_last_write :
+  assert property (@(posedge clk) disable iff (rst || back_quiet)
+      written && (!back_same_reg || status_sent_reg || status_now) |-> done_now)
+  else $error("line engine: every group written but no done");
+
+endmodule
+
+bind bv_load_line bv_load_line_done_chk u_bv_load_line_done_chk (.*);
