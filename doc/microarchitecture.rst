@@ -622,7 +622,12 @@ when the micro-op's last read and its last write reach lane 3, and the
 reports go out in those cycles. Because of that cycle, a last group-op is
 placed only while its class has two free report entries. Each class reports
 one reads-done and one done a cycle, so a report that falls in a cycle taken
-by another report of its class waits one cycle for each such report.
+by another report of its class waits one cycle for each such report. The two
+reports of a micro-op go out in either order, and its report entry is freed
+once both have gone out. Done does not wait for reads-done, because a
+narrowing or mask-producing group-op reads the old destination word one
+cycle before each write, so a reads-done that lost its cycle would hold the
+done (``lane_seq_done_unordered``).
 
 .. list-table::
    :header-rows: 1
@@ -641,7 +646,7 @@ by another report of its class waits one cycle for each such report.
      - four cycles after the micro-op's last bank read in lane 0
    * - done
      - four cycles after the micro-op's last write in lane 0 time (one cycle
-       after lane 3 writes), and after reads-done
+       after lane 3 writes)
 
 Placement reads only registered state. A central port keeps clear of the
 banks that the group-ops in the stage might take next cycle: the read bank of

@@ -75,7 +75,6 @@ module bv_seq_track #(
   reg [4:0] open_write;
   reg [4:0] rdone_wait;
   reg [4:0] write_wait;
-  reg [4:0] done_wait;
   integer o;
 
   always @(*) begin
@@ -91,7 +90,6 @@ module bv_seq_track #(
     open_free  = first_open_of(~open_used_reg);
     rdone_wait = s_place_first ? s_place_rdone_wait : later(s_place_rdone_wait, open_rdone);
     write_wait = s_place_first ? s_place_write_wait : later(s_place_write_wait, open_write);
-    done_wait  = (write_wait > rdone_wait) ? write_wait : rdone_wait + 5'd1;
   end
 
   wire open_take = s_place_valid & s_place_first & ~s_place_last;
@@ -142,16 +140,19 @@ module bv_seq_track #(
   reg [4:0] done_rob;
   reg [ENTRIES-1:0] rdone_ready;
   reg [ENTRIES-1:0] done_ready;
+  reg [ENTRIES-1:0] done_sent;
   integer e;
 
-  // done never overtakes the reads-done of its own micro-op
+  // The ROB takes the two reports in either order, so done does not wait for a reads-done that
+  // lost its port to another entry.
   always @(*) begin
     rdone_rob = 5'd0;
     done_rob  = 5'd0;
     for (e = 0; e < ENTRIES; e = e + 1) begin
       killed[e] = used_reg[e] & s_kill_vec[rob_reg[e]];
       rdone_ready[e] = rdone_pending_reg[e] & (rdone_count_reg[e] == 5'd0);
-      done_ready[e] = done_pending_reg[e] & (done_count_reg[e] == 5'd0) & ~rdone_pending_reg[e];
+      done_ready[e] = done_pending_reg[e] & (done_count_reg[e] == 5'd0);
+      done_sent[e] = ~done_pending_reg[e] & ~held_wait_reg[e];
     end
     free_first = first_of(~used_reg);
     rdone_pick = first_of(rdone_ready);
@@ -188,8 +189,8 @@ module bv_seq_track #(
         held_wait_reg[u] <= s_place_held;
       end else begin
         if (rdone_pick[u]) rdone_pending_reg[u] <= 1'b0;
-        if (done_pick[u]) begin
-          done_pending_reg[u] <= 1'b0;
+        if (done_pick[u]) done_pending_reg[u] <= 1'b0;
+        if ((done_pick[u] | done_sent[u]) & (rdone_pick[u] | ~rdone_pending_reg[u])) begin
           used_reg[u] <= 1'b0;
         end
         if (s_held_valid && held_wait_reg[u] && rob_reg[u] == s_held_rob) begin
@@ -206,7 +207,7 @@ module bv_seq_track #(
       if (push_valid && free_first[u] && !used_reg[u]) begin
         rob_reg[u] <= s_place_rob;
         rdone_count_reg[u] <= rdone_wait - 5'd1;
-        done_count_reg[u] <= done_wait - 5'd1;
+        done_count_reg[u] <= write_wait - 5'd1;
       end else begin
         if (rdone_count_reg[u] != 5'd0) rdone_count_reg[u] <= rdone_count_reg[u] - 5'd1;
         if (s_held_valid && held_wait_reg[u] && rob_reg[u] == s_held_rob) begin

@@ -766,16 +766,15 @@ module tb_lane_seq;
       if (done_valid[c]) begin
         Uop u = find_uop(c, done_rob[c*5+:5]);
         if (u == null && killed_lately(c, done_rob[c*5+:5])) begin
-        end else if (u == null || u.done_seen || u.writes_seen != 16 || !u.rdone_seen) begin
+        end else if (u == null || u.done_seen || u.writes_seen != 16) begin
           errors++;
           $display("ERROR cycle %0d class %0d: unexpected done rob %0d (writes %0d)", cycle, c,
                    done_rob[c*5+:5], (u == null) ? -1 : u.writes_seen);
         end else begin
-          // done comes four cycles after the last write in lane-0 time, or later only to follow
-          // reads-done or while the class's port carries other done reports; divides are always
-          // held to it, other classes with +check_done_timing
+          // done comes four cycles after the last write in lane-0 time, or later only while the
+          // class's port carries other done reports, in either order with reads-done; divides
+          // are always held to it, other classes with +check_done_timing
           int due = u.last_write + 4;
-          if (u.rdone_cycle + 1 > due) due = u.rdone_cycle + 1;
           while (due < cycle && done_port_busy[c].exists(due)) due++;
           if ((u.divide || check_done_timing) &&
               (cycle < u.last_write + 4 || cycle > due)) begin
@@ -1412,7 +1411,7 @@ module tb_lane_seq;
     end
     for (int i = active.size() - 1; i >= 0; i--) begin
       Uop u = active[i];
-      if (u.done_seen) begin
+      if (u.done_seen && (u.rdone_seen || (u.killed && cycle > u.kill_at + KILL_LAG))) begin
         for (int g = 0; g < 4; g++) begin
           if (wake_count[u.pd][g] != 1) begin
             errors++;
@@ -1486,6 +1485,12 @@ module tb_lane_seq;
     if (!kill) return;
     kill_count++;
     foreach (active[i]) begin
+      // A micro-op that is done but not yet reads-done loses its reads-done to the kill.
+      if (kill_mask[active[i].rob] && active[i].done_seen && !active[i].rdone_seen &&
+          !active[i].killed) begin
+        active[i].killed  = 1;
+        active[i].kill_at = cycle;
+      end
       if (kill_mask[active[i].rob] && !active[i].done_seen && !active[i].killed) begin
         Uop u = active[i];
         u.killed = 1;
