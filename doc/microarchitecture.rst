@@ -622,7 +622,12 @@ when the micro-op's last read and its last write reach lane 3, and the
 reports go out in those cycles. Because of that cycle, a last group-op is
 placed only while its class has two free report entries. Each class reports
 one reads-done and one done a cycle, so a report that falls in a cycle taken
-by another report of its class waits one cycle for each such report.
+by another report of its class waits one cycle for each such report. The two
+reports of a micro-op go out in either order, and its report entry is freed
+once both have gone out. Done does not wait for reads-done, because a
+narrowing or mask-producing group-op reads the old destination word one
+cycle before each write, so a reads-done that lost its cycle would hold the
+done (``lane_seq_done_unordered``).
 
 .. list-table::
    :header-rows: 1
@@ -641,7 +646,7 @@ by another report of its class waits one cycle for each such report.
      - four cycles after the micro-op's last bank read in lane 0
    * - done
      - four cycles after the micro-op's last write in lane 0 time (one cycle
-       after lane 3 writes), and after reads-done
+       after lane 3 writes)
 
 Placement reads only registered state. A central port keeps clear of the
 banks that the group-ops in the stage might take next cycle: the read bank of
@@ -2100,6 +2105,16 @@ the writing load's and are dropped as they reach the head. The engine takes
 no new load until the writing load is done and the queues are empty, because
 after four such kills the 2-bit generation would come round to that of the
 dead reads (``load_line_resent``).
+
+The old value of a group is read only when some of its bytes do not come
+from memory, and a full group is passed over once the load is translated,
+one group a cycle. Reads-done goes out once no group is left to read or
+pass over and no register read is in flight, or at the latest once every
+group is written, because each old value read by then has been taken by its
+write. Done follows the last group write and the reads-done. Without the
+second rule, done would wait for the next load's v0 reads, which share the
+answer tags, and for the pass over full groups after a late translation
+(``bv_load_line_done_chk``).
 
 The unit registers the ROB's kill pulse and mask at its boundary. In the next
 cycle, the apply cycle, the registered copy does only two things:
