@@ -42,18 +42,18 @@ router met the clock with far more slack than either figure.
 endpoint slack per unit.
 
 The last ``make synth`` ran on this release's RTL, on two threads
-(``SYNTH_THREADS=2``), in 2 min 23 s. It gave 1,309,018 cells, 214,419 of
-them registers, and 188,171 um2. The endpoint report misses the clock by
-457.8 ps, from a lane queue's micro-op register in the scheduler
-(``uop_reg``) into the sequencer's pattern stage hold register
-(``u_hold.other_view_reg``). 6,426 of 219,109 endpoints are negative. The
-layout estimate misses by 39 ps, from the sequencer's idle output to the
-``idle`` port.
+(``SYNTH_THREADS=2``), in 4 min 54 s on a loaded machine. It gave 1,313,900
+cells, 214,613 of them registers, and 188,782 um2. The endpoint report
+misses the clock by 407.7 ps, from the sequencer's chain stage
+(``u_chain.common_reg``) into the ALU result register of lane 2
+(``u_alu.data_reg``). 6,378 of 219,303 endpoints are negative. The layout
+estimate misses by 39 ps, from the sequencer's idle output to the ``idle``
+port.
 
-The worst path from ``rst`` misses by 202 ps in the endpoint report, into the
-sequencer's collector state register (``u_collect.state_reg``), after about
-2.0 ns of the sequencer's logic. Other paths miss that register by 332.5 ps.
-The reset starts the worst path of 11,239 endpoints, and none of those fail.
+The worst path from ``rst`` misses by 280 ps in the endpoint report, into a
+register of the sequencer's collector (``u_collect.preg_reg``), after about
+2.1 ns of the sequencer's logic. Other paths miss that register by 304.6 ps.
+The reset starts the worst path of 11,666 endpoints, and none of those fail.
 
 By unit, with the unit that holds the endpoint:
 
@@ -66,49 +66,49 @@ By unit, with the unit that holds the endpoint:
      - Worst endpoint slack (ps)
      - Start and end of that path
    * - bv_lane (x4, all copies)
-     - 402,779
-     - 56,935
+     - 403,350
+     - 56,982
      - -408
      - sequencer's chain stage to lane 2's ALU result
    * - bv_perm
-     - 336,490
-     - 44,695
-     - -127
-     - permute queue ready bit to the shuffle engine's pack register
+     - 337,096
+     - 44,724
+     - -110
+     - core engine's micro-op register to the reduction enables
    * - bv_lane_seq
-     - 190,151
-     - 26,892
-     - -458
-     - scheduler's lane queue to the pattern stage hold register
+     - 193,691
+     - 27,431
+     - -334
+     - its write reservations to the collector's state registers
    * - bv_sched
-     - 130,116
+     - 130,258
      - 18,097
-     - 463
-     - sequencer write reservations to a load queue ready bit
+     - 471
+     - sequencer write reservations to a lane queue ready bit
    * - bv_load
-     - 80,908
-     - 14,295
-     - -122
-     - inside the gather pass of the load unit
+     - 81,207
+     - 14,323
+     - -87
+     - inside the line engine's ring, along its line number
    * - bv_store
-     - 66,776
-     - 11,858
-     - -270
+     - 66,463
+     - 11,818
+     - -231
      - element store step counter, inside the store unit
    * - bv_dispatch
-     - 66,584
-     - 9,236
-     - -199
+     - 66,621
+     - 9,243
+     - -210
      - store unit's vstart to the ROB's trap value
    * - bv_axi
      - 18,053
      - 3,817
-     - -380
+     - -313
      - store drain queue head to the memory port's ID counts
    * - bv_tlb
      - 17,159
      - 2,347
-     - -10
+     - -65
      - store base address to the lookup
 
 Synthesized alone (``make synth_unit UNIT=bv_lane``), the lane is 99,530
@@ -205,17 +205,18 @@ Units
 -----
 
 Every unit below ran at full size under the constraints above, on this
-release's RTL. The permute unit ran with the hook after the router, and
-the other eight before it was added. The slack is that of the final report, with parasitics
+release's RTL. The permute unit, the sequencer and the load unit ran with
+the hook after the router, which changed only the permute unit, and the
+other six before it was added. The slack is that of the final report, with parasitics
 extracted from the routed wires, over every path group (the unit's clock and
 the ports' virtual clock). The port column gives the least hold slack at the
 fast corner from the inputs and into the outputs alone. The nets are those
 of the router's count. ``make pnr UNIT=<unit>`` measured each row, with
 synthesis on two threads, the layout on two cores and the equivalence check
 on two threads (``SYNTH_THREADS=2 PNR_CORES=2 EQUIV_THREADS=2``), two units at
-a time on a shared machine. The permute unit's row ran alone, with four
-threads, four cores and three threads (``SYNTH_THREADS=4 PNR_CORES=4
-EQUIV_THREADS=3``). Every row has no unrouted net and no DRC
+a time on a shared machine. The permute unit's and the sequencer's rows ran
+with four threads, four cores and three threads (``SYNTH_THREADS=4
+PNR_CORES=4 EQUIV_THREADS=3``), the sequencer beside the load unit. Every row has no unrouted net and no DRC
 violation, from the router or from the final check.
 
 .. list-table::
@@ -240,14 +241,14 @@ violation, from the router or from the final check.
      - 34.7 / 37.2
      - proved, 154 s
    * - bv_lane_seq
-     - 432,873
-     - 206,607
-     - 48,271 / 71,150
-     - 429,215
-     - 1.1 / 8.1
-     - 664.0 / 1.6
-     - 43.8 / 32.9
-     - not proved (stopped)
+     - 413,708
+     - 188,330
+     - 46,460 / 70,978
+     - 410,061
+     - 92.0 / 21.8
+     - 727.8 / 6.9
+     - 42.6 / 17.0
+     - proved, 2,282 s
    * - bv_perm
      - 494,076
      - 115,215
@@ -285,14 +286,14 @@ violation, from the router or from the final check.
      - 55.1 / 18.3
      - proved, 103 s
    * - bv_load (12 macros)
-     - 135,986
-     - 42,285
-     - 18,504 / 37,483
-     - 133,035
-     - 13.0 / 13.7
-     - 641.1 / 5.7
-     - 21.8 / 17.3
-     - proved, 78 s
+     - 138,089
+     - 44,696
+     - 18,658 / 37,410
+     - 134,909
+     - 18.9 / 22.4
+     - 637.2 / 7.2
+     - 27.8 / 18.0
+     - proved, 28 s
    * - bv_axi (5 macros)
      - 35,401
      - 13,445
@@ -321,8 +322,8 @@ memory port ended with 1,303 endpoints failing hold (-113.3 ps at the slow
 corner, from ``s_wr_data`` into its write data registers), and the sequencer
 with 25,951 after 100,396 hold buffers (-86.0 ps at the fast corner, on
 register to register paths of the lane-cross stage and into ``m_pm_rd_upper``,
-and -22.7 ps at the slow one). With the hook the sequencer takes 206,607 hold
-buffers and its core ends 70% full. It meets hold at the fast corner by 1.6
+and -22.7 ps at the slow one). With the hook the sequencer takes 188,330 hold
+buffers and its core ends 68% full. It meets hold at the fast corner by 6.9
 ps, between two stages of the chain's speculative command registers, and its
 lane command output (``m_lane_cmd``) holds past the 50 ps that the lanes
 assume.
@@ -330,9 +331,7 @@ assume.
 The hold buffers cost setup slack where a port path is short at the fast
 corner and long at the slow one. The worst setup paths at the slow corner:
 
-* the sequencer (1.1 ps), inside the unit from the pattern stage's hold
-  register to a start slot's field memory,
-* the load unit (13.0 ps), from the store unit's line input
+* the load unit (18.9 ps), from the store unit's line input
   (``s_stchk_line``) through the address overlap check to its block output
   (``m_stchk_block``),
 * the store unit (32.7 ps), from the load unit's line input
@@ -342,6 +341,8 @@ corner and long at the slow one. The worst setup paths at the slow corner:
   the read-port output (``m_rd_preg``),
 * the scheduler (54.9 ps), from a lane queue's micro-op register to its
   group-op output (``m_gop``), through 11 hold buffers,
+* the sequencer (92.0 ps), inside the unit from the collector's descriptor
+  register to a read reservation's address register,
 * the memory port (97.9 ps), from the second-beat input (``s_wr_two``) to
   its write ready output (``s_wr_ready``),
 * the lane (231.7 ps), inside the FMA from the multiplier's product register
@@ -351,22 +352,21 @@ corner and long at the slow one. The worst setup paths at the slow corner:
 * the TLB (631.8 ps), from the reset to the flush ready output
   (``s_flush_ready``).
 
-Every equivalence check ran inside ``make pnr``. The permute unit's took the
-most memory, a peak of 10.4 GB. The sequencer's check was stopped before it
-ended, so its routed netlist is not proved equal to its RTL. On the layout
-under the earlier constraints that check took 4,316 s on three threads and
-a peak of 8.0 GB.
+Every equivalence check ran inside ``make pnr`` and proved the routed
+netlist equal to the unit's RTL. The permute unit's took the most memory, a
+peak of 10.4 GB, and the sequencer's the longest, 2,282 s on three threads
+with a peak of 8.7 GB.
 
 Netlist checks
 --------------
 
-``make netlist_reset`` simulates the netlist of ``make synth`` (1,309,018
+``make netlist_reset`` simulates the netlist of ``make synth`` (1,313,900
 cells) with the kit's cell models and simulation models of the two macros
 (``dv/netlist``), from unknown state. It holds reset for eight cycles with
 idle inputs and then checks, in each of 64 cycles, that every valid and ready
 output and ``idle`` are known, that the payload of the status and done ports
 is known whenever its valid is asserted, and that no valid output rises. The
-run took 4 s on two threads (``NETLIST_THREADS=2``), building included.
+run took 7 s on two threads (``NETLIST_THREADS=2``), building included.
 
 The check passes on the netlist of the last ``make synth`` above. The
 payloads themselves are not reset, and they stay unknown while their valid is
@@ -386,4 +386,4 @@ run of that measure fails. The ports, the
 scalar results, status, done and flags, and the final memory image are still
 checked against Spike. On the netlist of the last ``make synth`` the test
 passed (340 instructions, 8 scalar loads, memory image equal to Spike's) in
-49 s on two threads, the program's build included.
+3 min 25 s on two threads of a loaded machine.

@@ -215,7 +215,7 @@ not decided. They stay uncovered and unreviewed:
 * ``bv_fpu_div_slot.v`` 400 (variant 5), and ``bv_fpu_fma_path.v`` 245
   (a right shift past the window) in the FP16 lane paths and the
   reduction adders
-* load faults: ``bv_load_line.v`` 393, ``bv_load_pass.v`` 540, 541, 564 and
+* load faults: ``bv_load_line.v`` 396, ``bv_load_pass.v`` 540, 541, 564 and
   578, ``bv_load_ring.v`` 236 and 237, among them the misaligned cause
 * ``bv_load_steer.v`` 97, 98, 191, 192, 232 and 233 (a gather element
   assembled from two beats)
